@@ -1,0 +1,1 @@
+rtl/common/rbd_pkg.sv

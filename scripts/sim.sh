@@ -1,0 +1,30 @@
+#!/usr/bin/env bash
+# ============================================================================
+# sim.sh : build and run one Verilator test directory
+# ============================================================================
+# A test directory holds tb_<name>.sv, an optional files.f (paths from the
+# repository root), optional C or C++ sources and an optional gen.py that
+# writes the test's inputs into the build folder before the run.
+set -eu
+dir=$1
+out=$2
+root=$(cd "$(dirname "$0")/.." && pwd)
+name=$(basename "$dir")
+mkdir -p "$out"
+
+args=()
+[ -f "$dir/files.f" ] && args+=(-f "$dir/files.f")
+csrc=$(ls "$dir"/*.c "$dir"/*.cpp 2>/dev/null || true)
+[ -f "$dir/gen.py" ] && python3 "$dir/gen.py" "$out"
+
+cd "$root"
+verilator --binary -j 4 --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+  --x-assign unique --x-initial unique \
+  -CFLAGS "-O1 -I$root/dv/model" \
+  -f rtl/common.f "${args[@]}" "$dir/tb_$name.sv" $csrc \
+  --top-module "tb_$name" --Mdir "$out/obj" -o "sim" >"$out/build.log" 2>&1
+
+seed=$(printf '%s' "$name" | cksum | cut -d' ' -f1)
+cd "$out"
+timeout 900 ./obj/sim +verilator+rand+reset+2 +verilator+seed+$((seed % 100000 + 1)) \
+  +CASE_DIR="$out" +ROOT="$root" >"$out/run.log" 2>&1
