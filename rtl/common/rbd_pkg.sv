@@ -375,6 +375,54 @@ package rbd_pkg;
     logic [LREGION_W-1:0] region;
   } rbd_region_t;
 
+  // Allocation broadcast: every unit that keeps per-context state latches
+  // the descriptor here
+  typedef rbd_win_req_t rbd_ctx_start_t;
+
+  // Detected burst end, preamble estimator to context manager and detector
+  typedef struct packed {
+    rbd_tag_t             tag;
+    logic [CARRIER_W-1:0] carrier;
+    logic [SCOUNT_W-1:0]  end_sample;
+  } rbd_detected_t;
+
+  // Region grant and release events from the context manager, seen by the
+  // burst memories' owner tables
+  typedef struct packed {
+    logic        grant;  // 1 grant, 0 release
+    rbd_region_t region;
+  } rbd_region_event_t;
+
+  // LLR pool loader port: one row of 32 LLRs (positions 32*row to 32*row+31)
+  localparam int LOAD_LLRS = 32;
+  localparam int LLR_ROW_W = 8;
+
+  typedef struct packed {
+    rbd_tag_t             tag;
+    logic [LREGION_W-1:0] region;
+    logic [LLR_ROW_W-1:0] row;
+  } rbd_llr_load_req_t;
+
+  typedef struct packed {
+    rbd_tag_t                         tag;
+    logic [LOAD_LLRS-1:0][CH_LLR_W-1:0] llr;
+    logic                             error;  // uncorrectable or not owner
+  } rbd_llr_load_rsp_t;
+
+  // Plan window access from the register file
+  typedef struct packed {
+    logic                   write;
+    logic                   active;  // 0 shadow bank, 1 active bank
+    logic [ENTRY_W-1:0]     entry;
+    logic [1:0]             word;
+    logic [PLAN_WORD_W-1:0] wdata;
+  } rbd_plan_req_t;
+
+  typedef struct packed {
+    logic [PLAN_WORD_W-1:0] rdata;
+    logic                   error;
+  } rbd_plan_rsp_t;
+
   // Per-burst measurements for the report
   typedef enum logic [2:0] {
     MET_ESN0       = 3'd0,  // dB, signed Q8.8
