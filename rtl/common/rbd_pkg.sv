@@ -326,6 +326,13 @@ package rbd_pkg;
     logic [1:0]          group;       // first lane group
   } rbd_dispatch_t;
 
+  // Decoder to job queue at the end of each job, for the iteration budget
+  typedef struct packed {
+    rbd_tag_t             tag;
+    logic [CARRIER_W-1:0] carrier;
+    logic [ITER_W-1:0]    iterations;
+  } rbd_job_done_t;
+
   // Decoder to CRC and framer: k_prime hard decisions, 64 per beat, first
   // decoded bit in bit 63 of the first beat
   typedef struct packed {
