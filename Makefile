@@ -28,3 +28,6 @@ elab:
 
 clean:
 	rm -rf $(BUILD)
+
+mutants:
+	scripts/mutants_run.sh $(BUILD)/mutants $(JOBS)

@@ -1,0 +1,121 @@
+=========================
+Roanne-BDM design review
+=========================
+
+1. Method
+=========
+
+The architecture plan was reviewed against the requirements before design work began. Each finding
+is a concrete case worked through the plan, with the fix taken into the design. A second reading
+of the plan added cases D1 to D4. The column "Covered by" names the test or run that covers the
+case and says whether it exists in this release.
+
+2. Findings
+===========
+
+The findings, their severity, their fix and their coverage are given in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 8 30 24
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - Sixteen carriers of back-to-back 256-bit 16APSK 2/3 bursts, aligned. With one code block
+       per decoder and 32 contexts that each hold an 8,192-LLR region, the 16 jobs need about
+       6,700 clocks per 5,600-clock period and the third burst on a carrier finds no context.
+     - high
+     - The decoder lanes form four groups that decode one, two or four blocks at once by Zc.
+       There are 64 contexts, and symbol and LLR regions are allocated separately at first use.
+     - Top-level load test, not yet written.
+   * - R2
+     - Sixteen QPSK 1/3 1,536-bit bursts end together. The plan counted 108 circulants instead of
+       121, and with serial loads the last job ends past the 20,000-clock bound.
+     - medium
+     - The APP memory is double-buffered so that loads hide behind decoding, and the budget was
+       redone from the true row weights.
+     - Top-level load test, not yet written. Decoder cycle counts in the decoder testbench.
+   * - R3
+     - At 0.25 Msym/s, a watchdog armed at the end of the detection window fires up to 25,600
+       clocks after an early burst, and one armed at detection kills a long burst while it still
+       arrives.
+     - high
+     - The watchdog and the job deadline are armed at the detected burst end, with a bound of at
+       most 19,500 clocks.
+     - Context manager unit test. Top-level test at the window edges, not yet written.
+   * - R4
+     - A non-data-aided timing estimate at roll-off 0.25 and Es/N0 of −0.5 dB has about eight times
+       the modified Cramér-Rao bound and can slip a whole symbol.
+     - high
+     - Data-aided maximum-likelihood timing on the unique word, after the frequency cascade.
+     - Preamble estimator testbench.
+   * - R5
+     - An empty slot after a strong 16APSK burst with a one-symbol guard. Hypotheses that span the
+       burst's tail pass the detection test about 80% of the time.
+     - medium
+     - Hypotheses that start before the previous burst's detected end are excluded (margin revised
+       by D3).
+     - Preamble detector testbench.
+   * - R6
+     - A silent carrier, or an entry for a disabled carrier, fills its carrier queue and stops the
+       walk for every carrier. Entries never walked get no outcome.
+     - high
+     - Queued entries expire on slot missed or input stall, entries for disabled carriers are
+       invalid, and at each pulse the walk finishes the old bank before the swap.
+     - Scheduler unit test. Top-level test, not yet written.
+   * - R7
+     - A watchdog kill in the clock of a decoded outcome, or during a payload on a stalled output.
+       Two outcomes result, or a packet is cut off and merged with the next.
+     - high
+     - Single commit point, unit claims beat the watchdog, the framer claims before its first beat
+       and kills carry the generation.
+     - Context manager and framer unit tests. Formal proof of the commit, not yet written.
+   * - R8
+     - Without an end marker the walk reads the whole bank, so after reset 512 empty entries report
+       errors and a shorter plan inherits an older tail.
+     - high
+     - Per-bank entry count, frozen by the swap.
+     - Plan table and scheduler unit tests, top-level plan swap test.
+   * - R9
+     - A reused LLR region keeps the previous burst's values in the partly transmitted last column,
+       and the loader reads them as channel values.
+     - high
+     - The dematcher zero-fills to the end of the last column, and the decoder loads zero at and
+       beyond the transmitted end.
+     - Dematcher unit test.
+   * - D1
+     - A carrier goes silent, or is disabled, after its context was allocated. The watchdog is
+       never armed because no burst end is seen, so the slot gets no outcome and the context and
+       regions are held for ever.
+     - high
+     - The stall timeout also applies to started contexts, and a disabled carrier counts as
+       stalled. The context commits late (input stall), is killed and frees its regions.
+     - Context manager unit test.
+   * - D2
+     - All carriers pause for the stall timeout plus 600 clocks. Every queued entry expires, the walk
+       refills and expires the rest of the bank in about 500 clocks, and most reports overflow the
+       status FIFO.
+     - high
+     - An entry expires for input stall only after its slot has begun, and the walk pauses while
+       the outcome path cannot accept.
+     - Scheduler unit test.
+   * - D3
+     - Back-to-back bursts with a one-symbol guard, the first one symbol late and the second on
+       time. Excluding hypotheses up to one symbol past the first burst's end removes the second
+       burst's true start.
+     - high
+     - Only hypotheses that start more than half a symbol before the previous detected end are
+       excluded.
+     - Preamble detector testbench.
+   * - D4
+     - A partial first write to an LLR chunk reads and merges a word of the region's previous owner.
+       A double-bit upset left there ends the new burst with a memory error, and every later burst
+       in that region too.
+     - medium
+     - A burst's first write to a chunk writes zeros in the positions it does not cover without
+       reading. Only chunks the burst has already written are read and merged.
+     - Dematcher unit test.

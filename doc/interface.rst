@@ -1,0 +1,553 @@
+==========================================
+Roanne-BDM interface specification
+==========================================
+
+1. Function
+===========
+
+Roanne-BDM receives the time-multiplexed output of a digital channelizer for 16 carriers,
+demodulates every burst that the burst time plan schedules, decodes its LDPC code block and
+delivers the payload followed by a status word. Every scheduled slot ends in exactly one outcome,
+which is reported in the status FIFO and on the output stream. The block runs on one clock of
+96 MHz, which carries the aggregate of 48 Msym/s at two samples per symbol.
+
+This document specifies what is seen at the ports and registers. Numbers here are binding for the
+design and for its verification.
+
+2. Ports
+========
+
+The ports of ``rbd_top`` are listed in the following table. All signals are synchronous to
+``clk`` except ``rst_n``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 8 62
+
+   * - Port
+     - Dir
+     - Width
+     - Function
+   * - clk
+     - in
+     - 1
+     - Clock, 96 MHz
+   * - rst_n
+     - in
+     - 1
+     - Reset, active low, asserted asynchronously, released synchronously inside the block
+   * - s_axis_tvalid
+     - in
+     - 1
+     - Sample valid
+   * - s_axis_tready
+     - out
+     - 1
+     - Sample ready, low in reset and during the memory sweep, otherwise high
+   * - s_axis_tdata
+     - in
+     - 24
+     - Sample, I in bits 11:0 and Q in bits 23:12, two's complement
+   * - s_axis_tuser
+     - in
+     - 4
+     - Carrier tag of the sample
+   * - sf_pulse
+     - in
+     - 1
+     - Superframe pulse, high for one clock in the clock in which slot_count changes to the
+       first slot of a superframe
+   * - slot_count
+     - in
+     - 32
+     - Slot counter, a change marks a slot boundary
+   * - paddr
+     - in
+     - 16
+     - APB4 byte address
+   * - psel, penable, pwrite
+     - in
+     - 1
+     - APB4 control
+   * - pwdata
+     - in
+     - 32
+     - APB4 write data
+   * - pstrb
+     - in
+     - 4
+     - APB4 write strobes, a partial write is refused with pslverr
+   * - pprot
+     - in
+     - 3
+     - APB4 protection, ignored
+   * - pready
+     - out
+     - 1
+     - APB4 ready, low in reset and during the memory sweep
+   * - prdata
+     - out
+     - 32
+     - APB4 read data
+   * - pslverr
+     - out
+     - 1
+     - APB4 error response
+   * - m_axis_tvalid
+     - out
+     - 1
+     - Output beat valid
+   * - m_axis_tready
+     - in
+     - 1
+     - Output beat ready
+   * - m_axis_tdata
+     - out
+     - 64
+     - Payload bytes or status word
+   * - m_axis_tkeep
+     - out
+     - 8
+     - Valid bytes of the beat
+   * - m_axis_tlast
+     - out
+     - 1
+     - Last beat of a packet, set on every status word
+   * - m_axis_tuser
+     - out
+     - 1
+     - Set on the status word beat
+   * - irq
+     - out
+     - 1
+     - Level interrupt
+
+3. Clock, reset and memory sweep
+================================
+
+There is one clock domain. ``rst_n`` is synchronized inside the block. It is asserted
+asynchronously and released on the second rising edge of ``clk`` after it goes high.
+
+A reset clears every control register, every context, both plan entry counts, the status FIFO,
+the statistics and the error log. After the synchronized reset is released, every protected
+memory is swept to the all-zero codeword, so that neither scrubbing nor a read of an unwritten word
+reports an error. The LLR pool banks are swept in parallel, and the sweep takes 8,192 clocks plus a
+few clocks of pipeline.
+
+While reset is asserted and until the sweep has finished, ``s_axis_tready`` and ``pready`` are
+low. A sample offered in the first clock after reset is released is therefore not accepted until
+the sweep ends, and an APB access started in that clock is held in its access phase until
+``pready`` rises, then completes normally. No port accepts a transfer while the logic behind it is
+in reset or sweeping. There is a single reset domain, so a reset always resets the whole block.
+
+4. Time base
+============
+
+A change of ``slot_count`` between two clocks marks a slot boundary. ``sf_pulse`` is high in the
+clock in which ``slot_count`` changes to the first slot of a superframe. The slot index is
+``slot_count`` minus its value at the last superframe pulse, taken modulo 2\ :sup:`16`.
+
+Each carrier's samples are numbered by a running 32-bit sample count. The first sample of a
+carrier received after a slot boundary is sample 0 of that slot for the carrier, and its count is
+latched as the carrier's slot base. The nominal start of a burst is the slot base of its start slot
+plus twice its start offset in symbols. A burst may arrive up to 8 symbols before or after its
+nominal start.
+
+5. Burst time plan
+==================
+
+5.1 Entry layout
+----------------
+
+The plan holds up to 512 entries per bank. An entry is written as four 32-bit words. Each word is
+stored with its own SECDED(39,32) code, so a write never needs a read-modify-write. The fields of
+an entry are given in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 12 26 52
+
+   * - Word
+     - Bits
+     - Field
+     - Meaning
+   * - 0
+     - 15:0
+     - slot
+     - Start slot index within the superframe
+   * - 0
+     - 27:16
+     - offset
+     - Start offset within the slot, in the carrier's symbols
+   * - 0
+     - 31:28
+     - carrier
+     - Carrier number
+   * - 1
+     - 11:0
+     - data_len
+     - Data symbols D, 1 to 3,794
+   * - 1
+     - 13:12
+     - modulation
+     - 0 QPSK, 1 8PSK, 2 16APSK, 3 invalid
+   * - 1
+     - 17:14
+     - rate
+     - Code rate index 0 to 8 (1/5, 1/4, 1/3, 2/5, 1/2, 3/5, 2/3, 3/4, 4/5)
+   * - 1
+     - 25:18
+     - bytes
+     - Payload size in bytes, 32 to 192
+   * - 1
+     - 31:26
+     - reserved
+     - Must be zero
+   * - 2
+     - 15:0
+     - terminal
+     - Terminal identifier, copied to the report
+   * - 2
+     - 31:16
+     - amplitude
+     - Expected RMS amplitude of the burst's samples, UQ12.4 in LSB
+   * - 3
+     - 31:0
+     - reserved
+     - Must be zero
+
+Entries must be listed in start order and an offset must lie within its slot. The code rate index
+selects the 16APSK ring ratio and is reported. The effective code rate follows from the payload
+size and the burst length.
+
+5.2 Banks, counts and swap
+--------------------------
+
+There are two banks. One is active and is walked by the scheduler. The other is the shadow bank,
+which software writes. Each bank has an entry count. The scheduler walks the active bank from entry
+0 to its count, so entries beyond the count are never scheduled. Both counts are zero after reset.
+
+Software writes the shadow bank entries and the shadow count, then sets the swap request bit. The
+swap takes effect at the next superframe pulse. At that pulse the scheduler first finishes the old
+bank, and every entry not yet started is reported late (superframe ended) at one entry per clock.
+Then the banks are exchanged and the walk restarts at entry 0 of the new active bank. Bursts
+already started continue on the copy of their entry held in their context, so no slot ever uses
+entries from two plans. The swap freezes the count of the bank that becomes active.
+
+From the clock in which the swap request is set until the flush and the exchange have finished,
+writes to the shadow bank and to the shadow count are refused with ``pslverr`` and change nothing.
+The swap-pending and flushing status bits show this window. A swap-done interrupt is raised when
+the exchange happens. A superframe pulse with no swap pending still flushes the old entries and
+restarts the walk of the same bank.
+
+5.3 Validation
+--------------
+
+Each entry is corrected or flagged by its SECDED codes, then validated. An entry that fails ends
+with outcome memory error and the reason of the following table, takes no context and is reported
+like every other outcome.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Reason
+     - Condition
+   * - plan ECC
+     - A word of the entry has an uncorrectable error
+   * - plan range
+     - Modulation 3, rate index above 8, payload bytes outside 32 to 192, or a reserved bit set
+   * - plan carrier
+     - The carrier is disabled in the carrier enable register
+   * - plan length
+     - D is zero or the burst length L exceeds 4,096 symbols
+   * - plan rate
+     - The effective rate K'/E lies outside 1/5 to 4/5
+   * - plan overlap
+     - The nominal start lies before the end of the carrier's previous burst
+
+The rate rule rejects an entry whose code cannot carry its payload. The overlap rule keeps two
+contexts from reading the same samples as two bursts.
+
+6. Burst format
+===============
+
+6.1 Structure
+-------------
+
+A burst is a 64-symbol preamble followed by data segments of 32 symbols, each closed by a
+two-symbol pilot block. The last segment holds 1 to 32 data symbols and is also closed by a pilot
+block. The burst length is L = 64 + D + 2·ceil(D/32) symbols, at most 4,096, so D is at most
+3,794. Preamble, pilots and data have the same mean symbol energy. The samples are root-raised
+cosine matched-filter outputs with roll-off 0.25 at two samples per symbol.
+
+6.2 Unique word and pilots
+--------------------------
+
+The preamble is a QPSK unique word. Symbol k is exp(j(π/4 + q\ :sub:`k`·π/2)), where q\ :sub:`k`
+is given below in transmission order, 16 symbols a group.
+
+::
+
+    3321103331010320 0221021223331010 3233331210010213 0012310231003120
+
+The differential sequence q\ :sub:`k` − q\ :sub:`k−1` has an aperiodic autocorrelation peak of
+63 and a largest sidelobe magnitude of 4.12 over lags 1 to 8 symbols (16 half-symbols), which is
+23.7 dB below the peak. Both pilot symbols are exp(jπ/4).
+
+6.3 Constellations
+------------------
+
+Bit b0 is the first bit of a symbol in the interleaved bit sequence. Every constellation has unit
+mean energy.
+
+- QPSK is Gray mapped as ((1 − 2b0) + j(1 − 2b1))/√2.
+- 8PSK has its point m (0 to 7) at angle (2m + 1)π/8. The label of point m is the Gray code of m,
+  with b0 its most significant bit.
+- 16APSK has 4 points on an inner ring of radius R1 and 12 on an outer ring of radius R2 = γR1,
+  with 4R1² + 12R2² = 16. γ depends on the code rate index as given in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Code rate index
+     - γ
+     - UQ3.5 value
+   * - 0 to 6
+     - 3.15625
+     - 101
+   * - 7
+     - 2.84375
+     - 91
+   * - 8
+     - 2.75
+     - 88
+
+The 16APSK labels (b0 b1 b2 b3) are placed as in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Ring
+     - Labels at angles π/4, 3π/4, 5π/4, 7π/4 (inner) or π/12, 3π/12, ... 23π/12 (outer)
+   * - Inner
+     - 1100, 1110, 1111, 1101
+   * - Outer
+     - 0100, 0000, 1000, 1010, 0010, 0110, 0111, 0011, 1011, 1001, 0001, 0101
+
+7. Code
+=======
+
+7.1 Code parameters
+-------------------
+
+Each burst carries one code block of the NR base graph 2 LDPC code (3GPP TS 38.212, section
+5.3.2) with the NR CRC16 and rate matching. The parameters follow from the payload size A = 8 ·
+bytes and D as given in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Parameter
+     - Rule
+   * - K'
+     - A + 16
+   * - Kb
+     - 10 if K' > 640, 9 if K' > 560, 8 if K' > 192, else 6
+   * - Zc
+     - Smallest of 36, 40, 44, 48, 52, 56, 60, 64, 72, 80, 88, 96, 104, 112, 120, 128, 144, 160
+       with Kb·Zc ≥ K' (3GPP TS 38.212, Table 5.3.2-1)
+   * - K
+     - 10·Zc
+   * - F
+     - K − K' filler bits, codeword bits K' to K − 1
+   * - Ncb
+     - 50·Zc
+   * - Qm
+     - 2, 3 or 4 for QPSK, 8PSK or 16APSK
+   * - E
+     - Qm·D
+   * - rows
+     - max(4, floor(last/Zc) − 7), at most 42, where last = E + F − 1 if E + F ≤ Ncb and
+       Ncb − 1 otherwise
+
+The rows rule counts the base graph rows whose parity columns carry transmitted bits. Rows 0 to 3
+are always processed because their parity columns form the double-diagonal core. A row beyond the
+count sees no channel information on its parity column and sends zero messages, so omitting it is
+exact.
+
+7.2 CRC
+-------
+
+The CRC is gCRC16(D) = D\ :sup:`16` + D\ :sup:`12` + D\ :sup:`5` + 1 of 3GPP TS 38.212, section
+5.1, with the shift register initialized to zero. The payload bits a\ :sub:`0` to
+a\ :sub:`A−1` are followed by the 16 parity bits. Payload byte 0 holds a\ :sub:`0` to
+a\ :sub:`7` with a\ :sub:`0` as its most significant bit.
+
+7.3 Rate matching and interleaving
+----------------------------------
+
+Rate matching follows 3GPP TS 38.212, section 5.4.2.1, with redundancy version 0 (k0 = 0), no
+limited buffer (Ncb = N = 50·Zc) and filler bits skipped. The first 2·Zc codeword bits are
+punctured, so circular-buffer position p holds codeword bit 2·Zc + p. E bits are taken from the
+buffer, wrapping at Ncb. Bit interleaving follows section 5.4.2.2, so symbol j carries bits
+e\ :sub:`i·D + j` for i = 0 to Qm − 1, with i = 0 as b0. The same rule applies for Qm = 3.
+
+8. Detection
+============
+
+The detector searches 33 timing hypotheses at half-symbol spacing, from 8 symbols before to 8
+symbols after the nominal start, and frequency offsets up to ±5% of the symbol rate. A hypothesis
+passes when its differential correlation power exceeds the programmed detection factor times the
+square of the carrier's noise reference. The noise reference is the idle noise floor measured on
+samples outside every detection window, replaced by each decoded burst's noise estimate. A slot
+whose window has no passing hypothesis ends with outcome no burst.
+
+Hypotheses that start more than half a symbol before the detected end of the previous burst on the
+same carrier are excluded. This keeps a strong data tail from passing the test in an empty slot
+that follows it. The margin is half a symbol, not more, so that a burst that follows another with
+the one-symbol guard is still found at its true start when the first burst arrived late.
+
+9. Outcomes
+===========
+
+Every scheduled slot, that is every entry below the count of the bank walked in a superframe, ends
+in exactly one outcome with one reason. The outcome is committed at a single point. The first claim
+for a burst wins, and in one clock a unit's claim beats the watchdog. The outcomes and reasons are
+given in the following table, with their codes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 18 6 22 46
+
+   * - Code
+     - Outcome
+     - Code
+     - Reason
+     - Condition
+   * - 0
+     - decoded
+     - 0
+     - none
+     - Zero syndrome and CRC pass
+   * - 1
+     - CRC fail
+     - 0
+     - none
+     - Zero syndrome and CRC mismatch
+   * - 2
+     - not converged
+     - 1
+     - iteration maximum
+     - The iteration maximum register was reached
+   * - 2
+     - not converged
+     - 2
+     - iteration budget
+     - The carrier's share and the shared remainder of the superframe budget were reached
+   * - 2
+     - not converged
+     - 3
+     - iteration deadline
+     - Further iterations would pass the decode deadline
+   * - 3
+     - no burst
+     - 4
+     - detection
+     - No hypothesis passed the detection test
+   * - 4
+     - late
+     - 5
+     - no context
+     - No free context at the nominal start
+   * - 4
+     - late
+     - 6
+     - ring overrun
+     - The burst's samples were overwritten before they were read
+   * - 4
+     - late
+     - 7
+     - input stall
+     - The carrier delivered no sample for the stall timeout, or is disabled, after the entry's
+       slot began and before its burst end was reached
+   * - 4
+     - late
+     - 8
+     - queue deadline
+     - The decode deadline passed before the job started
+   * - 4
+     - late
+     - 9
+     - watchdog
+     - The watchdog bound passed after the detected burst end
+   * - 4
+     - late
+     - 10
+     - slot missed
+     - The entry's slot ended before the burst could start
+   * - 4
+     - late
+     - 11
+     - superframe ended
+     - The entry was not started when its superframe ended
+   * - 5
+     - memory error
+     - 12 to 17
+     - plan
+     - The entry failed validation (section 5.3)
+   * - 5
+     - memory error
+     - 18 to 21
+     - ring, symbol, LLR, decoder
+     - An uncorrectable error in that memory, or an access by a stale owner
+
+An input stall ends only entries whose slot has begun, so a short gap on the input ends the bursts
+that overlap it and no later ones. The watchdog of a burst is armed when the carrier's sample count
+reaches the detected burst end and fires after the programmed bound, at most 19,500 clocks, so every
+outcome is committed within 20,000 clocks of its burst's end. A silent carrier cannot hold a context,
+because the stall rule applies to started bursts too.
+
+An uncorrectable memory error ends only the burst that owns the word. A burst's first write to an
+LLR chunk never reads the old contents, so an error left in a free region by an earlier owner
+cannot end a later burst.
+
+10. Requests that meet
+======================
+
+Where two requests can meet on one address or resource, the outcome is given in the following
+table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 64
+
+   * - Requests in one clock or overlapping
+     - Outcome
+   * - APB write to the shadow bank and a swap
+     - A write accepted before the clock in which the swap request is set lands in the bank that
+       becomes active. From that clock until the exchange, shadow writes are refused with pslverr.
+   * - Swap request and superframe pulse in the same clock
+     - The swap is pending from that clock and takes effect at the same pulse, after the flush.
+       Software must set the request earlier to be sure of a given superframe.
+   * - Scrub write-back and a functional or APB write to the same word
+     - The write wins. A write that reaches the word after the scrubber read it cancels the
+       write-back.
+   * - Watchdog and a unit's outcome claim in the same clock
+     - The unit's claim is committed and the watchdog is ignored.
+   * - Two unit claims for one burst
+     - The first is committed. Claims in the same clock are taken in fixed port order, with the
+       CRC and framer port first. Later claims are dropped.
+   * - Kill and a unit holding the burst
+     - The kill carries the context and its generation. Each unit drops the burst at its next clock
+       and discards what it holds. A unit that sees a stale generation ignores the kill.
+   * - Framer claim and a kill
+     - A payload is sent only when the framer's claim was committed. A claim committed for the
+       framer is never followed by a kill, so a started packet always completes.
+   * - Status FIFO pop and a new report in the same clock
+     - Both happen. The level is unchanged.
+   * - Region release and grant in the same clock
+     - The released region is free for a grant from the next clock.

@@ -1,0 +1,79 @@
+#!/usr/bin/env bash
+# ============================================================================
+# mutants_run.sh : apply each mutant to a copy and run its test
+# ============================================================================
+set -u
+out=$1
+jobs=$2
+root=$(cd "$(dirname "$0")/.." && pwd)
+table=$root/dv/mutants/mutants.tsv
+active=$root/dv/mutants/active.txt
+waivers=$root/dv/mutants/waivers.tsv
+mkdir -p "$out"
+out=$(cd "$out" && pwd)
+[ -f "$table" ] || { echo "FAIL mutants: no table"; exit 1; }
+
+run_one() {
+  local id=$1 file=$2 line=$3 test=$4 old=$5 new=$6
+  local copy=$out/$id/src
+  rm -rf "$out/$id"
+  mkdir -p "$copy"
+  cp -r "$root/rtl" "$root/dv" "$root/scripts" "$copy/"
+  if ! python3 - "$copy/$file" "$line" "$old" "$new" <<'PY'
+import sys
+path, number, old, new = sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4]
+lines = open(path).read().split("\n")
+if old not in lines[number - 1]:
+    sys.exit(1)
+lines[number - 1] = lines[number - 1].replace(old, new, 1)
+open(path, "w").write("\n".join(lines))
+PY
+  then
+    echo "GONE $id ($file:$line no longer holds the old text)" >"$out/$id.result"
+    return
+  fi
+  "$copy/scripts/sim.sh" "$copy/dv/unit/$test" "$out/$id/run" >"$out/$id.log" 2>&1
+  local rc=$?
+  if [ ! -x "$out/$id/run/obj/sim" ]; then
+    echo "NOBUILD $id" >"$out/$id.result"
+  elif [ $rc -ne 0 ] || ! grep -q '^TEST PASSED' "$out/$id/run/run.log"; then
+    echo "KILLED $id by $test" >"$out/$id.result"
+  else
+    echo "SURVIVED $id ($file:$line) against $test" >"$out/$id.result"
+  fi
+}
+export -f run_one
+export out root
+
+rows=$(tail -n +2 "$table" | awk -F'\t' 'NF >= 7')
+selected=$(printf '%s\n' "$rows" | while IFS=$'\t' read -r id file line kind test old new; do
+  grep -qx "$test" "$active" 2>/dev/null && printf '%s\n' "$id"
+done)
+[ -n "$selected" ] || { echo "FAIL mutants: no active rows"; exit 1; }
+
+printf '%s\n' "$rows" | while IFS=$'\t' read -r id file line kind test old new; do
+  printf '%s\n' "$selected" | grep -qx "$id" || continue
+  printf '%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$test" "$old" "$new"
+done | xargs -0 -n 6 -P "$jobs" bash -c 'run_one "$@"' _
+
+killed=0
+survived=0
+other=0
+for id in $selected; do
+  result=$(cat "$out/$id.result" 2>/dev/null || echo "NORESULT $id")
+  echo "$result"
+  case $result in
+    KILLED*) killed=$((killed + 1)) ;;
+    SURVIVED*)
+      if grep -q "^$id	" "$waivers" 2>/dev/null; then
+        echo "  waived: $(grep "^$id	" "$waivers" | cut -f2)"
+        killed=$((killed + 1))
+      else
+        survived=$((survived + 1))
+      fi ;;
+    *) other=$((other + 1)) ;;
+  esac
+done
+waived=$(grep -c . "$waivers" 2>/dev/null || echo 0)
+echo "mutants: $killed passed, $((survived + other)) failed"
+[ $survived -eq 0 ] && [ $other -eq 0 ] && [ "$waived" -le 2 ]
