@@ -303,6 +303,34 @@ package rbd_pkg;
     logic                       last;
   } rbd_sym_t;
 
+  // Symbol buffer ports: timing engine writes, phase tracker reads; symbol
+  // index is the position in the burst, Q above I in the data word
+  typedef struct packed {
+    rbd_tag_t             tag;
+    logic [SREGION_W-1:0] region;
+    logic [SYMLEN_W-1:0]  index;
+    logic [IQ_W-1:0]      data;
+  } rbd_symbuf_wr_t;
+
+  typedef struct packed {
+    rbd_tag_t             tag;
+    logic [SREGION_W-1:0] region;
+    logic [SYMLEN_W-1:0]  index;
+  } rbd_symbuf_rd_t;
+
+  typedef struct packed {
+    rbd_tag_t        tag;
+    logic [IQ_W-1:0] data;
+    logic            error;  // uncorrectable or not owner
+  } rbd_symbuf_rsp_t;
+
+  // Per-context symbol progress broadcast: symbols written by the timing
+  // engine, or symbols released by the phase tracker
+  typedef struct packed {
+    rbd_tag_t            tag;
+    logic [SYMLEN_W-1:0] count;
+  } rbd_sym_count_t;
+
   // Demapper to dematcher, one symbol of qm LLRs; bit 0 of the label in llr[0]
   typedef struct packed {
     rbd_tag_t                               tag;
@@ -521,5 +549,100 @@ package rbd_pkg;
   localparam logic [31:0] RBD_ID = 32'h5242_4401;
 
   localparam int WATCHDOG_MAX = 19500;
+
+  // ==========================================================================
+  // Register fields
+  // ==========================================================================
+
+  localparam logic [15:0] REG_UNCORRECTED = 16'h0084;
+  localparam logic [15:0] REG_ERRLOG_LAST = 16'h017C;
+  localparam logic [15:0] REG_STATS_LAST = 16'h05FC;
+  localparam logic [15:0] PLAN_SHADOW_LAST = 16'h5FFC;
+  localparam logic [15:0] PLAN_ACTIVE_LAST = 16'h7FFC;
+
+  // REG_CTRL
+  localparam int CTRL_ENABLE_BIT = 0;
+  localparam int CTRL_SCRUB_BIT = 1;
+
+  // REG_LOOP
+  localparam int LOOP_KP_LSB = 0;  // 4 bits
+  localparam int LOOP_KI_LSB = 4;  // 4 bits
+
+  // REG_PLAN_CTRL
+  localparam int PLAN_SWAP_BIT = 0;  // W1S, reads as pending
+  localparam int PLAN_PENDING_BIT = 1;
+  localparam int PLAN_FLUSHING_BIT = 2;
+  localparam int PLAN_BANK_BIT = 3;  // index of the active bank
+
+  // REG_IRQ_STATUS and REG_IRQ_ENABLE
+  localparam int IRQ_STATUS_THRESH = 0;
+  localparam int IRQ_STATUS_OVERFLOW = 1;
+  localparam int IRQ_ERRLOG = 2;
+  localparam int IRQ_UNCORRECTABLE = 3;
+  localparam int IRQ_SWAP_DONE = 4;
+  localparam int IRQ_INPUT_ERROR = 5;
+  localparam int IRQ_W = 6;
+
+  // REG_ERRLOG_COUNT
+  localparam int ERRLOG_HELD_LSB = 0;  // 5 bits, entries held
+  localparam int ERRLOG_MISSED_LSB = 16;  // 16 bits, saturating
+
+  // Error log entry n: word 0 at REG_ERRLOG_BASE + 8n, word 1 at + 4
+  localparam int ERRLOG_ENTRIES = 16;
+  localparam int ELW0_ADDRESS_LSB = 0;  // 16 bits
+  localparam int ELW0_SYNDROME_LSB = 16;  // 8 bits
+  localparam int ELW0_MEM_LSB = 24;  // 3 bits, rbd_mem_e
+  localparam int ELW0_UNCORR_BIT = 27;
+  localparam int ELW1_CTX_LSB = 0;  // CTX_W bits
+  localparam int ELW1_GEN_LSB = 8;  // GEN_W bits
+
+  // ==========================================================================
+  // Status FIFO report, four 32-bit words
+  // ==========================================================================
+
+  localparam int REPORT_WORDS = 4;
+  localparam int REPORT_W = REPORT_WORDS * 32;
+
+  // Word 0
+  localparam int RW0_SLOT_LSB = 0;  // slot index in the superframe, 16 bits
+  localparam int RW0_TERMINAL_LSB = 16;  // 16 bits
+  // Word 1
+  localparam int RW1_CARRIER_LSB = 0;  // 4 bits
+  localparam int RW1_ENTRY_LSB = 4;  // plan entry, 9 bits
+  localparam int RW1_OUTCOME_LSB = 13;  // 3 bits
+  localparam int RW1_REASON_LSB = 16;  // 5 bits
+  localparam int RW1_ITER_LSB = 21;  // 6 bits
+  localparam int RW1_SLIPS_LSB = 27;  // 5 bits, saturating
+  // Word 2
+  localparam int RW2_ESN0_LSB = 0;  // dB, signed Q8.8
+  localparam int RW2_FREQ_LSB = 16;  // turns per symbol, signed Q0.16
+  // Word 3
+  localparam int RW3_TIMING_LSB = 0;  // samples from nominal start, signed Q8.8
+  localparam int RW3_POWER_LSB = 16;  // dB from expected, signed Q8.8
+
+  localparam int SLIPS_W = 5;
+
+  // ==========================================================================
+  // Output status word
+  // ==========================================================================
+
+  localparam int SW_SLOT_LSB = 0;  // slot index, 16 bits
+  localparam int SW_TERMINAL_LSB = 16;  // 16 bits
+  localparam int SW_CARRIER_LSB = 32;  // 4 bits
+  localparam int SW_OUTCOME_LSB = 36;  // 3 bits
+  localparam int SW_REASON_LSB = 39;  // 5 bits
+  localparam int SW_ITER_LSB = 44;  // 6 bits
+  localparam int SW_BYTES_LSB = 50;  // payload bytes sent ahead of it, 8 bits
+  localparam int SW_RSVD_LSB = 58;  // reserved, zero
+
+  // Report to framer, one status word per committed outcome
+  typedef struct packed {
+    rbd_tag_t         tag;
+    logic [OUT_W-1:0] word;
+  } rbd_status_beat_t;
+
+  // Measurement and memory error sources at the top level
+  localparam int NUM_METRIC_PORTS = 5;
+  localparam int NUM_MEM_PORTS = 5;
 
 endpackage

@@ -30,12 +30,17 @@ module rbd_secded_dec #(
   endfunction
 
   function automatic logic [DATA_W-1:0] check_mask(int bit_index);
-    logic [DATA_W-1:0] mask = '0;
-    for (int j = 0; j < DATA_W; j++) mask[j] = ((data_position(j) >> bit_index) & 1) == 1;
+    logic        [DATA_W-1:0] mask = '0;
+    int unsigned              position;
+    for (int j = 0; j < DATA_W; j++) begin
+      position = unsigned'(data_position(j));
+      mask[j]  = ((position >> bit_index) & 1) != 0;
+    end
     return mask;
   endfunction
 
   localparam int LAST_POSITION = data_position(DATA_W - 1);
+  localparam logic [HAMMING_W-1:0] LAST = LAST_POSITION[HAMMING_W-1:0];
 
   // ==========================================================================
   // Syndrome
@@ -56,11 +61,11 @@ module rbd_secded_dec #(
   end
 
   assign parity_error = ^code;
-  assign syndrome     = {parity_error, hamming_syndrome};
+  assign syndrome = {parity_error, hamming_syndrome};
 
   // A syndrome beyond the shortened code length can only come from three or
   // more flipped bits, so it is reported as uncorrectable.
-  assign position_valid = 32'(hamming_syndrome) <= LAST_POSITION;
+  assign position_valid = hamming_syndrome <= LAST;
 
   // ==========================================================================
   // Classification and correction

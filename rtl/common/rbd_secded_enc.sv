@@ -27,8 +27,12 @@ module rbd_secded_enc #(
   endfunction
 
   function automatic logic [DATA_W-1:0] check_mask(int bit_index);
-    logic [DATA_W-1:0] mask = '0;
-    for (int j = 0; j < DATA_W; j++) mask[j] = ((data_position(j) >> bit_index) & 1) == 1;
+    logic        [DATA_W-1:0] mask = '0;
+    int unsigned              position;
+    for (int j = 0; j < DATA_W; j++) begin
+      position = unsigned'(data_position(j));
+      mask[j]  = ((position >> bit_index) & 1) != 0;
+    end
     return mask;
   endfunction
 

@@ -1,0 +1,196 @@
+// ============================================================================
+// rbd_ram_1p.sv : single-port RAM wrapper
+// ============================================================================
+
+module rbd_ram_1p #(
+    parameter int WIDTH = 32,
+    parameter int DEPTH = 256,
+`ifdef RBD_SG13G2_MACROS
+    parameter bit USE_MACROS = 1'b1
+`else
+    parameter bit USE_MACROS = 1'b0
+`endif
+) (
+    input  logic                     clk,
+    input  logic                     en,
+    input  logic                     we,
+    input  logic [$clog2(DEPTH)-1:0] addr,
+    input  logic [        WIDTH-1:0] wdata,
+    output logic [        WIDTH-1:0] rdata
+);
+
+  localparam int ADDR_W = $clog2(DEPTH);
+
+  // Arrays up to this size stay as flops in every build
+  localparam int FLOP_LIMIT_BITS = 4096;
+
+  // ==========================================================================
+  // SG13G2 single-port macro shapes
+  // ==========================================================================
+
+  // Areas in square micrometres from the macro LEF sizes. Each macro is also
+  // charged a fixed overhead for its halo and power straps, so that a few
+  // large macros win over many small ones of equal area.
+  localparam int NUM_SHAPES = 18;
+  localparam int SHAPE_DEPTH[NUM_SHAPES] = '{
+      64,
+      256,
+      256,
+      256,
+      256,
+      256,
+      512,
+      512,
+      512,
+      512,
+      1024,
+      1024,
+      1024,
+      1024,
+      2048,
+      4096,
+      4096,
+      8192
+  };
+  localparam int SHAPE_WIDTH[NUM_SHAPES] = '{
+      64,
+      8,
+      16,
+      32,
+      48,
+      64,
+      8,
+      16,
+      32,
+      64,
+      8,
+      16,
+      32,
+      64,
+      64,
+      8,
+      16,
+      32
+  };
+  localparam int SHAPE_AREA[NUM_SHAPES] = '{
+      50489,
+      17547,
+      28127,
+      49488,
+      70850,
+      93181,
+      26138,
+      45309,
+      79720,
+      150102,
+      49419,
+      79674,
+      140183,
+      263946,
+      491634,
+      146413,
+      257609,
+      939915
+  };
+  localparam int MACRO_OVERHEAD = 20000;
+
+  function automatic int best_shape();
+    int best_cost = -1;
+    int count;
+    int cost;
+    int best = 0;
+    for (int s = 0; s < NUM_SHAPES; s++) begin
+      count = ((WIDTH + SHAPE_WIDTH[s] - 1) / SHAPE_WIDTH[s]) *
+          ((DEPTH + SHAPE_DEPTH[s] - 1) / SHAPE_DEPTH[s]);
+      cost = count * (SHAPE_AREA[s] + MACRO_OVERHEAD);
+      if (best_cost < 0 || cost < best_cost) begin
+        best_cost = cost;
+        best      = s;
+      end
+    end
+    return best;
+  endfunction
+
+  if (USE_MACROS && WIDTH * DEPTH > FLOP_LIMIT_BITS) begin : g_macro
+
+    // ========================================================================
+    // Macro tiling
+    // ========================================================================
+
+    localparam int SHAPE = best_shape();
+    localparam int MACRO_DEPTH = SHAPE_DEPTH[SHAPE];
+    localparam int MACRO_WIDTH = SHAPE_WIDTH[SHAPE];
+    localparam int MACRO_ADDR_W = $clog2(MACRO_DEPTH);
+    localparam int COLUMNS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
+    localparam int ROWS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
+    localparam int ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
+    localparam int PADDED_W = COLUMNS * MACRO_WIDTH;
+
+    logic [MACRO_ADDR_W-1:0]               macro_addr;
+    logic [       ROW_W-1:0]               row;
+    logic [       ROW_W-1:0]               read_row;
+    logic [    PADDED_W-1:0]               padded_wdata;
+    logic [        ROWS-1:0][PADDED_W-1:0] row_rdata;
+
+    if (ROWS > 1) begin : g_rows
+      assign macro_addr = addr[MACRO_ADDR_W-1:0];
+      assign row        = addr[ADDR_W-1:MACRO_ADDR_W];
+    end else begin : g_one_row
+      assign macro_addr = MACRO_ADDR_W'(addr);
+      assign row        = '0;
+    end
+
+    assign padded_wdata = PADDED_W'(wdata);
+
+    for (genvar r = 0; r < ROWS; r++) begin : g_row
+      for (genvar c = 0; c < COLUMNS; c++) begin : g_column
+        rbd_sram_1p_cell #(
+            .DEPTH(MACRO_DEPTH),
+            .WIDTH(MACRO_WIDTH)
+        ) tile (
+            .clk  (clk),
+            .en   (en && row == ROW_W'(r)),
+            .we   (we),
+            .addr (macro_addr),
+            .wdata(padded_wdata[c*MACRO_WIDTH+:MACRO_WIDTH]),
+            .rdata(row_rdata[r][c*MACRO_WIDTH+:MACRO_WIDTH])
+        );
+      end
+    end
+
+    // Row of the last read, so rdata holds like a single macro
+    always_ff @(posedge clk) begin
+      if (en && !we) read_row <= row;
+    end
+
+    assign rdata = WIDTH'(row_rdata[read_row]);
+
+  end else begin : g_flops
+
+    // ========================================================================
+    // Behavioural array
+    // ========================================================================
+
+    // rdata changes only after a read and holds through writes and idle clocks
+    logic [WIDTH-1:0] memory[DEPTH];
+
+    always_ff @(posedge clk) begin
+      if (en && we) memory[addr] <= wdata;
+      if (en && !we) rdata <= memory[addr];
+    end
+
+  end
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  localparam int unsigned DEPTH_LIMIT = unsigned'(DEPTH);
+
+  assert property (@(posedge clk) en |-> 32'(addr) < DEPTH_LIMIT);
+  assert property (@(posedge clk) !$isunknown(en));
+  assert property (@(posedge clk) en |-> !$isunknown({we, addr}));
+`endif
+
+endmodule
