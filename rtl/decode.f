@@ -1,0 +1,4 @@
+rtl/decode/rbd_decode_pkg.sv
+rtl/decode/rbd_llr_pool.sv
+rtl/decode/rbd_dematcher.sv
+rtl/decode/rbd_job_queue.sv

@@ -1,0 +1,476 @@
+// ============================================================================
+// rbd_llr_pool.sv : banked LLR regions with SECDED and scrubbing
+// ============================================================================
+
+module rbd_llr_pool
+  import rbd_pkg::*;
+  import rbd_decode_pkg::*;
+#(
+    parameter rbd_cfg_t CFG            = RBD_CFG_DEFAULT,
+    parameter type      chunk_req_t    = rbd_decode_pkg::rbd_chunk_req_t,
+    parameter type      chunk_rsp_t    = rbd_decode_pkg::rbd_chunk_rsp_t,
+    parameter type      load_req_t     = rbd_pkg::rbd_llr_load_req_t,
+    parameter type      load_rsp_t     = rbd_pkg::rbd_llr_load_rsp_t,
+    parameter type      mem_event_t    = rbd_pkg::rbd_mem_event_t,
+    parameter type      region_event_t = rbd_pkg::rbd_region_event_t
+) (
+    input  logic          clk,
+    input  logic          rst_n,
+    input  rbd_ctrl_t     ctrl,
+    input  logic          region_event_valid,
+    input  region_event_t region_event,
+    input  logic          chunk_req_valid,
+    output logic          chunk_req_ready,
+    input  chunk_req_t    chunk_req,
+    output logic          chunk_rsp_valid,
+    output chunk_rsp_t    chunk_rsp,
+    input  logic          load_req_valid,
+    output logic          load_req_ready,
+    input  load_req_t     load_req,
+    output logic          load_rsp_valid,
+    output load_rsp_t     load_rsp,
+    output logic          mem_event_valid,
+    input  logic          mem_event_ready,
+    output mem_event_t    mem_event,
+    output logic          sweep_done
+);
+
+  // ==========================================================================
+  // Geometry
+  // ==========================================================================
+
+  localparam int BANKS = LOAD_LLRS / CHUNK_LLRS;
+  localparam int BANK_W = $clog2(BANKS);
+  localparam int REGIONS = int'(CFG.LLR_REGIONS);
+  localparam int REGION_W = $clog2(REGIONS);
+  localparam int ROWS = int'(CFG.LLR_REGION) / LOAD_LLRS;
+  localparam int ROW_W = $clog2(ROWS);
+  localparam int DEPTH = REGIONS * ROWS;
+  localparam int ADDR_W = REGION_W + ROW_W;
+  localparam int CHECK_W = $clog2(CHUNK_W + $clog2(CHUNK_W) + 1) + 1;
+  localparam int CODE_W = CHUNK_W + CHECK_W;
+  localparam int EVENT_FIFO_DEPTH = 4;
+
+  localparam logic [ADDR_W-1:0] LAST_ADDR = ADDR_W'(DEPTH - 1);
+  localparam int EVENT_LEVEL_W = $clog2(EVENT_FIFO_DEPTH + 1);
+  localparam logic [EVENT_LEVEL_W-1:0] EVENT_LEVEL_MAX = EVENT_LEVEL_W'(EVENT_FIFO_DEPTH);
+
+  typedef logic [ADDR_W-1:0] addr_t;
+  typedef logic [CODE_W-1:0] code_t;
+  typedef logic [CHUNK_W-1:0] chunk_bits_t;
+
+  // ==========================================================================
+  // Owner table
+  // ==========================================================================
+
+  logic     [REGIONS-1:0] owner_valid;
+  rbd_tag_t               owner_tag   [REGIONS];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      owner_valid <= '0;
+    end else if (region_event_valid && region_event.region.pool == POOL_LLR) begin
+      owner_valid[region_event.region.region[REGION_W-1:0]] <= region_event.grant;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (region_event_valid && region_event.region.pool == POOL_LLR && region_event.grant) begin
+      owner_tag[region_event.region.region[REGION_W-1:0]] <= region_event.region.tag;
+    end
+  end
+
+  logic load_owner_ok;
+  logic chunk_owner_ok;
+
+  assign load_owner_ok = owner_valid[load_req.region[REGION_W-1:0]] &&
+      owner_tag[load_req.region[REGION_W-1:0]] == load_req.tag;
+  assign chunk_owner_ok = owner_valid[chunk_req.region[REGION_W-1:0]] &&
+      owner_tag[chunk_req.region[REGION_W-1:0]] == chunk_req.tag;
+
+  // ==========================================================================
+  // Sweep after reset
+  // ==========================================================================
+
+  logic  sweeping;
+  addr_t sweep_addr;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sweeping   <= 1'b1;
+      sweep_addr <= '0;
+    end else if (sweeping) begin
+      sweep_addr <= sweep_addr + 1'b1;
+      if (sweep_addr == LAST_ADDR) sweeping <= 1'b0;
+    end
+  end
+
+  assign sweep_done = !sweeping;
+
+  // ==========================================================================
+  // Port arbitration
+  // ==========================================================================
+
+  // The loader takes every bank, so any load request holds the dematcher
+  logic               load_fire;
+  logic               chunk_fire;
+  logic  [BANK_W-1:0] chunk_bank;
+  addr_t              load_addr;
+  addr_t              chunk_addr;
+  code_t              chunk_code;
+
+  assign load_req_ready  = !sweeping;
+  assign chunk_req_ready = !sweeping && !load_req_valid;
+  assign load_fire       = load_req_valid && load_req_ready;
+  assign chunk_fire      = chunk_req_valid && chunk_req_ready;
+  assign chunk_bank      = chunk_req.chunk[BANK_W-1:0];
+  assign load_addr       = {load_req.region[REGION_W-1:0], load_req.row[ROW_W-1:0]};
+  assign chunk_addr      = {chunk_req.region[REGION_W-1:0], chunk_req.chunk[BANK_W+:ROW_W]};
+
+  rbd_secded_enc #(
+      .DATA_W(CHUNK_W)
+  ) u_chunk_enc (
+      .data(chunk_bits_t'(chunk_req.data)),
+      .code(chunk_code)
+  );
+
+  // ==========================================================================
+  // Banks
+  // ==========================================================================
+
+  typedef enum logic [1:0] {
+    READ_NONE  = 2'd0,
+    READ_LOAD  = 2'd1,
+    READ_CHUNK = 2'd2,
+    READ_SCRUB = 2'd3
+  } read_kind_e;
+
+  read_kind_e               stage1_kind    [BANKS];
+  addr_t                    stage1_addr    [BANKS];
+  read_kind_e               stage2_kind    [BANKS];
+  addr_t                    stage2_addr    [BANKS];
+  logic                     stage2_hit     [BANKS];
+  logic       [CHUNK_W-1:0] stage2_data    [BANKS];
+  logic       [CHECK_W-1:0] stage2_syndrome[BANKS];
+  logic                     stage2_single  [BANKS];
+  logic                     stage2_double  [BANKS];
+  logic                     writeback_valid[BANKS];
+  addr_t                    writeback_addr [BANKS];
+  code_t                    writeback_code [BANKS];
+  addr_t                    scrub_addr     [BANKS];
+  logic                     bank_write     [BANKS];
+  addr_t                    bank_write_addr[BANKS];
+
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
+
+    logic                ram_en;
+    logic                ram_we;
+    addr_t               ram_addr;
+    code_t               ram_wdata;
+    code_t               ram_rdata;
+    logic                chunk_here;
+    logic                busy;
+    logic                scrub_read;
+    logic                scrub_write;
+    logic                scrub_idle;
+    logic  [CHUNK_W-1:0] decoded;
+    logic  [CHECK_W-1:0] syndrome;
+    logic                single_error;
+    logic                double_error;
+    code_t               corrected_code;
+
+    localparam logic [BANK_W-1:0] BANK_INDEX = BANK_W'(bank);
+
+    assign chunk_here = chunk_fire && chunk_bank == BANK_INDEX;
+    assign busy = sweeping || load_fire || chunk_here;
+    assign scrub_write = !busy && writeback_valid[bank];
+    assign scrub_idle  = stage1_kind[bank] != READ_SCRUB && stage2_kind[bank] != READ_SCRUB &&
+        !writeback_valid[bank];
+    assign scrub_read = !busy && ctrl.scrub_enable && scrub_idle;
+
+    // Bank port
+    always_comb begin
+      ram_en    = 1'b0;
+      ram_we    = 1'b0;
+      ram_addr  = scrub_addr[bank];
+      ram_wdata = '0;
+      if (sweeping) begin
+        ram_en   = 1'b1;
+        ram_we   = 1'b1;
+        ram_addr = sweep_addr;
+      end else if (load_fire) begin
+        ram_en   = 1'b1;
+        ram_addr = load_addr;
+      end else if (chunk_here) begin
+        ram_en    = !chunk_req.write || chunk_owner_ok;
+        ram_we    = chunk_req.write;
+        ram_addr  = chunk_addr;
+        ram_wdata = chunk_code;
+      end else if (scrub_write) begin
+        ram_en    = 1'b1;
+        ram_we    = 1'b1;
+        ram_addr  = writeback_addr[bank];
+        ram_wdata = writeback_code[bank];
+      end else if (scrub_read) begin
+        ram_en = 1'b1;
+      end
+    end
+
+    assign bank_write[bank]      = chunk_here && chunk_req.write && chunk_owner_ok;
+    assign bank_write_addr[bank] = chunk_addr;
+
+    rbd_ram_1p #(
+        .WIDTH(CODE_W),
+        .DEPTH(DEPTH)
+    ) u_ram (
+        .clk  (clk),
+        .en   (ram_en),
+        .we   (ram_we),
+        .addr (ram_addr),
+        .wdata(ram_wdata),
+        .rdata(ram_rdata)
+    );
+
+    // Read pipeline
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        stage1_kind[bank] <= READ_NONE;
+        stage2_kind[bank] <= READ_NONE;
+      end else begin
+        if (load_fire) stage1_kind[bank] <= READ_LOAD;
+        else if (chunk_here && !chunk_req.write) stage1_kind[bank] <= READ_CHUNK;
+        else if (scrub_read) stage1_kind[bank] <= READ_SCRUB;
+        else stage1_kind[bank] <= READ_NONE;
+        stage2_kind[bank] <= stage1_kind[bank];
+      end
+    end
+
+    rbd_secded_dec #(
+        .DATA_W(CHUNK_W)
+    ) u_dec (
+        .code        (ram_rdata),
+        .data        (decoded),
+        .syndrome    (syndrome),
+        .single_error(single_error),
+        .double_error(double_error)
+    );
+
+    always_ff @(posedge clk) begin
+      stage1_addr[bank]     <= ram_addr;
+      stage2_addr[bank]     <= stage1_addr[bank];
+      stage2_hit[bank]      <= bank_write[bank] && bank_write_addr[bank] == stage1_addr[bank];
+      stage2_data[bank]     <= decoded;
+      stage2_syndrome[bank] <= syndrome;
+      stage2_single[bank]   <= single_error && stage1_kind[bank] != READ_NONE;
+      stage2_double[bank]   <= double_error && stage1_kind[bank] != READ_NONE;
+    end
+
+    // Scrub write-back
+    rbd_secded_enc #(
+        .DATA_W(CHUNK_W)
+    ) u_scrub_enc (
+        .data(stage2_data[bank]),
+        .code(corrected_code)
+    );
+
+    // A dematcher write that lands on the word after the scrub read cancels
+    // the write-back, because the word then holds newer data.
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        writeback_valid[bank] <= 1'b0;
+        scrub_addr[bank]      <= '0;
+      end else begin
+        if (scrub_read && !scrub_write) scrub_addr[bank] <= scrub_addr[bank] + 1'b1;
+        if (stage2_kind[bank] == READ_SCRUB && stage2_single[bank] && !stage2_hit[bank] &&
+            !(bank_write[bank] && bank_write_addr[bank] == stage2_addr[bank])) begin
+          writeback_valid[bank] <= 1'b1;
+        end else if (scrub_write) begin
+          writeback_valid[bank] <= 1'b0;
+        end else if (bank_write[bank] && bank_write_addr[bank] == writeback_addr[bank]) begin
+          writeback_valid[bank] <= 1'b0;
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (stage2_kind[bank] == READ_SCRUB && stage2_single[bank]) begin
+        writeback_addr[bank] <= stage2_addr[bank];
+        writeback_code[bank] <= corrected_code;
+      end
+    end
+
+  end
+
+  // ==========================================================================
+  // Access details along the pipeline
+  // ==========================================================================
+
+  rbd_tag_t              stage1_load_tag;
+  logic                  stage1_load_ok;
+  rbd_tag_t              stage2_load_tag;
+  logic                  stage2_load_ok;
+  logic                  stage1_chunk_valid;
+  rbd_tag_t              stage1_chunk_tag;
+  logic                  stage1_chunk_write;
+  logic                  stage1_chunk_ok;
+  logic     [BANK_W-1:0] stage1_chunk_bank;
+  logic                  stage2_chunk_valid;
+  rbd_tag_t              stage2_chunk_tag;
+  logic                  stage2_chunk_write;
+  logic                  stage2_chunk_ok;
+  logic     [BANK_W-1:0] stage2_chunk_bank;
+  logic                  stage1_load_valid;
+  logic                  stage2_load_valid;
+  addr_t                 stage1_access_addr;
+  addr_t                 stage2_access_addr;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stage1_load_valid  <= 1'b0;
+      stage2_load_valid  <= 1'b0;
+      stage1_chunk_valid <= 1'b0;
+      stage2_chunk_valid <= 1'b0;
+    end else begin
+      stage1_load_valid  <= load_fire;
+      stage2_load_valid  <= stage1_load_valid;
+      stage1_chunk_valid <= chunk_fire;
+      stage2_chunk_valid <= stage1_chunk_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    stage1_load_tag    <= load_req.tag;
+    stage1_load_ok     <= load_owner_ok;
+    stage2_load_tag    <= stage1_load_tag;
+    stage2_load_ok     <= stage1_load_ok;
+    stage1_chunk_tag   <= chunk_req.tag;
+    stage1_chunk_write <= chunk_req.write;
+    stage1_chunk_ok    <= chunk_owner_ok;
+    stage1_chunk_bank  <= chunk_bank;
+    stage2_chunk_tag   <= stage1_chunk_tag;
+    stage2_chunk_write <= stage1_chunk_write;
+    stage2_chunk_ok    <= stage1_chunk_ok;
+    stage2_chunk_bank  <= stage1_chunk_bank;
+    stage1_access_addr <= load_fire ? load_addr : chunk_addr;
+    stage2_access_addr <= stage1_access_addr;
+  end
+
+  // ==========================================================================
+  // Responses
+  // ==========================================================================
+
+  logic load_uncorrectable;
+
+  always_comb begin
+    load_uncorrectable = 1'b0;
+    for (int bank = 0; bank < BANKS; bank++) begin
+      load_uncorrectable |= stage2_double[bank];
+    end
+  end
+
+  always_comb begin
+    load_rsp_valid = stage2_load_valid;
+    load_rsp       = '0;
+    load_rsp.tag   = stage2_load_tag;
+    load_rsp.error = !stage2_load_ok || load_uncorrectable;
+    if (stage2_load_ok) begin
+      for (int bank = 0; bank < BANKS; bank++) begin
+        load_rsp.llr[bank*CHUNK_LLRS+:CHUNK_LLRS] = rbd_chunk_t'(stage2_data[bank]);
+      end
+    end
+  end
+
+  always_comb begin
+    chunk_rsp_valid = stage2_chunk_valid;
+    chunk_rsp = '0;
+    chunk_rsp.tag = stage2_chunk_tag;
+    chunk_rsp.write = stage2_chunk_write;
+    chunk_rsp.error = !stage2_chunk_ok || (!stage2_chunk_write && stage2_double[stage2_chunk_bank]);
+    if (stage2_chunk_ok && !stage2_chunk_write)
+      chunk_rsp.data = rbd_chunk_t'(stage2_data[stage2_chunk_bank]);
+  end
+
+  // ==========================================================================
+  // Memory events
+  // ==========================================================================
+
+  // One event per clock is logged. Uncorrectable errors and blocked accesses
+  // go first, and an event that finds the queue full is dropped.
+  logic                           event_valid;
+  mem_event_t                     event_data;
+  logic                           event_ready;
+  logic       [EVENT_LEVEL_W-1:0] event_level;
+
+  always_comb begin
+    event_valid    = 1'b0;
+    event_data     = '0;
+    event_data.mem = MEM_LLR;
+
+    for (int bank = BANKS - 1; bank >= 0; bank--) begin
+      if (stage2_single[bank]) begin
+        event_valid              = 1'b1;
+        event_data.uncorrectable = 1'b0;
+        event_data.address       = 16'({stage2_addr[bank], BANK_W'(bank)});
+        event_data.syndrome      = 8'(stage2_syndrome[bank]);
+        event_data.tag           = owner_tag[stage2_addr[bank][ROW_W+:REGION_W]];
+      end
+    end
+
+    for (int bank = BANKS - 1; bank >= 0; bank--) begin
+      if (stage2_double[bank]) begin
+        event_valid              = 1'b1;
+        event_data.uncorrectable = 1'b1;
+        event_data.address       = 16'({stage2_addr[bank], BANK_W'(bank)});
+        event_data.syndrome      = 8'(stage2_syndrome[bank]);
+        event_data.tag           = owner_tag[stage2_addr[bank][ROW_W+:REGION_W]];
+      end
+    end
+
+    if (stage2_chunk_valid && !stage2_chunk_ok) begin
+      event_valid              = 1'b1;
+      event_data.uncorrectable = 1'b1;
+      event_data.address       = 16'({stage2_access_addr, stage2_chunk_bank});
+      event_data.syndrome      = '0;
+      event_data.tag           = stage2_chunk_tag;
+    end
+
+    if (stage2_load_valid && !stage2_load_ok) begin
+      event_valid              = 1'b1;
+      event_data.uncorrectable = 1'b1;
+      event_data.address       = 16'({stage2_access_addr, BANK_W'(0)});
+      event_data.syndrome      = '0;
+      event_data.tag           = stage2_load_tag;
+    end
+  end
+
+  rbd_fifo #(
+      .T    (mem_event_t),
+      .DEPTH(EVENT_FIFO_DEPTH)
+  ) u_event_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (event_valid && event_ready),
+      .in_ready (event_ready),
+      .in_data  (event_data),
+      .out_valid(mem_event_valid),
+      .out_ready(mem_event_ready),
+      .out_data (mem_event),
+      .level    (event_level)
+  );
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  assert property (@(posedge clk) disable iff (!rst_n) sweeping |-> !load_fire && !chunk_fire);
+  assert property (@(posedge clk) disable iff (!rst_n) load_fire |-> !chunk_fire);
+  assert property (@(posedge clk) disable iff (!rst_n) load_fire |=> ##1 load_rsp_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) chunk_fire |=> ##1 chunk_rsp_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) !(load_rsp_valid && chunk_rsp_valid));
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(sweeping) |-> sweep_addr == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) !sweeping |=> !sweeping);
+  assert property (@(posedge clk) disable iff (!rst_n) event_level <= EVENT_LEVEL_MAX);
+`endif
+
+endmodule
