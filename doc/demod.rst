@@ -1,0 +1,225 @@
+===============================
+Roanne-BDM demodulator back end
+===============================
+
+1. Design
+=========
+
+The demodulator back end takes a burst from the preamble estimate to soft bits. The timing engine
+interpolates the burst from the sample ring and writes one symbol per symbol period into the
+burst's region of the symbol buffer. The phase tracker reads the region, removes frequency and
+phase, and passes the symbols to the demapper, which estimates amplitude and Es/N0 and forms one
+LLR beat per data symbol. All four units serve every context and keep per-context state in RAM or
+in small flop tables indexed by context number.
+
+The modules are listed in the following table. The package rbd_phase_tracker_pkg holds the
+tracker's state words and burst geometry.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Module
+     - Function
+   * - rbd_timing
+     - Cubic Farrow interpolation, Gardner detector, proportional-integral loop, gain to
+       SYMBOL_RMS
+   * - rbd_symbuf
+     - 32 regions of 256 symbols with SECDED, owner check, scrubbing and sweep
+   * - rbd_phase_tracker
+     - NCO derotation, pilot block phases, smoothing, interpolation and slip repair
+   * - rbd_demapper
+     - Data-aided amplitude and Es/N0, normalization, max-log LLRs, burst metrics
+   * - rbd_demapper_llr
+     - Normalization, distance metrics, per-bit minima and LLR scaling
+   * - rbd_demapper_metrics
+     - Es/N0, power and noise reports through log and power-of-two tables
+   * - rbd_phase_tracker_cursor
+     - Symbol position, smoothing radius and emission order of a tracker job
+   * - rbd_phase_tracker_cordic
+     - Derotation, pilot accumulation and block angle
+   * - rbd_phase_tracker_step
+     - Unwrapping, slip test and drift of each block phase
+
+2. Symbol flow between the units
+================================
+
+A symbol is addressed by its position in the burst, counted from the first preamble symbol. The
+region holds the position modulo 256. The timing engine broadcasts the number of symbols written
+(``sym_written``) after each write, and the tracker broadcasts the lowest position it still needs
+(``sym_freed``). The timing engine writes position n only while n is below the freed count plus
+256, so a full region stalls that context and the ring absorbs the delay.
+
+The broadcasts and streams that join the units are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 18 58
+
+   * - Signal
+     - Type
+     - Meaning
+   * - symbuf_wr
+     - rbd_symbuf_wr_t
+     - Timing engine to buffer, one symbol with its tag, region and position
+   * - symbuf_rd, symbuf_rsp
+     - rbd_symbuf_rd_t, rbd_symbuf_rsp_t
+     - Tracker reads, answered two clocks later with no ready, in request order
+   * - sym_written
+     - rbd_sym_count_t
+     - Symbols of the context written so far
+   * - sym_freed
+     - rbd_sym_count_t
+     - Lowest position the tracker still needs
+   * - est_valid, est_ready, est
+     - rbd_est_t
+     - Consumed by the timing engine; the tracker watches the same handshake for the frequency
+       and phase
+   * - sym
+     - rbd_sym_t
+     - Tracker to demapper
+   * - llr
+     - rbd_llr_beat_t
+     - Demapper to dematcher
+
+The timing engine takes the carrier, length and amplitude from ``est.desc`` and asks for its
+symbol region when it accepts the estimate, a few clocks ahead of the first symbol.
+
+3. Timing engine
+================
+
+The on-time strobe of symbol k starts at ``start_sample + start_frac / 256`` and the mid-point
+strobe lies one sample earlier. Both are cubic Lagrange interpolants of four ring samples,
+evaluated in Farrow form by three Horner steps. The Gardner error is
+Re{y*(k - 1/2) (y(k) - y(k - 1))}, positive when the strobes are late, and the next strobe is
+placed two samples on, less the loop output. The loop output is the error shifted right by
+``ctrl.loop_kp_shift`` plus an integrator fed by the error shifted by ``ctrl.loop_ki_shift``, and it
+is limited to half a sample. A shift of 15 turns its path off, so the strobes then follow the
+feedforward estimate exactly.
+
+The gain is 512 x 16 / ``desc.amplitude``, formed once per burst from rbd_reciprocal. A job
+handles one symbol of one context and may read one ring word, which it requests only when the
+carrier's ``sample_count`` covers the whole word. The engine issues one job per clock over all
+contexts, and a context waits for its previous job, which takes ten clocks. A ring response
+with status overrun or ECC ends the context with a claim (late with ring overrun, or memory error
+with ring ECC).
+
+4. Symbol buffer
+================
+
+The buffer holds 32 regions of 256 words of 24 data bits and 6 check bits (SECDED with the
+check width of rbd_secded_enc). It accepts one write and one read per clock and answers a read two
+clocks later. Every access is checked against the owner table, which follows the region grant and
+release events. An access from another context or a stale generation is dropped, a read returns
+``error``, and the access is logged as an uncorrectable event with syndrome 0xFF. A single-bit
+error is corrected in flight and logged. A double-bit error is logged, flagged in the response and
+claimed as memory error (symbol buffer ECC) for the owner.
+
+After reset the buffer writes the all-zero code word to all 8,192 words, which takes 8,192 clocks,
+and holds both ready signals low until ``sweep_done``. With ``ctrl.scrub_enable`` set, the scrubber
+reads one word in each clock without a functional read, writes a corrected word back in a clock
+without a functional write, and abandons the write-back if a functional write reached the word
+after its read.
+
+5. Phase tracker
+================
+
+The tracker derotates symbol n by the NCO phase ``phase0 + freq x n``, where ``phase0`` moves the
+estimator's phase from the preamble centre (symbol 31.5) to symbol 0. It measures the preamble
+phase over the unique word and the phase of each pilot block, and it unwraps each block phase
+against the previous one. A block step that differs from the drift by more than the modulation's
+threshold is a slip. The thresholds are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Modulation
+     - Threshold
+     - Turns, Q0.16
+   * - QPSK
+     - pi/4
+     - 8192
+   * - 8PSK
+     - pi/8
+     - 4096
+   * - 16APSK
+     - pi/12
+     - 2731
+
+The drift is an exponential average of the accepted steps between pilot blocks, with weight 1/2.
+The smoothed phase of block j is the mean of the unwrapped phases over j - r to j + r, where r is
+the largest radius up to 4 that stays inside the burst and does not cross a slip. A data symbol
+takes the straight line between the smoothed phases of the blocks on either side of its segment,
+with the preamble phase as the block before the first segment. In a segment closed by a slip each
+half takes the phase of its nearer block.
+
+Symbols leave in this order: the 64 preamble symbols, the pilots of blocks 0 to 4, then each
+segment's data followed by the pilots of the block five segments ahead. The last data symbol
+carries ``last``. After it the tracker releases the region and reports MET_SLIPS once.
+
+6. Demapper
+===========
+
+Over the preamble and every pilot before the first data symbol (N symbols, known symbols s) the
+demapper sums C = sqrt(2) sum Re(y s*) and E = sum abs(y)^2. The estimates are A = C / (sqrt(2) N),
+noise power (2NE - C^2) / (2N^2) and Es/N0 = C^2 / (2NE - C^2), formed with two reciprocals at the
+first data symbol. Data symbols are scaled to the unit constellation, and each LLR is the
+difference of the smallest squared distances to the points with the bit at 1 and at 0, times
+Es/N0. The LLR unit is 1/4, so an LLR of 4 is one nat, and values saturate at +-31. Entries above
+qm are zero.
+
+The 16APSK radii come from ``desc.ring_ratio`` through a 256-entry table built at elaboration. The
+metrics are sent once per burst, in the order listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 60
+
+   * - Metric
+     - Format
+     - Value
+   * - MET_ESN0
+     - Q8.8 dB
+     - 10 log10(C^2 / (2NE - C^2))
+   * - MET_POWER
+     - Q8.8 dB
+     - 10 log10(A^2 / 512^2)
+   * - MET_NOISE
+     - LSB^2
+     - Noise power referred to the input samples by (amplitude / 512)^2, shifted right by 8
+
+7. Verification
+===============
+
+Each unit has a self-checking testbench with expected values from a Python model written from the
+burst format and the algorithms above. Every testbench applies backpressure, a reset under
+traffic and an access in the first clock after reset. The results of
+``make test TESTS="symbuf demapper phase_tracker timing"`` are given in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 57 25
+
+   * - Test
+     - Checks
+     - Result
+   * - symbuf
+     - Read back, owner and generation blocks, release, single and double errors, scrub
+       write-back and its abandonment, kill of a read in flight, sweep after reset
+     - pass
+   * - demapper
+     - Every label of the three constellations at 40 dB, LLRs of 1,664 symbols within 1 LSB plus
+       6 %, Es/N0 within 0.15 dB of the model and within four standard deviations of the true
+       value from -2 to 40 dB, power and noise reports, kill
+     - pass
+   * - phase_tracker
+     - Frequency and phase residuals removed, a slip of pi/2 (QPSK) and of pi/4 (8PSK) midway
+       between pilot blocks detected and repaired, slip count, order, region release, kill
+     - pass, largest symbol error 19.8 LSB
+   * - timing
+     - Farrow response against the cubic model with a fractional start, a drift of 1,500 ppm
+       tracked from a start 0.3 samples off, full-region stall, ring overrun claim, kill
+     - pass, 1.15 LSB and 53.7 LSB
+
+The ring ECC claim of the timing engine is not covered by these tests.

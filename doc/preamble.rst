@@ -1,0 +1,205 @@
+==========================================
+Roanne-BDM preamble detector and estimator
+==========================================
+
+1. Function
+===========
+
+The preamble detector finds a burst in its detection window and gives its coarse timing and
+frequency. The preamble estimator then refines frequency, timing and phase from the same samples.
+One detector engine and one estimator serve all 16 carriers.
+
+A window runs from 8 symbols before the nominal start to 72 symbols after it. The detector waits
+until the ring holds the whole window, reads it as 41 ring words at no more than one word every two
+clocks and writes it into a double-buffered window store with SECDED(104,96). The differential
+correlation is formed while the words arrive, so a window is evaluated about 90 clocks after its
+first read and the next window loads into the other bank. The estimator reads the window back from
+the store and releases the bank once it holds the samples.
+
+2. Detection
+============
+
+2.1 Correlation
+---------------
+
+Hypothesis h (0 to 32) places the first preamble symbol at the window start plus h half symbols.
+For each hypothesis the detector forms
+
+C(h) = sum over k = 1..63 of z(s + 2k) · conj(d(k)),  with z(n) = x(n) · conj(x(n − 2)),
+
+where s is the hypothesis start and d(k) is the unique word's phase step from symbol k − 1 to k, a
+multiple of 90 degrees. Products z are rounded to 17 bits (a right shift by 8) and the sums are
+kept in 23 bits.
+
+2.2 Test
+--------
+
+Two adjacent hypotheses form a pair whose power is the sum of the squared magnitudes of C(h) and
+C(h + 1), so that a quarter-symbol offset does not lose the peak. The best eligible pair passes when its power exceeds
+
+T = detect_factor · (16 · N)²,
+
+where N is the carrier's noise power (mean sample power shifted right by 8, in LSB²), taken from noise_ref when its valid
+bit is set and from the ingress noise floor otherwise, and detect_factor is UQ4.4. The hypothesis
+of the pair with the larger single power is reported with the pair phasor C(h) + C(h + 1), whose
+angle is the coarse frequency.
+
+A pair whose first hypothesis starts more than half a symbol (one sample) before the carrier's
+last detected burst end is not eligible. The end comes from the estimator's detected broadcast.
+A margin of one symbol after the end would remove the true start of an on-time burst that follows
+a late one with a one-symbol guard, so the margin lies before the end.
+
+A window that fails the test claims outcome no burst (RSN_DETECT). A ring response with status
+overrun claims late (RSN_RING_OVERRUN), and one with status ECC claims memory error (RSN_RING_ECC).
+
+2.3 Threshold setting
+---------------------
+
+A floating-point model of this test was run on 100,000 noise-only windows and on 4,000 bursts at
+Es/N0 = −0.5 dB, with timing offsets uniform over ±8 symbols and frequency offsets uniform over
+±5 % of the symbol rate. Its operating points are given in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 25 25 25
+
+   * - Threshold (N² units)
+     - detect_factor
+     - False detection per empty window
+     - Missed detection
+   * - 1,124
+     - 70.3 (4.39)
+     - 0.10 %
+     - 0.45 %
+   * - 1,227
+     - 76.7 (4.79)
+     - 0.05 %
+     - 0.78 %
+   * - 1,290
+     - 80.6 (5.04)
+     - 0.03 %
+     - 0.93 %
+
+The tests use detect_factor = 73 (4.5625). The margin against the targets of 0.1 % and 1 % is
+small, so the setting should stay between 70 and 80.
+
+3. Estimation
+=============
+
+The estimator keeps the 131 samples from two samples before the detected start to the end of the
+preamble. The unique word is removed from the on-time samples y(k), and the frequency is refined
+by autocorrelations at lags 4, 16 and 32 symbols. Each lag resolves the phase ambiguity of the
+next, starting from the detector's lag-1 angle, so f grows by wrap(angle(R(m)) − m · f) / m.
+
+With the frequency removed by phasors exp(−j2πf(k − 31.5)), the unique word is correlated at five
+taps, from two samples before to two samples after the detected start. The strongest of the three
+inner taps is the centre. A parabola through the magnitudes of the centre and its neighbours gives
+the fraction r, which is corrected for the raised-cosine main lobe as r · (1.1563 − 0.6621 · r²).
+The phase is the angle of the centre tap, referred to the preamble centre (symbol 31.5).
+
+The results, their format and their destination are given in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 25 50
+
+   * - Field
+     - Format
+     - Meaning
+   * - est.start_sample, est.start_frac
+     - sample count, UQ0.8
+     - Estimated time of the first preamble symbol's on-time sample
+   * - est.freq
+     - turns per symbol, Q0.16
+     - Carrier frequency offset
+   * - est.phase
+     - turns, UQ0.16
+     - Carrier phase at the preamble centre
+   * - est.end_sample, detected.end_sample
+     - sample count
+     - start_sample + 2L
+   * - metric MET_FREQ
+     - Q0.16
+     - Equal to est.freq
+   * - metric MET_TIMING
+     - Q8.8 samples
+     - Estimated start minus the nominal start
+
+An uncorrectable word in the window store claims memory error (RSN_RING_ECC).
+
+4. Ports
+========
+
+Both units follow the common port conventions for win_req, the ring read port, claims, kill,
+detected, est and metric. The detector also outputs sweep_done, which is set when its window
+store has been swept after reset. The two units connect to each other through the ports in the
+following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 10 15 50
+
+   * - Port
+     - Dir
+     - Width
+     - Function
+   * - hit_valid, hit_ready, hit
+     - det → est
+     - rbd_det_hit_t
+     - Detected window: tag, descriptor, bank, store alignment, hypothesis, pair phasor, pair
+       power and noise power
+   * - store_rd_en, store_rd_addr
+     - est → det
+     - 1, 7
+     - Window store read, bank in the top address bit, data one clock later
+   * - store_rd_data, store_rd_error
+     - det → est
+     - 96, 1
+     - Corrected word and its uncorrectable flag
+   * - release_valid, release_bank
+     - est → det
+     - 1, 1
+     - The estimator no longer needs the bank
+
+5. Timing
+=========
+
+The detector loads one window in about 90 clocks and evaluates it while the next one loads. The
+estimator needs about 212 clocks per burst (measured in its testbench), which is the rate of the
+pair. When all 16 windows complete together, the last estimate is ready after about
+16 × 212 = 3,400 clocks, about 106 symbols at 3 Msym/s.
+
+6. Verification
+===============
+
+Two unit tests run with fixed seeds from Python vectors (RRC roll-off 0.25, two samples per
+symbol, AWGN, timing and frequency offsets), with backpressure on every ready, kills, ring errors
+and a reset under traffic. The results of the last run are given in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Measurement
+     - Result
+     - Limit
+   * - False detection, 3,585 empty windows (1,197 noise only, 2,388 after a 10 dB 16APSK burst
+       with a one-symbol guard)
+     - 2, 0.056 %
+     - 0.1 %
+   * - Missed detection or start more than two hypotheses off at −0.5 dB, 1,600 windows
+     - 9, 0.56 %
+     - 1 %
+   * - Back-to-back bursts, the first one symbol late and the second on time, 48 pairs
+     - all at the true start
+     - all
+   * - Timing error variance at −0.5 dB, 1,471 estimates
+     - 1.28 × MCRB
+     - 2 × MCRB
+   * - Phase error variance at −0.5 dB
+     - 1.58 × MCRB
+     - 2 × MCRB
+
+The detector test also checks every decision against the floating-point model outside a band of
+±10 % around the threshold. Estimates whose timing error exceeds one sample come from a misplaced
+detection and are counted apart from the variance (5 of 1,476).

@@ -1,0 +1,537 @@
+/* ============================================================================
+ * rbd_model.c : transaction-level receive chain for one burst
+ * ============================================================================ */
+#include <math.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "rbd_model.h"
+
+/* ============================================================================
+ * Burst format
+ * ============================================================================ */
+#define PREAMBLE_SYMBOLS 64
+#define SEGMENT_SYMBOLS  32
+#define PILOT_SYMBOLS    2
+#define MAX_BURST        4096
+#define MAX_DATA         3794
+#define PI               3.14159265358979323846
+#define SPS              2
+#define HALF_WINDOW      16
+#define CRC_BITS         16
+#define QM_MAX           4
+#define POINTS_MAX       16
+#define K_LIMIT          (RBD_BG2_SYSTEMATIC * 160)
+#define NCB_LIMIT        ((RBD_BG2_COLUMNS - 2) * 160)
+#define E_LIMIT          (QM_MAX * MAX_DATA)
+
+/* Fixed-point widths of the design */
+#define CH_LLR_LIMIT 31
+#define SAMPLE_LIMIT 2047
+#define SYMBOL_RMS   512.0
+#define FREQ_STEPS   65536.0
+#define PHASE_STEPS  65536.0
+#define FRAC_STEPS   256.0
+
+/* LLR scale of the fixed twin, LSB per natural-log unit. The design's own
+ * scale follows its Es/N0 estimate, so only signs and saturation compare. */
+#define LLR_SCALE 2.0
+
+/* Pilot blocks averaged either side of a block */
+#define SMOOTH_BLOCKS 4
+
+/* Timing search of the data-aided estimator, samples */
+#define TIMING_SPAN 1.5
+#define TIMING_STEP (1.0 / 32.0)
+
+static const char unique_word_hex[] = "27078790D8419FFB11FE98682C47F16F";
+
+static const int lifting_sizes[] = {36, 40, 44, 48, 52, 56, 60, 64, 72,
+                                    80, 88, 96, 104, 112, 120, 128, 144, 160};
+static const int ring_ratio_uq35[] = {101, 101, 101, 101, 101, 101, 101, 91, 88};
+static const int apsk_inner[4] = {0xC, 0xE, 0xF, 0xD};
+static const int apsk_outer[12] = {0x4, 0x0, 0x8, 0xA, 0x2, 0x6, 0x7, 0x3, 0xB, 0x9, 0x1, 0x5};
+
+typedef struct {
+  double re;
+  double im;
+} cplx_t;
+
+/* ============================================================================
+ * Complex helpers
+ * ============================================================================ */
+static cplx_t cx(double re, double im) {
+  cplx_t z;
+  z.re = re;
+  z.im = im;
+  return z;
+}
+
+static cplx_t cmul(cplx_t a, cplx_t b) { return cx(a.re * b.re - a.im * b.im, a.re * b.im + a.im * b.re); }
+
+static cplx_t cconj(cplx_t a) { return cx(a.re, -a.im); }
+
+static cplx_t cadd(cplx_t a, cplx_t b) { return cx(a.re + b.re, a.im + b.im); }
+
+static cplx_t cscale(cplx_t a, double s) { return cx(a.re * s, a.im * s); }
+
+static cplx_t cexpj(double angle) { return cx(cos(angle), sin(angle)); }
+
+static double cabs2(cplx_t a) { return a.re * a.re + a.im * a.im; }
+
+static double cangle(cplx_t a) { return atan2(a.im, a.re); }
+
+static double quantize(double value, double steps) { return floor(value * steps + 0.5) / steps; }
+
+/* ============================================================================
+ * Code parameters
+ * ============================================================================ */
+typedef struct {
+  int k_prime;
+  int zc;
+  int k;
+  int filler;
+  int ncb;
+  int e;
+  int rows;
+} code_t;
+
+static int code_params(int payload_bytes, int data_symbols, int qm, code_t *code) {
+  int kb;
+  int last;
+  size_t index;
+
+  code->k_prime = 8 * payload_bytes + CRC_BITS;
+  kb = code->k_prime > 640 ? 10 : code->k_prime > 560 ? 9 : code->k_prime > 192 ? 8 : 6;
+  code->zc = 0;
+  for (index = 0; index < sizeof(lifting_sizes) / sizeof(lifting_sizes[0]); index++) {
+    if (kb * lifting_sizes[index] >= code->k_prime) {
+      code->zc = lifting_sizes[index];
+      break;
+    }
+  }
+  if (code->zc == 0) return -1;
+  code->k = RBD_BG2_SYSTEMATIC * code->zc;
+  code->filler = code->k - code->k_prime;
+  code->ncb = (RBD_BG2_COLUMNS - 2) * code->zc;
+  code->e = qm * data_symbols;
+  last = (code->e + code->filler <= code->ncb) ? code->e + code->filler - 1 : code->ncb - 1;
+  code->rows = last / code->zc - 7;
+  if (code->rows < 4) code->rows = 4;
+  if (code->rows > RBD_BG2_ROWS) code->rows = RBD_BG2_ROWS;
+  return 0;
+}
+
+/* ============================================================================
+ * Symbols
+ * ============================================================================ */
+static int unique_word_index(int k) {
+  /* Symbol k sits in bits [2k+1:2k], so read the hex string from its end */
+  int digit = k / 2;
+  char c = unique_word_hex[sizeof(unique_word_hex) - 2 - digit];
+  int nibble = (c >= 'A') ? c - 'A' + 10 : c - '0';
+  return (nibble >> (2 * (k % 2))) & 3;
+}
+
+static cplx_t preamble_symbol(int k) { return cexpj(PI / 4 + unique_word_index(k) * PI / 2); }
+
+static cplx_t pilot_symbol(void) { return cexpj(PI / 4); }
+
+static int constellation(int modulation, int rate_index, cplx_t *points) {
+  int label;
+  int m;
+
+  switch (modulation) {
+    case RBD_MOD_QPSK:
+      for (label = 0; label < 4; label++) {
+        points[label] = cscale(cx(1 - 2 * (label >> 1), 1 - 2 * (label & 1)), 1 / sqrt(2.0));
+      }
+      return 2;
+    case RBD_MOD_8PSK:
+      for (m = 0; m < 8; m++) points[m ^ (m >> 1)] = cexpj((2 * m + 1) * PI / 8);
+      return 3;
+    case RBD_MOD_16APSK: {
+      double gamma = ring_ratio_uq35[rate_index] / 32.0;
+      double inner = sqrt(16.0 / (4 + 12 * gamma * gamma));
+      for (m = 0; m < 4; m++) points[apsk_inner[m]] = cscale(cexpj((2 * m + 1) * PI / 4), inner);
+      for (m = 0; m < 12; m++) {
+        points[apsk_outer[m]] = cscale(cexpj((2 * m + 1) * PI / 12), gamma * inner);
+      }
+      return 4;
+    }
+    default:
+      return -1;
+  }
+}
+
+/* Kind of burst symbol n: 0 preamble, 1 pilot, 2 data */
+static int symbol_kind(int n, int data_symbols) {
+  int offset;
+  int segment;
+  int in_segment;
+  int segment_data;
+
+  if (n < PREAMBLE_SYMBOLS) return 0;
+  offset = n - PREAMBLE_SYMBOLS;
+  segment = offset / (SEGMENT_SYMBOLS + PILOT_SYMBOLS);
+  in_segment = offset % (SEGMENT_SYMBOLS + PILOT_SYMBOLS);
+  segment_data = data_symbols - segment * SEGMENT_SYMBOLS;
+  if (segment_data > SEGMENT_SYMBOLS) segment_data = SEGMENT_SYMBOLS;
+  return in_segment < segment_data ? 2 : 1;
+}
+
+/* ============================================================================
+ * Interpolation
+ * ============================================================================ */
+static cplx_t window[RBD_WINDOW_MAX];
+static int window_count;
+
+static cplx_t sample_at(int n) {
+  if (n < 0 || n >= window_count) return cx(0, 0);
+  return window[n];
+}
+
+/* Cubic Lagrange interpolation, the Farrow structure's response */
+static cplx_t interpolate(double t) {
+  int base = (int)floor(t);
+  double mu = t - base;
+  double h[4];
+  cplx_t sum = cx(0, 0);
+  int k;
+
+  h[0] = -mu * (mu - 1) * (mu - 2) / 6;
+  h[1] = (mu + 1) * (mu - 1) * (mu - 2) / 2;
+  h[2] = -(mu + 1) * mu * (mu - 2) / 2;
+  h[3] = (mu + 1) * mu * (mu - 1) / 6;
+  for (k = 0; k < 4; k++) sum = cadd(sum, cscale(sample_at(base - 1 + k), h[k]));
+  return sum;
+}
+
+/* Windowed-sinc interpolation for the double-precision twin */
+#define SINC_HALF 12
+
+static cplx_t interpolate_sinc(double t) {
+  int base = (int)floor(t);
+  cplx_t sum = cx(0, 0);
+  int m;
+
+  for (m = -SINC_HALF + 1; m <= SINC_HALF; m++) {
+    double x = t - (base + m);
+    double taper = 0.5 + 0.5 * cos(PI * x / (SINC_HALF + 1));
+    double weight = (fabs(x) < 1e-12) ? 1.0 : sin(PI * x) / (PI * x);
+    sum = cadd(sum, cscale(sample_at(base + m), weight * taper));
+  }
+  return sum;
+}
+
+static int use_sinc;
+
+static cplx_t interpolate_at(double t) { return use_sinc ? interpolate_sinc(t) : interpolate(t); }
+
+/* ============================================================================
+ * CRC
+ * ============================================================================ */
+#define CRC16_POLY 0x1021
+
+int rbd_model_crc16(const unsigned char *bits, int count) {
+  unsigned int crc = 0;
+  int n;
+
+  for (n = 0; n < count; n++) {
+    unsigned int feedback = ((crc >> 15) & 1u) ^ (bits[n] & 1u);
+    crc = (crc << 1) & 0xFFFFu;
+    if (feedback) crc ^= CRC16_POLY;
+  }
+  return (int)crc;
+}
+
+/* ============================================================================
+ * Receive chain
+ * ============================================================================ */
+static cplx_t symbols[MAX_BURST];
+static cplx_t pilot_sum[MAX_BURST / SEGMENT_SYMBOLS + 1];
+static int pilot_start[MAX_BURST / SEGMENT_SYMBOLS + 1];
+static double llr_double[E_LIMIT];
+static double cb_double[NCB_LIMIT];
+static signed char cb_fixed[NCB_LIMIT];
+static unsigned char decoded[K_LIMIT];
+
+static int saturate_int(int value, int limit) {
+  if (value > limit) return limit;
+  if (value < -limit) return -limit;
+  return value;
+}
+
+int rbd_model_rx_burst(int twin, const int *samples, int count, int nominal, int previous_end,
+                       int data_symbols,
+                       int modulation, int rate_index, int payload_bytes, int noise_power,
+                       int detect_factor, int norm_factor, int iter_cap,
+                       unsigned char *payload, int *outcome, int *iterations, double *metrics) {
+  cplx_t points[POINTS_MAX];
+  cplx_t diff[PREAMBLE_SYMBOLS];
+  cplx_t z[PREAMBLE_SYMBOLS];
+  cplx_t best_corr = cx(0, 0);
+  code_t code;
+  int fixed = (twin == RBD_MODEL_FIXED);
+  int qm;
+  int length;
+  int best_h = 0;
+  double best_power = -1;
+  double ratio;
+  double freq;
+  double timing = 0;
+  double phase;
+  double amplitude;
+  double noise;
+  double gain;
+  int converged = 0;
+  int n;
+  int k;
+  int h;
+
+  if (samples == NULL || payload == NULL || outcome == NULL || iterations == NULL || metrics == NULL)
+    return -1;
+  for (k = 0; k < RBD_METRICS; k++) metrics[k] = 0;
+  *outcome = RBD_OUT_NO_BURST;
+  *iterations = 0;
+  qm = (rate_index >= 0 && rate_index <= 8) ? constellation(modulation, rate_index, points) : -1;
+  if (qm < 0 || data_symbols < 1 || data_symbols > MAX_DATA || count > RBD_WINDOW_MAX) return -1;
+  if (code_params(payload_bytes, data_symbols, qm, &code) != 0) return -1;
+  length = PREAMBLE_SYMBOLS + data_symbols + PILOT_SYMBOLS * ((data_symbols + SEGMENT_SYMBOLS - 1) / SEGMENT_SYMBOLS);
+  if (length > MAX_BURST || noise_power <= 0) return -1;
+
+  use_sinc = !fixed;
+
+  /* Unpack samples */
+  window_count = count;
+  for (n = 0; n < count; n++) {
+    int i = samples[n] & 0xFFF;
+    int q = (samples[n] >> 12) & 0xFFF;
+    if (i > SAMPLE_LIMIT) i -= 4096;
+    if (q > SAMPLE_LIMIT) q -= 4096;
+    window[n] = cx(i, q);
+  }
+
+  /* Differential correlation over 33 half-symbol hypotheses */
+  for (k = 1; k < PREAMBLE_SYMBOLS; k++) diff[k] = cmul(preamble_symbol(k), cconj(preamble_symbol(k - 1)));
+  for (h = -HALF_WINDOW; h <= HALF_WINDOW; h++) {
+    cplx_t corr = cx(0, 0);
+    int start = nominal + h;
+    double power;
+    if (previous_end >= 0 && start < previous_end - 1) continue;
+    for (k = 1; k < PREAMBLE_SYMBOLS; k++) {
+      cplx_t product = cmul(sample_at(start + SPS * k), cconj(sample_at(start + SPS * (k - 1))));
+      corr = cadd(corr, cmul(product, cconj(diff[k])));
+    }
+    power = cabs2(corr);
+    if (power > best_power) {
+      best_power = power;
+      best_h = h;
+      best_corr = corr;
+    }
+  }
+  /* Normalized so that noise alone gives a mean of one */
+  ratio = best_power / ((PREAMBLE_SYMBOLS - 1) * (double)noise_power * (double)noise_power);
+  metrics[RBD_METRIC_DETECT] = ratio;
+  metrics[RBD_METRIC_HYPOTHESIS] = best_h;
+  if (ratio <= detect_factor / 16.0) return 0;
+
+  /* Frequency cascade from lag 1 */
+  freq = cangle(best_corr) / (2 * PI);
+  for (k = 0; k < PREAMBLE_SYMBOLS; k++) {
+    z[k] = cmul(sample_at(nominal + best_h + SPS * k), cconj(preamble_symbol(k)));
+  }
+  {
+    static const int lags[] = {4, 16, 32};
+    size_t step;
+    for (step = 0; step < sizeof(lags) / sizeof(lags[0]); step++) {
+      cplx_t acc = cx(0, 0);
+      int lag = lags[step];
+      for (k = lag; k < PREAMBLE_SYMBOLS; k++) acc = cadd(acc, cmul(z[k], cconj(z[k - lag])));
+      acc = cmul(acc, cexpj(-2 * PI * freq * lag));
+      freq += cangle(acc) / (2 * PI * lag);
+    }
+  }
+  if (fixed) freq = quantize(freq, FREQ_STEPS);
+
+  /* Data-aided timing and phase */
+  {
+    double best = -1;
+    double tau;
+    for (tau = -TIMING_SPAN; tau <= TIMING_SPAN + 1e-9; tau += TIMING_STEP) {
+      cplx_t acc = cx(0, 0);
+      for (k = 0; k < PREAMBLE_SYMBOLS; k++) {
+        cplx_t x = interpolate_at(nominal + best_h + tau + SPS * k);
+        acc = cadd(acc, cmul(cmul(x, cconj(preamble_symbol(k))), cexpj(-2 * PI * freq * (k - 31.5))));
+      }
+      if (cabs2(acc) > best) {
+        best = cabs2(acc);
+        timing = best_h + tau;
+        best_corr = acc;
+      }
+    }
+  }
+  if (fixed) timing = quantize(timing, FRAC_STEPS);
+  phase = cangle(best_corr);
+  if (fixed) phase = quantize(phase / (2 * PI), PHASE_STEPS) * 2 * PI;
+
+  /* Interpolate and derotate */
+  for (n = 0; n < length; n++) {
+    cplx_t x = interpolate_at(nominal + timing + SPS * n);
+    symbols[n] = cmul(x, cexpj(-(phase + 2 * PI * freq * (n - 31.5))));
+  }
+
+  /* Amplitude and noise from the preamble */
+  {
+    double sum = 0;
+    double error = 0;
+    for (k = 0; k < PREAMBLE_SYMBOLS; k++) sum += cmul(symbols[k], cconj(preamble_symbol(k))).re;
+    amplitude = sum / PREAMBLE_SYMBOLS;
+    for (k = 0; k < PREAMBLE_SYMBOLS; k++) {
+      error += cabs2(cadd(symbols[k], cscale(preamble_symbol(k), -amplitude)));
+    }
+    noise = error / (PREAMBLE_SYMBOLS - 1);
+  }
+  if (amplitude <= 0) return 0;
+
+  /* Normalize to the symbol scale of the design */
+  gain = (fixed ? SYMBOL_RMS : 1.0) / amplitude;
+  for (n = 0; n < length; n++) {
+    symbols[n] = cscale(symbols[n], gain);
+    if (fixed) {
+      symbols[n].re = saturate_int((int)floor(symbols[n].re + 0.5), SAMPLE_LIMIT);
+      symbols[n].im = saturate_int((int)floor(symbols[n].im + 0.5), SAMPLE_LIMIT);
+    }
+  }
+  noise *= gain * gain;
+  amplitude *= gain;
+
+  /* Pilot phase tracking */
+  {
+    int blocks = 0;
+    int segment_start = PREAMBLE_SYMBOLS;
+    int b;
+    int m;
+    cplx_t drift_sum = cx(0, 0);
+    double drift;
+    double previous_phase = 0;
+    double previous_centre = (PREAMBLE_SYMBOLS - 1) / 2.0;
+
+    /* Pilot block phasors and positions */
+    while (segment_start < length) {
+      int segment_data = data_symbols - (segment_start - PREAMBLE_SYMBOLS) /
+                                            (SEGMENT_SYMBOLS + PILOT_SYMBOLS) * SEGMENT_SYMBOLS;
+      int pilot = segment_start + (segment_data > SEGMENT_SYMBOLS ? SEGMENT_SYMBOLS : segment_data);
+      pilot_sum[blocks] = cadd(cmul(symbols[pilot], cconj(pilot_symbol())),
+                               cmul(symbols[pilot + 1], cconj(pilot_symbol())));
+      pilot_start[blocks] = pilot;
+      blocks++;
+      segment_start = pilot + PILOT_SYMBOLS;
+    }
+
+    /* Residual drift per block, removed before smoothing */
+    for (b = 1; b < blocks; b++) drift_sum = cadd(drift_sum, cmul(pilot_sum[b], cconj(pilot_sum[b - 1])));
+    drift = (blocks > 1) ? cangle(drift_sum) : 0.0;
+
+    /* Smoothing over up to four blocks either side, then linear
+       interpolation between the two blocks that close each segment */
+    segment_start = PREAMBLE_SYMBOLS;
+    for (b = 0; b < blocks; b++) {
+      cplx_t acc = cx(0, 0);
+      double centre = pilot_start[b] + 0.5;
+      double smoothed;
+      for (m = b - SMOOTH_BLOCKS; m <= b + SMOOTH_BLOCKS; m++) {
+        if (m < 0 || m >= blocks) continue;
+        acc = cadd(acc, cmul(pilot_sum[m], cexpj(-drift * (m - b))));
+      }
+      smoothed = cangle(acc);
+      while (smoothed - previous_phase > PI) smoothed -= 2 * PI;
+      while (smoothed - previous_phase < -PI) smoothed += 2 * PI;
+
+      for (n = segment_start; n < pilot_start[b] + PILOT_SYMBOLS; n++) {
+        double weight = (n - previous_centre) / (centre - previous_centre);
+        symbols[n] = cmul(symbols[n], cexpj(-(previous_phase + weight * (smoothed - previous_phase))));
+      }
+      previous_phase = smoothed;
+      previous_centre = centre;
+      segment_start = pilot_start[b] + PILOT_SYMBOLS;
+    }
+  }
+
+  /* Max-log demapping */
+  {
+    int j = 0;
+    int labels = 1 << qm;
+    for (n = PREAMBLE_SYMBOLS; n < length; n++) {
+      double best0[QM_MAX];
+      double best1[QM_MAX];
+      int label;
+      int i;
+      if (symbol_kind(n, data_symbols) != 2) continue;
+      for (i = 0; i < qm; i++) best0[i] = best1[i] = 1e300;
+      for (label = 0; label < labels; label++) {
+        double distance = cabs2(cadd(symbols[n], cscale(points[label], -amplitude)));
+        for (i = 0; i < qm; i++) {
+          int bit = (label >> (qm - 1 - i)) & 1;
+          if (bit && distance < best1[i]) best1[i] = distance;
+          if (!bit && distance < best0[i]) best0[i] = distance;
+        }
+      }
+      /* Bit i of symbol j is rate-matched bit i * D + j */
+      for (i = 0; i < qm; i++) llr_double[i * data_symbols + j] = (best1[i] - best0[i]) / noise;
+      j++;
+    }
+  }
+
+  /* Inverse rate matching into the circular buffer */
+  {
+    int filler_start = code.k_prime - 2 * code.zc;
+    int filler_end = code.k - 2 * code.zc;
+    int position = 0;
+    memset(cb_fixed, 0, sizeof(cb_fixed));
+    for (n = 0; n < code.ncb; n++) cb_double[n] = 0;
+    for (n = 0; n < code.e; n++) {
+      if (position == filler_start) position = filler_end;
+      if (fixed) {
+        int value = saturate_int((int)floor(llr_double[n] * LLR_SCALE + 0.5), CH_LLR_LIMIT);
+        cb_fixed[position] = (signed char)saturate_int(cb_fixed[position] + value, CH_LLR_LIMIT);
+      } else {
+        cb_double[position] += llr_double[n];
+      }
+      position++;
+      if (position == code.ncb) position = 0;
+    }
+  }
+
+  /* Decode */
+  if (fixed) {
+    if (rbd_model_ldpc_decode(code.zc, code.k_prime, code.e, code.rows, norm_factor, iter_cap, cb_fixed,
+                              decoded, iterations, &converged) != 0)
+      return -1;
+  } else {
+    if (rbd_model_ldpc_decode_double(code.zc, code.k_prime, code.e, code.rows, iter_cap, cb_double, decoded,
+                                     iterations, &converged) != 0)
+      return -1;
+  }
+
+  /* CRC and payload */
+  for (n = 0; n < payload_bytes; n++) {
+    int bit;
+    payload[n] = 0;
+    for (bit = 0; bit < 8; bit++) payload[n] = (unsigned char)((payload[n] << 1) | decoded[8 * n + bit]);
+  }
+  if (!converged) {
+    *outcome = RBD_OUT_NOT_CONVERGED;
+  } else if (rbd_model_crc16(decoded, code.k_prime) != 0) {
+    *outcome = RBD_OUT_CRC_FAIL;
+  } else {
+    *outcome = RBD_OUT_DECODED;
+  }
+
+  metrics[RBD_METRIC_FREQ] = freq;
+  metrics[RBD_METRIC_TIMING] = timing;
+  metrics[RBD_METRIC_PHASE] = phase;
+  metrics[RBD_METRIC_ESN0] = 10 * log10(amplitude * amplitude / noise);
+  metrics[RBD_METRIC_AMPLITUDE] = amplitude / gain;
+  return 0;
+}

@@ -1,0 +1,95 @@
+/* ============================================================================
+ * rbd_model.h : reference model entry points, C and DPI-C
+ * ============================================================================ */
+#ifndef RBD_MODEL_H
+#define RBD_MODEL_H
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+/* ============================================================================
+ * Code limits
+ * ============================================================================ */
+#define RBD_BG2_ROWS      42
+#define RBD_BG2_COLUMNS   52
+#define RBD_BG2_SYSTEMATIC 10
+#define RBD_BG2_ENTRIES   197
+#define RBD_BG2_SETS      8
+#define RBD_ZC_LIMIT      384
+#define RBD_APP_LIMIT     127
+#define RBD_R_LIMIT       31
+#define RBD_CH_LLR_MIN    (-32)
+#define RBD_CH_LLR_MAX    31
+
+/* ============================================================================
+ * LDPC decoder, base graph 2
+ * ============================================================================ */
+
+/* Reads the py3gpp bg2.csv shift table. Returns 0 on success. */
+int rbd_model_ldpc_load_table(const char *path);
+
+/* Set index of a lifting size, or -1 when zc is not a lifting size. */
+int rbd_model_ldpc_set_index(int zc);
+
+/* Shift of circulant (row, column) for zc, or -1 when the entry is empty. */
+int rbd_model_ldpc_shift(int row, int column, int zc);
+
+/* cb_llr holds 50 * zc channel LLRs by circular buffer position, bits gets
+ * k_prime hard decisions. Returns 0 on success. */
+int rbd_model_ldpc_decode(int zc, int k_prime, int e, int rows, int norm_factor,
+                          int iter_cap, const signed char *cb_llr, unsigned char *bits,
+                          int *iterations, int *converged);
+
+/* Double-precision twin: unquantized LLRs, normalization 0.75, no
+ * saturation. llr holds 50 * zc values by circular buffer position. */
+int rbd_model_ldpc_decode_double(int zc, int k_prime, int e, int rows, int iter_cap,
+                                 const double *llr, unsigned char *bits, int *iterations,
+                                 int *converged);
+
+/* ============================================================================
+ * Receive chain
+ * ============================================================================ */
+#define RBD_MODEL_FIXED  0
+#define RBD_MODEL_DOUBLE 1
+
+#define RBD_OUT_DECODED       0
+#define RBD_OUT_CRC_FAIL      1
+#define RBD_OUT_NOT_CONVERGED 2
+#define RBD_OUT_NO_BURST      3
+
+#define RBD_MOD_QPSK   0
+#define RBD_MOD_8PSK   1
+#define RBD_MOD_16APSK 2
+
+#define RBD_METRIC_FREQ      0 /* cycles per symbol */
+#define RBD_METRIC_TIMING    1 /* samples from the nominal start */
+#define RBD_METRIC_PHASE     2 /* radians at the preamble centre */
+#define RBD_METRIC_ESN0      3 /* dB, from the preamble */
+#define RBD_METRIC_AMPLITUDE 4 /* symbol amplitude, LSB */
+#define RBD_METRIC_DETECT    5 /* detection ratio against the noise */
+#define RBD_METRIC_HYPOTHESIS 6 /* detected start, half symbols */
+#define RBD_METRICS          8
+
+#define RBD_WINDOW_MAX 8704
+
+/* Runs one burst through the chain. samples are packed like s_axis_tdata
+ * (I in bits 11:0, Q in bits 23:12) and sample `nominal` is the nominal
+ * start. Hypotheses starting more than one sample before previous_end (the
+ * detected end of the carrier's previous burst, negative for none) are
+ * excluded. noise_power is the mean |x|^2 of idle samples in LSB^2, and
+ * detect_factor is UQ4.4. payload gets payload_bytes bytes. */
+int rbd_model_rx_burst(int twin, const int *samples, int count, int nominal, int previous_end,
+                       int data_symbols,
+                       int modulation, int rate_index, int payload_bytes, int noise_power,
+                       int detect_factor, int norm_factor, int iter_cap,
+                       unsigned char *payload, int *outcome, int *iterations, double *metrics);
+
+/* CRC16 remainder of a block with its parity bits appended, zero when it passes */
+int rbd_model_crc16(const unsigned char *bits, int count);
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif

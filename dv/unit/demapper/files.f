@@ -1,0 +1,3 @@
+rtl/demod/rbd_demapper_metrics.sv
+rtl/demod/rbd_demapper_llr.sv
+rtl/demod/rbd_demapper.sv

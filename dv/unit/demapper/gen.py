@@ -1,0 +1,196 @@
+# ============================================================================
+# gen.py : demapper stimulus and max-log reference model
+# ============================================================================
+import sys
+import numpy as np
+
+out = sys.argv[1]
+rng = np.random.default_rng(2026)
+
+UNIQUE_WORD = 0x2707_8790_D841_9FFB_11FE_9868_2C47_F16F
+PREAMBLE = 64
+SYMBOL_RMS = 512
+LLR_MAX = 31
+LLR_STEP = 4  # LLR units per nat
+SAMPLE_MAX = 2047
+
+# ============================================================================
+# Constellations, labels as integers with b0 the most significant bit
+# ============================================================================
+
+
+def qpsk():
+    return {b: ((1 - 2 * (b >> 1)) + 1j * (1 - 2 * (b & 1))) / np.sqrt(2) for b in range(4)}
+
+
+def psk8():
+    points = {}
+    for m in range(8):
+        points[m ^ (m >> 1)] = np.exp(1j * (2 * m + 1) * np.pi / 8)
+    return points
+
+
+def apsk16(ratio_code):
+    gamma = ratio_code / 32
+    r1 = np.sqrt(16 / (4 + 12 * gamma**2))
+    r2 = gamma * r1
+    inner = {0b1100: 1, 0b1110: 3, 0b1111: 5, 0b1101: 7}
+    outer = [0b0100, 0b0000, 0b1000, 0b1010, 0b0010, 0b0110,
+             0b0111, 0b0011, 0b1011, 0b1001, 0b0001, 0b0101]
+    points = {label: r1 * np.exp(1j * k * np.pi / 4) for label, k in inner.items()}
+    for n, label in enumerate(outer):
+        points[label] = r2 * np.exp(1j * (2 * n + 1) * np.pi / 12)
+    return points
+
+
+def constellation(mod, ratio_code):
+    return [qpsk, psk8, lambda: apsk16(ratio_code)][mod]()
+
+
+QM = [2, 3, 4]
+
+
+def preamble_symbol(k):
+    q = (UNIQUE_WORD >> (2 * k)) & 3
+    return np.exp(1j * (np.pi / 4 + q * np.pi / 2))
+
+
+# ============================================================================
+# Bursts
+# ============================================================================
+
+# (modulation, ring ratio code, Es/N0 dB, power offset dB, pilots before data, data symbols)
+plans = [
+    (0, 0, 40.0, 0.0, 0, 64),    # every QPSK label, saturated
+    (1, 0, 40.0, 0.0, 2, 64),    # every 8PSK label, saturated
+    (2, 88, 40.0, 0.0, 4, 96),   # every 16APSK label, ratio 2.75
+    (0, 0, 2.0, -1.0, 10, 200),
+    (1, 0, 8.0, 0.5, 6, 200),
+    (2, 90, 12.0, 0.0, 8, 200),
+    (2, 72, 9.0, -2.0, 2, 120),
+    (0, 0, -2.0, 0.0, 10, 120),
+    (0, 0, 0.0, 0.0, 10, 120),
+    (1, 0, 4.0, 0.0, 10, 120),
+    (0, 0, 6.0, 1.0, 10, 120),
+    (1, 0, 14.0, 0.0, 10, 120),
+    (2, 85, 18.0, 0.0, 10, 120),
+    (0, 0, 5.0, 0.0, 4, 80),     # killed part way
+]
+KILLED = len(plans) - 1
+
+
+def quantize(value):
+    return int(np.clip(np.round(value), -SAMPLE_MAX - 1, SAMPLE_MAX))
+
+
+bursts = []
+for number, (mod, ratio, esn0_db, offset_db, pilots, data) in enumerate(plans):
+    ctx = (7 * number + 3) % 64
+    gen = number % 16
+    amplitude = int(rng.integers(200, 4000))  # UQ12.4, reported only
+    points = constellation(mod, ratio)
+    gain = SYMBOL_RMS * 10 ** (offset_db / 20)
+    sigma = gain * 10 ** (-esn0_db / 20)
+    labels = [n % (1 << QM[mod]) for n in range(data)] if esn0_db >= 40 else \
+        list(rng.integers(0, 1 << QM[mod], data))
+    refs = [("pre", preamble_symbol(k)) for k in range(PREAMBLE)]
+    refs += [("pil", np.exp(1j * np.pi / 4)) for _ in range(pilots)]
+    symbols = []
+    for kind, s in refs:
+        symbols.append((kind, s, None))
+    for label in labels:
+        symbols.append(("dat", points[label], label))
+    rx = []
+    for kind, s, label in symbols:
+        noise = sigma / np.sqrt(2) * (rng.standard_normal() + 1j * rng.standard_normal())
+        y = gain * s + noise
+        rx.append((kind, quantize(y.real), quantize(y.imag), label))
+    bursts.append(dict(ctx=ctx, gen=gen, mod=mod, ratio=ratio, amplitude=amplitude,
+                       esn0=esn0_db, rx=rx, points=points, refs=refs))
+
+# ============================================================================
+# Reference model
+# ============================================================================
+
+
+def model(burst):
+    known = [(complex(i, q), s) for (kind, i, q, _), (_, s) in zip(burst["rx"], burst["refs"])]
+    n = len(known)
+    amp = sum((y * np.conj(s)).real for y, s in known) / n
+    power = sum(abs(y) ** 2 for y, _ in known) / n
+    noise = max(power - amp**2, 1e-9)
+    llrs = []
+    for kind, i, q, label in burst["rx"]:
+        if kind != "dat":
+            continue
+        y = complex(i, q)
+        dist = {lab: abs(y - amp * p) ** 2 for lab, p in burst["points"].items()}
+        qm = QM[burst["mod"]]
+        row = []
+        for b in range(qm):
+            bit = qm - 1 - b
+            d0 = min(d for lab, d in dist.items() if not (lab >> bit) & 1)
+            d1 = min(d for lab, d in dist.items() if (lab >> bit) & 1)
+            row.append((d1 - d0) / noise * LLR_STEP)
+        llrs.append(row + [0.0] * (4 - qm))
+    esn0 = 10 * np.log10(amp**2 / noise)
+    power_db = 10 * np.log10(amp**2 / SYMBOL_RMS**2)
+    noise_in = noise * (burst["amplitude"] / 16) ** 2 / SYMBOL_RMS**2 / 256
+    return llrs, esn0, power_db, noise_in
+
+
+# ============================================================================
+# Interleaved stream and expected outputs
+# ============================================================================
+
+cursor = [0] * len(bursts)
+kill_at = len(bursts[KILLED]["rx"]) - 30
+stream = []
+expected_llr = []
+expected_metric = []
+models = [model(b) for b in bursts]
+emitted = [0] * len(bursts)
+started = [False] * len(bursts)
+killed = False
+while True:
+    open_bursts = [n for n in range(len(bursts))
+                   if cursor[n] < len(bursts[n]["rx"]) and not (n == KILLED and killed)]
+    if not open_bursts:
+        break
+    n = int(rng.choice(open_bursts))
+    run = int(rng.integers(1, 12))
+    for _ in range(run):
+        b = bursts[n]
+        if cursor[n] >= len(b["rx"]):
+            break
+        if n == KILLED and cursor[n] == kill_at:
+            stream.append(f"K {b['ctx']} {b['gen']}")
+            killed = True
+            break
+        kind, i, q, label = b["rx"][cursor[n]]
+        last = int(cursor[n] == len(b["rx"]) - 1)
+        code = {"pre": 0, "pil": 1, "dat": 2}[kind]
+        stream.append(f"S {b['ctx']} {b['gen']} {code} {i} {q} {last}")
+        if kind == "dat" and n != KILLED:
+            if not started[n]:
+                started[n] = True
+                llrs, esn0, power_db, noise_in = models[n]
+                expected_metric.append(f"{b['ctx']} {b['gen']} {esn0:.4f} {power_db:.4f} "
+                                       f"{noise_in:.4f} {b['esn0']:.4f} {len(b['refs'])}")
+            row = models[n][0][emitted[n]]
+            emitted[n] += 1
+            expected_llr.append(f"{b['ctx']} {b['gen']} {QM[b['mod']]} "
+                                + " ".join(f"{v:.4f}" for v in row) + f" {last}")
+        cursor[n] += 1
+
+with open(f"{out}/bursts.txt", "w") as f:
+    for b in bursts:
+        f.write(f"{b['ctx']} {b['gen']} {b['mod']} {b['ratio']} {b['amplitude']}\n")
+with open(f"{out}/stream.txt", "w") as f:
+    f.write("\n".join(stream) + "\nE\n")
+with open(f"{out}/expected_llr.txt", "w") as f:
+    f.write("\n".join(expected_llr) + "\n")
+with open(f"{out}/killed.txt", "w") as f:
+    f.write(f"{bursts[KILLED]['ctx']} {bursts[KILLED]['gen']}\n")
+with open(f"{out}/expected_metric.txt", "w") as f:
+    f.write("\n".join(expected_metric) + "\n")

@@ -1,0 +1,303 @@
+// ============================================================================
+// tb_ingress.sv : grouping, counts, slot base, drops, stall and noise
+// ============================================================================
+
+module tb_ingress;
+  import rbd_pkg::*;
+
+  // ==========================================================================
+  // Settings
+  // ==========================================================================
+
+  localparam int CARRIERS = 16;
+  localparam int DISABLED_CARRIER = 9;
+  localparam int NOISE_CARRIER = 3;
+  localparam int WINDOW_CARRIER = 4;
+  localparam int STALL_TIMEOUT = 100;
+  localparam int SEGMENTS = 40;
+  localparam int SEGMENT_SAMPLES = 300;
+  localparam int SWEEP_CLOCKS = 50;
+  localparam int WATCHDOG_CLOCKS = 200000;
+
+  // ==========================================================================
+  // Clock, reset and DUT
+  // ==========================================================================
+
+  // Reset is asserted with an edge so that the asynchronous reset acts at once
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
+  always #5 clk = ~clk;
+  initial #1 rst_n = 1'b0;
+
+  rbd_ctrl_t                    ctrl;
+  logic                         sweep_done;
+  logic                         s_axis_tvalid;
+  logic                         s_axis_tready;
+  logic         [     IQ_W-1:0] s_axis_tdata;
+  logic         [CARRIER_W-1:0] s_axis_tuser;
+  logic         [   SLOT_W-1:0] slot_count;
+  logic         [ CARRIERS-1:0] window_open;
+  logic                         ring_wr_valid;
+  rbd_ring_wr_t                 ring_wr;
+  logic         [ SCOUNT_W-1:0] sample_count    [CARRIERS];
+  logic         [ SCOUNT_W-1:0] slot_base       [CARRIERS];
+  logic         [   SLOT_W-1:0] slot_base_slot  [CARRIERS];
+  logic         [ CARRIERS-1:0] slot_base_valid;
+  logic         [ CARRIERS-1:0] stall;
+  logic         [ METRIC_W-1:0] noise_floor     [CARRIERS];
+  logic         [         31:0] dropped_count;
+  logic                         input_error;
+
+  rbd_ingress u_dut (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .ctrl           (ctrl),
+      .sweep_done     (sweep_done),
+      .s_axis_tvalid  (s_axis_tvalid),
+      .s_axis_tready  (s_axis_tready),
+      .s_axis_tdata   (s_axis_tdata),
+      .s_axis_tuser   (s_axis_tuser),
+      .slot_count     (slot_count),
+      .window_open    (window_open),
+      .ring_wr_valid  (ring_wr_valid),
+      .ring_wr        (ring_wr),
+      .sample_count   (sample_count),
+      .slot_base      (slot_base),
+      .slot_base_slot (slot_base_slot),
+      .slot_base_valid(slot_base_valid),
+      .stall          (stall),
+      .noise_floor    (noise_floor),
+      .dropped_count  (dropped_count),
+      .input_error    (input_error)
+  );
+
+  // ==========================================================================
+  // Model
+  // ==========================================================================
+
+  logic [  IQ_W-1:0] pending      [CARRIERS] [$];
+  int                accepted     [CARRIERS];
+  int                words        [CARRIERS];
+  int                base         [CARRIERS];
+  int                base_slot    [CARRIERS];
+  logic              base_seen    [CARRIERS];
+  logic              boundary     [CARRIERS];
+  int                dropped;
+  int                error_pulses;
+  int                errors;
+  logic [SLOT_W-1:0] slot_last;
+
+  task automatic fail(input string message);
+    $display("ERROR: %s", message);
+    errors++;
+  endtask
+
+  task automatic clear_model();
+    for (int c = 0; c < CARRIERS; c++) begin
+      pending[c].delete();
+      accepted[c]  = 0;
+      words[c]     = 0;
+      base[c]      = 0;
+      base_slot[c] = 0;
+      base_seen[c] = 1'b0;
+      boundary[c]  = 1'b1;
+    end
+    dropped      = 0;
+    error_pulses = 0;
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      // Slot boundaries seen by every carrier
+      if (slot_count != slot_last) begin
+        for (int c = 0; c < CARRIERS; c++) boundary[c] = 1'b1;
+      end
+      slot_last <= slot_count;
+
+      // Accepted samples
+      if (s_axis_tvalid && s_axis_tready) begin
+        int c;
+        c = int'(s_axis_tuser);
+        if (!ctrl.carrier_enable[c]) begin
+          dropped++;
+        end else begin
+          if (boundary[c]) begin
+            base[c]      = accepted[c];
+            base_slot[c] = int'(slot_count);
+            base_seen[c] = 1'b1;
+            boundary[c]  = 1'b0;
+          end
+          pending[c].push_back(s_axis_tdata);
+          accepted[c]++;
+        end
+      end
+
+      // Ring words, four samples of one carrier in arrival order
+      if (ring_wr_valid) begin
+        int                     c;
+        logic [RING_WORD_W-1:0] expected;
+        c = int'(ring_wr.carrier);
+        if (pending[c].size() < RING_WORD_SAMPLES) begin
+          fail($sformatf("ring word for carrier %0d before four samples", c));
+        end else begin
+          for (int n = 0; n < RING_WORD_SAMPLES; n++)
+          expected[n*IQ_W+:IQ_W] = pending[c].pop_front();
+          if (ring_wr.data != expected) fail($sformatf("ring word data, carrier %0d", c));
+          if (int'(ring_wr.word) != words[c]) begin
+            fail($sformatf("ring word index %0d, expected %0d", ring_wr.word, words[c]));
+          end
+          words[c]++;
+        end
+      end
+      if (input_error) error_pulses++;
+    end
+  end
+
+  // ==========================================================================
+  // Stimulus
+  // ==========================================================================
+
+  int   valid_percent;
+  logic noise_only;
+
+  // AXI4-Stream source: data held until accepted
+  always @(posedge clk) begin
+    if (!s_axis_tvalid || s_axis_tready) begin
+      s_axis_tvalid <= ($urandom_range(0, 99) < valid_percent);
+      s_axis_tuser  <= noise_only ? CARRIER_W'(NOISE_CARRIER) : CARRIER_W'($urandom_range(0, 15));
+      s_axis_tdata  <= noise_only ? {12'sd300, -12'sd400} : IQ_W'($urandom);
+    end
+  end
+
+  task automatic check_state(input string label);
+    for (int c = 0; c < CARRIERS; c++) begin
+      if (int'(sample_count[c]) != RING_WORD_SAMPLES * words[c]) begin
+        fail($sformatf("%s: carrier %0d count %0d, words %0d", label, c, sample_count[c], words[c]
+             ));
+      end
+      if (base_seen[c] && (!slot_base_valid[c] || int'(slot_base[c]) != base[c]
+          || int'(slot_base_slot[c]) != base_slot[c])) begin
+        fail($sformatf(
+             "%s: carrier %0d base %0d slot %0d, expected %0d %0d",
+             label,
+             c,
+             slot_base[c],
+             slot_base_slot[c],
+             base[c],
+             base_slot[c]
+             ));
+      end
+    end
+    if (int'(dropped_count) != dropped || error_pulses != dropped) begin
+      fail($sformatf(
+           "%s: dropped %0d pulses %0d, expected %0d", label, dropped_count, error_pulses, dropped
+           ));
+    end
+  endtask
+
+  task automatic quiet(input int clocks);
+    valid_percent = 0;
+    while (s_axis_tvalid) @(posedge clk);
+    repeat (clocks) @(posedge clk);
+  endtask
+
+  initial begin
+    int expected_floor;
+    errors              = 0;
+    ctrl                = '0;
+    ctrl.carrier_enable = ~(16'd1 << DISABLED_CARRIER);
+    ctrl.stall_timeout  = 16'(STALL_TIMEOUT);
+    sweep_done          = 1'b0;
+    slot_count          = 32'd7;
+    slot_last           = 32'd7;
+    window_open         = '0;
+    valid_percent       = 90;
+    noise_only          = 1'b0;
+    s_axis_tvalid       = 1'b0;
+    clear_model();
+
+    // Ready stays low in reset and until the sweep is done
+    repeat (5) begin
+      @(posedge clk);
+      if (s_axis_tready) fail("tready in reset");
+    end
+    rst_n <= 1'b1;
+    repeat (SWEEP_CLOCKS) begin
+      @(posedge clk);
+      if (s_axis_tready) fail("tready before the sweep is done");
+    end
+    sweep_done <= 1'b1;
+    repeat (2) @(posedge clk);
+    if (!s_axis_tready) fail("tready low after the sweep");
+
+    // Traffic, then reset under traffic with an access in the first clock
+    repeat (500) @(posedge clk);
+    rst_n      <= 1'b0;
+    sweep_done <= 1'b0;
+    repeat (3) @(posedge clk);
+    clear_model();
+    slot_last <= slot_count;
+    rst_n     <= 1'b1;
+    repeat (SWEEP_CLOCKS) begin
+      @(posedge clk);
+      if (s_axis_tready) fail("tready before the second sweep is done");
+    end
+    sweep_done <= 1'b1;
+
+    // Segments of random traffic between slot boundaries
+    for (int segment = 0; segment < SEGMENTS; segment++) begin
+      valid_percent = 20 + (segment * 37) % 80;
+      repeat (SEGMENT_SAMPLES) @(posedge clk);
+      if (segment % 5 == 4) begin
+        quiet(6);
+        check_state($sformatf("segment %0d", segment));
+        valid_percent = 90;
+      end
+      slot_count <= slot_count + 32'd1 + ((segment % 7 == 3) ? 32'd1 : 32'd0);
+    end
+    quiet(6);
+    check_state("end of traffic");
+
+    // Silence sets every stall flag, one sample clears its own
+    repeat (STALL_TIMEOUT + 4) @(posedge clk);
+    if (stall != '1) fail($sformatf("stall flags %h after silence", stall));
+    noise_only    = 1'b1;
+    valid_percent = 100;
+    repeat (3) @(posedge clk);
+    quiet(2);
+    if (stall[NOISE_CARRIER] || !stall[NOISE_CARRIER+1]) fail("stall flag after a sample");
+
+    // Idle noise floor of a constant sample, mean |x|^2 >> 8
+    expected_floor = (300 * 300 + 400 * 400) >> 8;
+    noise_only     = 1'b1;
+    valid_percent  = 100;
+    repeat (2000) @(posedge clk);
+    quiet(4);
+    if (int'(noise_floor[NOISE_CARRIER]) < expected_floor * 98 / 100
+        || int'(noise_floor[NOISE_CARRIER]) > expected_floor) begin
+      fail($sformatf("noise floor %0d, expected %0d", noise_floor[NOISE_CARRIER], expected_floor));
+    end
+
+    // Samples inside a window leave the floor alone
+    window_open[NOISE_CARRIER] = 1'b1;
+    expected_floor             = int'(noise_floor[NOISE_CARRIER]);
+    noise_only                 = 1'b0;
+    valid_percent              = 100;
+    repeat (1000) @(posedge clk);
+    quiet(4);
+    window_open[NOISE_CARRIER] = 1'b0;
+    if (int'(noise_floor[NOISE_CARRIER]) != expected_floor) fail("noise floor moved in a window");
+    check_state("final");
+
+    if (errors != 0) $fatal(1, "TEST FAILED with %0d errors", errors);
+    $display("%0d samples dropped, words per carrier 0: %0d", dropped, words[0]);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+  initial begin
+    repeat (WATCHDOG_CLOCKS) @(posedge clk);
+    $fatal(1, "TEST FAILED: watchdog");
+  end
+
+endmodule

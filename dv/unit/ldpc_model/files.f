@@ -1,0 +1,1 @@
+dv/model/rbd_ldpc_model.c

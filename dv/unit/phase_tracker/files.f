@@ -1,0 +1,6 @@
+rtl/demod/rbd_symbuf.sv
+rtl/demod/rbd_phase_tracker_pkg.sv
+rtl/demod/rbd_phase_tracker_cursor.sv
+rtl/demod/rbd_phase_tracker_step.sv
+rtl/demod/rbd_phase_tracker_cordic.sv
+rtl/demod/rbd_phase_tracker.sv

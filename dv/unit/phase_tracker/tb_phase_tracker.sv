@@ -1,0 +1,448 @@
+// ============================================================================
+// tb_phase_tracker.sv : phase tracker with the symbol buffer, slip repair
+// ============================================================================
+
+module tb_phase_tracker;
+  import rbd_pkg::*;
+
+  // ==========================================================================
+  // Settings
+  // ==========================================================================
+
+  localparam int WATCHDOG = 200_000;
+  localparam int SEED = 3;
+  localparam int BURSTS = 5;
+  localparam int MAX_SYMBOLS = 512;
+  localparam int REGION_SYMBOLS = 256;
+  localparam real TOLERANCE = 24.0;  // LSB, about 2.7 degrees at SYMBOL_RMS
+  localparam int KILL_AFTER = 120;
+  localparam int RESET_CYCLES = 1500;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #5 clk = ~clk;
+
+  // ==========================================================================
+  // Device under test and symbol buffer
+  // ==========================================================================
+
+  rbd_ctrl_t         ctrl;
+  logic              ctx_start_valid;
+  rbd_ctx_start_t    ctx_start;
+  logic              kill_valid;
+  rbd_kill_t         kill;
+  logic              est_valid;
+  logic              est_ready;
+  rbd_est_t          est;
+  logic              region_grant_valid;
+  rbd_region_t       region_grant;
+  rbd_region_event_t region_event;
+  logic              sym_written_valid;
+  rbd_sym_count_t    sym_written;
+  logic              sym_freed_valid;
+  rbd_sym_count_t    sym_freed;
+  logic              symbuf_wr_valid;
+  logic              symbuf_wr_ready;
+  rbd_symbuf_wr_t    symbuf_wr;
+  logic              symbuf_rd_valid;
+  logic              symbuf_rd_ready;
+  rbd_symbuf_rd_t    symbuf_rd;
+  logic              symbuf_rsp_valid;
+  rbd_symbuf_rsp_t   symbuf_rsp;
+  logic              sym_valid;
+  logic              sym_ready;
+  rbd_sym_t          sym;
+  logic              region_release_valid;
+  logic              region_release_ready;
+  rbd_region_t       region_release;
+  logic              metric_valid;
+  logic              metric_ready;
+  rbd_metric_t       metric;
+  logic              claim_valid;
+  rbd_claim_t        claim;
+  logic              mem_event_valid;
+  rbd_mem_event_t    mem_event;
+  logic              sweep_done;
+
+  assign region_event.grant  = 1'b1;
+  assign region_event.region = region_grant;
+
+  rbd_symbuf u_symbuf (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .ctrl              (ctrl),
+      .symbuf_wr_valid   (symbuf_wr_valid),
+      .symbuf_wr_ready   (symbuf_wr_ready),
+      .symbuf_wr         (symbuf_wr),
+      .symbuf_rd_valid   (symbuf_rd_valid),
+      .symbuf_rd_ready   (symbuf_rd_ready),
+      .symbuf_rd         (symbuf_rd),
+      .symbuf_rsp_valid  (symbuf_rsp_valid),
+      .symbuf_rsp        (symbuf_rsp),
+      .region_event_valid(region_grant_valid),
+      .region_event      (region_event),
+      .kill_valid        (kill_valid),
+      .kill              (kill),
+      .claim_valid       (claim_valid),
+      .claim_ready       (1'b1),
+      .claim             (claim),
+      .mem_event_valid   (mem_event_valid),
+      .mem_event_ready   (1'b1),
+      .mem_event         (mem_event),
+      .sweep_done        (sweep_done)
+  );
+
+  rbd_phase_tracker dut (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .ctx_start_valid     (ctx_start_valid),
+      .ctx_start           (ctx_start),
+      .kill_valid          (kill_valid),
+      .kill                (kill),
+      .est_valid           (est_valid),
+      .est_ready           (est_ready),
+      .est                 (est),
+      .region_grant_valid  (region_grant_valid),
+      .region_grant        (region_grant),
+      .sym_written_valid   (sym_written_valid),
+      .sym_written         (sym_written),
+      .sym_freed_valid     (sym_freed_valid),
+      .sym_freed           (sym_freed),
+      .symbuf_rd_valid     (symbuf_rd_valid),
+      .symbuf_rd_ready     (symbuf_rd_ready),
+      .symbuf_rd           (symbuf_rd),
+      .symbuf_rsp_valid    (symbuf_rsp_valid),
+      .symbuf_rsp          (symbuf_rsp),
+      .sym_valid           (sym_valid),
+      .sym_ready           (sym_ready),
+      .sym                 (sym),
+      .region_release_valid(region_release_valid),
+      .region_release_ready(region_release_ready),
+      .region_release      (region_release),
+      .metric_valid        (metric_valid),
+      .metric_ready        (metric_ready),
+      .metric              (metric)
+  );
+
+  // ==========================================================================
+  // Burst data
+  // ==========================================================================
+
+  typedef struct {
+    int  kind;
+    real i;
+    real q;
+    int  last;
+  } expect_t;
+
+  int      burst_ctx       [BURSTS];
+  int      burst_gen       [BURSTS];
+  int      burst_mod       [BURSTS];
+  int      burst_data      [BURSTS];
+  int      burst_len       [BURSTS];
+  int      burst_freq      [BURSTS];
+  int      burst_phase     [BURSTS];
+  int      burst_slips     [BURSTS];
+  int      burst_killed    [BURSTS];
+  int      rx_i            [BURSTS] [MAX_SYMBOLS];
+  int      rx_q            [BURSTS] [MAX_SYMBOLS];
+  expect_t expected        [BURSTS] [          $];
+  string   case_dir;
+
+  int      errors = 0;
+  int      cycles = 0;
+  int      written         [BURSTS];
+  int      freed           [BURSTS];
+  int      emitted         [BURSTS];
+  int      slips_seen      [BURSTS];
+  int      releases        [BURSTS];
+  bit      killed_now      [BURSTS];
+  bit      checking = 1'b0;
+  real     worst = 0.0;
+
+  task automatic check(input bit condition, input string message);
+    if (!condition) begin
+      errors++;
+      if (errors < 20) $display("ERROR %0t: %s", $time, message);
+    end
+  endtask
+
+  function automatic int burst_of(rbd_tag_t tag);
+    for (int b = 0; b < BURSTS; b++) begin
+      if (int'(tag.ctx) == burst_ctx[b] && int'(tag.gen) == burst_gen[b]) return b;
+    end
+    return -1;
+  endfunction
+
+  task automatic load();
+    int      file;
+    expect_t row;
+    file = $fopen({case_dir, "/bursts.txt"}, "r");
+    if (file == 0) $fatal(1, "no bursts.txt");
+    for (int b = 0; b < BURSTS; b++) begin
+      if ($fscanf(
+              file,
+              "%d %d %d %d %d %d %d %d %d",
+              burst_ctx[b],
+              burst_gen[b],
+              burst_mod[b],
+              burst_data[b],
+              burst_len[b],
+              burst_freq[b],
+              burst_phase[b],
+              burst_slips[b],
+              burst_killed[b]
+          ) != 9)
+        $fatal(1, "bad bursts.txt");
+    end
+    $fclose(file);
+    for (int b = 0; b < BURSTS; b++) begin
+      file = $fopen($sformatf("%s/rx_%0d.txt", case_dir, burst_ctx[b]), "r");
+      for (int n = 0; n < burst_len[b]; n++) void'($fscanf(file, "%d %d", rx_i[b][n], rx_q[b][n]));
+      $fclose(file);
+    end
+  endtask
+
+  task automatic load_expected();
+    int      file;
+    expect_t row;
+    for (int b = 0; b < BURSTS; b++) begin
+      expected[b].delete();
+      file = $fopen($sformatf("%s/expected_%0d.txt", case_dir, burst_ctx[b]), "r");
+      while ($fscanf(
+          file, "%d %f %f %d", row.kind, row.i, row.q, row.last
+      ) == 4) begin
+        expected[b].push_back(row);
+      end
+      $fclose(file);
+    end
+  endtask
+
+  // ==========================================================================
+  // Output checking
+  // ==========================================================================
+
+  always @(negedge clk) begin
+    sym_ready            <= ($urandom % 4) != 0;
+    metric_ready         <= ($urandom % 2) != 0;
+    region_release_ready <= ($urandom % 3) != 0;
+  end
+
+  always @(posedge clk) begin
+    cycles++;
+    if (cycles > WATCHDOG) $fatal(1, "watchdog expired");
+    if (rst_n && sym_freed_valid) begin
+      int b;
+      b = burst_of(sym_freed.tag);
+      if (b >= 0) freed[b] = int'(sym_freed.count);
+    end
+    if (rst_n && checking && sym_valid && sym_ready) begin
+      int b;
+      b = burst_of(sym.tag);
+      check(b >= 0, "symbol for an unknown burst");
+      if (b >= 0) begin
+        check(!killed_now[b], "symbol of a killed burst");
+        if (!burst_killed[b]) begin
+          check(expected[b].size() > 0, $sformatf("extra symbol for ctx %0d", burst_ctx[b]));
+          if (expected[b].size() > 0) begin
+            expect_t row;
+            real     error;
+            row   = expected[b].pop_front();
+            error = $sqrt((real'(sym.i) - row.i) ** 2 + (real'(sym.q) - row.q) ** 2);
+            if (error > worst) worst = error;
+            check(
+                int'(sym.kind) == row.kind && int'(sym.last) == row.last, $sformatf(
+                "ctx %0d symbol %0d kind %0d last %0d", burst_ctx[b], emitted[b], sym.kind, sym.last
+                ));
+            check(error <= TOLERANCE, $sformatf(
+                  "ctx %0d symbol %0d (%0d,%0d) want (%.0f,%.0f)",
+                  burst_ctx[b],
+                  emitted[b],
+                  sym.i,
+                  sym.q,
+                  row.i,
+                  row.q
+                  ));
+          end
+        end
+        emitted[b]++;
+      end
+    end
+    if (rst_n && checking && metric_valid && metric_ready) begin
+      int b;
+      b = burst_of(metric.tag);
+      check(b >= 0 && metric.kind == MET_SLIPS, "slip report");
+      if (b >= 0) slips_seen[b] = int'(metric.value);
+    end
+    if (rst_n && checking && region_release_valid && region_release_ready) begin
+      int b;
+      b = burst_of(region_release.tag);
+      check(b >= 0 && int'(region_release.region) == b && region_release.pool == POOL_SYMBOL,
+            "region release");
+      if (b >= 0) releases[b]++;
+    end
+  end
+
+  // ==========================================================================
+  // Stimulus: context start, estimate, region and symbol writes
+  // ==========================================================================
+
+  task automatic idle_inputs();
+    ctx_start_valid    = 1'b0;
+    kill_valid         = 1'b0;
+    est_valid          = 1'b0;
+    est_ready          = 1'b1;
+    region_grant_valid = 1'b0;
+    sym_written_valid  = 1'b0;
+    symbuf_wr_valid    = 1'b0;
+    ctx_start          = '0;
+    kill               = '0;
+    est                = '0;
+    region_grant       = '0;
+    sym_written        = '0;
+    symbuf_wr          = '0;
+  endtask
+
+  task automatic start_bursts();
+    for (int b = 0; b < BURSTS; b++) begin
+      rbd_tag_t tag;
+      tag.ctx                   = CTX_W'(burst_ctx[b]);
+      tag.gen                   = GEN_W'(burst_gen[b]);
+      ctx_start_valid           = 1'b1;
+      ctx_start                 = '0;
+      ctx_start.tag             = tag;
+      ctx_start.desc.data_len   = DLEN_W'(burst_data[b]);
+      ctx_start.desc.modulation = rbd_mod_e'(burst_mod[b]);
+      @(negedge clk);
+      ctx_start_valid = 1'b0;
+      est_valid       = 1'b1;
+      est             = '0;
+      est.tag         = tag;
+      est.freq        = FREQ_W'(burst_freq[b]);
+      est.phase       = PHASE_W'(burst_phase[b]);
+      @(negedge clk);
+      est_valid           = 1'b0;
+      region_grant_valid  = 1'b1;
+      region_grant.tag    = tag;
+      region_grant.pool   = POOL_SYMBOL;
+      region_grant.region = LREGION_W'(b);
+      @(negedge clk);
+      region_grant_valid = 1'b0;
+      written[b]         = 0;
+      freed[b]           = 0;
+      emitted[b]         = 0;
+      slips_seen[b]      = -1;
+      releases[b]        = 0;
+      killed_now[b]      = 1'b0;
+    end
+  endtask
+
+  // Writes one symbol a clock in turn over the bursts, within the region room
+  task automatic write_symbols();
+    int b;
+    bit pending;
+    b = 0;
+    do begin
+      pending = 1'b0;
+      for (int n = 0; n < BURSTS; n++) begin
+        if (written[n] < burst_len[n] && !killed_now[n]) pending = 1'b1;
+      end
+      sym_written_valid = 1'b0;
+      if (written[b] < burst_len[b] && !killed_now[b] && written[b] < freed[b] + REGION_SYMBOLS &&
+          ($urandom % 3) != 0) begin
+        symbuf_wr_valid   = 1'b1;
+        symbuf_wr.tag.ctx = CTX_W'(burst_ctx[b]);
+        symbuf_wr.tag.gen = GEN_W'(burst_gen[b]);
+        symbuf_wr.region  = SREGION_W'(b);
+        symbuf_wr.index   = SYMLEN_W'(written[b]);
+        symbuf_wr.data    = {SAMPLE_W'(rx_q[b][written[b]]), SAMPLE_W'(rx_i[b][written[b]])};
+        do @(posedge clk); while (!symbuf_wr_ready);
+        @(negedge clk);
+        symbuf_wr_valid = 1'b0;
+        written[b]++;
+        sym_written_valid = 1'b1;
+        sym_written.tag   = symbuf_wr.tag;
+        sym_written.count = SYMLEN_W'(written[b]);
+      end
+
+      // Kill one burst part way through its output
+      if (burst_killed[b] && !killed_now[b] && emitted[b] >= KILL_AFTER) begin
+        @(negedge clk);
+        sym_written_valid = 1'b0;
+        kill_valid        = 1'b1;
+        kill.tag.ctx      = CTX_W'(burst_ctx[b]);
+        kill.tag.gen      = GEN_W'(burst_gen[b]);
+        killed_now[b]     = 1'b1;
+      end
+      @(negedge clk);
+      kill_valid = 1'b0;
+      b          = (b + 1) % BURSTS;
+    end while (pending);
+    sym_written_valid = 1'b0;
+  endtask
+
+  // Waits until every burst that was not killed has sent its last symbol
+  task automatic wait_drained();
+    bit open;
+    do begin
+      repeat (100) @(negedge clk);
+      open = 1'b0;
+      for (int b = 0; b < BURSTS; b++) if (!burst_killed[b] && expected[b].size() > 0) open = 1'b1;
+    end while (open);
+    repeat (200) @(negedge clk);
+  endtask
+
+  initial begin
+    void'($urandom(SEED));
+    if (!$value$plusargs("CASE_DIR=%s", case_dir)) $fatal(1, "no CASE_DIR");
+    load();
+    ctrl = '0;
+    idle_inputs();
+
+    // First pass cut short by a reset under traffic
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    wait (sweep_done);
+    @(negedge clk);
+    start_bursts();
+    fork
+      write_symbols();
+      begin
+        repeat (RESET_CYCLES) @(negedge clk);
+        rst_n = 1'b0;
+      end
+    join_any
+    disable fork;
+    wait (!rst_n);
+    idle_inputs();
+    repeat (2) @(negedge clk);
+
+    // Full pass; the context start goes in the first clock after reset
+    rst_n = 1'b1;
+    load_expected();
+    checking = 1'b1;
+    start_bursts();
+    wait (sweep_done);
+    @(negedge clk);
+    write_symbols();
+    wait_drained();
+
+    for (int b = 0; b < BURSTS; b++) begin
+      if (burst_killed[b]) begin
+        check(releases[b] == 0 && slips_seen[b] < 0, "end of a killed burst reported");
+      end else begin
+        check(expected[b].size() == 0, $sformatf(
+              "ctx %0d: %0d symbols missing", burst_ctx[b], expected[b].size()));
+        check(slips_seen[b] == burst_slips[b], $sformatf(
+              "ctx %0d: %0d slips reported, %0d made", burst_ctx[b], slips_seen[b], burst_slips[b]
+              ));
+        check(releases[b] == 1, $sformatf("ctx %0d: %0d releases", burst_ctx[b], releases[b]));
+      end
+    end
+    $display("largest symbol error %.1f LSB", worst);
+    if (errors == 0) $display("TEST PASSED");
+    else $fatal(1, "TEST FAILED with %0d errors", errors);
+    $finish;
+  end
+
+endmodule

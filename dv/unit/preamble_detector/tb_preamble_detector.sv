@@ -1,0 +1,661 @@
+// ============================================================================
+// tb_preamble_detector.sv : preamble detector testbench
+// ============================================================================
+
+module tb_preamble_detector;
+
+  import rbd_pkg::*;
+  import rbd_detect_pkg::*;
+
+  // ==========================================================================
+  // Settings
+  // ==========================================================================
+
+  localparam int NC = RBD_CFG_DEFAULT.NUM_CARRIERS;
+  localparam int MAX_JOBS = 8192;
+  localparam int WINDOW_SAMPLES = WINDOW_WORDS * RING_WORD_SAMPLES;
+  localparam int MAX_SAMPLES = MAX_JOBS * WINDOW_SAMPLES;
+  localparam int RING_LATENCY = 2;
+  localparam int STALL_LIMIT = 20000;
+  localparam int KILL_SETTLE = 400;
+  localparam int RESET_AFTER = 1500;
+  localparam logic [7:0] DETECT_FACTOR = 8'd73;  // 4.5625
+
+  localparam int CAT_EDGE = 0;
+  localparam int CAT_NOISE = 1;
+  localparam int CAT_STRONG = 2;
+  localparam int CAT_AFTER_STRONG = 3;
+  localparam int CAT_LATE_FIRST = 4;
+  localparam int CAT_ON_TIME_SECOND = 5;
+  localparam int CAT_SENSITIVITY = 6;
+  localparam int CAT_OVERRUN = 7;
+  localparam int CAT_ECC = 8;
+  localparam int CAT_KILL = 9;
+  localparam int CATEGORIES = 10;
+  localparam int MODEL_LOW = 230;
+  localparam int MODEL_HIGH = 282;
+
+  // ==========================================================================
+  // Device under test
+  // ==========================================================================
+
+  logic                             clk;
+  logic                             rst_n;
+  rbd_ctrl_t                        ctrl;
+  logic                             win_req_valid;
+  logic                             win_req_ready;
+  rbd_win_req_t                     win_req;
+  logic          [    SCOUNT_W-1:0] sample_count       [NC];
+  logic          [     NOISE_W-1:0] noise_floor        [NC];
+  logic          [          NC-1:0] noise_ref_valid;
+  logic          [     NOISE_W-1:0] noise_ref          [NC];
+  logic                             det_ring_req_valid;
+  logic                             det_ring_req_ready;
+  rbd_ring_req_t                    det_ring_req;
+  logic                             det_ring_rsp_valid;
+  rbd_ring_rsp_t                    det_ring_rsp;
+  logic                             detected_valid;
+  rbd_detected_t                    detected;
+  logic                             kill_valid;
+  rbd_kill_t                        kill;
+  logic                             claim_valid;
+  logic                             claim_ready;
+  rbd_claim_t                       claim;
+  logic                             hit_valid;
+  logic                             hit_ready;
+  rbd_det_hit_t                     hit;
+  logic                             store_rd_en;
+  logic          [STORE_ADDR_W-1:0] store_rd_addr;
+  logic          [ RING_WORD_W-1:0] store_rd_data;
+  logic                             store_rd_error;
+  logic                             release_valid;
+  logic                             release_bank;
+  logic                             sweep_done;
+
+  rbd_preamble_detector dut (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .ctrl              (ctrl),
+      .win_req_valid     (win_req_valid),
+      .win_req_ready     (win_req_ready),
+      .win_req           (win_req),
+      .sample_count      (sample_count),
+      .noise_floor       (noise_floor),
+      .noise_ref_valid   (noise_ref_valid),
+      .noise_ref         (noise_ref),
+      .det_ring_req_valid(det_ring_req_valid),
+      .det_ring_req_ready(det_ring_req_ready),
+      .det_ring_req      (det_ring_req),
+      .det_ring_rsp_valid(det_ring_rsp_valid),
+      .det_ring_rsp      (det_ring_rsp),
+      .detected_valid    (detected_valid),
+      .detected          (detected),
+      .kill_valid        (kill_valid),
+      .kill              (kill),
+      .claim_valid       (claim_valid),
+      .claim_ready       (claim_ready),
+      .claim             (claim),
+      .hit_valid         (hit_valid),
+      .hit_ready         (hit_ready),
+      .hit               (hit),
+      .store_rd_en       (store_rd_en),
+      .store_rd_addr     (store_rd_addr),
+      .store_rd_data     (store_rd_data),
+      .store_rd_error    (store_rd_error),
+      .release_valid     (release_valid),
+      .release_bank      (release_bank),
+      .sweep_done        (sweep_done)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  // ==========================================================================
+  // Test vectors
+  // ==========================================================================
+
+  int          job_count;
+  int          job_carrier [   MAX_JOBS];
+  logic [31:0] job_ns      [   MAX_JOBS];
+  int          job_noise   [   MAX_JOBS];
+  int          job_category[   MAX_JOBS];
+  int          job_hyp_q8  [   MAX_JOBS];
+  logic [31:0] job_end     [   MAX_JOBS];
+  int          job_length  [   MAX_JOBS];
+  logic [31:0] job_base    [   MAX_JOBS];
+  int          job_ratio   [   MAX_JOBS];
+  logic [23:0] samples     [MAX_SAMPLES];
+
+  // Carrier queues in plan order
+  int          queue       [         NC] [$];
+
+  task automatic load_vectors();
+    string dir;
+    int    fd;
+    int    code;
+    if (!$value$plusargs("CASE_DIR=%s", dir)) $fatal(1, "CASE_DIR not given");
+    fd = $fopen({dir, "/det_jobs.txt"}, "r");
+    if (fd == 0) $fatal(1, "cannot open det_jobs.txt");
+    code = $fscanf(fd, "%d", job_count);
+    if (job_count > MAX_JOBS) $fatal(1, "too many jobs");
+    for (int j = 0; j < job_count; j++) begin
+      code = $fscanf(
+          fd,
+          "%d %d %d %d %d %d %d %d %d",
+          job_carrier[j],
+          job_ns[j],
+          job_noise[j],
+          job_category[j],
+          job_hyp_q8[j],
+          job_end[j],
+          job_length[j],
+          job_base[j],
+          job_ratio[j]
+      );
+      if (code != 9) $fatal(1, "bad job line %0d", j);
+      queue[job_carrier[j]].push_back(j);
+    end
+    $fclose(fd);
+    $readmemh({dir, "/det_samples.hex"}, samples, 0, job_count * WINDOW_SAMPLES - 1);
+  endtask
+
+  // ==========================================================================
+  // Results
+  // ==========================================================================
+
+  int issued        [CATEGORIES];
+  int hits          [CATEGORIES];
+  int near_hits     [CATEGORIES];
+  int exact_hits    [CATEGORIES];
+  int misses        [CATEGORIES];
+  int errors;
+  int disagreements;
+  int completed;
+  int lost;
+
+  function automatic int abs_int(input int v);
+    return v < 0 ? -v : v;
+  endfunction
+
+  function automatic logic wants_burst(input int category);
+    return category == CAT_EDGE || category == CAT_STRONG || category == CAT_LATE_FIRST
+        || category == CAT_ON_TIME_SECOND || category == CAT_SENSITIVITY;
+  endfunction
+
+  task automatic fail(input string text);
+    errors++;
+    $display("ERROR %0t: %s", $time, text);
+    if (errors > 20) $fatal(1, "too many errors");
+  endtask
+
+  // ==========================================================================
+  // Environment
+  // ==========================================================================
+
+  typedef enum int {
+    CAR_IDLE,
+    CAR_OFFER,
+    CAR_WAIT,
+    CAR_SETTLE
+  } car_state_e;
+
+  car_state_e           car_state     [          NC];
+  int                   car_job       [          NC];
+  int                   car_timer     [          NC];
+  int                   car_kill_at   [          NC];
+  int                   ctx_job       [          64];
+  logic          [ 3:0] ctx_gen       [          64];
+  logic          [63:0] ctx_busy;
+  int                   offer_carrier;
+  int                   job_ctx       [    MAX_JOBS];
+  logic                 job_done      [    MAX_JOBS];
+  logic                 job_killed    [    MAX_JOBS];
+
+  // Ring pipeline
+  logic                 ring_valid    [RING_LATENCY];
+  rbd_ring_rsp_t        ring_data     [RING_LATENCY];
+
+  // Estimator model
+  logic                 est_busy;
+  int                   est_job;
+  int                   est_timer;
+  int                   est_hyp;
+  logic                 est_bank;
+
+  int                   clock_count;
+  int                   idle_clocks;
+  logic                 reset_done;
+  int                   reset_clock;
+
+  function automatic logic [23:0] sample_of(input int job, input int index);
+    return samples[job*WINDOW_SAMPLES+index];
+  endfunction
+
+  function automatic int free_ctx();
+    for (int c = 0; c < 64; c++) if (!ctx_busy[c]) return c;
+    return -1;
+  endfunction
+
+  task automatic finish_job(input int job);
+    int c;
+    c                           = job_ctx[job];
+    job_done[job]               = 1'b1;
+    ctx_busy[c]                 = 1'b0;
+    car_state[job_carrier[job]] = CAR_IDLE;
+    completed++;
+    idle_clocks = 0;
+  endtask
+
+  // The model's best pair power over the threshold, 1.0 = 256. Outside a
+  // band of 10 percent around the threshold the decisions must agree.
+  task automatic check_model(input int job, input logic detected_burst);
+    if (job_category[job] == CAT_OVERRUN || job_category[job] == CAT_ECC) return;
+    if (detected_burst && job_ratio[job] < MODEL_LOW) begin
+      disagreements++;
+      fail($sformatf("job %0d detected, model ratio %0.3f", job, real'(job_ratio[job]) / 256.0));
+    end
+    if (!detected_burst && job_ratio[job] > MODEL_HIGH) begin
+      disagreements++;
+      fail($sformatf("job %0d missed, model ratio %0.3f", job, real'(job_ratio[job]) / 256.0));
+    end
+  endtask
+
+  task automatic record_hit(input int job, input int hypothesis);
+    int cat;
+    int distance;
+    cat = job_category[job];
+    check_model(job, 1'b1);
+    hits[cat]++;
+    if (wants_burst(cat)) begin
+      distance = abs_int(hypothesis * 256 - job_hyp_q8[job]);
+      if (distance <= (cat == CAT_SENSITIVITY ? 512 : 384)) near_hits[cat]++;
+      if (distance <= 128) exact_hits[cat]++;
+      if (cat != CAT_SENSITIVITY && distance > 384)
+        fail($sformatf(
+             "job %0d category %0d hypothesis %0d, expected %0.2f",
+             job,
+             cat,
+             hypothesis,
+             real'(job_hyp_q8[job]) / 256.0
+             ));
+      if ((cat == CAT_LATE_FIRST || cat == CAT_ON_TIME_SECOND) && distance > 128)
+        fail($sformatf(
+             "job %0d back-to-back start %0d, expected %0.2f",
+             job,
+             hypothesis,
+             real'(job_hyp_q8[job]) / 256.0
+             ));
+    end else if (cat == CAT_OVERRUN || cat == CAT_ECC) begin
+      fail($sformatf("job %0d with a ring error gave a hit", job));
+    end
+  endtask
+
+  task automatic record_claim(input int job, input rbd_claim_t value);
+    int cat;
+    cat = job_category[job];
+    check_model(job, 1'b0);
+    if (cat == CAT_OVERRUN) begin
+      if (value.outcome != OUT_LATE || value.reason != RSN_RING_OVERRUN)
+        fail($sformatf("job %0d overrun claim %0d/%0d", job, value.outcome, value.reason));
+      misses[cat]++;
+    end else if (cat == CAT_ECC) begin
+      if (value.outcome != OUT_MEM_ERROR || value.reason != RSN_RING_ECC)
+        fail($sformatf("job %0d ECC claim %0d/%0d", job, value.outcome, value.reason));
+      misses[cat]++;
+    end else begin
+      if (value.outcome != OUT_NO_BURST || value.reason != RSN_DETECT)
+        fail($sformatf("job %0d claim %0d/%0d", job, value.outcome, value.reason));
+      misses[cat]++;
+      if (wants_burst(cat) && cat != CAT_SENSITIVITY && cat != CAT_KILL)
+        fail($sformatf("job %0d category %0d missed", job, cat));
+    end
+  endtask
+
+  function automatic int job_of_tag(input rbd_tag_t tag);
+    if (!ctx_busy[tag.ctx] || ctx_gen[tag.ctx] != tag.gen) return -1;
+    return ctx_job[tag.ctx];
+  endfunction
+
+  // ==========================================================================
+  // Stimulus and checks
+  // ==========================================================================
+
+  task automatic drop_in_flight();
+    for (int c = 0; c < NC; c++) begin
+      if (car_state[c] != CAR_IDLE) begin
+        job_done[car_job[c]]          = 1'b1;
+        ctx_busy[job_ctx[car_job[c]]] = 1'b0;
+        issued[job_category[car_job[c]]]--;
+        lost++;
+        car_state[c] = CAR_IDLE;
+      end
+    end
+    // The reset clears the detector's burst ends, so a window that depends
+    // on the end of a burst seen before the reset is not checked
+    for (int c = 0; c < NC; c++) begin
+      if (queue[c].size() != 0 && (job_category[queue[c][0]] == CAT_AFTER_STRONG
+                                   || job_category[queue[c][0]] == CAT_ON_TIME_SECOND)) begin
+        job_done[queue[c].pop_front()] = 1'b1;
+        lost++;
+      end
+    end
+    est_busy = 1'b0;
+    for (int s = 0; s < RING_LATENCY; s++) ring_valid[s] = 1'b0;
+  endtask
+
+  always @(posedge clk) begin
+    int job;
+    int c;
+    clock_count++;
+    idle_clocks++;
+    if (idle_clocks > STALL_LIMIT) $fatal(1, "no progress for %0d clocks", STALL_LIMIT);
+
+    if (!rst_n) begin
+      detected_valid <= 1'b0;
+      release_valid  <= 1'b0;
+      hit_ready      <= 1'b0;
+      claim_ready    <= 1'b0;
+    end else begin
+      // Outputs seen at this edge
+      if (claim_valid && claim_ready) begin
+        job = job_of_tag(claim.tag);
+        if (job < 0 || job_done[job]) fail("claim for no live window");
+        else if (job_killed[job]) fail($sformatf("claim after kill for job %0d", job));
+        else begin
+          record_claim(job, claim);
+          finish_job(job);
+        end
+      end
+      if (hit_valid && hit_ready) begin
+        job = job_of_tag(hit.tag);
+        if (job < 0 || job_done[job]) fail("hit for no live window");
+        else if (job_killed[job]) fail($sformatf("hit after kill for job %0d", job));
+        else begin
+          if (hit.desc.nominal_start != job_ns[job]) fail("hit descriptor mismatch");
+          record_hit(job, int'(hit.hypothesis));
+          est_busy  = 1'b1;
+          est_job   = job;
+          est_bank  = hit.bank;
+          est_timer = $urandom_range(0, 120);
+          est_hyp   = int'(hit.hypothesis);
+        end
+      end
+
+      // Estimator model: hold the bank, then broadcast the end and release
+      detected_valid <= 1'b0;
+      release_valid  <= 1'b0;
+      if (est_busy) begin
+        if (est_timer == 0) begin
+          est_busy = 1'b0;
+          release_valid <= 1'b1;
+          release_bank <= est_bank;
+          detected_valid <= 1'b1;
+          detected.tag <= '0;
+          detected.carrier <= CARRIER_W'(job_carrier[est_job]);
+          detected.end_sample <= job_length[est_job] != 0 ? job_end[est_job] :
+              job_ns[est_job] - 32'd16 + 32'(est_hyp) + 32'd196;
+          if (!job_killed[est_job]) finish_job(est_job);
+        end else begin
+          est_timer--;
+        end
+      end
+      hit_ready   <= !est_busy && ($urandom_range(0, 99) < 60);
+      claim_ready <= $urandom_range(0, 99) < 50;
+
+    end
+  end
+
+  always @(posedge clk) begin
+    int job;
+    int c;
+    if (!rst_n) begin
+      det_ring_rsp_valid <= 1'b0;
+      det_ring_req_ready <= 1'b0;
+    end else begin
+      // Ring model, fixed latency
+      det_ring_rsp_valid <= ring_valid[RING_LATENCY-1];
+      det_ring_rsp       <= ring_data[RING_LATENCY-1];
+      for (int s = RING_LATENCY - 1; s > 0; s--) begin
+        ring_valid[s] = ring_valid[s-1];
+        ring_data[s]  = ring_data[s-1];
+      end
+      ring_valid[0] = det_ring_req_valid && det_ring_req_ready;
+      if (ring_valid[0]) begin
+        int offset;
+        job = job_of_tag(det_ring_req.tag);
+        if (job < 0) begin
+          fail("ring request for no live window");
+          job = 0;
+        end
+        offset = int'(det_ring_req.word - job_base[job][31:2]);
+        if (offset < 0 || offset >= WINDOW_WORDS)
+          fail($sformatf("ring word %0d out of window", offset));
+        if (det_ring_req.carrier != CARRIER_W'(job_carrier[job])) fail("ring carrier mismatch");
+        ring_data[0].tag    = det_ring_req.tag;
+        ring_data[0].status = RING_OK;
+        for (int n = 0; n < RING_WORD_SAMPLES; n++)
+        ring_data[0].data[n*IQ_W+:IQ_W] = sample_of(job, offset * RING_WORD_SAMPLES + n);
+        if (job_category[job] == CAT_OVERRUN && offset == 7) ring_data[0].status = RING_OVERRUN;
+        if (job_category[job] == CAT_ECC && offset == 30) ring_data[0].status = RING_ECC;
+      end
+      det_ring_req_ready <= $urandom_range(0, 99) < 70;
+
+    end
+  end
+
+  always @(posedge clk) begin
+    int job;
+    int c;
+    // After the second reset a window is offered in its last clock, so the
+    // first clock out of reset carries a request
+    if (!rst_n && reset_done) begin
+      win_req_valid <= 1'b0;
+      kill_valid    <= 1'b0;
+    end else begin
+      // Window requests
+      kill_valid <= 1'b0;
+      if (rst_n && win_req_valid && win_req_ready) begin
+        car_state[offer_carrier] = CAR_WAIT;
+        win_req_valid <= 1'b0;
+      end else if (!win_req_valid) begin
+        int spare;
+        spare = free_ctx();
+        for (int k = 0; k < NC; k++) begin
+          c = (offer_carrier + 1 + k) % NC;
+          if (car_state[c] == CAR_IDLE && queue[c].size() != 0 && spare >= 0
+              && (!reset_done || $urandom_range(
+                  0, 3
+              ) == 0)) begin
+            int x;
+            job            = queue[c].pop_front();
+            x              = spare;
+            ctx_busy[x]    = 1'b1;
+            ctx_gen[x]     = ctx_gen[x] + 1'b1;
+            ctx_job[x]     = job;
+            job_ctx[job]   = x;
+            car_job[c]     = job;
+            car_state[c]   = CAR_OFFER;
+            car_kill_at[c] = job_category[job] == CAT_KILL ? $urandom_range(1, 160) : -1;
+            car_timer[c]   = 0;
+            sample_count[c] <= job_ns[job];
+            noise_floor[c]  <= NOISE_W'(job_noise[job]);
+            issued[job_category[job]]++;
+            offer_carrier = c;
+            win_req_valid              <= 1'b1;
+            win_req                    <= '0;
+            win_req.tag.ctx            <= CTX_W'(x);
+            win_req.tag.gen            <= ctx_gen[x];
+            win_req.desc.carrier       <= CARRIER_W'(c);
+            win_req.desc.nominal_start <= job_ns[job];
+            win_req.desc.burst_len     <= SYMLEN_W'(job_length[job]);
+            if (rst_n) reset_done = 1'b1;
+            break;
+          end
+        end
+      end
+
+      // Sample counts advance while a window waits
+      for (int k = 0; k < NC; k++) begin
+        if (car_state[k] == CAR_WAIT || car_state[k] == CAR_SETTLE) begin
+          sample_count[k] <= sample_count[k] + 32'($urandom_range(0, 4));
+          car_timer[k] = car_timer[k] + 1;
+          if (car_state[k] == CAR_WAIT && car_timer[k] == car_kill_at[k]
+              && !job_done[car_job[k]]) begin
+            kill_valid   <= 1'b1;
+            kill.tag.ctx <= CTX_W'(job_ctx[car_job[k]]);
+            kill.tag.gen <= ctx_gen[job_ctx[car_job[k]]];
+            job_killed[car_job[k]] = 1'b1;
+            car_state[k]           = CAR_SETTLE;
+            car_timer[k]           = 0;
+          end else if (car_state[k] == CAR_SETTLE && car_timer[k] == KILL_SETTLE) begin
+            if (est_busy && est_job == car_job[k]) begin
+              est_busy = 1'b0;
+              release_valid <= 1'b1;
+              release_bank  <= est_bank;
+            end
+            misses[CAT_KILL]++;
+            finish_job(car_job[k]);
+          end
+        end
+      end
+    end
+  end
+
+  // The clock after the second reset ends must carry a window request
+  logic in_reset;
+  int   releases;
+
+  initial releases = 0;
+
+  always @(posedge clk) begin
+    in_reset <= !rst_n;
+    if (in_reset && rst_n) begin
+      releases++;
+      if (releases == 2 && !win_req_valid) fail("no request in the first clock after reset");
+    end
+  end
+
+  // ==========================================================================
+  // Sequence
+  // ==========================================================================
+
+  initial begin
+    ctrl               = '0;
+    ctrl.detect_factor = DETECT_FACTOR;
+    rst_n              = 1'b0;
+    for (int c = 0; c < NC; c++) begin
+      noise_ref[c]    = '0;
+      noise_floor[c]  = '0;
+      sample_count[c] = '0;
+      car_state[c]    = CAR_IDLE;
+    end
+    noise_ref_valid = '0;
+    ctx_busy        = '0;
+    for (int x = 0; x < 64; x++) ctx_gen[x] = '0;
+    store_rd_en   = 1'b0;
+    store_rd_addr = '0;
+    offer_carrier = 0;
+    reset_done    = 1'b1;
+    est_busy      = 1'b0;
+    for (int s = 0; s < RING_LATENCY; s++) ring_valid[s] = 1'b0;
+    for (int k = 0; k < CATEGORIES; k++) begin
+      issued[k]     = 0;
+      hits[k]       = 0;
+      near_hits[k]  = 0;
+      exact_hits[k] = 0;
+      misses[k]     = 0;
+    end
+    errors        = 0;
+    disagreements = 0;
+    completed     = 0;
+    lost          = 0;
+    clock_count   = 0;
+    idle_clocks   = 0;
+    load_vectors();
+    for (int j = 0; j < job_count; j++) begin
+      job_done[j]   = 1'b0;
+      job_killed[j] = 1'b0;
+    end
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+
+    // Reset again while windows are in flight
+    wait (completed >= RESET_AFTER);
+    @(posedge clk);
+    rst_n <= 1'b0;
+    repeat (3) @(posedge clk);
+    drop_in_flight();
+    reset_done = 1'b0;
+    @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (STORE_DEPTH + 8) @(posedge clk);
+    if (!sweep_done) fail("window store sweep not done after reset");
+    if (releases != 2) fail("reset sequence not seen");
+
+    wait (completed + lost == job_count);
+    repeat (20) @(posedge clk);
+    report();
+    $finish;
+  end
+
+  task automatic report();
+    int  empty;
+    int  false_hits;
+    real false_rate;
+    real miss_rate;
+    $display("");
+    $display("category             windows   hits   near  exact  claims");
+    for (int k = 0; k < CATEGORIES; k++)
+      $display(
+          "%-18s %9d %6d %6d %6d %7d",
+          name_of(
+              k
+          ),
+          issued[k],
+          hits[k],
+          near_hits[k],
+          exact_hits[k],
+          misses[k]
+      );
+    empty = issued[CAT_NOISE] + issued[CAT_AFTER_STRONG];
+    false_hits = hits[CAT_NOISE] + hits[CAT_AFTER_STRONG];
+    false_rate = 100.0 * real'(false_hits) / real'(empty);
+    miss_rate  = 100.0 * real'(issued[CAT_SENSITIVITY] - near_hits[CAT_SENSITIVITY])
+        / real'(issued[CAT_SENSITIVITY]);
+    $display("");
+    $display("false detection on empty windows : %0d of %0d, %0.3f %% (limit 0.1 %%)", false_hits,
+             empty, false_rate);
+    $display("  after a strong burst             : %0d of %0d", hits[CAT_AFTER_STRONG],
+             issued[CAT_AFTER_STRONG]);
+    $display("missed, or over 2 hypotheses off, at -0.5 dB : %0d of %0d, %0.3f %% (limit 1 %%)",
+             issued[CAT_SENSITIVITY] - near_hits[CAT_SENSITIVITY], issued[CAT_SENSITIVITY],
+             miss_rate);
+    $display("decisions against the model       : %0d", disagreements);
+    $display("windows lost to the reset         : %0d", lost);
+    $display("clocks                            : %0d", clock_count);
+    if (false_rate >= 0.1) fail("false detection rate");
+    if (miss_rate >= 1.0) fail("missed detection rate");
+    for (int k = 0; k < CATEGORIES; k++)
+      if (k != CAT_SENSITIVITY && k != CAT_NOISE && k != CAT_AFTER_STRONG && k != CAT_KILL
+          && issued[k] == 0)
+        fail($sformatf("category %0d not exercised", k));
+    if (errors == 0) $display("TEST PASSED");
+    else $fatal(1, "TEST FAILED with %0d errors", errors);
+  endtask
+
+  function automatic string name_of(input int category);
+    case (category)
+      CAT_EDGE:           return "window edge";
+      CAT_NOISE:          return "noise only";
+      CAT_STRONG:         return "strong burst";
+      CAT_AFTER_STRONG:   return "after strong";
+      CAT_LATE_FIRST:     return "late first";
+      CAT_ON_TIME_SECOND: return "on-time second";
+      CAT_SENSITIVITY:    return "-0.5 dB";
+      CAT_OVERRUN:        return "ring overrun";
+      CAT_ECC:            return "ring ECC";
+      default:            return "killed";
+    endcase
+  endfunction
+
+endmodule

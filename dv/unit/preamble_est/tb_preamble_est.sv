@@ -1,0 +1,659 @@
+// ============================================================================
+// tb_preamble_est.sv : preamble estimator testbench with the detector
+// ============================================================================
+
+module tb_preamble_est;
+
+  import rbd_pkg::*;
+  import rbd_detect_pkg::*;
+
+  // ==========================================================================
+  // Settings
+  // ==========================================================================
+
+  localparam int NC = RBD_CFG_DEFAULT.NUM_CARRIERS;
+  localparam int MAX_JOBS = 2048;
+  localparam int WINDOW_SAMPLES = WINDOW_WORDS * RING_WORD_SAMPLES;
+  localparam int MAX_SAMPLES = MAX_JOBS * WINDOW_SAMPLES;
+  localparam int RING_LATENCY = 2;
+  localparam int STALL_LIMIT = 20000;
+  localparam int KILL_SETTLE = 600;
+  localparam int RESET_AFTER = 700;
+  localparam logic [7:0] DETECT_FACTOR = 8'd73;
+  localparam real TWO_PI = 6.283185307179586;
+
+  localparam int CAT_LOW = 0;
+  localparam int CAT_HIGH = 1;
+  localparam int CAT_KILL = 2;
+  localparam int CAT_ECC = 3;
+  localparam int CATEGORIES = 4;
+
+  // Limits per burst at 20 dB, about twice the worst error of the floating
+  // point model, where pulse overlap at the timing offset dominates
+  localparam real HIGH_TIMING = 0.05;  // samples
+  localparam real HIGH_PHASE = 0.15;  // radians
+  localparam real HIGH_FREQ = 0.002;  // turns per symbol
+
+  // ==========================================================================
+  // Devices under test
+  // ==========================================================================
+
+  logic                             clk;
+  logic                             rst_n;
+  rbd_ctrl_t                        ctrl;
+  logic                             win_req_valid;
+  logic                             win_req_ready;
+  rbd_win_req_t                     win_req;
+  logic          [    SCOUNT_W-1:0] sample_count       [NC];
+  logic          [     NOISE_W-1:0] noise_floor        [NC];
+  logic          [          NC-1:0] noise_ref_valid;
+  logic          [     NOISE_W-1:0] noise_ref          [NC];
+  logic                             det_ring_req_valid;
+  logic                             det_ring_req_ready;
+  rbd_ring_req_t                    det_ring_req;
+  logic                             det_ring_rsp_valid;
+  rbd_ring_rsp_t                    det_ring_rsp;
+  logic                             detected_valid;
+  rbd_detected_t                    detected;
+  logic                             kill_valid;
+  rbd_kill_t                        kill;
+  logic                             det_claim_valid;
+  logic                             det_claim_ready;
+  rbd_claim_t                       det_claim;
+  logic                             est_claim_valid;
+  logic                             est_claim_ready;
+  rbd_claim_t                       est_claim;
+  logic                             hit_valid;
+  logic                             hit_ready;
+  rbd_det_hit_t                     hit;
+  logic                             store_rd_en;
+  logic          [STORE_ADDR_W-1:0] store_rd_addr;
+  logic          [ RING_WORD_W-1:0] store_rd_data;
+  logic                             store_rd_error;
+  logic                             release_valid;
+  logic                             release_bank;
+  logic                             sweep_done;
+  logic                             est_valid;
+  logic                             est_ready;
+  rbd_est_t                         est;
+  logic                             inject_error;
+  int                               fetch_job;
+  logic                             metric_valid;
+  logic                             metric_ready;
+  rbd_metric_t                      metric;
+
+  rbd_preamble_detector u_detector (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .ctrl              (ctrl),
+      .win_req_valid     (win_req_valid),
+      .win_req_ready     (win_req_ready),
+      .win_req           (win_req),
+      .sample_count      (sample_count),
+      .noise_floor       (noise_floor),
+      .noise_ref_valid   (noise_ref_valid),
+      .noise_ref         (noise_ref),
+      .det_ring_req_valid(det_ring_req_valid),
+      .det_ring_req_ready(det_ring_req_ready),
+      .det_ring_req      (det_ring_req),
+      .det_ring_rsp_valid(det_ring_rsp_valid),
+      .det_ring_rsp      (det_ring_rsp),
+      .detected_valid    (detected_valid),
+      .detected          (detected),
+      .kill_valid        (kill_valid),
+      .kill              (kill),
+      .claim_valid       (det_claim_valid),
+      .claim_ready       (det_claim_ready),
+      .claim             (det_claim),
+      .hit_valid         (hit_valid),
+      .hit_ready         (hit_ready),
+      .hit               (hit),
+      .store_rd_en       (store_rd_en),
+      .store_rd_addr     (store_rd_addr),
+      .store_rd_data     (store_rd_data),
+      .store_rd_error    (store_rd_error),
+      .release_valid     (release_valid),
+      .release_bank      (release_bank),
+      .sweep_done        (sweep_done)
+  );
+
+  rbd_preamble_est dut (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .hit_valid     (hit_valid),
+      .hit_ready     (hit_ready),
+      .hit           (hit),
+      .store_rd_en   (store_rd_en),
+      .store_rd_addr (store_rd_addr),
+      .store_rd_data (store_rd_data),
+      .store_rd_error(store_rd_error || inject_error),
+      .release_valid (release_valid),
+      .release_bank  (release_bank),
+      .kill_valid    (kill_valid),
+      .kill          (kill),
+      .est_valid     (est_valid),
+      .est_ready     (est_ready),
+      .est           (est),
+      .detected_valid(detected_valid),
+      .detected      (detected),
+      .metric_valid  (metric_valid),
+      .metric_ready  (metric_ready),
+      .metric        (metric),
+      .claim_valid   (est_claim_valid),
+      .claim_ready   (est_claim_ready),
+      .claim         (est_claim)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  // ==========================================================================
+  // Test vectors
+  // ==========================================================================
+
+  int          job_count;
+  real         timing_bound;
+  real         phase_bound;
+  int          job_carrier  [   MAX_JOBS];
+  logic [31:0] job_ns       [   MAX_JOBS];
+  int          job_noise    [   MAX_JOBS];
+  int          job_category [   MAX_JOBS];
+  int          job_offset   [   MAX_JOBS];
+  int          job_freq     [   MAX_JOBS];
+  int          job_phase    [   MAX_JOBS];
+  int          job_length   [   MAX_JOBS];
+  logic [31:0] job_base     [   MAX_JOBS];
+  logic [23:0] samples      [MAX_SAMPLES];
+  int          queue        [         NC] [$];
+
+  task automatic load_vectors();
+    string dir;
+    int    fd;
+    int    code;
+    if (!$value$plusargs("CASE_DIR=%s", dir)) $fatal(1, "CASE_DIR not given");
+    fd = $fopen({dir, "/est_jobs.txt"}, "r");
+    if (fd == 0) $fatal(1, "cannot open est_jobs.txt");
+    code = $fscanf(fd, "%d %f %f", job_count, timing_bound, phase_bound);
+    if (code != 3 || job_count > MAX_JOBS) $fatal(1, "bad header");
+    for (int j = 0; j < job_count; j++) begin
+      code = $fscanf(
+          fd,
+          "%d %d %d %d %d %d %d %d %d",
+          job_carrier[j],
+          job_ns[j],
+          job_noise[j],
+          job_category[j],
+          job_offset[j],
+          job_freq[j],
+          job_phase[j],
+          job_length[j],
+          job_base[j]
+      );
+      if (code != 9) $fatal(1, "bad job line %0d", j);
+      queue[job_carrier[j]].push_back(j);
+    end
+    $fclose(fd);
+    $readmemh({dir, "/est_samples.hex"}, samples, 0, job_count * WINDOW_SAMPLES - 1);
+  endtask
+
+  // ==========================================================================
+  // Results
+  // ==========================================================================
+
+  int  errors;
+  int  completed;
+  int  lost;
+  int  estimates     [CATEGORIES];
+  int  missed        [CATEGORIES];
+  int  outliers;
+  real timing_sum;
+  real timing_square;
+  real phase_sum;
+  real phase_square;
+  real freq_square;
+  int  low_count;
+
+  task automatic fail(input string text);
+    errors++;
+    $display("ERROR %0t: %s", $time, text);
+    if (errors > 20) $fatal(1, "too many errors");
+  endtask
+
+  function automatic real wrap(input real turns);
+    real t;
+    t = turns - $floor(turns + 0.5);
+    return t;
+  endfunction
+
+  // ==========================================================================
+  // Environment
+  // ==========================================================================
+
+  typedef enum int {
+    CAR_IDLE,
+    CAR_OFFER,
+    CAR_WAIT,
+    CAR_SETTLE
+  } car_state_e;
+
+  car_state_e           car_state     [          NC];
+  int                   car_job       [          NC];
+  int                   car_timer     [          NC];
+  int                   car_kill_at   [          NC];
+  int                   ctx_job       [          64];
+  logic          [ 3:0] ctx_gen       [          64];
+  logic          [63:0] ctx_busy;
+  int                   offer_carrier;
+  int                   job_ctx       [    MAX_JOBS];
+  logic                 job_done      [    MAX_JOBS];
+  logic                 job_killed    [    MAX_JOBS];
+  logic                 job_has_est   [    MAX_JOBS];
+  logic          [31:0] job_end       [    MAX_JOBS];
+  int                   job_metrics   [    MAX_JOBS];
+  logic          [15:0] job_metric    [    MAX_JOBS] [2];
+  logic          [15:0] job_expect    [    MAX_JOBS] [2];
+  longint               busy_clocks;
+  logic                 ring_valid    [RING_LATENCY];
+  rbd_ring_rsp_t        ring_data     [RING_LATENCY];
+  int                   clock_count;
+  int                   idle_clocks;
+  logic                 reset_done;
+
+  function automatic int free_ctx();
+    for (int c = 0; c < 64; c++) if (!ctx_busy[c]) return c;
+    return -1;
+  endfunction
+
+  function automatic int job_of_tag(input rbd_tag_t tag);
+    if (!ctx_busy[tag.ctx] || ctx_gen[tag.ctx] != tag.gen) return -1;
+    return ctx_job[tag.ctx];
+  endfunction
+
+  // Metrics are checked against the estimate they belong to
+  task automatic check_metrics(input int job);
+    for (int m = 0; m < 2; m++)
+      if (job_metric[job][m] != job_expect[job][m])
+        fail($sformatf(
+             "job %0d metric %0d is %0d, estimate gives %0d",
+             job,
+             m,
+             signed'(job_metric[job][m]),
+             signed'(job_expect[job][m])
+             ));
+  endtask
+
+  task automatic finish_job(input int job);
+    job_done[job]               = 1'b1;
+    ctx_busy[job_ctx[job]]      = 1'b0;
+    car_state[job_carrier[job]] = CAR_IDLE;
+    completed++;
+    idle_clocks = 0;
+  endtask
+
+  task automatic check_estimate(input int job, input rbd_est_t value);
+    real start_error;
+    real phase_error;
+    real freq_error;
+    int  cat;
+    cat = job_category[job];
+    start_error = real'(signed'(value.start_sample - job_ns[job])) + real'(value.start_frac) / 256.0
+        - real'(job_offset[job]) / 65536.0;
+    phase_error = TWO_PI * wrap(real'(value.phase) / 65536.0 - real'(job_phase[job]) / 65536.0);
+    freq_error = real'(value.freq) / 65536.0 - real'(job_freq[job]) / 16777216.0;
+    if (value.end_sample != value.start_sample + 32'(2 * job_length[job]))
+      fail($sformatf("job %0d end sample", job));
+    if (value.desc.nominal_start != job_ns[job]) fail($sformatf("job %0d descriptor", job));
+    job_end[job]       = value.end_sample;
+    job_expect[job][0] = value.freq;
+    job_expect[job][1] = 16'({value.start_sample - job_ns[job], value.start_frac});
+    estimates[cat]++;
+    if (cat == CAT_HIGH) begin
+      if (start_error > HIGH_TIMING || start_error < -HIGH_TIMING
+          || phase_error > HIGH_PHASE || phase_error < -HIGH_PHASE
+          || freq_error > HIGH_FREQ || freq_error < -HIGH_FREQ)
+        fail($sformatf(
+             "job %0d at 20 dB: timing %0.4f phase %0.4f freq %0.5f",
+             job,
+             start_error,
+             phase_error,
+             freq_error
+             ));
+    end else if (cat == CAT_LOW) begin
+      if (start_error > 1.0 || start_error < -1.0) begin
+        outliers++;
+        $display("outlier job %0d: timing error %0.3f samples", job, start_error);
+      end else begin
+        if (phase_error > 0.8 || phase_error < -0.8)
+          $display(
+              "phase outlier job %0d: phase %0.3f freq %0.5f timing %0.3f",
+              job,
+              phase_error,
+              freq_error,
+              start_error
+          );
+        low_count++;
+        timing_sum += start_error;
+        timing_square += start_error * start_error;
+        phase_sum += phase_error;
+        phase_square += phase_error * phase_error;
+        freq_square += freq_error * freq_error;
+      end
+    end
+  endtask
+
+  task automatic drop_in_flight();
+    for (int c = 0; c < NC; c++) begin
+      if (car_state[c] != CAR_IDLE) begin
+        job_done[car_job[c]]          = 1'b1;
+        ctx_busy[job_ctx[car_job[c]]] = 1'b0;
+        lost++;
+        car_state[c] = CAR_IDLE;
+      end
+    end
+    for (int s = 0; s < RING_LATENCY; s++) ring_valid[s] = 1'b0;
+  endtask
+
+  always @(posedge clk) begin
+    int job;
+    int c;
+    clock_count++;
+    if (!hit_ready) busy_clocks++;
+    idle_clocks++;
+    if (idle_clocks > STALL_LIMIT) $fatal(1, "no progress for %0d clocks", STALL_LIMIT);
+
+    if (!rst_n) begin
+      est_ready       <= 1'b0;
+      metric_ready    <= 1'b0;
+      det_claim_ready <= 1'b0;
+      est_claim_ready <= 1'b0;
+    end else begin
+      // Detector misses and estimator claims
+      if (det_claim_valid && det_claim_ready) begin
+        job = job_of_tag(det_claim.tag);
+        if (job < 0 || job_done[job]) fail("detector claim for no live burst");
+        else begin
+          if (det_claim.outcome != OUT_NO_BURST) fail("unexpected detector claim");
+          if (job_category[job] != CAT_KILL) missed[job_category[job]]++;
+          finish_job(job);
+        end
+      end
+      if (est_claim_valid && est_claim_ready) begin
+        job = job_of_tag(est_claim.tag);
+        if (job < 0 || job_done[job] || job_category[job] != CAT_ECC)
+          fail("unexpected estimator claim");
+        else begin
+          if (est_claim.outcome != OUT_MEM_ERROR || est_claim.reason != RSN_RING_ECC)
+            fail("estimator claim outcome");
+          estimates[CAT_ECC]++;
+          finish_job(job);
+        end
+      end
+
+      // One uncorrectable window word for each ECC burst
+      if (hit_valid && hit_ready) fetch_job = job_of_tag(hit.tag);
+      inject_error <= store_rd_en && fetch_job >= 0 && job_category[fetch_job] == CAT_ECC
+          && !inject_error;
+
+      // Estimates, with their detected broadcast and metrics
+      if (detected_valid) begin
+        job = job_of_tag(detected.tag);
+        if (job < 0 || job_killed[job] || job_category[job] == CAT_ECC)
+          fail("detected broadcast for no live burst");
+        else job_has_est[job] = 1'b1;
+      end
+      if (est_valid && est_ready) begin
+        job = job_of_tag(est.tag);
+        if (job < 0 || job_done[job]) fail("estimate for no live burst");
+        else if (job_killed[job]) fail($sformatf("estimate after kill for job %0d", job));
+        else if (!job_has_est[job]) fail("estimate without its detected broadcast");
+        else begin
+          check_estimate(job, est);
+          if (job_metrics[job] == 2) begin
+            check_metrics(job);
+            finish_job(job);
+          end
+        end
+      end
+      if (metric_valid && metric_ready) begin
+        job = job_of_tag(metric.tag);
+        if (job >= 0 && !job_done[job] && !job_killed[job]) begin
+          job_metrics[job]++;
+          if (metric.kind != (job_metrics[job] == 1 ? MET_FREQ : MET_TIMING)) fail("metric order");
+          if (job_metrics[job] <= 2) job_metric[job][job_metrics[job]-1] = metric.value;
+          if (job_metrics[job] == 2 && job_end[job] != 0) begin
+            check_metrics(job);
+            finish_job(job);
+          end
+        end
+      end
+      est_ready       <= $urandom_range(0, 99) < 60;
+      metric_ready    <= $urandom_range(0, 99) < 70;
+      det_claim_ready <= $urandom_range(0, 99) < 50;
+      est_claim_ready <= $urandom_range(0, 99) < 50;
+
+    end
+  end
+
+  always @(posedge clk) begin
+    int job;
+    int c;
+    if (!rst_n) begin
+      det_ring_rsp_valid <= 1'b0;
+      det_ring_req_ready <= 1'b0;
+    end else begin
+      // Ring model, fixed latency
+      det_ring_rsp_valid <= ring_valid[RING_LATENCY-1];
+      det_ring_rsp       <= ring_data[RING_LATENCY-1];
+      for (int s = RING_LATENCY - 1; s > 0; s--) begin
+        ring_valid[s] = ring_valid[s-1];
+        ring_data[s]  = ring_data[s-1];
+      end
+      ring_valid[0] = det_ring_req_valid && det_ring_req_ready;
+      if (ring_valid[0]) begin
+        int offset;
+        job = job_of_tag(det_ring_req.tag);
+        if (job < 0) begin
+          fail("ring request for no live burst");
+          job = 0;
+        end
+        offset = int'(det_ring_req.word - job_base[job][31:2]);
+        if (offset < 0 || offset >= WINDOW_WORDS) fail("ring word out of window");
+        ring_data[0].tag    = det_ring_req.tag;
+        ring_data[0].status = RING_OK;
+        for (int n = 0; n < RING_WORD_SAMPLES; n++)
+        ring_data[0].data[n*IQ_W+:IQ_W] = samples[job*WINDOW_SAMPLES+offset*RING_WORD_SAMPLES+n];
+      end
+      det_ring_req_ready <= $urandom_range(0, 99) < 70;
+
+    end
+  end
+
+  always @(posedge clk) begin
+    int job;
+    int c;
+    // After the second reset a window is offered in its last clock, so the
+    // first clock out of reset carries a request
+    if (!rst_n && reset_done) begin
+      win_req_valid <= 1'b0;
+      kill_valid    <= 1'b0;
+    end else begin
+      // Window requests
+      kill_valid <= 1'b0;
+      if (rst_n && win_req_valid && win_req_ready) begin
+        car_state[offer_carrier] = CAR_WAIT;
+        win_req_valid <= 1'b0;
+      end else if (!win_req_valid) begin
+        int spare;
+        spare = free_ctx();
+        for (int k = 0; k < NC; k++) begin
+          c = (offer_carrier + 1 + k) % NC;
+          if (car_state[c] == CAR_IDLE && queue[c].size() != 0 && spare >= 0
+              && (!reset_done || $urandom_range(
+                  0, 3
+              ) == 0)) begin
+            int x;
+            job            = queue[c].pop_front();
+            x              = spare;
+            ctx_busy[x]    = 1'b1;
+            ctx_gen[x]     = ctx_gen[x] + 1'b1;
+            ctx_job[x]     = job;
+            job_ctx[job]   = x;
+            car_job[c]     = job;
+            car_state[c]   = CAR_OFFER;
+            car_kill_at[c] = job_category[job] == CAT_KILL ? $urandom_range(100, 400) : -1;
+            car_timer[c]   = 0;
+            sample_count[c] <= job_ns[job];
+            noise_floor[c]  <= NOISE_W'(job_noise[job]);
+            offer_carrier = c;
+            win_req_valid              <= 1'b1;
+            win_req                    <= '0;
+            win_req.tag.ctx            <= CTX_W'(x);
+            win_req.tag.gen            <= ctx_gen[x];
+            win_req.desc.carrier       <= CARRIER_W'(c);
+            win_req.desc.nominal_start <= job_ns[job];
+            win_req.desc.burst_len     <= SYMLEN_W'(job_length[job]);
+            if (rst_n) reset_done = 1'b1;
+            break;
+          end
+        end
+      end
+
+      // Sample counts advance while a window waits, and kills land mid-estimate
+      for (int k = 0; k < NC; k++) begin
+        if (car_state[k] == CAR_WAIT || car_state[k] == CAR_SETTLE) begin
+          sample_count[k] <= sample_count[k] + 32'($urandom_range(0, 4));
+          car_timer[k] = car_timer[k] + 1;
+          if (car_state[k] == CAR_WAIT && car_timer[k] == car_kill_at[k]
+              && !job_done[car_job[k]]) begin
+            kill_valid   <= 1'b1;
+            kill.tag.ctx <= CTX_W'(job_ctx[car_job[k]]);
+            kill.tag.gen <= ctx_gen[job_ctx[car_job[k]]];
+            job_killed[car_job[k]] = 1'b1;
+            car_state[k]           = CAR_SETTLE;
+            car_timer[k]           = 0;
+          end else if (car_state[k] == CAR_SETTLE && car_timer[k] == KILL_SETTLE) begin
+            finish_job(car_job[k]);
+          end
+        end
+      end
+    end
+  end
+
+  // The clock after the second reset ends must carry a window request
+  logic in_reset;
+  int   releases;
+
+  initial releases = 0;
+
+  always @(posedge clk) begin
+    in_reset <= !rst_n;
+    if (in_reset && rst_n) begin
+      releases++;
+      if (releases == 2 && !win_req_valid) fail("no request in the first clock after reset");
+    end
+  end
+
+  // ==========================================================================
+  // Sequence
+  // ==========================================================================
+
+  initial begin
+    ctrl               = '0;
+    ctrl.detect_factor = DETECT_FACTOR;
+    rst_n              = 1'b0;
+    for (int c = 0; c < NC; c++) begin
+      noise_ref[c]    = '0;
+      noise_floor[c]  = '0;
+      sample_count[c] = '0;
+      car_state[c]    = CAR_IDLE;
+    end
+    noise_ref_valid = '0;
+    ctx_busy        = '0;
+    for (int x = 0; x < 64; x++) ctx_gen[x] = '0;
+    for (int s = 0; s < RING_LATENCY; s++) ring_valid[s] = 1'b0;
+    inject_error = 1'b0;
+    fetch_job    = -1;
+    for (int k = 0; k < CATEGORIES; k++) begin
+      estimates[k] = 0;
+      missed[k]    = 0;
+    end
+    offer_carrier = 0;
+    reset_done    = 1'b1;
+    errors        = 0;
+    completed     = 0;
+    lost          = 0;
+    outliers      = 0;
+    low_count     = 0;
+    timing_sum    = 0.0;
+    timing_square = 0.0;
+    phase_sum     = 0.0;
+    phase_square  = 0.0;
+    freq_square   = 0.0;
+    clock_count   = 0;
+    busy_clocks   = 0;
+    idle_clocks   = 0;
+    load_vectors();
+    for (int j = 0; j < job_count; j++) begin
+      job_done[j]    = 1'b0;
+      job_killed[j]  = 1'b0;
+      job_has_est[j] = 1'b0;
+      job_end[j]     = '0;
+      job_metrics[j] = 0;
+    end
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+
+    // Reset again while bursts are in flight
+    wait (completed >= RESET_AFTER);
+    @(posedge clk);
+    rst_n <= 1'b0;
+    repeat (3) @(posedge clk);
+    drop_in_flight();
+    reset_done = 1'b0;
+    @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (STORE_DEPTH + 8) @(posedge clk);
+    if (!sweep_done) fail("window store sweep not done after reset");
+    if (releases != 2) fail("reset sequence not seen");
+
+    wait (completed + lost == job_count);
+    repeat (20) @(posedge clk);
+    report();
+    $finish;
+  end
+
+  task automatic report();
+    real timing_mean;
+    real timing_var;
+    real phase_mean;
+    real phase_var;
+    timing_mean = timing_sum / real'(low_count);
+    timing_var  = timing_square / real'(low_count) - timing_mean * timing_mean;
+    phase_mean  = phase_sum / real'(low_count);
+    phase_var   = phase_square / real'(low_count) - phase_mean * phase_mean;
+    $display("");
+    $display("Es/N0 -0.5 dB, %0d estimates, %0d missed, %0d timing outliers over 1 sample",
+             low_count, missed[CAT_LOW], outliers);
+    $display("");
+    $display("quantity          mean        variance    MCRB        2 x MCRB    ratio");
+    $display("timing (samp^2)   %9.5f   %9.6f   %9.6f   %9.6f   %5.2f", timing_mean, timing_var,
+             timing_bound, 2.0 * timing_bound, timing_var / timing_bound);
+    $display("phase (rad^2)     %9.5f   %9.6f   %9.6f   %9.6f   %5.2f", phase_mean, phase_var,
+             phase_bound, 2.0 * phase_bound, phase_var / phase_bound);
+    $display("frequency rms error %0.6f turns per symbol", $sqrt(freq_square / real'(low_count)));
+    $display("");
+    $display("20 dB estimates %0d, missed %0d, bursts lost to the reset %0d, clocks %0d",
+             estimates[CAT_HIGH], missed[CAT_HIGH], lost, clock_count);
+    $display("estimator busy %0.1f clocks per estimate",
+             real'(busy_clocks) / real'(estimates[CAT_LOW] + estimates[CAT_HIGH]));
+    if (timing_var > 2.0 * timing_bound) fail("timing variance over twice the bound");
+    if (phase_var > 2.0 * phase_bound) fail("phase variance over twice the bound");
+    if (missed[CAT_HIGH] != 0) fail("burst missed at 20 dB");
+    if (estimates[CAT_ECC] == 0) fail("no window store error was reported");
+    $display("window store errors claimed %0d", estimates[CAT_ECC]);
+    if (low_count < 1000) fail("too few estimates at -0.5 dB");
+    if (errors == 0) $display("TEST PASSED");
+    else $fatal(1, "TEST FAILED with %0d errors", errors);
+  endtask
+
+endmodule

@@ -1,0 +1,1 @@
+rtl/demod/rbd_timing.sv

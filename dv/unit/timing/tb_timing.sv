@@ -1,0 +1,376 @@
+// ============================================================================
+// tb_timing.sv : Farrow response, drift tracking and region stall
+// ============================================================================
+
+module tb_timing;
+  import rbd_pkg::*;
+
+  // ==========================================================================
+  // Settings
+  // ==========================================================================
+
+  localparam int WATCHDOG = 300_000;
+  localparam int SEED = 5;
+  localparam int MAX_SAMPLES = 1024;
+  localparam int MAX_SYMBOLS = 512;
+  localparam int REGION_SYMBOLS = 256;
+  localparam int SAMPLE_CLOCKS = 3;  // one ring sample every three clocks
+  localparam real FARROW_TOLERANCE = 3.0;  // LSB
+  localparam real TRACK_TOLERANCE = 0.12 * 512.0;
+  localparam int SETTLE = 150;  // symbols the loop may take to lock
+  localparam int CARRIERS = RBD_CFG_DEFAULT.NUM_CARRIERS;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #5 clk = ~clk;
+
+  // ==========================================================================
+  // Device under test
+  // ==========================================================================
+
+  rbd_ctrl_t                                    ctrl;
+  logic                                         kill_valid;
+  rbd_kill_t                                    kill;
+  logic                                         est_valid;
+  logic                                         est_ready;
+  rbd_est_t                                     est;
+  logic            [CARRIERS-1:0][SCOUNT_W-1:0] sample_count;
+  logic                                         tim_ring_req_valid;
+  logic                                         tim_ring_req_ready;
+  rbd_ring_req_t                                tim_ring_req;
+  logic                                         tim_ring_rsp_valid;
+  rbd_ring_rsp_t                                tim_ring_rsp;
+  logic                                         region_req_valid;
+  logic                                         region_req_ready;
+  rbd_region_req_t                              region_req;
+  logic                                         region_grant_valid;
+  rbd_region_t                                  region_grant;
+  logic                                         sym_freed_valid;
+  rbd_sym_count_t                               sym_freed;
+  logic                                         symbuf_wr_valid;
+  logic                                         symbuf_wr_ready;
+  rbd_symbuf_wr_t                               symbuf_wr;
+  logic                                         sym_written_valid;
+  rbd_sym_count_t                               sym_written;
+  logic                                         claim_valid;
+  logic                                         claim_ready;
+  rbd_claim_t                                   claim;
+
+  rbd_timing dut (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .ctrl              (ctrl),
+      .kill_valid        (kill_valid),
+      .kill              (kill),
+      .est_valid         (est_valid),
+      .est_ready         (est_ready),
+      .est               (est),
+      .sample_count      (sample_count),
+      .tim_ring_req_valid(tim_ring_req_valid),
+      .tim_ring_req_ready(tim_ring_req_ready),
+      .tim_ring_req      (tim_ring_req),
+      .tim_ring_rsp_valid(tim_ring_rsp_valid),
+      .tim_ring_rsp      (tim_ring_rsp),
+      .region_req_valid  (region_req_valid),
+      .region_req_ready  (region_req_ready),
+      .region_req        (region_req),
+      .region_grant_valid(region_grant_valid),
+      .region_grant      (region_grant),
+      .sym_freed_valid   (sym_freed_valid),
+      .sym_freed         (sym_freed),
+      .symbuf_wr_valid   (symbuf_wr_valid),
+      .symbuf_wr_ready   (symbuf_wr_ready),
+      .symbuf_wr         (symbuf_wr),
+      .sym_written_valid (sym_written_valid),
+      .sym_written       (sym_written),
+      .claim_valid       (claim_valid),
+      .claim_ready       (claim_ready),
+      .claim             (claim)
+  );
+
+  // ==========================================================================
+  // Case data
+  // ==========================================================================
+
+  string      case_dir;
+  string      case_name;
+  int         symbols;
+  int         samples;
+  int         start_sample;
+  int         start_frac;
+  int         amplitude;
+  int         kp_shift;
+  int         ki_shift;
+  int         ring_i              [MAX_SAMPLES];
+  int         ring_q              [MAX_SAMPLES];
+  real        want_i              [MAX_SYMBOLS];
+  real        want_q              [MAX_SYMBOLS];
+  int         errors = 0;
+  int         cycles = 0;
+  int         received = 0;
+  int         freed_count = 0;
+  bit         hold_freed = 1'b1;
+  bit         checking = 1'b0;
+  bit         farrow_case = 1'b0;
+  real        worst = 0.0;
+  rbd_tag_t   case_tag;
+  rbd_tag_t   stopped_tag;
+  bit         stop_armed = 1'b0;
+  bit         overrun_mode = 1'b0;
+  int         other_writes = 0;
+  rbd_claim_t claims              [          $];
+
+  task automatic check(input bit condition, input string message);
+    if (!condition) begin
+      errors++;
+      if (errors < 20) $display("ERROR %0t: %s", $time, message);
+    end
+  endtask
+
+  task automatic load_case(input int file);
+    int data;
+    void'($fscanf(
+        file,
+        "%s %d %d %d %d %d %d %d",
+        case_name,
+        symbols,
+        samples,
+        start_sample,
+        start_frac,
+        amplitude,
+        kp_shift,
+        ki_shift
+    ));
+    data = $fopen({case_dir, "/", case_name, "_samples.txt"}, "r");
+    for (int n = 0; n < samples; n++) void'($fscanf(data, "%d %d", ring_i[n], ring_q[n]));
+    $fclose(data);
+    data = $fopen({case_dir, "/", case_name, "_expected.txt"}, "r");
+    for (int k = 0; k < symbols; k++) void'($fscanf(data, "%f %f", want_i[k], want_q[k]));
+    $fclose(data);
+    farrow_case = case_name == "farrow";
+  endtask
+
+  // ==========================================================================
+  // Ring model: fixed latency of two clocks, samples arriving over time
+  // ==========================================================================
+
+  int            carrier;
+  logic          rsp_valid_1;
+  rbd_ring_rsp_t rsp_1;
+
+  always @(posedge clk) begin
+    rbd_ring_rsp_t response;
+    response = '0;
+    if (tim_ring_req_valid && tim_ring_req_ready) begin
+      response.tag = tim_ring_req.tag;
+      for (int n = 0; n < RING_WORD_SAMPLES; n++) begin
+        int index;
+        index = 4 * int'(tim_ring_req.word) + n;
+        check(index < int'(sample_count[tim_ring_req.carrier]), "read beyond the samples held");
+        if (index < samples) begin
+          response.data[IQ_W*n+:IQ_W] = {SAMPLE_W'(ring_q[index]), SAMPLE_W'(ring_i[index])};
+        end
+      end
+      response.status = overrun_mode && other_writes >= 30 ? RING_OVERRUN : RING_OK;
+    end
+    rsp_valid_1        <= rst_n && tim_ring_req_valid && tim_ring_req_ready;
+    rsp_1              <= response;
+    tim_ring_rsp_valid <= rsp_valid_1;
+    tim_ring_rsp       <= rsp_1;
+  end
+
+  // ==========================================================================
+  // Symbol buffer and tracker stand-in
+  // ==========================================================================
+
+  always @(negedge clk) begin
+    symbuf_wr_ready    <= ($urandom % 4) != 0;
+    tim_ring_req_ready <= ($urandom % 5) != 0;
+    claim_ready        <= 1'b1;
+    region_req_ready   <= ($urandom % 2) != 0;
+  end
+
+  always @(posedge clk) begin
+    cycles++;
+    if (cycles > WATCHDOG) $fatal(1, "watchdog expired");
+    if (rst_n && symbuf_wr_valid && symbuf_wr_ready && checking) begin
+      int  k;
+      real error;
+      k = int'(symbuf_wr.index);
+      check(symbuf_wr.tag == case_tag && int'(symbuf_wr.region) == 7, "write tag or region");
+      check(k == received, $sformatf("symbol %0d written, %0d expected", k, received));
+      check(k < freed_count + REGION_SYMBOLS, "write beyond the free part of the region");
+      if (k < symbols) begin
+        error = $sqrt(
+            (real'($signed(
+                symbuf_wr.data[SAMPLE_W-1:0]
+            )) - want_i[k]) ** 2 + (real'($signed(
+                symbuf_wr.data[IQ_W-1:SAMPLE_W]
+            )) - want_q[k]) ** 2
+        );
+        if (farrow_case || k >= SETTLE) begin
+          if (error > worst) worst = error;
+          check(error <= (farrow_case ? FARROW_TOLERANCE : TRACK_TOLERANCE), $sformatf(
+                "%s symbol %0d error %.1f", case_name, k, error));
+        end
+      end
+      received++;
+    end
+    if (rst_n && claim_valid && claim_ready) begin
+      check(overrun_mode, "unexpected claim");
+      claims.push_back(claim);
+    end
+    if (rst_n && symbuf_wr_valid && symbuf_wr_ready && !checking) begin
+      check(!(stop_armed && symbuf_wr.tag == stopped_tag), "write after the burst was ended");
+      other_writes++;
+    end
+  end
+
+  // The tracker stand-in frees nothing until the region is full, then keeps up
+  always @(posedge clk) begin
+    sym_freed_valid <= 1'b0;
+    if (rst_n && !hold_freed && received > freed_count) begin
+      freed_count = received;
+      sym_freed_valid <= 1'b1;
+      sym_freed.tag   <= case_tag;
+      sym_freed.count <= SYMLEN_W'(received);
+    end
+  end
+
+  // Grant the region a few clocks after the request
+  always @(posedge clk) begin
+    region_grant_valid <= 1'b0;
+    if (rst_n && region_req_valid && region_req_ready) begin
+      repeat (4) @(posedge clk);
+      region_grant_valid  <= 1'b1;
+      region_grant.tag    <= region_req.tag;
+      region_grant.pool   <= POOL_SYMBOL;
+      region_grant.region <= LREGION_W'(7);
+    end
+  end
+
+  // Samples arrive one every few clocks
+  always @(posedge clk) begin
+    for (int c = 0; c < CARRIERS; c++) begin
+      if (!rst_n) begin
+        sample_count[c] <= SCOUNT_W'(40);
+      end else if (c == carrier && (cycles % SAMPLE_CLOCKS) == 0 &&
+                   int'(sample_count[c]) < samples) begin
+        sample_count[c] <= sample_count[c] + 1'b1;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Sequence
+  // ==========================================================================
+
+  task automatic send_estimate(input int number);
+    case_tag.ctx       = CTX_W'(9 + number);
+    case_tag.gen       = GEN_W'(number + 1);
+    est                = '0;
+    est.tag            = case_tag;
+    est.desc.carrier   = CARRIER_W'(carrier);
+    est.desc.burst_len = SYMLEN_W'(symbols);
+    est.desc.amplitude = AMP_W'(amplitude);
+    est.start_sample   = SCOUNT_W'(start_sample);
+    est.start_frac     = FRAC_W'(start_frac);
+    est_valid          = 1'b1;
+    do @(posedge clk); while (!est_ready);
+    @(negedge clk);
+    est_valid = 1'b0;
+  endtask
+
+  task automatic run_case(input int file, input int number);
+    load_case(file);
+    ctrl               = '0;
+    ctrl.loop_kp_shift = 4'(kp_shift);
+    ctrl.loop_ki_shift = 4'(ki_shift);
+    carrier            = 3 * number;
+    received           = 0;
+    freed_count        = 0;
+    hold_freed         = 1'b1;
+    worst              = 0.0;
+    send_estimate(number);
+    wait (received >= REGION_SYMBOLS || received >= symbols);
+    repeat (200) @(negedge clk);
+    check(received == REGION_SYMBOLS || symbols < REGION_SYMBOLS, "full region did not stall");
+    hold_freed = 1'b0;
+    wait (received >= symbols);
+    repeat (100) @(negedge clk);
+    check(received == symbols, $sformatf("%0d symbols written, %0d expected", received, symbols));
+    $display("%s: %0d symbols, largest error %.2f LSB", case_name, received, worst);
+  endtask
+
+  // A ring overrun ends one burst with a claim, and a kill ends another
+  task automatic run_stop_cases();
+    checking     = 1'b0;
+    hold_freed   = 1'b0;
+    carrier      = 5;
+    other_writes = 0;
+    overrun_mode = 1'b1;
+    send_estimate(2);
+    wait (claims.size() > 0);
+    stopped_tag = case_tag;
+    stop_armed  = 1'b1;
+    check(
+        claims[0].tag == case_tag && claims[0].outcome == OUT_LATE &&
+          claims[0].reason == RSN_RING_OVERRUN,
+        "ring overrun claim");
+    repeat (300) @(negedge clk);
+    overrun_mode = 1'b0;
+    stop_armed   = 1'b0;
+    other_writes = 0;
+    carrier      = 6;
+    send_estimate(3);
+    wait (other_writes >= 20);
+    @(negedge clk);
+    kill_valid  = 1'b1;
+    kill.tag    = case_tag;
+    stopped_tag = case_tag;
+    stop_armed  = 1'b1;
+    @(negedge clk);
+    kill_valid = 1'b0;
+    repeat (300) @(negedge clk);
+    check(claims.size() == 1, "claims after the kill");
+    $display("ring overrun claimed, kill stopped the writes after %0d symbols", other_writes);
+  endtask
+
+  initial begin
+    int file;
+    void'($urandom(SEED));
+    if (!$value$plusargs("CASE_DIR=%s", case_dir)) $fatal(1, "no CASE_DIR");
+    kill_valid = 1'b0;
+    kill       = '0;
+    est_valid  = 1'b0;
+    est        = '0;
+    carrier    = 0;
+    file       = $fopen({case_dir, "/cases.txt"}, "r");
+    if (file == 0) $fatal(1, "no cases.txt");
+
+    // First burst cut by a reset under traffic
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    load_case(file);
+    ctrl = '0;
+    send_estimate(5);
+    repeat (700) @(negedge clk);
+    rst_n = 1'b0;
+    repeat (2) @(negedge clk);
+    $fclose(file);
+
+    // The estimate goes in the first clock after reset
+    file     = $fopen({case_dir, "/cases.txt"}, "r");
+    rst_n    = 1'b1;
+    checking = 1'b1;
+    run_case(file, 0);
+    run_case(file, 1);
+    $fclose(file);
+    run_stop_cases();
+
+    if (errors == 0) $display("TEST PASSED");
+    else $fatal(1, "TEST FAILED with %0d errors", errors);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,659 @@
+// ============================================================================
+// rbd_context_mgr.sv : burst contexts, regions, watchdog and outcome commit
+// ============================================================================
+
+module rbd_context_mgr
+  import rbd_pkg::*;
+#(
+    parameter rbd_cfg_t CFG              = RBD_CFG_DEFAULT,
+    parameter int       NUM_CLAIM_PORTS  = 8,
+    parameter int       NUM_REGION_PORTS = 2,
+    parameter type      sched_req_t      = rbd_sched_req_t,
+    parameter type      win_req_t        = rbd_win_req_t,
+    parameter type      claim_t          = rbd_claim_t,
+    parameter type      commit_t         = rbd_commit_t
+) (
+    input logic      clk,
+    input logic      rst_n,
+    input rbd_ctrl_t ctrl,
+
+    // Carrier state from the ingress
+    input  logic [        SCOUNT_W-1:0] sample_count[CFG.NUM_CARRIERS],
+    input  logic [CFG.NUM_CARRIERS-1:0] stall,
+    output logic [CFG.NUM_CARRIERS-1:0] window_open,
+
+    // Scheduler requests
+    input  logic       sched_req_valid,
+    output logic       sched_req_ready,
+    input  sched_req_t sched_req,
+
+    // Allocation
+    output logic           ctx_start_valid,
+    output rbd_ctx_start_t ctx_start,
+    output logic           win_req_valid,
+    input  logic           win_req_ready,
+    output win_req_t       win_req,
+
+    // Detected burst end and watchdog arming
+    input  logic          detected_valid,
+    input  rbd_detected_t detected,
+    output logic          armed_valid,
+    output rbd_tag_t      armed,
+
+    // Outcome claims
+    input  logic   [NUM_CLAIM_PORTS-1:0] claim_valid,
+    output logic   [NUM_CLAIM_PORTS-1:0] claim_ready,
+    input  claim_t                       claim      [NUM_CLAIM_PORTS],
+
+    // Region pools
+    input  logic              [NUM_REGION_PORTS-1:0] region_req_valid,
+    output logic              [NUM_REGION_PORTS-1:0] region_req_ready,
+    input  rbd_region_req_t                          region_req          [NUM_REGION_PORTS],
+    output logic                                     region_grant_valid,
+    output rbd_region_t                              region_grant,
+    input  logic              [NUM_REGION_PORTS-1:0] region_release_valid,
+    output logic              [NUM_REGION_PORTS-1:0] region_release_ready,
+    input  rbd_region_t                              region_release      [NUM_REGION_PORTS],
+    output logic                                     region_event_valid,
+    output rbd_region_event_t                        region_event,
+
+    // Commit and kill
+    output logic      commit_valid,
+    input  logic      commit_ready,
+    output commit_t   commit,
+    output logic      kill_valid,
+    output rbd_kill_t kill
+);
+
+  // ==========================================================================
+  // Sizes
+  // ==========================================================================
+
+  localparam int CONTEXTS = int'(CFG.NUM_CONTEXTS);
+  localparam int CARRIERS = int'(CFG.NUM_CARRIERS);
+  localparam int CLAIM_INDEX_W = NUM_CLAIM_PORTS > 1 ? $clog2(NUM_CLAIM_PORTS) : 1;
+  localparam int WATCHDOG_W = $bits(ctrl.watchdog);
+  localparam int DESC_W = $bits(rbd_desc_t);
+  localparam int COMMIT_DEPTH = 4;
+  localparam int COMMIT_COUNT_W = $clog2(COMMIT_DEPTH + 1);
+  localparam int WIN_DEPTH = 4;
+  localparam logic [WATCHDOG_W-1:0] WATCHDOG_LIMIT = WATCHDOG_W'(unsigned'(WATCHDOG_MAX));
+
+  typedef logic [CTX_W-1:0] ctx_index_t;
+
+  // ==========================================================================
+  // Context state
+  // ==========================================================================
+
+  logic [  CONTEXTS-1:0] busy;
+  logic [  CONTEXTS-1:0] live;
+  logic [  CONTEXTS-1:0] dropping;
+  logic [  CONTEXTS-1:0] end_known;
+  logic [  CONTEXTS-1:0] armed_flag;
+  logic [     GEN_W-1:0] ctx_gen       [CONTEXTS];
+  logic [ CARRIER_W-1:0] ctx_carrier   [CONTEXTS];
+  logic [  SCOUNT_W-1:0] ctx_end       [CONTEXTS];
+  logic [WATCHDOG_W-1:0] watchdog_count[CONTEXTS];
+
+
+  function automatic logic tag_live(rbd_tag_t tag, logic [CONTEXTS-1:0] live_mask,
+                                    logic [GEN_W-1:0] generation);
+    return live_mask[tag.ctx] && generation == tag.gen;
+  endfunction
+
+  // ==========================================================================
+  // Free context
+  // ==========================================================================
+
+  logic       free_any;
+  ctx_index_t free_ctx;
+
+  always_comb begin
+    free_any = 1'b0;
+    free_ctx = '0;
+    for (int c = CONTEXTS - 1; c >= 0; c--) begin
+      if (!busy[c]) begin
+        free_any = 1'b1;
+        free_ctx = ctx_index_t'(c);
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Ports closed in reset
+  // ==========================================================================
+
+  // No request is taken while in reset nor in the first clock after it
+  logic running;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      running <= 1'b0;
+    end else begin
+      running <= 1'b1;
+    end
+  end
+
+  // ==========================================================================
+  // Commit sources
+  // ==========================================================================
+
+  logic [COMMIT_COUNT_W-1:0] commit_count;
+  logic                      commit_room;
+
+  assign commit_room = commit_count < COMMIT_COUNT_W'(unsigned'(COMMIT_DEPTH));
+
+  // Claims, lowest port first
+  logic [NUM_CLAIM_PORTS-1:0] claim_hit;
+  logic                       claim_win;
+  logic [  CLAIM_INDEX_W-1:0] claim_index;
+
+  always_comb begin
+    for (int p = 0; p < NUM_CLAIM_PORTS; p++) begin
+      claim_hit[p] = running && claim_valid[p] &&
+          tag_live(claim[p].tag, live, ctx_gen[claim[p].tag.ctx]);
+    end
+    claim_win   = 1'b0;
+    claim_index = '0;
+    for (int p = NUM_CLAIM_PORTS - 1; p >= 0; p--) begin
+      if (claim_hit[p]) begin
+        claim_win   = commit_room;
+        claim_index = CLAIM_INDEX_W'(unsigned'(p));
+      end
+    end
+  end
+
+  // A claim for the same instance as the winner loses and is dropped
+  always_comb begin
+    for (int p = 0; p < NUM_CLAIM_PORTS; p++) begin
+      claim_ready[p] = running
+          && (!claim_hit[p] || (claim_win && claim[p].tag == claim[claim_index].tag));
+    end
+  end
+
+  // Watchdog expiry, lowest context first
+  logic       [CONTEXTS-1:0] expired;
+  logic                      expired_any;
+  ctx_index_t                expired_ctx;
+
+  always_comb begin
+    for (int c = 0; c < CONTEXTS; c++) begin
+      expired[c] = live[c] && armed_flag[c] && watchdog_count[c] == '0;
+    end
+    expired_any = 1'b0;
+    expired_ctx = '0;
+    for (int c = CONTEXTS - 1; c >= 0; c--) begin
+      if (expired[c]) begin
+        expired_any = 1'b1;
+        expired_ctx = ctx_index_t'(c);
+      end
+    end
+  end
+
+  // Input stall found by the scan
+  logic     stall_pending;
+  rbd_tag_t stall_tag;
+  logic     stall_live;
+
+  assign stall_live = stall_pending && tag_live(
+      stall_tag, live, ctx_gen[stall_tag.ctx]
+  ) && !armed_flag[stall_tag.ctx];
+
+  // Scheduler
+  logic sched_valid;
+  logic sched_start;
+  logic sched_alloc;
+  logic sched_commit;
+  logic win_in_ready;
+
+  assign sched_valid = sched_req_valid && running;
+  assign sched_start = sched_valid && sched_req.start;
+
+  // ==========================================================================
+  // Commit decision
+  // ==========================================================================
+
+  typedef enum logic [2:0] {
+    SRC_NONE,
+    SRC_CLAIM,
+    SRC_WATCHDOG,
+    SRC_STALL,
+    SRC_SCHED
+  } commit_source_e;
+
+  commit_source_e source;
+  logic           decide;
+  logic           decide_has_context;
+  rbd_tag_t       decide_tag;
+  rbd_outcome_e   decide_outcome;
+  rbd_reason_e    decide_reason;
+  logic           decide_kill;
+
+  always_comb begin
+    source = SRC_NONE;
+    if (claim_win) begin
+      source = SRC_CLAIM;
+    end else if (commit_room && expired_any) begin
+      source = SRC_WATCHDOG;
+    end else if (commit_room && stall_live) begin
+      source = SRC_STALL;
+    end else if (commit_room && sched_valid && !(sched_req.start && free_any)) begin
+      source = SRC_SCHED;
+    end
+  end
+
+  always_comb begin
+    decide             = source != SRC_NONE;
+    decide_has_context = 1'b1;
+    decide_tag         = '0;
+    decide_outcome     = OUT_LATE;
+    decide_reason      = RSN_NONE;
+    decide_kill        = 1'b1;
+    unique case (source)
+      SRC_CLAIM: begin
+        decide_tag     = claim[claim_index].tag;
+        decide_outcome = claim[claim_index].outcome;
+        decide_reason  = claim[claim_index].reason;
+        decide_kill    = claim_index != '0;
+      end
+      SRC_WATCHDOG: begin
+        decide_tag.ctx = expired_ctx;
+        decide_tag.gen = ctx_gen[expired_ctx];
+        decide_reason  = RSN_WATCHDOG;
+      end
+      SRC_STALL: begin
+        decide_tag    = stall_tag;
+        decide_reason = RSN_INPUT_STALL;
+      end
+      SRC_SCHED: begin
+        decide_has_context = 1'b0;
+        decide_kill        = 1'b0;
+        decide_outcome     = sched_start ? OUT_LATE : sched_req.outcome;
+        decide_reason      = sched_start ? RSN_NO_CONTEXT : sched_req.reason;
+      end
+      SRC_NONE: begin
+        decide_kill = 1'b0;
+      end
+    endcase
+  end
+
+  assign sched_alloc     = sched_start && free_any && win_in_ready;
+  assign sched_commit    = source == SRC_SCHED;
+  assign sched_req_ready = sched_alloc || sched_commit;
+
+  // ==========================================================================
+  // Descriptor store
+  // ==========================================================================
+
+  logic [DESC_W-1:0] desc_read;
+
+  rbd_ram_2p #(
+      .WIDTH(DESC_W),
+      .DEPTH(CONTEXTS)
+  ) u_desc_ram (
+      .clk    (clk),
+      .wr_en  (sched_alloc),
+      .wr_addr(free_ctx),
+      .wr_data(sched_req.desc),
+      .rd_en  (decide && decide_has_context),
+      .rd_addr(decide_tag.ctx),
+      .rd_data(desc_read)
+  );
+
+  // ==========================================================================
+  // Commit output
+  // ==========================================================================
+
+  logic                              pending_valid;
+  logic                              pending_has_context;
+  rbd_tag_t                          pending_tag;
+  rbd_outcome_e                      pending_outcome;
+  rbd_reason_e                       pending_reason;
+  rbd_desc_t                         pending_desc;
+  commit_t                           commit_in;
+  logic                              commit_in_ready;
+  logic         [COMMIT_COUNT_W-1:0] commit_level;
+  logic                              commit_done;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending_valid <= 1'b0;
+      kill_valid    <= 1'b0;
+    end else begin
+      pending_valid <= decide;
+      kill_valid    <= decide && decide_kill;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    pending_has_context <= decide_has_context;
+    pending_tag         <= decide_tag;
+    pending_outcome     <= decide_outcome;
+    pending_reason      <= decide_reason;
+    pending_desc        <= sched_req.desc;
+    kill.tag            <= decide_tag;
+  end
+
+  always_comb begin
+    commit_in             = '0;
+    commit_in.has_context = pending_has_context;
+    commit_in.tag         = pending_tag;
+    commit_in.outcome     = pending_outcome;
+    commit_in.reason      = pending_reason;
+    commit_in.desc        = pending_has_context ? rbd_desc_t'(desc_read) : pending_desc;
+  end
+
+  rbd_fifo #(
+      .T    (commit_t),
+      .DEPTH(COMMIT_DEPTH)
+  ) u_commit_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (pending_valid),
+      .in_ready (commit_in_ready),
+      .in_data  (commit_in),
+      .out_valid(commit_valid),
+      .out_ready(commit_ready),
+      .out_data (commit),
+      .level    (commit_level)
+  );
+
+  assign commit_done = commit_valid && commit_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      commit_count <= '0;
+    end else begin
+      commit_count <= commit_count + COMMIT_COUNT_W'(decide) - COMMIT_COUNT_W'(commit_done);
+    end
+  end
+
+  // ==========================================================================
+  // Window request queue
+  // ==========================================================================
+
+  win_req_t                           win_in;
+  logic     [$clog2(WIN_DEPTH+1)-1:0] win_level;
+
+  always_comb begin
+    win_in      = '0;
+    win_in.tag  = '{ctx: free_ctx, gen: ctx_gen[free_ctx] + 1'b1};
+    win_in.desc = sched_req.desc;
+  end
+
+  rbd_fifo #(
+      .T    (win_req_t),
+      .DEPTH(WIN_DEPTH)
+  ) u_win_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (sched_alloc),
+      .in_ready (win_in_ready),
+      .in_data  (win_in),
+      .out_valid(win_req_valid),
+      .out_ready(win_req_ready),
+      .out_data (win_req),
+      .level    (win_level)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctx_start_valid <= 1'b0;
+    end else begin
+      ctx_start_valid <= sched_alloc;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    ctx_start <= win_in;
+  end
+
+  // ==========================================================================
+  // Arming and stall scan
+  // ==========================================================================
+
+  // One context per clock is checked against its carrier's sample count,
+  // which keeps the comparators to one at the cost of up to CONTEXTS clocks
+  // before a watchdog is armed or a stall is seen.
+  ctx_index_t                scan_ctx;
+  logic                      scan_valid;
+  ctx_index_t                scan_ctx_q;
+  logic       [   GEN_W-1:0] scan_gen;
+  logic                      scan_end_known;
+  logic       [SCOUNT_W-1:0] scan_end;
+  logic       [SCOUNT_W-1:0] scan_count;
+  logic                      scan_silent;
+  logic                      scan_reached;
+  logic                      scan_current;
+  logic                      arm;
+  logic                      stall_found;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scan_ctx   <= '0;
+      scan_valid <= 1'b0;
+    end else begin
+      scan_ctx   <= scan_ctx + 1'b1;
+      scan_valid <= live[scan_ctx] && !armed_flag[scan_ctx];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    scan_ctx_q     <= scan_ctx;
+    scan_gen       <= ctx_gen[scan_ctx];
+    scan_end_known <= end_known[scan_ctx];
+    scan_end       <= ctx_end[scan_ctx];
+    scan_count     <= sample_count[ctx_carrier[scan_ctx]];
+    scan_silent    <= stall[ctx_carrier[scan_ctx]] || !ctrl.carrier_enable[ctx_carrier[scan_ctx]];
+  end
+
+  assign scan_current = scan_valid && live[scan_ctx_q] && !armed_flag[scan_ctx_q]
+      && ctx_gen[scan_ctx_q] == scan_gen;
+  assign scan_reached = scan_end_known && scan_count >= scan_end;
+  assign arm = scan_current && scan_reached;
+  assign stall_found = scan_current && !scan_reached && scan_silent;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stall_pending <= 1'b0;
+      stall_tag     <= '0;
+      armed_valid   <= 1'b0;
+      armed         <= '0;
+    end else begin
+      if (!stall_pending && stall_found) begin
+        stall_pending <= 1'b1;
+        stall_tag     <= '{ctx: scan_ctx_q, gen: scan_gen};
+      end else if (stall_pending && (source == SRC_STALL || !stall_live)) begin
+        stall_pending <= 1'b0;
+      end
+      armed_valid <= arm;
+      armed       <= '{ctx: scan_ctx_q, gen: scan_gen};
+    end
+  end
+
+  // ==========================================================================
+  // Region pools
+  // ==========================================================================
+
+  logic       drop_finish;
+  ctx_index_t drop_ctx;
+
+  rbd_region_pool #(
+      .CFG             (CFG),
+      .NUM_REGION_PORTS(NUM_REGION_PORTS)
+  ) u_region_pool (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .enable              (running),
+      .live                (live),
+      .busy                (busy),
+      .dropping            (dropping),
+      .ctx_gen             (ctx_gen),
+      .region_req_valid    (region_req_valid),
+      .region_req_ready    (region_req_ready),
+      .region_req          (region_req),
+      .region_grant_valid  (region_grant_valid),
+      .region_grant        (region_grant),
+      .region_release_valid(region_release_valid),
+      .region_release_ready(region_release_ready),
+      .region_release      (region_release),
+      .region_event_valid  (region_event_valid),
+      .region_event        (region_event),
+      .drop_done           (drop_finish),
+      .drop_ctx            (drop_ctx)
+  );
+
+  // ==========================================================================
+  // State update
+  // ==========================================================================
+
+  logic [WATCHDOG_W-1:0] watchdog_load;
+
+  assign watchdog_load = ctrl.watchdog > WATCHDOG_LIMIT ? WATCHDOG_LIMIT : ctrl.watchdog;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      busy       <= '0;
+      live       <= '0;
+      dropping   <= '0;
+      end_known  <= '0;
+      armed_flag <= '0;
+      for (int c = 0; c < CONTEXTS; c++) begin
+        ctx_gen[c]        <= '0;
+        ctx_carrier[c]    <= '0;
+        ctx_end[c]        <= '0;
+        watchdog_count[c] <= '0;
+      end
+    end else begin
+      // Watchdog count down
+      for (int c = 0; c < CONTEXTS; c++) begin
+        if (armed_flag[c] && watchdog_count[c] != '0) begin
+          watchdog_count[c] <= watchdog_count[c] - 1'b1;
+        end
+      end
+
+      // Allocation
+      if (sched_alloc) begin
+        busy[free_ctx]        <= 1'b1;
+        live[free_ctx]        <= 1'b1;
+        end_known[free_ctx]   <= 1'b0;
+        armed_flag[free_ctx]  <= 1'b0;
+        ctx_gen[free_ctx]     <= ctx_gen[free_ctx] + 1'b1;
+        ctx_carrier[free_ctx] <= sched_req.desc.carrier;
+      end
+
+      // Detected burst end
+      if (detected_valid && tag_live(detected.tag, live, ctx_gen[detected.tag.ctx])) begin
+        ctx_end[detected.tag.ctx]   <= detected.end_sample;
+        end_known[detected.tag.ctx] <= 1'b1;
+      end
+
+      // Arming
+      if (arm) begin
+        armed_flag[scan_ctx_q]     <= 1'b1;
+        watchdog_count[scan_ctx_q] <= watchdog_load;
+      end
+
+      // Commit
+      if (decide && decide_has_context) begin
+        live[decide_tag.ctx] <= 1'b0;
+      end
+
+      if (commit_done && commit.has_context) begin
+        dropping[commit.tag.ctx] <= 1'b1;
+      end
+
+      // Context free once its regions are released
+      if (drop_finish) begin
+        dropping[drop_ctx]   <= 1'b0;
+        busy[drop_ctx]       <= 1'b0;
+        armed_flag[drop_ctx] <= 1'b0;
+        end_known[drop_ctx]  <= 1'b0;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Open windows per carrier
+  // ==========================================================================
+
+  logic [CARRIERS-1:0] window_any;
+
+  always_comb begin
+    window_any = '0;
+    for (int c = 0; c < CONTEXTS; c++) begin
+      if (live[c] && !armed_flag[c]) window_any[ctx_carrier[c]] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      window_open <= '0;
+    end else begin
+      window_open <= window_any;
+    end
+  end
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  logic [15:0] armed_age[CONTEXTS];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int c = 0; c < CONTEXTS; c++) armed_age[c] <= '0;
+    end else begin
+      for (int c = 0; c < CONTEXTS; c++) begin
+        armed_age[c] <= live[c] && armed_flag[c] ? armed_age[c] + 16'd1 : '0;
+      end
+    end
+  end
+
+  // One commit per context instance
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(decide && decide_has_context && !live[decide_tag.ctx]));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(decide && decide_has_context && ctx_gen[decide_tag.ctx] != decide_tag.gen));
+
+  // Released within the bound once armed. Claims and other expiries can hold
+  // a firing watchdog back by a few clocks.
+  for (genvar c = 0; c < CONTEXTS; c++) begin : g_bound
+    assert property (@(posedge clk) disable iff (!rst_n)
+        armed_age[c] <= 16'(unsigned'(WATCHDOG_MAX + CONTEXTS + NUM_CLAIM_PORTS)));
+  end
+
+  // Nothing taken before the ports open
+  assert property (@(posedge clk) disable iff (!rst_n)
+      running || !(sched_req_ready || claim_ready != '0 || region_req_ready != '0));
+
+  // No lost scheduler request
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(sched_req_valid && sched_req_ready && !sched_alloc && !sched_commit));
+  assert property (@(posedge clk) disable iff (!rst_n) !(sched_alloc && sched_commit));
+
+  // Detected ends arrive on the context's own carrier
+  assert property (@(posedge clk) disable iff (!rst_n) !(detected_valid && tag_live(
+      detected.tag, live, ctx_gen[detected.tag.ctx]
+  ) && detected.carrier != ctx_carrier[detected.tag.ctx]));
+
+  // Queues never overflow
+  assert property (@(posedge clk) disable iff (!rst_n) !(pending_valid && !commit_in_ready));
+  assert property (@(posedge clk) disable iff (!rst_n) commit_level <= commit_count);
+  assert property (@(posedge clk) disable iff (!rst_n) win_level <= ($clog2(
+      WIN_DEPTH + 1
+  ))'(unsigned'(WIN_DEPTH)));
+
+  // Stream stability
+  assert property (@(posedge clk) disable iff (!rst_n)
+      commit_valid && !commit_ready |=> commit_valid && $stable(
+      commit
+  ));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      win_req_valid && !win_req_ready |=> win_req_valid && $stable(
+      win_req
+  ));
+`endif
+
+endmodule

@@ -1,0 +1,250 @@
+// ============================================================================
+// rbd_ingress.sv : sample input, carrier counters and ring word grouping
+// ============================================================================
+
+module rbd_ingress
+  import rbd_pkg::*;
+#(
+    parameter rbd_cfg_t CFG       = RBD_CFG_DEFAULT,
+    parameter type      ring_wr_t = rbd_ring_wr_t
+) (
+    input logic      clk,
+    input logic      rst_n,
+    input rbd_ctrl_t ctrl,
+    input logic      sweep_done,
+
+    // Sample stream
+    input  logic                 s_axis_tvalid,
+    output logic                 s_axis_tready,
+    input  logic [     IQ_W-1:0] s_axis_tdata,
+    input  logic [CARRIER_W-1:0] s_axis_tuser,
+
+    // Time base
+    input logic [SLOT_W-1:0] slot_count,
+
+    // Open detection windows from the context manager
+    input logic [CFG.NUM_CARRIERS-1:0] window_open,
+
+    // Ring writes
+    output logic     ring_wr_valid,
+    output ring_wr_t ring_wr,
+
+    // Carrier state
+    output logic [        SCOUNT_W-1:0] sample_count   [CFG.NUM_CARRIERS],
+    output logic [        SCOUNT_W-1:0] slot_base      [CFG.NUM_CARRIERS],
+    output logic [          SLOT_W-1:0] slot_base_slot [CFG.NUM_CARRIERS],
+    output logic [CFG.NUM_CARRIERS-1:0] slot_base_valid,
+    output logic [CFG.NUM_CARRIERS-1:0] stall,
+    output logic [        METRIC_W-1:0] noise_floor    [CFG.NUM_CARRIERS],
+    output logic [                31:0] dropped_count,
+    output logic                        input_error
+);
+
+  // ==========================================================================
+  // Sizes
+  // ==========================================================================
+
+  localparam int CARRIERS = int'(CFG.NUM_CARRIERS);
+  localparam int POWER_W = 2 * SAMPLE_W;
+  localparam int POWER_SHIFT = 8;
+  localparam int NOISE_LEAK = 6;  // average over about 64 idle samples
+  localparam int NOISE_ACC_W = METRIC_W + NOISE_LEAK;
+  localparam int STALL_W = $bits(ctrl.stall_timeout);
+
+  // ==========================================================================
+  // Input stage
+  // ==========================================================================
+
+  logic                 ready;
+  logic                 accept;
+  logic                 in_valid;
+  logic [CARRIER_W-1:0] in_carrier;
+  logic [     IQ_W-1:0] in_data;
+  logic                 in_first;
+  logic [   SLOT_W-1:0] in_slot;
+  logic [   SLOT_W-1:0] slot_previous;
+  logic                 slot_change;
+  logic [ CARRIERS-1:0] boundary_pending;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ready <= 1'b0;
+    end else begin
+      ready <= sweep_done;
+    end
+  end
+
+  assign s_axis_tready = ready;
+  assign accept        = s_axis_tvalid && ready;
+  assign slot_change   = slot_count != slot_previous;
+
+  // Every carrier waits for its first sample after a slot boundary, and the
+  // first sample after reset counts as one.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_previous    <= '0;
+      boundary_pending <= '1;
+      in_valid         <= 1'b0;
+      dropped_count    <= '0;
+      input_error      <= 1'b0;
+    end else begin
+      slot_previous <= slot_count;
+      if (slot_change) boundary_pending <= '1;
+      in_valid    <= 1'b0;
+      input_error <= 1'b0;
+      if (accept) begin
+        if (ctrl.carrier_enable[s_axis_tuser]) begin
+          in_valid                       <= 1'b1;
+          boundary_pending[s_axis_tuser] <= 1'b0;
+        end else begin
+          dropped_count <= dropped_count + 32'd1;
+          input_error   <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    in_carrier <= s_axis_tuser;
+    in_data    <= s_axis_tdata;
+    in_first   <= boundary_pending[s_axis_tuser] || slot_change;
+    in_slot    <= slot_count;
+  end
+
+  // ==========================================================================
+  // Grouping and counters
+  // ==========================================================================
+
+  logic [SCOUNT_W-1:0] raw_count[CARRIERS];
+  logic [    IQ_W-1:0] held     [CARRIERS] [RING_WORD_SAMPLES-1];
+  logic [SCOUNT_W-1:0] in_count;
+
+  assign in_count = raw_count[in_carrier];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_base_valid <= '0;
+      ring_wr_valid   <= 1'b0;
+      for (int c = 0; c < CARRIERS; c++) begin
+        raw_count[c]      <= '0;
+        slot_base[c]      <= '0;
+        slot_base_slot[c] <= '0;
+      end
+    end else begin
+      ring_wr_valid <= in_valid && in_count[1:0] == 2'(unsigned'(RING_WORD_SAMPLES - 1));
+      if (in_valid) begin
+        raw_count[in_carrier] <= in_count + 1'b1;
+        if (in_first) begin
+          slot_base[in_carrier]       <= in_count;
+          slot_base_slot[in_carrier]  <= in_slot;
+          slot_base_valid[in_carrier] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (in_valid && in_count[1:0] != 2'(unsigned'(RING_WORD_SAMPLES - 1))) begin
+      held[in_carrier][in_count[1:0]] <= in_data;
+    end
+    ring_wr.carrier <= in_carrier;
+    ring_wr.word    <= in_count[SCOUNT_W-1:2];
+    ring_wr.data    <= {in_data, held[in_carrier][2], held[in_carrier][1], held[in_carrier][0]};
+  end
+
+  // The count moves in the clock after the ring write, when the word can be
+  // read back.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int c = 0; c < CARRIERS; c++) sample_count[c] <= '0;
+    end else if (ring_wr_valid) begin
+      sample_count[ring_wr.carrier] <= {ring_wr.word + 1'b1, 2'b00};
+    end
+  end
+
+  // ==========================================================================
+  // Stall timers
+  // ==========================================================================
+
+  logic [STALL_W-1:0] silence[CARRIERS];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stall <= '0;
+      for (int c = 0; c < CARRIERS; c++) silence[c] <= '0;
+    end else begin
+      for (int c = 0; c < CARRIERS; c++) begin
+        if (in_valid && in_carrier == CARRIER_W'(unsigned'(c))) begin
+          silence[c] <= '0;
+        end else if (silence[c] != '1) begin
+          silence[c] <= silence[c] + 1'b1;
+        end
+        // A zero timeout turns stall detection off
+        stall[c] <= ctrl.stall_timeout != '0 && silence[c] >= ctrl.stall_timeout;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Idle noise floor
+  // ==========================================================================
+
+  logic                                power_valid;
+  logic        [        CARRIER_W-1:0] power_carrier;
+  logic        [          POWER_W-1:0] power_i;
+  logic        [          POWER_W-1:0] power_q;
+  logic        [      NOISE_ACC_W-1:0] noise_acc     [CARRIERS];
+  logic        [POWER_W-POWER_SHIFT:0] power_scaled;
+  logic signed [         SAMPLE_W-1:0] in_i;
+  logic signed [         SAMPLE_W-1:0] in_q;
+
+  assign in_i = $signed(in_data[SAMPLE_W-1:0]);
+  assign in_q = $signed(in_data[IQ_W-1:SAMPLE_W]);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      power_valid <= 1'b0;
+    end else begin
+      power_valid <= in_valid && !window_open[in_carrier];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    power_carrier <= in_carrier;
+    power_i       <= $unsigned(POWER_W'(in_i) * POWER_W'(in_i));
+    power_q       <= $unsigned(POWER_W'(in_q) * POWER_W'(in_q));
+  end
+
+  assign power_scaled = (POWER_W - POWER_SHIFT + 1)'(({1'b0, power_i} + {1'b0, power_q}) >> POWER_SHIFT);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int c = 0; c < CARRIERS; c++) noise_acc[c] <= '0;
+    end else if (power_valid) begin
+      noise_acc[power_carrier] <= noise_acc[power_carrier]
+          + NOISE_ACC_W'(power_scaled)
+          - (noise_acc[power_carrier] >> NOISE_LEAK);
+    end
+  end
+
+  for (genvar c = 0; c < CARRIERS; c++) begin : g_noise
+    assign noise_floor[c] = noise_acc[c][NOISE_ACC_W-1:NOISE_LEAK];
+  end
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  assert property (@(posedge clk) disable iff (!rst_n) s_axis_tready |-> $past(sweep_done));
+  assert property (@(posedge clk) disable iff (!rst_n) ring_wr_valid |=> sample_count[$past(
+      ring_wr.carrier
+  )] == {$past(
+      ring_wr.word
+  ) + 1'b1, 2'b00});
+  for (genvar c = 0; c < CARRIERS; c++) begin : g_count
+    assert property (@(posedge clk) disable iff (!rst_n) sample_count[c] <= raw_count[c]);
+  end
+`endif
+
+endmodule

@@ -1,0 +1,398 @@
+// ============================================================================
+// rbd_plan_table.sv : double-buffered plan entries with SECDED and scrubbing
+// ============================================================================
+
+module rbd_plan_table
+  import rbd_pkg::*;
+#(
+    parameter rbd_cfg_t CFG        = RBD_CFG_DEFAULT,
+    parameter type      plan_req_t = rbd_plan_req_t,
+    parameter type      plan_rsp_t = rbd_plan_rsp_t
+) (
+    input logic      clk,
+    input logic      rst_n,
+    input rbd_ctrl_t ctrl,
+    input logic      sf_pulse,
+
+    // Register file window
+    input  logic                    plan_req_valid,
+    output logic                    plan_req_ready,
+    input  plan_req_t               plan_req,
+    output logic                    plan_rsp_valid,
+    output plan_rsp_t               plan_rsp,
+    input  logic                    count_wr_valid,
+    input  logic      [COUNT_W-1:0] count_wr,
+    output logic                    count_wr_refused,
+    input  logic                    swap_req,
+
+    // Scheduler walk
+    input  logic                                   walk_req_valid,
+    output logic                                   walk_req_ready,
+    input  logic [   ENTRY_W-1:0]                  walk_req,
+    output logic                                   walk_rsp_valid,
+    output logic [PLAN_WORDS-1:0][PLAN_CODE_W-1:0] walk_rsp,
+    input  logic                                   flush_done,
+
+    // Bank state
+    output logic               active_bank,
+    output logic [COUNT_W-1:0] active_count,
+    output logic [COUNT_W-1:0] shadow_count,
+    output logic               swap_pending,
+    output logic               flushing,
+    output logic               swap_done,
+
+    // Memory errors
+    output logic           mem_event_valid,
+    input  logic           mem_event_ready,
+    output rbd_mem_event_t mem_event,
+
+    output logic sweep_done
+);
+
+  // ==========================================================================
+  // Sizes
+  // ==========================================================================
+
+  localparam int ENTRIES = int'(CFG.PLAN_ENTRIES);
+  localparam int DEPTH = 2 * ENTRIES;
+  localparam int ADDR_W = $clog2(DEPTH);
+  localparam int WORD_INDEX_W = $clog2(PLAN_WORDS);
+  localparam int CHECK_W = PLAN_CODE_W - PLAN_WORD_W;
+  localparam int EVENT_DEPTH = 2;
+
+  typedef logic [PLAN_WORDS-1:0][PLAN_CODE_W-1:0] entry_code_t;
+
+  // ==========================================================================
+  // Sweep
+  // ==========================================================================
+
+  logic [ADDR_W-1:0] sweep_addr;
+  logic              sweeping;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sweep_addr <= '0;
+      sweeping   <= 1'b1;
+      sweep_done <= 1'b0;
+    end else if (sweeping) begin
+      sweep_addr <= sweep_addr + 1'b1;
+      if (sweep_addr == ADDR_W'(unsigned'(DEPTH - 1))) begin
+        sweeping   <= 1'b0;
+        sweep_done <= 1'b1;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Banks, counts and swap
+  // ==========================================================================
+
+  logic [COUNT_W-1:0] bank_count    [2];
+  logic               swap_at_flush;
+  logic               refuse;
+
+  assign active_count     = bank_count[active_bank];
+  assign shadow_count     = bank_count[!active_bank];
+  assign refuse           = swap_pending || flushing;
+  assign count_wr_refused = refuse || count_wr > COUNT_W'(unsigned'(ENTRIES));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active_bank   <= 1'b0;
+      bank_count[0] <= '0;
+      bank_count[1] <= '0;
+      swap_pending  <= 1'b0;
+      swap_at_flush <= 1'b0;
+      flushing      <= 1'b0;
+      swap_done     <= 1'b0;
+    end else begin
+      swap_done <= 1'b0;
+      if (count_wr_valid && !count_wr_refused) begin
+        bank_count[!active_bank] <= count_wr;
+      end
+      if (flush_done) begin
+        flushing <= 1'b0;
+        if (swap_at_flush) begin
+          active_bank   <= !active_bank;
+          swap_pending  <= 1'b0;
+          swap_at_flush <= 1'b0;
+          swap_done     <= 1'b1;
+        end
+      end else if (sf_pulse && !flushing) begin
+        flushing      <= 1'b1;
+        swap_at_flush <= swap_pending;
+      end
+      if (swap_req && sweep_done) begin
+        swap_pending <= 1'b1;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Register file access
+  // ==========================================================================
+
+  logic                    apb_accept;
+  logic                    apb_read;
+  logic                    apb_write;
+  logic                    apb_refused;
+  logic [      ADDR_W-1:0] apb_addr;
+  logic [ PLAN_CODE_W-1:0] apb_code;
+  logic                    read_pending;
+  logic [WORD_INDEX_W-1:0] read_word;
+
+  assign plan_req_ready = sweep_done && !read_pending;
+  assign apb_accept     = plan_req_valid && plan_req_ready;
+  assign apb_read       = apb_accept && !plan_req.write;
+  assign apb_refused    = plan_req.active || refuse;
+  assign apb_write      = apb_accept && plan_req.write && !apb_refused;
+  assign apb_addr       = {plan_req.active ? active_bank : !active_bank, plan_req.entry};
+
+  rbd_secded_enc #(
+      .DATA_W(PLAN_WORD_W)
+  ) u_enc (
+      .data(plan_req.wdata),
+      .code(apb_code)
+  );
+
+  // ==========================================================================
+  // RAM ports
+  // ==========================================================================
+
+  typedef enum logic [1:0] {
+    SCRUB_READ,
+    SCRUB_CHECK,
+    SCRUB_WRITE
+  } scrub_state_e;
+
+  scrub_state_e                  scrub_state;
+  logic         [    ADDR_W-1:0] scrub_addr;
+  logic                          scrub_read;
+  logic                          scrub_write;
+  logic         [PLAN_WORDS-1:0] scrub_pending;
+  entry_code_t                   scrub_code;
+
+  logic                          rd_en;
+  logic         [    ADDR_W-1:0] rd_addr;
+  entry_code_t                   rd_data;
+  logic         [PLAN_WORDS-1:0] wr_en;
+  logic         [    ADDR_W-1:0] wr_addr       [PLAN_WORDS];
+  entry_code_t                   wr_data;
+
+  assign walk_req_ready = sweep_done && !apb_read;
+  assign scrub_read     = scrub_state == SCRUB_READ && ctrl.scrub_enable && sweep_done
+      && !apb_read && !walk_req_valid;
+  assign scrub_write = scrub_state == SCRUB_WRITE && !apb_write;
+
+  always_comb begin
+    rd_en   = apb_read || (walk_req_valid && walk_req_ready) || scrub_read;
+    rd_addr = scrub_addr;
+    if (apb_read) rd_addr = apb_addr;
+    else if (walk_req_valid) rd_addr = {active_bank, walk_req};
+
+    for (int w = 0; w < PLAN_WORDS; w++) begin
+      wr_en[w]   = 1'b0;
+      wr_addr[w] = scrub_addr;
+      wr_data[w] = scrub_code[w];
+      if (sweeping) begin
+        wr_en[w]   = 1'b1;
+        wr_addr[w] = sweep_addr;
+        wr_data[w] = '0;
+      end else if (apb_write && plan_req.word == WORD_INDEX_W'(unsigned'(w))) begin
+        wr_en[w]   = 1'b1;
+        wr_addr[w] = apb_addr;
+        wr_data[w] = apb_code;
+      end else if (scrub_write && scrub_pending[w]) begin
+        wr_en[w] = 1'b1;
+      end
+    end
+  end
+
+  for (genvar w = 0; w < PLAN_WORDS; w++) begin : g_ram
+    rbd_ram_2p #(
+        .WIDTH(PLAN_CODE_W),
+        .DEPTH(DEPTH)
+    ) u_ram (
+        .clk    (clk),
+        .wr_en  (wr_en[w]),
+        .wr_addr(wr_addr[w]),
+        .wr_data(wr_data[w]),
+        .rd_en  (rd_en),
+        .rd_addr(rd_addr),
+        .rd_data(rd_data[w])
+    );
+  end
+
+  assign walk_rsp = rd_data;
+
+  // ==========================================================================
+  // Correction
+  // ==========================================================================
+
+  logic [PLAN_WORDS-1:0][PLAN_WORD_W-1:0] corrected;
+  logic [PLAN_WORDS-1:0][    CHECK_W-1:0] syndrome;
+  logic [PLAN_WORDS-1:0]                  single_error;
+  logic [PLAN_WORDS-1:0]                  double_error;
+
+  for (genvar w = 0; w < PLAN_WORDS; w++) begin : g_dec
+    rbd_secded_dec #(
+        .DATA_W(PLAN_WORD_W)
+    ) u_dec (
+        .code        (rd_data[w]),
+        .data        (corrected[w]),
+        .syndrome    (syndrome[w]),
+        .single_error(single_error[w]),
+        .double_error(double_error[w])
+    );
+  end
+
+  // ==========================================================================
+  // Responses
+  // ==========================================================================
+
+  // A write is answered one clock after the request, a read two clocks after
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walk_rsp_valid <= 1'b0;
+      read_pending   <= 1'b0;
+      plan_rsp_valid <= 1'b0;
+    end else begin
+      walk_rsp_valid <= walk_req_valid && walk_req_ready;
+      read_pending   <= apb_read;
+      plan_rsp_valid <= read_pending || (apb_accept && plan_req.write);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    read_word <= plan_req.word;
+    if (read_pending) begin
+      plan_rsp.rdata <= corrected[read_word];
+      plan_rsp.error <= double_error[read_word];
+    end else begin
+      plan_rsp.rdata <= '0;
+      plan_rsp.error <= apb_refused;
+    end
+  end
+
+  // ==========================================================================
+  // Scrubber
+  // ==========================================================================
+
+  logic [PLAN_WORDS-1:0] write_hit;
+
+  // Any write that reaches a word after the scrubber read it wins
+  always_comb begin
+    for (int w = 0; w < PLAN_WORDS; w++) begin
+      write_hit[w] = apb_write && plan_req.word == WORD_INDEX_W'(unsigned'(w)) && apb_addr == scrub_addr;
+    end
+  end
+
+  logic                                       event_push;
+  logic                                       event_ready;
+  rbd_mem_event_t                             event_in;
+  logic           [$clog2(EVENT_DEPTH+1)-1:0] event_level;
+  logic           [         WORD_INDEX_W-1:0] event_word;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scrub_state   <= SCRUB_READ;
+      scrub_addr    <= '0;
+      scrub_pending <= '0;
+    end else begin
+      unique case (scrub_state)
+        SCRUB_READ: begin
+          if (scrub_read) begin
+            scrub_state   <= SCRUB_CHECK;
+            scrub_pending <= ~write_hit;
+          end
+        end
+        SCRUB_CHECK: begin
+          scrub_pending <= scrub_pending & single_error & ~write_hit;
+          if (|(scrub_pending & single_error & ~write_hit)) begin
+            scrub_state <= SCRUB_WRITE;
+          end else begin
+            scrub_state <= SCRUB_READ;
+            scrub_addr  <= scrub_addr + 1'b1;
+          end
+        end
+        SCRUB_WRITE: begin
+          scrub_pending <= scrub_pending & ~write_hit;
+          if (scrub_write) begin
+            scrub_state <= SCRUB_READ;
+            scrub_addr  <= scrub_addr + 1'b1;
+          end
+        end
+      endcase
+    end
+  end
+
+  for (genvar w = 0; w < PLAN_WORDS; w++) begin : g_scrub_enc
+    logic [PLAN_CODE_W-1:0] code;
+
+    rbd_secded_enc #(
+        .DATA_W(PLAN_WORD_W)
+    ) u_scrub_enc (
+        .data(corrected[w]),
+        .code(code)
+    );
+
+    always_ff @(posedge clk) begin
+      if (scrub_state == SCRUB_CHECK) scrub_code[w] <= code;
+    end
+  end
+
+  always_comb begin
+    event_word = '0;
+    for (int w = PLAN_WORDS - 1; w >= 0; w--) begin
+      if (single_error[w] || double_error[w]) event_word = WORD_INDEX_W'(unsigned'(w));
+    end
+    event_in               = '0;
+    event_in.mem           = MEM_PLAN;
+    event_in.uncorrectable = |double_error;
+    event_in.address       = 16'({scrub_addr, event_word});
+    event_in.syndrome      = 8'(syndrome[event_word]);
+  end
+
+  assign event_push = scrub_state == SCRUB_CHECK && |(single_error | double_error);
+
+  rbd_fifo #(
+      .T    (rbd_mem_event_t),
+      .DEPTH(EVENT_DEPTH)
+  ) u_event_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (event_push && event_ready),
+      .in_ready (event_ready),
+      .in_data  (event_in),
+      .out_valid(mem_event_valid),
+      .out_ready(mem_event_ready),
+      .out_data (mem_event),
+      .level    (event_level)
+  );
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  assert property (@(posedge clk) disable iff (!rst_n) event_level <= ($clog2(
+      EVENT_DEPTH + 1
+  ))'(unsigned'(EVENT_DEPTH)));
+  assert property (@(posedge clk) disable iff (!rst_n) bank_count[0] <= COUNT_W'(unsigned'(ENTRIES)));
+  assert property (@(posedge clk) disable iff (!rst_n) bank_count[1] <= COUNT_W'(unsigned'(ENTRIES)));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(apb_write && apb_addr[ADDR_W-1] == active_bank));
+  assert property (@(posedge clk) disable iff (!rst_n) !(flush_done && !flushing));
+  assert property (@(posedge clk) disable iff (!rst_n) swap_done |-> !swap_pending);
+  assert property (@(posedge clk) disable iff (!rst_n) !(apb_write && refuse));
+
+  // Ports closed during the sweep, one register request in flight
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sweep_done || !(plan_req_ready || walk_req_ready));
+  assert property (@(posedge clk) disable iff (!rst_n) !(read_pending && plan_req_ready));
+  assert property (@(posedge clk) disable iff (!rst_n) walk_rsp_valid == $past(
+      walk_req_valid && walk_req_ready
+  ));
+`endif
+
+endmodule

@@ -1,0 +1,293 @@
+// ============================================================================
+// rbd_sample_ring.sv : per-carrier circular sample store with SECDED
+// ============================================================================
+
+module rbd_sample_ring
+  import rbd_pkg::*;
+#(
+    parameter rbd_cfg_t CFG        = RBD_CFG_DEFAULT,
+    parameter type      ring_wr_t  = rbd_ring_wr_t,
+    parameter type      ring_req_t = rbd_ring_req_t,
+    parameter type      ring_rsp_t = rbd_ring_rsp_t
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Writer
+    input logic     ring_wr_valid,
+    input ring_wr_t ring_wr,
+
+    // Detector reader
+    input  logic      det_ring_req_valid,
+    output logic      det_ring_req_ready,
+    input  ring_req_t det_ring_req,
+    output logic      det_ring_rsp_valid,
+    output ring_rsp_t det_ring_rsp,
+
+    // Timing engine reader
+    input  logic      tim_ring_req_valid,
+    output logic      tim_ring_req_ready,
+    input  ring_req_t tim_ring_req,
+    output logic      tim_ring_rsp_valid,
+    output ring_rsp_t tim_ring_rsp,
+
+    // Memory errors
+    output logic           mem_event_valid,
+    input  logic           mem_event_ready,
+    output rbd_mem_event_t mem_event,
+
+    output logic sweep_done
+);
+
+  // ==========================================================================
+  // Sizes
+  // ==========================================================================
+
+  localparam int CARRIERS = int'(CFG.NUM_CARRIERS);
+  localparam int RING_WORDS = int'(CFG.RING_SYMBOLS) / 2;
+  localparam int RING_WORD_INDEX_W = $clog2(RING_WORDS);
+  localparam int DEPTH = CARRIERS * RING_WORDS;
+  localparam int ADDR_W = $clog2(DEPTH);
+  localparam int WORD_INDEX_W = SCOUNT_W - 2;
+  localparam int CHECK_W = int'($clog2(RING_WORD_W + int'($clog2(RING_WORD_W)) + 1)) + 1;
+  localparam int CODE_W = RING_WORD_W + CHECK_W;
+  localparam int EVENT_DEPTH = 4;
+
+  typedef enum logic {
+    PORT_DET = 1'b0,
+    PORT_TIM = 1'b1
+  } port_e;
+
+  // ==========================================================================
+  // Sweep
+  // ==========================================================================
+
+  logic [ADDR_W-1:0] sweep_addr;
+  logic              sweeping;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sweep_addr <= '0;
+      sweeping   <= 1'b1;
+      sweep_done <= 1'b0;
+    end else if (sweeping) begin
+      sweep_addr <= sweep_addr + 1'b1;
+      if (sweep_addr == ADDR_W'(unsigned'(DEPTH - 1))) begin
+        sweeping   <= 1'b0;
+        sweep_done <= 1'b1;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Write port
+  // ==========================================================================
+
+  logic [WORD_INDEX_W-1:0] write_next  [CARRIERS];
+  logic [      CODE_W-1:0] write_code;
+  logic                    ram_wr_en;
+  logic [      ADDR_W-1:0] ram_wr_addr;
+  logic [      CODE_W-1:0] ram_wr_data;
+
+  rbd_secded_enc #(
+      .DATA_W(RING_WORD_W)
+  ) u_enc (
+      .data(ring_wr.data),
+      .code(write_code)
+  );
+
+  assign ram_wr_en = sweeping || ring_wr_valid;
+  assign ram_wr_addr = sweeping ? sweep_addr : {ring_wr.carrier, ring_wr.word[RING_WORD_INDEX_W-1:0]};
+  assign ram_wr_data = sweeping ? '0 : write_code;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int c = 0; c < CARRIERS; c++) write_next[c] <= '0;
+    end else if (ring_wr_valid && !sweeping) begin
+      write_next[ring_wr.carrier] <= ring_wr.word + 1'b1;
+    end
+  end
+
+  // ==========================================================================
+  // Read arbitration
+  // ==========================================================================
+
+  logic      [1:0] read_request;
+  logic      [1:0] read_grant;
+  logic            read_index;
+  logic            read_accept;
+  ring_req_t       read_req;
+
+  assign read_request = {tim_ring_req_valid, det_ring_req_valid} & {2{sweep_done}};
+
+  rbd_rr_arbiter #(
+      .N(2)
+  ) u_arbiter (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .request    (read_request),
+      .advance    (read_accept),
+      .grant      (read_grant),
+      .grant_index(read_index)
+  );
+
+  assign det_ring_req_ready = read_grant[PORT_DET];
+  assign tim_ring_req_ready = read_grant[PORT_TIM];
+  assign read_accept        = |read_request;
+  assign read_req           = port_e'(read_index) == PORT_TIM ? tim_ring_req : det_ring_req;
+
+  // A word is held while it is among the last RING_WORDS written. A word
+  // written in this same clock is still read with its old contents.
+  logic [WORD_INDEX_W-1:0] read_distance;
+  logic                    read_held;
+
+  assign read_distance = write_next[read_req.carrier] - read_req.word;
+  assign read_held = read_distance != '0 && read_distance <= WORD_INDEX_W'(unsigned'(RING_WORDS));
+
+  // ==========================================================================
+  // RAM and correction
+  // ==========================================================================
+
+  logic                  ram_valid;
+  port_e                 ram_port;
+  rbd_tag_t              ram_tag;
+  logic                  ram_held;
+  logic     [ADDR_W-1:0] ram_addr;
+  logic     [CODE_W-1:0] ram_rd_data;
+
+  rbd_ram_2p #(
+      .WIDTH(CODE_W),
+      .DEPTH(DEPTH)
+  ) u_ram (
+      .clk    (clk),
+      .wr_en  (ram_wr_en),
+      .wr_addr(ram_wr_addr),
+      .wr_data(ram_wr_data),
+      .rd_en  (read_accept),
+      .rd_addr({read_req.carrier, read_req.word[RING_WORD_INDEX_W-1:0]}),
+      .rd_data(ram_rd_data)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ram_valid <= 1'b0;
+    end else begin
+      ram_valid <= read_accept;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    ram_port <= port_e'(read_index);
+    ram_tag  <= read_req.tag;
+    ram_held <= read_held;
+    ram_addr <= {read_req.carrier, read_req.word[RING_WORD_INDEX_W-1:0]};
+  end
+
+  logic [RING_WORD_W-1:0] corrected;
+  logic [    CHECK_W-1:0] syndrome;
+  logic                   single_error;
+  logic                   double_error;
+
+  rbd_secded_dec #(
+      .DATA_W(RING_WORD_W)
+  ) u_dec (
+      .code        (ram_rd_data),
+      .data        (corrected),
+      .syndrome    (syndrome),
+      .single_error(single_error),
+      .double_error(double_error)
+  );
+
+  // ==========================================================================
+  // Responses
+  // ==========================================================================
+
+  ring_rsp_t response;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      det_ring_rsp_valid <= 1'b0;
+      tim_ring_rsp_valid <= 1'b0;
+    end else begin
+      det_ring_rsp_valid <= ram_valid && ram_port == PORT_DET;
+      tim_ring_rsp_valid <= ram_valid && ram_port == PORT_TIM;
+    end
+  end
+
+  always_comb begin
+    response      = '0;
+    response.tag  = ram_tag;
+    response.data = corrected;
+    if (!ram_held) response.status = RING_OVERRUN;
+    else if (double_error) response.status = RING_ECC;
+    else response.status = RING_OK;
+  end
+
+  always_ff @(posedge clk) begin
+    det_ring_rsp <= response;
+    tim_ring_rsp <= response;
+  end
+
+  // ==========================================================================
+  // Error events
+  // ==========================================================================
+
+  rbd_mem_event_t                             event_in;
+  logic                                       event_push;
+  logic                                       event_ready;
+  logic           [$clog2(EVENT_DEPTH+1)-1:0] event_level;
+
+  assign event_push = ram_valid && ram_held && (single_error || double_error);
+
+  always_comb begin
+    event_in               = '0;
+    event_in.mem           = MEM_RING;
+    event_in.uncorrectable = double_error;
+    event_in.address       = 16'(ram_addr);
+    event_in.syndrome      = syndrome;
+    event_in.tag           = ram_tag;
+  end
+
+  // An event that finds the queue full is dropped. The reader still sees the
+  // status of its own word.
+  rbd_fifo #(
+      .T    (rbd_mem_event_t),
+      .DEPTH(EVENT_DEPTH)
+  ) u_event_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (event_push && event_ready),
+      .in_ready (event_ready),
+      .in_data  (event_in),
+      .out_valid(mem_event_valid),
+      .out_ready(mem_event_ready),
+      .out_data (mem_event),
+      .level    (event_level)
+  );
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(read_grant));
+  assert property (@(posedge clk) disable iff (!rst_n) event_level <= ($clog2(
+      EVENT_DEPTH + 1
+  ))'(unsigned'(EVENT_DEPTH)));
+  assert property (@(posedge clk) disable iff (!rst_n) !(sweeping && ring_wr_valid));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(det_ring_req_valid && det_ring_req_ready
+        && write_next[det_ring_req.carrier] - det_ring_req.word == '0));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(tim_ring_req_valid && tim_ring_req_ready
+        && write_next[tim_ring_req.carrier] - tim_ring_req.word == '0));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ring_wr_valid |-> ring_wr.word == write_next[ring_wr.carrier]);
+
+  // Readers wait for the sweep, one response per clock
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sweep_done || !(det_ring_req_ready || tim_ring_req_ready));
+  assert property (@(posedge clk) disable iff (!rst_n) !(det_ring_rsp_valid && tim_ring_rsp_valid));
+`endif
+
+endmodule

@@ -1,0 +1,10 @@
+rtl/demod/rbd_symbuf.sv
+rtl/demod/rbd_demapper_metrics.sv
+rtl/demod/rbd_demapper_llr.sv
+rtl/demod/rbd_demapper.sv
+rtl/demod/rbd_phase_tracker_pkg.sv
+rtl/demod/rbd_phase_tracker_cursor.sv
+rtl/demod/rbd_phase_tracker_step.sv
+rtl/demod/rbd_phase_tracker_cordic.sv
+rtl/demod/rbd_phase_tracker.sv
+rtl/demod/rbd_timing.sv

@@ -1,0 +1,6 @@
+rtl/detect/rbd_detect_pkg.sv
+rtl/detect/rbd_det_correlator.sv
+rtl/detect/rbd_preamble_detector.sv
+rtl/detect/rbd_est_lag_corr.sv
+rtl/detect/rbd_est_tap_corr.sv
+rtl/detect/rbd_preamble_est.sv

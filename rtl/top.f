@@ -1,0 +1,1 @@
+rtl/top/rbd_top.sv
