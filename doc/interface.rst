@@ -515,7 +515,384 @@ An uncorrectable memory error ends only the burst that owns the word. A burst's 
 LLR chunk never reads the old contents, so an error left in a free region by an earlier owner
 cannot end a later burst.
 
-10. Requests that meet
+10. Output stream
+=================
+
+10.1 Packets
+------------
+
+Every committed outcome produces one packet on the output stream, in commit order. A decoded burst
+gives its payload bytes followed by its status word. Every other outcome gives the status word
+alone. No payload is sent without a CRC pass, and a packet, once started, always completes.
+
+Payload byte n is placed in byte lane n mod 8 of beat n div 8, so byte 0 is in ``tdata[7:0]``
+of the first beat. Every payload beat but the last has ``tkeep`` all ones, and the last has the
+low ``tkeep`` bits set for its valid bytes. ``tuser`` and ``tlast`` are low on payload beats. The
+status word is one beat with ``tuser`` and ``tlast`` high and ``tkeep`` all ones. A beat is held
+stable while ``tvalid`` is high and ``tready`` is low.
+
+The status words wait in a 16-entry queue. When it holds 12 words the decoder output is stalled
+until the queue drains. When it holds 15, a status word for an outcome other than decoded is
+dropped and counted in ``STREAM_LOST``. The status FIFO still records every outcome.
+
+10.2 Status word
+----------------
+
+The fields of the 64-bit status word are given in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 22 62
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 15:0
+     - slot
+     - Slot index of the burst within its superframe
+   * - 31:16
+     - terminal
+     - Terminal from the plan entry
+   * - 35:32
+     - carrier
+     - Carrier
+   * - 38:36
+     - outcome
+     - Outcome code (section 9)
+   * - 43:39
+     - reason
+     - Reason code (section 9)
+   * - 49:44
+     - iterations
+     - Decoder iterations run, zero if the burst was not decoded
+   * - 57:50
+     - bytes
+     - Payload bytes sent ahead of this word, zero unless decoded
+   * - 63:58
+     - reserved
+     - Zero
+
+11. Status FIFO
+===============
+
+Every outcome is written as a four-word report into a 64-entry status FIFO, which never waits for
+the output stream. A report that finds the FIFO full is lost, counted in ``STATUS_LOST`` and
+raises the overflow interrupt. Software reads ``STATUS_DATA0`` to ``STATUS_DATA3`` in any order,
+and the read of ``STATUS_DATA3`` removes the entry. A read of an empty FIFO returns zeros and
+removes nothing. The report fields are given in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 12 22 56
+
+   * - Word
+     - Bits
+     - Field
+     - Meaning
+   * - 0
+     - 15:0
+     - slot
+     - Slot index within the superframe
+   * - 0
+     - 31:16
+     - terminal
+     - Terminal from the plan entry
+   * - 1
+     - 3:0
+     - carrier
+     - Carrier
+   * - 1
+     - 12:4
+     - entry
+     - Plan entry index
+   * - 1
+     - 15:13
+     - outcome
+     - Outcome code
+   * - 1
+     - 20:16
+     - reason
+     - Reason code
+   * - 1
+     - 26:21
+     - iterations
+     - Decoder iterations
+   * - 1
+     - 31:27
+     - slips
+     - Cycle slips repaired, saturating at 31
+   * - 2
+     - 15:0
+     - esn0
+     - Estimated Es/N0 in dB, signed Q8.8
+   * - 2
+     - 31:16
+     - frequency
+     - Frequency offset in turns per symbol, signed Q0.16
+   * - 3
+     - 15:0
+     - timing
+     - Timing offset from the nominal start in samples, signed Q8.8
+   * - 3
+     - 31:16
+     - power
+     - Power deviation from the expected power in dB, signed Q8.8
+
+Measurements that a burst did not reach are zero.
+
+12. Registers
+=============
+
+12.1 Map
+--------
+
+The APB4 slave has a 16-bit byte address and 32-bit registers. Reads and writes take at least
+three clocks. An access to an unmapped or unaligned address, a write with ``pstrb`` other than all
+ones, a write to a read-only register and a write of a value out of range complete with
+``pslverr`` and change nothing. The registers are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 22 8 14 46
+
+   * - Address
+     - Name
+     - Access
+     - Reset
+     - Function
+   * - 0x000
+     - ID
+     - RO
+     - 0x52424401
+     - Block identifier
+   * - 0x004
+     - CTRL
+     - RW
+     - 0x2
+     - Bit 0 enable, bit 1 scrub enable
+   * - 0x008
+     - CARRIER_EN
+     - RW
+     - 0
+     - One enable bit per carrier
+   * - 0x00C
+     - DETECT
+     - RW
+     - 0x40
+     - Detection factor η, UQ4.4
+   * - 0x010
+     - WATCHDOG
+     - RW
+     - 19,500
+     - Watchdog bound in clocks, a value above 19,500 is refused
+   * - 0x014
+     - STALL
+     - RW
+     - 2,048
+     - Stall timeout in clocks, 0 turns stall detection off
+   * - 0x018
+     - DEADLINE
+     - RW
+     - 16,000
+     - Decode deadline after the detected burst end, in clocks
+   * - 0x01C
+     - ITER_MAX
+     - RW
+     - 20
+     - Maximum decoder iterations
+   * - 0x020
+     - ITER_BUDGET
+     - RW
+     - 0xFFFFF
+     - Decoder iterations per superframe, all carriers
+   * - 0x024
+     - ITER_SHARE
+     - RW
+     - 0xFFFF
+     - Iterations per superframe reserved for each carrier
+   * - 0x028
+     - NORM
+     - RW
+     - 6
+     - Min-sum normalization factor in eighths
+   * - 0x02C
+     - LOOP
+     - RW
+     - 0x94
+     - Timing loop gains as right shifts, bits 3:0 proportional and 7:4 integral
+   * - 0x030
+     - NOISE
+     - RW
+     - 8
+     - Shift of the leaky average of the idle noise floor
+   * - 0x040
+     - PLAN_CTRL
+     - RW
+     - 0
+     - Bit 0 swap request (write 1) and pending, bit 1 pending, bit 2 flushing, bit 3 active
+       bank
+   * - 0x044
+     - PLAN_COUNT
+     - RW
+     - 0
+     - Entry count of the shadow bank, 0 to 512, refused while a swap is pending or flushing
+   * - 0x048
+     - PLAN_ACTIVE_COUNT
+     - RO
+     - 0
+     - Entry count of the active bank
+   * - 0x050
+     - IRQ_STATUS
+     - W1C
+     - 0
+     - Interrupt status (section 12.2)
+   * - 0x054
+     - IRQ_ENABLE
+     - RW
+     - 0
+     - Interrupt enables, same bits
+   * - 0x058
+     - STATUS_THRESH
+     - RW
+     - 1
+     - Status FIFO level that raises the threshold interrupt, 0 disables it
+   * - 0x05C
+     - STATUS_LEVEL
+     - RO
+     - 0
+     - Reports held in the status FIFO
+   * - 0x060 to 0x06C
+     - STATUS_DATA0 to 3
+     - RO
+     - 0
+     - Head report, the read of word 3 removes it
+   * - 0x070
+     - STREAM_LOST
+     - RO
+     - 0
+     - Status words dropped from the output stream
+   * - 0x074
+     - STATUS_LOST
+     - RO
+     - 0
+     - Reports lost to a full status FIFO
+   * - 0x078
+     - SAMPLES_DROPPED
+     - RO
+     - 0
+     - Samples dropped because their carrier was disabled
+   * - 0x07C
+     - CORRECTED
+     - RO
+     - 0
+     - Corrected memory errors, saturating
+   * - 0x080
+     - ERRLOG_COUNT
+     - RO
+     - 0
+     - Bits 4:0 entries held, bits 31:16 errors not held, saturating
+   * - 0x084
+     - UNCORRECTED
+     - RO
+     - 0
+     - Uncorrectable memory errors and ownership violations, saturating
+   * - 0x100 to 0x17C
+     - ERRLOG
+     - RO
+     - 0
+     - Error log entry n in two words at 0x100 + 8n
+   * - 0x400 to 0x5FC
+     - STATS
+     - RO
+     - 0
+     - Outcome count of carrier c and outcome o at 0x400 + 32c + 4o
+   * - 0x4000 to 0x5FFC
+     - PLAN_SHADOW
+     - RW
+     - 0
+     - Shadow bank, entry e word w at 0x4000 + 16e + 4w
+   * - 0x6000 to 0x7FFC
+     - PLAN_ACTIVE
+     - RO
+     - 0
+     - Active bank, same layout
+
+12.2 Interrupts
+---------------
+
+``irq`` is high while any enabled status bit is set. A status bit is set by its event and cleared
+by writing one to it. An event in the clock of the clear keeps its bit set. The bits are given in
+the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 30 60
+
+   * - Bit
+     - Name
+     - Event
+   * - 0
+     - status threshold
+     - The status FIFO level is at or above STATUS_THRESH
+   * - 1
+     - status overflow
+     - A report was lost to a full status FIFO
+   * - 2
+     - error log
+     - An error was added to the error log
+   * - 3
+     - uncorrectable
+     - An uncorrectable memory error or an ownership violation
+   * - 4
+     - swap done
+     - The plan banks were exchanged
+   * - 5
+     - input error
+     - A sample arrived for a disabled carrier
+
+12.3 Error log and statistics
+-----------------------------
+
+The error log holds the first 16 memory errors, corrected and uncorrectable, since reset. Later
+errors are counted in ERRLOG_COUNT. The fields of an entry are given in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 12 22 56
+
+   * - Word
+     - Bits
+     - Field
+     - Meaning
+   * - 0
+     - 15:0
+     - address
+     - Word address within the memory
+   * - 0
+     - 23:16
+     - syndrome
+     - SECDED syndrome, 0xFF for an ownership violation
+   * - 0
+     - 26:24
+     - memory
+     - 0 plan, 1 ring, 2 symbol buffer, 3 LLR pool, 4 decoder
+   * - 0
+     - 27
+     - uncorrectable
+     - Set for an uncorrectable error or an ownership violation
+   * - 1
+     - 5:0
+     - context
+     - Context of the access, where one applies
+   * - 1
+     - 11:8
+     - generation
+     - Generation of the access
+
+The statistics count the outcomes of each carrier since reset, one 32-bit counter per carrier and
+outcome.
+
+13. Requests that meet
 ======================
 
 Where two requests can meet on one address or resource, the outcome is given in the following
