@@ -93,7 +93,7 @@ module rbd_apb_regs
     ctrl_t value;
     value                  = '0;
     value.scrub_enable     = 1'b1;
-    value.detect_factor    = 8'h40;  // 4.0 in UQ4.4
+    value.detect_factor    = 8'h49;  // 4.5625 in UQ4.4
     value.watchdog         = $bits(value.watchdog)'(WATCHDOG_MAX);
     value.stall_timeout    = 16'd2048;
     value.decode_deadline  = 16'd16000;

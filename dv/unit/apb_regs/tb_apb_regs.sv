@@ -139,7 +139,7 @@ module tb_apb_regs;
   rw_reg_t rw_regs[$] = '{
       '{REG_CTRL, 32'h2, 32'h3},
       '{REG_CARRIER_EN, 32'h0, 32'hFFFF},
-      '{REG_DETECT, 32'h40, 32'hFF},
+      '{REG_DETECT, 32'h49, 32'hFF},
       '{REG_WATCHDOG, 32'd19500, 32'h7FFF},
       '{REG_STALL, 32'd2048, 32'hFFFF},
       '{REG_DEADLINE, 32'd16000, 32'hFFFF},
@@ -349,7 +349,7 @@ module tb_apb_regs;
     if (ctrl.enable !== 1'b0 || ctrl.carrier_enable !== '0 || ctrl.watchdog !== 15'd19500 ||
         ctrl.stall_timeout !== 16'd2048 || ctrl.decode_deadline !== 16'd16000 ||
         ctrl.max_iterations !== 6'd20 || ctrl.norm_factor !== 3'd6 ||
-        ctrl.detect_factor !== 8'h40) begin
+        ctrl.detect_factor !== 8'h49) begin
       fail($sformatf("ctrl reset value %p", ctrl));
     end
     if (irq !== 1'b0) fail("irq set after reset");
