@@ -1,0 +1,2 @@
+-f rtl/ldpc.f
+dv/model/rbd_ldpc_model.c

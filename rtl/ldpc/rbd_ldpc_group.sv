@@ -1,0 +1,618 @@
+// ============================================================================
+// rbd_ldpc_group.sv : one 40-lane group, memories and min-sum lanes
+// ============================================================================
+
+module rbd_ldpc_group
+  import rbd_pkg::*;
+  import rbd_ldpc_pkg::*;
+#(
+    parameter rbd_cfg_t CFG = RBD_CFG_DEFAULT
+) (
+    input  logic                                          clk,
+    input  logic                                          rst_n,
+    input  rbd_ldpc_place_t                               place,
+    input  rbd_ldpc_bundle_t                              bundle,
+    // loader writes
+    input  logic                                          load_valid,
+    input  logic                                          load_slot,
+    input  logic             [   COLUMN_W-1:0]            load_column,
+    input  logic             [GROUP_LANES-1:0][APP_W-1:0] load_data,
+    // hard decision reads, data two clocks after the request
+    input  logic                                          out_read_valid,
+    input  logic                                          out_read_slot,
+    input  logic             [   COLUMN_W-1:0]            out_read_column,
+    output logic             [GROUP_LANES-1:0][APP_W-1:0] out_data,
+    output logic                                          out_error,
+    // shifter network
+    output logic             [GROUP_LANES-1:0][APP_W-1:0] forward_data,
+    output logic             [    SHIFT_W-1:0]            forward_amount,
+    input  logic             [GROUP_LANES-1:0][APP_W-1:0] forward_shifted,
+    output logic             [GROUP_LANES-1:0][APP_W-1:0] back_data,
+    output logic             [    SHIFT_W-1:0]            back_amount,
+    input  logic             [GROUP_LANES-1:0][APP_W-1:0] back_shifted,
+    // layer results and memory errors
+    output logic                                          layer_valid,
+    output logic                                          layer_parity_fail,
+    output logic                                          layer_change,
+    output logic                                          decode_error,
+    output logic                                          event_valid,
+    output rbd_mem_event_t                                event_data
+);
+
+  localparam int WORD_DATA_W = 32;
+  localparam int WORDS = GROUP_LANES * APP_W / WORD_DATA_W;
+  localparam int WORD_CHECK_W = $clog2(WORD_DATA_W + $clog2(WORD_DATA_W) + 1) + 1;
+  localparam int WORD_CODE_W = WORD_DATA_W + WORD_CHECK_W;
+  localparam int APP_CODE_W = WORDS * WORD_CODE_W;
+  localparam int MSG_CHECK_W = $clog2(CHECK_MSG_W + $clog2(CHECK_MSG_W) + 1) + 1;
+  localparam int MSG_CODE_W = CHECK_MSG_W + MSG_CHECK_W;
+  localparam int COLUMNS = 52;
+  localparam int ROWS = 42;
+  localparam int SYNDROME_W = 8;
+  localparam int NORM_PRODUCT_W = MAG_W + 4;
+
+  localparam int LANE_INDEX_W = 9;
+  localparam logic [NORM_PRODUCT_W-1:0] NORM_LIMIT = NORM_PRODUCT_W'(unsigned'(NORM_MAX));
+  localparam logic [LANE_INDEX_W-1:0] LANES_PER_GROUP = LANE_INDEX_W'(unsigned'(GROUP_LANES));
+
+  typedef logic signed [APP_W-1:0] app_t;
+  typedef logic signed [APP_W+1:0] wide_t;
+  typedef logic signed [NORM_W:0] message_t;
+  typedef logic [GROUP_LANES-1:0][APP_W-1:0] lanes_t;
+  typedef app_t [GROUP_LANES-1:0] app_lanes_t;
+  typedef logic [WORDS-1:0][WORD_DATA_W-1:0] words_t;
+  typedef logic [GROUP_LANES*MSG_CODE_W-1:0] message_flat_t;
+  typedef logic [GROUP_LANES-1:0][MSG_CODE_W-1:0] message_codes_t;
+
+  typedef struct packed {
+    logic old_sign;
+    app_t q;
+  } qentry_t;
+
+  typedef struct packed {
+    logic [MAG_W-1:0]      min1;
+    logic [MAG_W-1:0]      min2;
+    logic [POSITION_W-1:0] index;
+    logic                  sign;
+  } minimum_t;
+
+  // ==========================================================================
+  // Lane arithmetic
+  // ==========================================================================
+
+  function automatic app_t saturate(input wide_t value);
+    if (value > wide_t'(APP_MAX)) return app_t'(APP_MAX);
+    if (value < wide_t'(-APP_MAX)) return app_t'(-APP_MAX);
+    return app_t'(value);
+  endfunction
+
+  function automatic logic is_negative(input app_t value);
+    return value < app_t'(0);
+  endfunction
+
+  function automatic logic [NORM_W-1:0] normalize(input logic [MAG_W-1:0] magnitude,
+                                                  input logic [NORM_FACTOR_W-1:0] factor);
+    logic [               3:0] eighths;
+    logic [NORM_PRODUCT_W-1:0] scaled;
+    // The three-bit field codes eight eighths as zero
+    eighths = (factor == '0) ? 4'd8 : {1'b0, factor};
+    scaled  = (NORM_PRODUCT_W'(magnitude) * NORM_PRODUCT_W'(eighths)) >> 3;
+    if (scaled > NORM_LIMIT) return NORM_LIMIT[NORM_W-1:0];
+    return scaled[NORM_W-1:0];
+  endfunction
+
+  function automatic message_t old_message(input rbd_ldpc_check_t message,
+                                           input logic [POSITION_W-1:0] position);
+    logic [NORM_W-1:0] magnitude;
+    logic              negative;
+    magnitude = (position == message.index) ? message.min2 : message.min1;
+    negative  = (^message.signs) ^ message.signs[position];
+    return negative ? -$signed({1'b0, magnitude}) : $signed({1'b0, magnitude});
+  endfunction
+
+  // ==========================================================================
+  // Active lanes
+  // ==========================================================================
+
+  logic [GROUP_LANES-1:0] lane_active;
+
+  always_comb begin
+    for (int lane = 0; lane < GROUP_LANES; lane++) begin
+      lane_active[lane] = LANE_INDEX_W'(place.member) * LANES_PER_GROUP +
+          LANE_INDEX_W'(unsigned'(lane)) < LANE_INDEX_W'(place.zc);
+    end
+  end
+
+  // ==========================================================================
+  // APP memories, one per slot
+  // ==========================================================================
+
+  rbd_ldpc_write_t                                   w0;
+  rbd_ldpc_write_t                                   w1;
+  rbd_ldpc_write_t                                   w2;
+  rbd_ldpc_write_t                                   w3;
+  logic            [ APP_CODE_W-1:0]                 w3_code;
+  logic            [GROUP_LANES-1:0][     APP_W-1:0] w3_data;
+  logic                                              w4_valid;
+  logic            [   COLUMN_W-1:0]                 w4_column;
+  logic            [GROUP_LANES-1:0][     APP_W-1:0] w4_data;
+  logic            [ APP_CODE_W-1:0]                 load_code;
+  logic            [      SLOTS-1:0]                 app_wr_en;
+  logic            [      SLOTS-1:0][  COLUMN_W-1:0] app_wr_addr;
+  logic            [      SLOTS-1:0][APP_CODE_W-1:0] app_wr_data;
+  logic            [      SLOTS-1:0]                 app_rd_en;
+  logic            [      SLOTS-1:0][  COLUMN_W-1:0] app_rd_addr;
+  logic            [      SLOTS-1:0][APP_CODE_W-1:0] app_rd_data;
+
+  words_t                                            load_words;
+
+  assign load_words = words_t'(load_data);
+
+  for (genvar word = 0; word < WORDS; word++) begin : g_load_enc
+    rbd_secded_enc #(
+        .DATA_W(WORD_DATA_W)
+    ) u_enc (
+        .data(load_words[word]),
+        .code(load_code[word*WORD_CODE_W+:WORD_CODE_W])
+    );
+  end
+
+  always_comb begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      if (load_valid && load_slot == slot[0]) begin
+        app_wr_en[slot]   = 1'b1;
+        app_wr_addr[slot] = load_column;
+        app_wr_data[slot] = load_code;
+      end else begin
+        app_wr_en[slot]   = w3.valid && place.slot == slot[0];
+        app_wr_addr[slot] = w3.column;
+        app_wr_data[slot] = w3_code;
+      end
+      if (out_read_valid && out_read_slot == slot[0]) begin
+        app_rd_en[slot]   = 1'b1;
+        app_rd_addr[slot] = out_read_column;
+      end else begin
+        app_rd_en[slot]   = bundle.read.valid && place.slot == slot[0];
+        app_rd_addr[slot] = bundle.read.column;
+      end
+    end
+  end
+
+  for (genvar slot = 0; slot < SLOTS; slot++) begin : g_app
+    rbd_ram_2p #(
+        .WIDTH(APP_CODE_W),
+        .DEPTH(COLUMNS)
+    ) u_ram (
+        .clk    (clk),
+        .wr_en  (app_wr_en[slot]),
+        .wr_addr(app_wr_addr[slot]),
+        .wr_data(app_wr_data[slot]),
+        .rd_en  (app_rd_en[slot]),
+        .rd_addr(app_rd_addr[slot]),
+        .rd_data(app_rd_data[slot])
+    );
+  end
+
+  // ==========================================================================
+  // Check message memory
+  // ==========================================================================
+
+  logic                       check_wr_en;
+  logic           [ROW_W-1:0] check_wr_addr;
+  message_flat_t              check_wr_data;
+  message_flat_t              check_rd_flat;
+  message_codes_t             check_rd_data;
+
+  assign check_rd_data = message_codes_t'(check_rd_flat);
+
+  rbd_ram_2p #(
+      .WIDTH(GROUP_LANES * MSG_CODE_W),
+      .DEPTH(ROWS)
+  ) u_check_ram (
+      .clk    (clk),
+      .wr_en  (check_wr_en),
+      .wr_addr(check_wr_addr),
+      .wr_data(check_wr_data),
+      .rd_en  (bundle.read.valid && bundle.read.first && !bundle.read.fresh),
+      .rd_addr(bundle.read.row),
+      .rd_data(check_rd_flat)
+  );
+
+  // ==========================================================================
+  // Read side, stage 1: error correction
+  // ==========================================================================
+
+  rbd_ldpc_read_t                                      s1;
+  rbd_ldpc_read_t                                      s2;
+  rbd_ldpc_read_t                                      s3;
+  rbd_ldpc_read_t                                      s4;
+  logic                                                out_pending;
+  logic                                                out_slot_held;
+
+  words_t                                              decode_words;
+  lanes_t                                              decode_word;
+  logic            [      WORDS-1:0]                   decode_single;
+  logic            [      WORDS-1:0]                   decode_double;
+  logic            [      WORDS-1:0][WORD_CHECK_W-1:0] decode_syndrome;
+  words_t                                              output_words;
+  lanes_t                                              output_word;
+  logic            [      WORDS-1:0]                   output_single;
+  logic            [      WORDS-1:0]                   output_double;
+  logic            [      WORDS-1:0][WORD_CHECK_W-1:0] output_syndrome;
+  rbd_ldpc_check_t [GROUP_LANES-1:0]                   check_word;
+  logic            [GROUP_LANES-1:0]                   check_single;
+  logic            [GROUP_LANES-1:0]                   check_double;
+  logic            [GROUP_LANES-1:0][ MSG_CHECK_W-1:0] check_syndrome;
+
+  for (genvar word = 0; word < WORDS; word++) begin : g_app_dec
+    rbd_secded_dec #(
+        .DATA_W(WORD_DATA_W)
+    ) u_decode (
+        .code        (app_rd_data[place.slot][word*WORD_CODE_W+:WORD_CODE_W]),
+        .data        (decode_words[word]),
+        .syndrome    (decode_syndrome[word]),
+        .single_error(decode_single[word]),
+        .double_error(decode_double[word])
+    );
+
+    rbd_secded_dec #(
+        .DATA_W(WORD_DATA_W)
+    ) u_output (
+        .code        (app_rd_data[out_slot_held][word*WORD_CODE_W+:WORD_CODE_W]),
+        .data        (output_words[word]),
+        .syndrome    (output_syndrome[word]),
+        .single_error(output_single[word]),
+        .double_error(output_double[word])
+    );
+  end
+
+  assign decode_word = lanes_t'(decode_words);
+  assign output_word = lanes_t'(output_words);
+
+  for (genvar lane = 0; lane < GROUP_LANES; lane++) begin : g_check_dec
+    rbd_secded_dec #(
+        .DATA_W(CHECK_MSG_W)
+    ) u_decode (
+        .code        (check_rd_data[lane]),
+        .data        (check_word[lane]),
+        .syndrome    (check_syndrome[lane]),
+        .single_error(check_single[lane]),
+        .double_error(check_double[lane])
+    );
+  end
+
+  lanes_t                            data2;
+  app_lanes_t                        data3;
+  rbd_ldpc_check_t [GROUP_LANES-1:0] old_word;
+  message_t        [GROUP_LANES-1:0] old3;
+  app_lanes_t                        q4;
+  logic            [GROUP_LANES-1:0] old_sign4;
+  logic                              check_read1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s1            <= '0;
+      s2            <= '0;
+      s3            <= '0;
+      s4            <= '0;
+      check_read1   <= 1'b0;
+      out_pending   <= 1'b0;
+      out_slot_held <= 1'b0;
+    end else begin
+      s1            <= bundle.flush ? '0 : bundle.read;
+      s2            <= bundle.flush ? '0 : s1;
+      s3            <= bundle.flush ? '0 : s2;
+      s4            <= bundle.flush ? '0 : s3;
+      check_read1   <= bundle.read.valid && bundle.read.first && !bundle.read.fresh;
+      out_pending   <= out_read_valid;
+      out_slot_held <= out_read_valid ? out_read_slot : out_slot_held;
+    end
+  end
+
+  // A column is released for reading three clocks before its RAM write, so a
+  // read in those clocks takes the data of the write in flight or of the
+  // write in the clock of the read
+  logic   forward_w2;
+  logic   forward_w3;
+  logic   forward_w4;
+  lanes_t read_word;
+
+  assign forward_w2 = w2.valid && w2.column == s1.column;
+  assign forward_w3 = w3.valid && w3.column == s1.column;
+  assign forward_w4 = w4_valid && w4_column == s1.column;
+
+  always_comb begin
+    if (forward_w2) read_word = back_shifted;
+    else if (forward_w3) read_word = w3_data;
+    else if (forward_w4) read_word = w4_data;
+    else read_word = decode_word;
+  end
+
+  always_ff @(posedge clk) begin
+    data2 <= read_word;
+    if (s1.valid && s1.first) begin
+      if (s1.fresh) old_word <= '0;
+      else old_word <= check_word;
+    end
+    if (out_pending) out_data <= output_word;
+  end
+
+  // ==========================================================================
+  // Read side, stages 2 to 4: shift, subtract, minimum search
+  // ==========================================================================
+
+  assign forward_data   = data2;
+  assign forward_amount = s2.shift;
+
+  always_ff @(posedge clk) begin
+    data3 <= app_lanes_t'(forward_shifted);
+    for (int lane = 0; lane < GROUP_LANES; lane++) begin
+      old3[lane] <= old_message(old_word[lane], s2.position);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int lane = 0; lane < GROUP_LANES; lane++) begin
+      q4[lane]        <= saturate(wide_t'(data3[lane]) - wide_t'(old3[lane]));
+      old_sign4[lane] <= is_negative(data3[lane]);
+    end
+  end
+
+  qentry_t  [      BANKS-1:0][ DEGREE_MAX-1:0][GROUP_LANES-1:0] qbank;
+  minimum_t [GROUP_LANES-1:0]                                   running;
+  minimum_t [GROUP_LANES-1:0]                                   running_next;
+  minimum_t [      BANKS-1:0][GROUP_LANES-1:0]                  result;
+
+  always_comb begin
+    for (int lane = 0; lane < GROUP_LANES; lane++) begin
+      logic [MAG_W-1:0] magnitude;
+      logic             negative;
+      app_t             absolute;
+      negative  = is_negative(q4[lane]);
+      absolute  = negative ? -q4[lane] : q4[lane];
+      magnitude = MAG_W'(unsigned'(absolute));
+      if (s4.first) begin
+        running_next[lane].min1  = magnitude;
+        running_next[lane].min2  = MAG_W'(APP_MAX);
+        running_next[lane].index = s4.position;
+        running_next[lane].sign  = negative;
+      end else begin
+        running_next[lane]      = running[lane];
+        running_next[lane].sign = running[lane].sign ^ negative;
+        if (magnitude < running[lane].min1) begin
+          running_next[lane].min1  = magnitude;
+          running_next[lane].min2  = running[lane].min1;
+          running_next[lane].index = s4.position;
+        end else if (magnitude < running[lane].min2) begin
+          running_next[lane].min2 = magnitude;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s4.valid) begin
+      running <= running_next;
+      for (int lane = 0; lane < GROUP_LANES; lane++) begin
+        qbank[s4.bank][s4.position][lane] <= '{old_sign: old_sign4[lane], q: q4[lane]};
+      end
+      if (s4.last) result[s4.bank] <= running_next;
+    end
+  end
+
+  // ==========================================================================
+  // Write side, stage 0: new message magnitude and check word
+  // ==========================================================================
+
+  app_lanes_t                                    q1;
+  logic            [GROUP_LANES-1:0][NORM_W-1:0] magnitude1;
+  logic            [GROUP_LANES-1:0]             negative1;
+  logic            [GROUP_LANES-1:0]             old_sign1;
+  logic            [GROUP_LANES-1:0]             old_sign2;
+  rbd_ldpc_check_t [GROUP_LANES-1:0]             message0;
+  rbd_ldpc_check_t [GROUP_LANES-1:0]             message1;
+  rbd_ldpc_check_t [GROUP_LANES-1:0]             message2;
+  app_lanes_t                                    app2;
+
+  assign w0 = bundle.write;
+
+  always_comb begin
+    for (int lane = 0; lane < GROUP_LANES; lane++) begin
+      message0[lane].min1  = normalize(result[w0.bank][lane].min1, bundle.norm_factor);
+      message0[lane].min2  = normalize(result[w0.bank][lane].min2, bundle.norm_factor);
+      message0[lane].index = result[w0.bank][lane].index;
+      for (int position = 0; position < DEGREE_MAX; position++) begin
+        message0[lane].signs[position] = (unsigned'(position) < 32'(w0.degree)) &&
+            is_negative(qbank[w0.bank][position][lane].q);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int lane = 0; lane < GROUP_LANES; lane++) begin
+      qentry_t entry;
+      entry = qbank[w0.bank][w0.position][lane];
+      q1[lane] <= entry.q;
+      old_sign1[lane] <= entry.old_sign;
+      negative1[lane] <= result[w0.bank][lane].sign ^ is_negative(entry.q);
+      magnitude1[lane] <= (w0.position == message0[lane].index) ? message0[lane].min2 :
+          message0[lane].min1;
+    end
+    message1 <= message0;
+  end
+
+  // ==========================================================================
+  // Write side, stages 1 to 3: update, shift back, write
+  // ==========================================================================
+
+  always_ff @(posedge clk) begin
+    for (int lane = 0; lane < GROUP_LANES; lane++) begin
+      message_t message;
+      message = negative1[lane] ? -$signed({1'b0, magnitude1[lane]}) :
+          $signed({1'b0, magnitude1[lane]});
+      app2[lane] <= saturate(wide_t'(q1[lane]) + wide_t'(message));
+    end
+    old_sign2 <= old_sign1;
+    message2  <= message1;
+  end
+
+  assign back_data   = lanes_t'(app2);
+  assign back_amount = w2.shift;
+
+  logic   [GROUP_LANES-1:0]                 parity;
+  logic   [GROUP_LANES-1:0]                 change;
+  logic   [GROUP_LANES-1:0]                 parity_next;
+  logic   [GROUP_LANES-1:0]                 change_next;
+  logic   [ APP_CODE_W-1:0]                 back_code;
+  words_t                                   back_words;
+  logic   [GROUP_LANES-1:0][MSG_CODE_W-1:0] message_code;
+
+  always_comb begin
+    for (int lane = 0; lane < GROUP_LANES; lane++) begin
+      logic decision;
+      decision          = is_negative(app2[lane]);
+      parity_next[lane] = (w2.first ? 1'b0 : parity[lane]) ^ decision;
+      change_next[lane] = (w2.first ? 1'b0 : change[lane]) | (decision != old_sign2[lane]);
+    end
+  end
+
+  assign back_words = words_t'(back_shifted);
+
+  for (genvar word = 0; word < WORDS; word++) begin : g_back_enc
+    rbd_secded_enc #(
+        .DATA_W(WORD_DATA_W)
+    ) u_enc (
+        .data(back_words[word]),
+        .code(back_code[word*WORD_CODE_W+:WORD_CODE_W])
+    );
+  end
+
+  for (genvar lane = 0; lane < GROUP_LANES; lane++) begin : g_message_enc
+    rbd_secded_enc #(
+        .DATA_W(CHECK_MSG_W)
+    ) u_enc (
+        .data(message2[lane]),
+        .code(message_code[lane])
+    );
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      w1                <= '0;
+      w2                <= '0;
+      w3                <= '0;
+      w4_valid          <= 1'b0;
+      layer_valid       <= 1'b0;
+      layer_parity_fail <= 1'b0;
+      layer_change      <= 1'b0;
+      check_wr_en       <= 1'b0;
+    end else begin
+      w1                <= bundle.flush ? '0 : w0;
+      w2                <= bundle.flush ? '0 : w1;
+      w3                <= bundle.flush ? '0 : w2;
+      w4_valid          <= w3.valid;
+      layer_valid       <= w2.valid && w2.last && !bundle.flush;
+      layer_parity_fail <= |(parity_next & lane_active);
+      layer_change      <= |(change_next & lane_active);
+      check_wr_en       <= w2.valid && w2.first && !bundle.flush;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (w2.valid) begin
+      parity <= parity_next;
+      change <= change_next;
+    end
+    w3_code       <= back_code;
+    w3_data       <= back_shifted;
+    w4_column     <= w3.column;
+    w4_data       <= w3_data;
+    check_wr_data <= message_flat_t'(message_code);
+    check_wr_addr <= w2.row;
+  end
+
+  // ==========================================================================
+  // Memory errors
+  // ==========================================================================
+
+  logic decode_check;
+  logic output_check;
+  logic app_bad;
+  logic check_bad;
+  logic output_bad;
+  logic any_single;
+  localparam logic [15:0] EVENT_APP = 16'd1;
+  localparam logic [15:0] EVENT_CHECK = 16'd2;
+  localparam logic [15:0] EVENT_OUTPUT = 16'd3;
+
+  logic [          15:0] event_address;
+  logic [SYNDROME_W-1:0] event_syndrome;
+
+  assign decode_check = s1.valid && !forward_w2 && !forward_w3 && !forward_w4;
+  assign output_check = out_pending;
+  assign app_bad = decode_check && |decode_double;
+  assign check_bad = check_read1 && |check_double;
+  assign output_bad = output_check && |output_double;
+  assign any_single   = (decode_check && |decode_single) || (check_read1 && |check_single) ||
+      (output_check && |output_single);
+
+  always_comb begin
+    event_address  = '0;
+    event_syndrome = '0;
+    for (int word = WORDS - 1; word >= 0; word--) begin
+      if (output_check && (output_single[word] || output_double[word])) begin
+        event_address  = EVENT_OUTPUT;
+        event_syndrome = SYNDROME_W'(output_syndrome[word]);
+      end
+    end
+    for (int lane = GROUP_LANES - 1; lane >= 0; lane--) begin
+      if (check_read1 && (check_single[lane] || check_double[lane])) begin
+        event_address  = EVENT_CHECK;
+        event_syndrome = SYNDROME_W'(check_syndrome[lane]);
+      end
+    end
+    for (int word = WORDS - 1; word >= 0; word--) begin
+      if (decode_check && (decode_single[word] || decode_double[word])) begin
+        event_address  = EVENT_APP;
+        event_syndrome = SYNDROME_W'(decode_syndrome[word]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      decode_error <= 1'b0;
+      out_error    <= 1'b0;
+      event_valid  <= 1'b0;
+      event_data   <= '0;
+    end else begin
+      decode_error <= (app_bad || check_bad) && !bundle.flush;
+      out_error <= output_bad;
+      event_valid <= app_bad || check_bad || output_bad || any_single;
+      event_data <= '{
+          mem: MEM_DECODER,
+          uncorrectable: app_bad || check_bad || output_bad,
+          address: event_address,
+          syndrome: event_syndrome,
+          tag: '0
+      };
+    end
+  end
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(load_valid && w3.valid && load_slot == place.slot));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(out_read_valid && bundle.read.valid && out_read_slot == place.slot));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(check_wr_en && bundle.read.valid && bundle.read.first && !bundle.read.fresh &&
+        check_wr_addr == bundle.read.row));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bundle.read.valid |-> 32'(bundle.read.position) < unsigned'(DEGREE_MAX));
+`endif
+
+endmodule
