@@ -215,7 +215,7 @@ are listed in the following table.
      - 16 × 128 words × 104 bits
      - no, rewritten continuously
    * - Symbol buffer
-     - 32 regions × 256 symbols × 31 bits
+     - 32 regions × 256 symbols × 30 bits
      - yes
    * - LLR pool
      - 32 regions × 8,192 LLRs, 4 banks of 8-LLR chunks × 55 bits

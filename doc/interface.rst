@@ -718,7 +718,7 @@ ones, a write to a read-only register and a write of a value out of range comple
      - NORM
      - RW
      - 6
-     - Min-sum normalization factor in eighths
+     - Min-sum normalization factor in eighths, 1 to 7, with 0 meaning 8/8
    * - 0x02C
      - LOOP
      - RW
