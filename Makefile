@@ -26,6 +26,20 @@ test:
 elab:
 	scripts/elab.sh $(BUILD)/elab $(FILELIST) $(TOP)
 
+formal:
+	scripts/formal.sh $(BUILD)/formal
+
+# Synthesis of SYN_TOP with a timing report, layout of one unit PNR_UNIT
+SYN_TOP    ?= rbd_top
+PNR_UNIT   ?= rbd_fifo
+ORFS_ARGS   = -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk
+
+synth:
+	$(MAKE) $(ORFS_ARGS) DESIGN_NAME=$(SYN_TOP) WORK_HOME=$(CURDIR)/$(BUILD)/syn synth-report
+
+pnr:
+	$(MAKE) $(ORFS_ARGS) DESIGN_NAME=$(PNR_UNIT) WORK_HOME=$(CURDIR)/$(BUILD)/pnr
+
 clean:
 	rm -rf $(BUILD)
 

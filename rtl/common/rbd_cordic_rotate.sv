@@ -27,7 +27,9 @@ module rbd_cordic_rotate #(
 
   localparam int GUARD = $clog2(ITERATIONS) + 2;
   localparam int WORD_W = WIDTH + 2 + GUARD;
-  localparam int TURN_W = ANGLE_W + GUARD;
+  // The residual angle must resolve a step of one output LSB at full scale,
+  // which a coarse input angle alone would not.
+  localparam int TURN_W = ((ANGLE_W > WIDTH) ? ANGLE_W : WIDTH) + GUARD;
   localparam int STAGES = (ITERATIONS + ITERATIONS_PER_STAGE - 1) / ITERATIONS_PER_STAGE;
 
   // Gain compensation constant, split in two halves for a two-clock multiply
@@ -98,7 +100,9 @@ module rbd_cordic_rotate #(
   always_ff @(posedge clk) begin
     x_pipe[0] <= flip ? -x_extended : x_extended;
     y_pipe[0] <= flip ? -y_extended : y_extended;
-    z_pipe[0] <= signed'({in_angle[ANGLE_W-1] ^ flip, in_angle[ANGLE_W-2:0], {GUARD{1'b0}}});
+    z_pipe[0] <= signed'({
+      in_angle[ANGLE_W-1] ^ flip, in_angle[ANGLE_W-2:0], {(TURN_W - ANGLE_W) {1'b0}}
+    });
   end
 
   always_ff @(posedge clk or negedge rst_n) begin

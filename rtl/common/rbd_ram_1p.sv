@@ -5,6 +5,7 @@
 module rbd_ram_1p #(
     parameter int WIDTH = 32,
     parameter int DEPTH = 256,
+    parameter int ACCESS_LIMIT_PS = 6600,
 `ifdef RBD_SG13G2_MACROS
     parameter bit USE_MACROS = 1'b1
 `else
@@ -32,66 +33,31 @@ module rbd_ram_1p #(
   // charged a fixed overhead for its halo and power straps, so that a few
   // large macros win over many small ones of equal area.
   localparam int NUM_SHAPES = 18;
+  // verilog_format: off
   localparam int SHAPE_DEPTH[NUM_SHAPES] = '{
-      64,
-      256,
-      256,
-      256,
-      256,
-      256,
-      512,
-      512,
-      512,
-      512,
-      1024,
-      1024,
-      1024,
-      1024,
-      2048,
-      4096,
-      4096,
-      8192
+          64,    256,    256,    256,    256,    256,    512,    512,    512,
+         512,   1024,   1024,   1024,   1024,   2048,   4096,   4096,   8192
   };
   localparam int SHAPE_WIDTH[NUM_SHAPES] = '{
-      64,
-      8,
-      16,
-      32,
-      48,
-      64,
-      8,
-      16,
-      32,
-      64,
-      8,
-      16,
-      32,
-      64,
-      64,
-      8,
-      16,
-      32
+          64,      8,     16,     32,     48,     64,      8,     16,     32,
+          64,      8,     16,     32,     64,     64,      8,     16,     32
   };
   localparam int SHAPE_AREA[NUM_SHAPES] = '{
-      50489,
-      17547,
-      28127,
-      49488,
-      70850,
-      93181,
-      26138,
-      45309,
-      79720,
-      150102,
-      49419,
-      79674,
-      140183,
-      263946,
-      491634,
-      146413,
-      257609,
-      939915
+       50489,  17547,  28127,  49488,  70850,  93181,  26138,  45309,  79720,
+      150102,  49419,  79674, 140183, 263946, 491634, 146413, 257609, 939915
   };
+
+  // Clock to read data at the slow corner, in picoseconds, from the macro
+  // Liberty files. The deep macros take 9 ns of the 10.4 ns cycle, which
+  // leaves no time for the row multiplexer, let alone an error decoder, so
+  // shapes slower than ACCESS_LIMIT_PS are not used. A caller that registers
+  // rdata straight away can raise the limit for denser macros.
+  localparam int SHAPE_ACCESS_PS[NUM_SHAPES] = '{
+        5168,   4977,   5009,   5141,   5274,   5166,   4971,   6265,   6397,
+        6432,   7065,   7131,   7263,   7290,   9010,   8822,   8909,   9384
+  };
+  // verilog_format: on
+
   localparam int MACRO_OVERHEAD = 20000;
 
   function automatic int best_shape();
@@ -100,6 +66,7 @@ module rbd_ram_1p #(
     int cost;
     int best = 0;
     for (int s = 0; s < NUM_SHAPES; s++) begin
+      if (SHAPE_ACCESS_PS[s] > ACCESS_LIMIT_PS) continue;
       count = ((WIDTH + SHAPE_WIDTH[s] - 1) / SHAPE_WIDTH[s]) *
           ((DEPTH + SHAPE_DEPTH[s] - 1) / SHAPE_DEPTH[s]);
       cost = count * (SHAPE_AREA[s] + MACRO_OVERHEAD);

@@ -5,6 +5,7 @@
 module rbd_ram_2p #(
     parameter int WIDTH = 32,
     parameter int DEPTH = 256,
+    parameter int ACCESS_LIMIT_PS = 6600,
 `ifdef RBD_SG13G2_MACROS
     parameter bit USE_MACROS = 1'b1
 `else
@@ -32,20 +33,27 @@ module rbd_ram_2p #(
   // Areas in square micrometres from the macro LEF sizes, plus a fixed
   // overhead per macro for its halo and power straps
   localparam int NUM_SHAPES = 10;
-  localparam int SHAPE_DEPTH[NUM_SHAPES] = '{64, 64, 256, 256, 256, 512, 512, 512, 1024, 1024};
-  localparam int SHAPE_WIDTH[NUM_SHAPES] = '{22, 32, 8, 16, 32, 8, 16, 32, 16, 32};
-  localparam int SHAPE_AREA[NUM_SHAPES] = '{
-      39384,
-      52621,
-      38148,
-      57521,
-      96267,
-      57397,
-      88482,
-      150650,
-      155154,
-      264167
+  // verilog_format: off
+  localparam int SHAPE_DEPTH[NUM_SHAPES] = '{
+          64,     64,    256,    256,    256,    512,    512,    512,   1024,   1024
   };
+  localparam int SHAPE_WIDTH[NUM_SHAPES] = '{
+          22,     32,      8,     16,     32,      8,     16,     32,     16,     32
+  };
+  localparam int SHAPE_AREA[NUM_SHAPES] = '{
+       39384,  52621,  38148,  57521,  96267,  57397,  88482, 150650, 155154, 264167
+  };
+
+  // Clock to read data at the slow corner, in picoseconds, from the macro
+  // Liberty files. The deep macros take 9 ns of the 10.4 ns cycle, which
+  // leaves no time for the row multiplexer, let alone an error decoder, so
+  // shapes slower than ACCESS_LIMIT_PS are not used. A caller that registers
+  // rd_data straight away can raise the limit for denser macros.
+  localparam int SHAPE_ACCESS_PS[NUM_SHAPES] = '{
+        5103,   5228,   5000,   5090,   5270,   6275,   6373,   6571,   7221,   7424
+  };
+  // verilog_format: on
+
   localparam int MACRO_OVERHEAD = 20000;
 
   function automatic int best_shape();
@@ -54,6 +62,7 @@ module rbd_ram_2p #(
     int cost;
     int best = 0;
     for (int s = 0; s < NUM_SHAPES; s++) begin
+      if (SHAPE_ACCESS_PS[s] > ACCESS_LIMIT_PS) continue;
       count = ((WIDTH + SHAPE_WIDTH[s] - 1) / SHAPE_WIDTH[s]) *
           ((DEPTH + SHAPE_DEPTH[s] - 1) / SHAPE_DEPTH[s]);
       cost = count * (SHAPE_AREA[s] + MACRO_OVERHEAD);

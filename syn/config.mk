@@ -1,0 +1,44 @@
+# ============================================================================
+# config.mk : OpenROAD flow settings for SG13G2
+# ============================================================================
+
+RBD_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+
+export DESIGN_NAME     ?= rbd_top
+export DESIGN_NICKNAME ?= $(DESIGN_NAME)
+export PLATFORM         = ihp-sg13g2
+
+# ============================================================================
+# Sources and constraints
+# ============================================================================
+
+RBD_FILELIST              ?= rtl/rbd.f
+
+export VERILOG_FILES       = $(shell $(RBD_ROOT)/syn/filelist.sh $(RBD_ROOT) $(RBD_FILELIST))
+export SDC_FILE            = $(RBD_ROOT)/syn/constraint.sdc
+export SYNTH_HDL_FRONTEND  = slang
+export SYNTH_ARGS          = -noabc
+export VERILOG_DEFINES    += -DRBD_SG13G2_MACROS -DSYNTHESIS
+
+# ============================================================================
+# SRAM macros
+# ============================================================================
+
+SRAM_DIR    = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
+SRAM_MACROS = $(notdir $(basename $(wildcard $(SRAM_DIR)/lef/RM_IHPSG13_*.lef)))
+
+export ADDITIONAL_LEFS      += $(foreach m,$(SRAM_MACROS),$(SRAM_DIR)/lef/$(m).lef)
+export ADDITIONAL_SLOW_LIBS += $(foreach m,$(SRAM_MACROS),$(SRAM_DIR)/lib/$(m)_slow_1p08V_125C.lib)
+export ADDITIONAL_FAST_LIBS += $(foreach m,$(SRAM_MACROS),$(SRAM_DIR)/lib/$(m)_fast_1p32V_m55C.lib)
+export ADDITIONAL_TYP_LIBS  += $(foreach m,$(SRAM_MACROS),$(SRAM_DIR)/lib/$(m)_typ_1p20V_25C.lib)
+export ADDITIONAL_GDS       += $(foreach m,$(SRAM_MACROS),$(SRAM_DIR)/gds/$(m).gds)
+export PDN_TCL               = $(RBD_ROOT)/syn/pdn.tcl
+
+# ============================================================================
+# Corners and layout
+# ============================================================================
+
+export CORNERS           = slow fast
+export HOLD_SLACK_MARGIN = 0.2
+export CORE_UTILIZATION ?= 40
+export PLACE_DENSITY    ?= 0.60
