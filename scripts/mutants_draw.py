@@ -84,11 +84,20 @@ def candidates():
 
 def test_for(rel):
     stem = pathlib.Path(rel).stem.removeprefix("rbd_")
-    if (ROOT / "dv" / "unit" / stem).is_dir():
+    tests = sorted(p.name for p in (ROOT / "dv" / "unit").iterdir() if p.is_dir())
+    if stem in tests:
         return stem
-    for files in sorted((ROOT / "dv" / "unit").glob("*/files.f")):
-        if rel in files.read_text():
-            return files.parent.name
+    for name in tests:
+        if name in stem or stem in name:
+            return name
+    lists = [str(f.relative_to(ROOT)) for f in (ROOT / "rtl").glob("*.f")
+             if rel in f.read_text().split()]
+    for name in tests:
+        files = ROOT / "dv" / "unit" / name / "files.f"
+        if files.exists():
+            text = files.read_text()
+            if rel in text or any(entry in text for entry in lists):
+                return name
     return "none"
 
 
