@@ -12,6 +12,8 @@ import sys
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 SEED = "roanne-bdm-mutants"
+NOTE = ("# Deliberate test bugs: each row is a one-line fault that scripts/mutants_run.sh "
+        "applies to a copy of the design, never to the product")
 
 # Fixed operator list, tried in this order on the drawn line
 OPERATORS = [
@@ -111,8 +113,8 @@ def shuf(lines, count):
 def main():
     count = int(sys.argv[1]) if len(sys.argv) > 1 else 30
     existing = TABLE.read_text().splitlines() if TABLE.exists() else []
-    header = "id\tfile\tline\tkind\ttest\told\tnew"
-    body = [row for row in existing[1:] if row.strip()]
+    header = [NOTE, "id\tfile\tline\tkind\ttest\told\tnew"]
+    body = [row for row in existing if row.startswith("M")]
     taken = {(row.split("\t")[1], row.split("\t")[2]) for row in body}
     pool = [row for row in candidates() if (row[0], str(row[1])) not in taken]
     keyed = {f"{rel}:{number}": (rel, number, old, new, kind)
@@ -127,7 +129,7 @@ def main():
         body.append(f"M{next_id:02d}\t{rel}\t{number}\t{kind}\t{test_for(rel)}\t{old}\t{new}")
         next_id += 1
     TABLE.parent.mkdir(parents=True, exist_ok=True)
-    TABLE.write_text("\n".join([header] + body) + "\n")
+    TABLE.write_text("\n".join(header + body) + "\n")
     print(f"{len(drawn)} rows added, {len(body)} in the table")
 
 

@@ -45,7 +45,7 @@ PY
 export -f run_one
 export out root
 
-rows=$(tail -n +2 "$table" | awk -F'\t' 'NF >= 7')
+rows=$(grep '^M' "$table" | awk -F'\t' 'NF >= 7')
 selected=$(printf '%s\n' "$rows" | while IFS=$'\t' read -r id file line kind test old new; do
   grep -qx "$test" "$active" 2>/dev/null && printf '%s\n' "$id"
 done)
@@ -74,6 +74,6 @@ for id in $selected; do
     *) other=$((other + 1)) ;;
   esac
 done
-waived=$(grep -c . "$waivers" 2>/dev/null || echo 0)
+waived=$(grep -c '^M' "$waivers" 2>/dev/null || true)
 echo "mutants: $killed passed, $((survived + other)) failed"
 [ $survived -eq 0 ] && [ $other -eq 0 ] && [ "$waived" -le 2 ]
