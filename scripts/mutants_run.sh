@@ -19,15 +19,7 @@ run_one() {
   rm -rf "$out/$id"
   mkdir -p "$copy"
   cp -r "$root/rtl" "$root/dv" "$root/scripts" "$copy/"
-  if ! python3 - "$copy/$file" "$line" "$old" "$new" <<'PY'
-import sys
-path, number, old, new = sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4]
-lines = open(path).read().split("\n")
-if old not in lines[number - 1]:
-    sys.exit(1)
-lines[number - 1] = lines[number - 1].replace(old, new, 1)
-open(path, "w").write("\n".join(lines))
-PY
+  if ! python3 "$root/scripts/mutants_apply.py" "$copy/$file" "$line" "$old" "$new"
   then
     echo "GONE $id ($file:$line no longer holds the old text)" >"$out/$id.result"
     return
@@ -36,6 +28,8 @@ PY
   local rc=$?
   if [ ! -x "$out/$id/run/obj/sim" ]; then
     echo "NOBUILD $id" >"$out/$id.result"
+  elif [ $rc -eq 124 ]; then
+    echo "TIMEOUT $id against $test" >"$out/$id.result"
   elif [ $rc -ne 0 ] || ! grep -q '^TEST PASSED' "$out/$id/run/run.log"; then
     echo "KILLED $id by $test" >"$out/$id.result"
   else
