@@ -112,29 +112,33 @@ module rbd_sample_ring
   // Read arbitration
   // ==========================================================================
 
-  logic      [1:0] read_request;
-  logic      [1:0] read_grant;
-  logic            read_index;
-  logic            read_accept;
-  ring_req_t       read_req;
+  // The timing engine raises its request only in a clock where its port is
+  // ready, so neither ready may wait for that port's own request. The turn
+  // alternates when both ports ask.
+  port_e     read_turn;
+  logic      det_accept;
+  logic      tim_accept;
+  logic      read_index;
+  logic      read_accept;
+  ring_req_t read_req;
 
-  assign read_request = {tim_ring_req_valid, det_ring_req_valid} & {2{sweep_done}};
+  assign det_ring_req_ready = sweep_done && (!tim_ring_req_valid || read_turn == PORT_DET);
+  assign tim_ring_req_ready = sweep_done && (!det_ring_req_valid || read_turn == PORT_TIM);
+  assign det_accept         = det_ring_req_valid && det_ring_req_ready;
+  assign tim_accept         = tim_ring_req_valid && tim_ring_req_ready;
+  assign read_accept        = det_accept || tim_accept;
+  assign read_index         = tim_accept;
+  assign read_req           = tim_accept ? tim_ring_req : det_ring_req;
 
-  rbd_rr_arbiter #(
-      .N(2)
-  ) u_arbiter (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .request    (read_request),
-      .advance    (read_accept),
-      .grant      (read_grant),
-      .grant_index(read_index)
-  );
-
-  assign det_ring_req_ready = read_grant[PORT_DET];
-  assign tim_ring_req_ready = read_grant[PORT_TIM];
-  assign read_accept        = |read_request;
-  assign read_req           = port_e'(read_index) == PORT_TIM ? tim_ring_req : det_ring_req;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_turn <= PORT_DET;
+    end else if (tim_accept) begin
+      read_turn <= PORT_DET;
+    end else if (det_accept) begin
+      read_turn <= PORT_TIM;
+    end
+  end
 
   // A word is held while it is among the last RING_WORDS written. A word
   // written in this same clock is still read with its old contents.
@@ -270,7 +274,7 @@ module rbd_sample_ring
   // ==========================================================================
 
 `ifndef SYNTHESIS
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(read_grant));
+  assert property (@(posedge clk) disable iff (!rst_n) !(det_accept && tim_accept));
   assert property (@(posedge clk) disable iff (!rst_n) event_level <= ($clog2(
       EVENT_DEPTH + 1
   ))'(unsigned'(EVENT_DEPTH)));

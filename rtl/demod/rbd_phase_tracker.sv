@@ -54,6 +54,7 @@ module rbd_phase_tracker
   // ==========================================================================
 
   logic        [ CONTEXTS-1:0] active;
+  logic        [ CONTEXTS-1:0] killed;
   logic        [ CONTEXTS-1:0] busy_emit;
   logic        [ CONTEXTS-1:0] busy_measure;
   logic        [ CONTEXTS-1:0] fresh_emit;
@@ -547,8 +548,10 @@ module rbd_phase_tracker
       .level    (unused_out_level)
   );
 
-  // Symbols of a killed burst are dropped at the head
-  assign out_live = active[out_data.tag.ctx] && ctx_tag[out_data.tag.ctx] == out_data.tag &&
+  // Symbols of a killed burst are dropped at the head. The last symbols of a
+  // finished burst can still be queued after its context went inactive, so
+  // the test is on the kill, not on the active flag.
+  assign out_live = !killed[out_data.tag.ctx] && ctx_tag[out_data.tag.ctx] == out_data.tag &&
       !(kill_valid && kill.tag == out_data.tag);
   assign sym_valid = out_valid_raw && out_live;
   assign sym = out_data;
@@ -698,6 +701,7 @@ module rbd_phase_tracker
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       active        <= '0;
+      killed        <= '0;
       busy_emit     <= '0;
       busy_measure  <= '0;
       fresh_emit    <= '0;
@@ -731,10 +735,14 @@ module rbd_phase_tracker
 
       if (ctx_start_valid) begin
         active[ctx_start.tag.ctx]       <= 1'b0;
+        killed[ctx_start.tag.ctx]       <= 1'b0;
         region_valid[ctx_start.tag.ctx] <= 1'b0;
       end
 
-      if (kill_valid && ctx_tag[kill.tag.ctx] == kill.tag) active[kill.tag.ctx] <= 1'b0;
+      if (kill_valid && ctx_tag[kill.tag.ctx] == kill.tag) begin
+        active[kill.tag.ctx] <= 1'b0;
+        killed[kill.tag.ctx] <= 1'b1;
+      end
     end
   end
 

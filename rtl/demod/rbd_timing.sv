@@ -59,6 +59,12 @@ module rbd_timing
   localparam int WINDOW = 2 * RING_WORD_SAMPLES;
   localparam int TAPS = 5;
 
+  // The raw Gardner error is in LSB squared of the 512 RMS symbols. It is
+  // scaled down by 16 so that the register's default shifts give a narrow
+  // loop, because at the raw scale the loop noise alone costs several dB at
+  // an Es/N0 of 6 dB.
+  localparam int ERROR_SHIFT = 4;
+
   // Two samples per symbol, and 2^16 / 6 for the Farrow scale of six
   localparam logic [POS_FRAC+1:0] SYMBOL_STEP = (POS_FRAC + 2)'(2) << POS_FRAC;
   localparam logic [15:0] SIXTH_Q16 = 16'd10923;
@@ -82,6 +88,7 @@ module rbd_timing
   // ==========================================================================
 
   logic     [ CONTEXTS-1:0] active;
+  logic     [ CONTEXTS-1:0] killed;
   logic     [ CONTEXTS-1:0] busy;
   logic     [ CONTEXTS-1:0] fresh;
   logic     [ CONTEXTS-1:0] gain_ready;
@@ -559,8 +566,10 @@ module rbd_timing
       .level    (unused_out_level)
   );
 
-  // Symbols of a killed burst are dropped at the head
-  assign out_live = active[out_data.tag.ctx] && ctx_tag[out_data.tag.ctx] == out_data.tag &&
+  // Symbols of a killed burst are dropped at the head. The last symbols of a
+  // finished burst can still be queued after its context went inactive, so
+  // the test is on the kill, not on the active flag.
+  assign out_live = !killed[out_data.tag.ctx] && ctx_tag[out_data.tag.ctx] == out_data.tag &&
       !(kill_valid && kill.tag == out_data.tag);
   assign symbuf_wr_valid = out_valid_raw && out_live;
   assign symbuf_wr = out_data;
@@ -601,8 +610,8 @@ module rbd_timing
     e_on_i <= z_on_i;
     e_on_q <= z_on_q;
     if (z_side.symbol && z_side.loop.count != '0) begin
-      e_error <= ERROR_W'(step_i * (SAMPLE_W + 1)'(z_mid_i)) +
-          ERROR_W'(step_q * (SAMPLE_W + 1)'(z_mid_q));
+      e_error <= (ERROR_W'(step_i * (SAMPLE_W + 1)'(z_mid_i)) +
+          ERROR_W'(step_q * (SAMPLE_W + 1)'(z_mid_q))) >>> ERROR_SHIFT;
     end else begin
       e_error <= '0;
     end
@@ -675,6 +684,7 @@ module rbd_timing
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       active       <= '0;
+      killed       <= '0;
       busy         <= '0;
       fresh        <= '0;
       gain_ready   <= '0;
@@ -712,6 +722,7 @@ module rbd_timing
 
       if (est_fire) begin
         active[est_ctx]       <= 1'b1;
+        killed[est_ctx]       <= 1'b0;
         fresh[est_ctx]        <= 1'b1;
         gain_ready[est_ctx]   <= 1'b0;
         region_valid[est_ctx] <= 1'b0;
@@ -719,7 +730,10 @@ module rbd_timing
         primed[est_ctx]       <= 1'b0;
       end
 
-      if (kill_valid && ctx_tag[kill.tag.ctx] == kill.tag) active[kill.tag.ctx] <= 1'b0;
+      if (kill_valid && ctx_tag[kill.tag.ctx] == kill.tag) begin
+        active[kill.tag.ctx] <= 1'b0;
+        killed[kill.tag.ctx] <= 1'b1;
+      end
     end
   end
 

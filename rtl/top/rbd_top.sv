@@ -82,13 +82,19 @@ module rbd_top
   // Reset
   // ==========================================================================
 
+  logic reset_sync_n;
   logic reset_n;
 
   rbd_reset_sync u_reset_sync (
       .clk      (clk),
       .rst_n_in (rst_n),
-      .rst_n_out(reset_n)
+      .rst_n_out(reset_sync_n)
   );
+
+  // The raw reset also holds the tree directly. The synchronizer clears on
+  // an edge only, so a simulation that starts with rst_n already low would
+  // otherwise see its power-up value until the first clock.
+  assign reset_n = reset_sync_n && rst_n;
 
   // ==========================================================================
   // Shared signals
@@ -886,11 +892,12 @@ module rbd_top
   assert property (@(posedge clk) disable iff (!reset_n)
       m_axis_tvalid && m_axis_tuser |-> m_axis_tlast);
 
-  // Nothing accepted in reset or before the sweep ends
+  // Nothing accepted before the sweep ends. The check starts at the release
+  // of rst_n, because the state before the first clock is unknown.
   a_no_sample_before_sweep :
-  assert property (@(posedge clk) !sweep_done |-> !s_axis_tready);
+  assert property (@(posedge clk) disable iff (!rst_n) !sweep_done |-> !s_axis_tready);
   a_no_apb_before_sweep :
-  assert property (@(posedge clk) !sweep_done |-> !pready);
+  assert property (@(posedge clk) disable iff (!rst_n) !sweep_done |-> !pready);
 `endif
 
 endmodule

@@ -50,7 +50,7 @@ def cubic(xs, position):
 #  kp shift, ki shift)
 cases = [
     ("farrow", 300, 300.0, 154 / 256, 0.0, 0.0, 15, 15),
-    ("drift", 400, 700.0, 77 / 256, 0.3, 1.5e-3, 7, 11),
+    ("drift", 400, 700.0, 77 / 256, 0.3, 1.5e-3, 3, 7),
 ]
 
 with open(f"{out}/cases.txt", "w") as index:
