@@ -174,7 +174,8 @@ pair. When all 16 windows complete together, the last estimate is ready after ab
 
 Two unit tests run with fixed seeds from Python vectors (RRC roll-off 0.25, two samples per
 symbol, AWGN, timing and frequency offsets), with backpressure on every ready, kills, ring errors
-and a reset under traffic. The results of the last run are given in the following table.
+and a reset under traffic. The results of ``make test TESTS="preamble_detector preamble_est"``
+are given in the following table.
 
 .. list-table::
    :header-rows: 1

@@ -35,6 +35,10 @@ plans = [
     (12, 3, 1, 40, 0.002, 1.0e-4, 0.10, 0.02, [], False),
     (20, 4, 1, 300, -0.004, 0.0, 0.55, 0.0, [(64 + 5 * 34 + 16, -0.125)], False),
     (33, 5, 0, 150, 0.007, 0.0, 0.20, 0.0, [], True),
+    # Ten 8PSK blocks with a residual frequency and no slip. The block step is
+    # then steady and well inside the threshold, so a slip is only reported
+    # if the drift estimate runs away from it.
+    (40, 6, 1, 300, 0.009, 2.0e-4, 0.40, 0.01, [], False),
 ]
 
 bursts = []

@@ -11,7 +11,7 @@ module tb_phase_tracker;
 
   localparam int WATCHDOG = 200_000;
   localparam int SEED = 3;
-  localparam int BURSTS = 5;
+  localparam int BURSTS = 6;
   localparam int MAX_SYMBOLS = 512;
   localparam int REGION_SYMBOLS = 256;
   localparam real TOLERANCE = 24.0;  // LSB, about 2.7 degrees at SYMBOL_RMS
