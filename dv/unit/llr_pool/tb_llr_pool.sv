@@ -15,6 +15,7 @@ module tb_llr_pool;
   localparam int SWEEP_CLOCKS = 8192;
   localparam int SWEEP_SLACK = 8;
   localparam int SCRUB_TIMEOUT = 120000;
+  localparam int BANK_WORDS = REGIONS * ROWS_PER_REGION;
   localparam logic [1:0] SCRUB_READ = 2'd3;  // the pool's read kind of a scrub read
 
   typedef logic [CODE_W-1:0] code_t;
@@ -442,9 +443,16 @@ module tb_llr_pool;
     while (peek(region, chunk) != clean && cycle < limit) @(negedge clk);
     if (peek(region, chunk) != clean) fail("scrubber did not repair the word");
 
-    // A write that lands after the scrub read cancels the write-back: once
-    // in the clock after the read, and once in the clock after that
-    for (int delay = 0; delay < 2; delay++) begin
+    // Later write to the repaired word
+    chunk_access(region, chunk, 1'b1, 48'h2468_ACE0_1357, tag);
+    repeat (8) @(negedge clk);
+    chunk_access(region, chunk, 1'b0, '0, tag);
+    repeat (4) @(negedge clk);
+
+    // A write that lands after the scrub read cancels the write-back: in the
+    // clock after the read, in the clock after that, and in the clock after
+    // the corrected word has been queued for writing back
+    for (int delay = 0; delay < 3; delay++) begin
       int address;
       region  = 6 + delay;
       chunk   = 4 * (10 + delay) + 1;
@@ -466,6 +474,38 @@ module tb_llr_pool;
       repeat (4) @(negedge clk);
     end
     ctrl.scrub_enable = 1'b0;
+  endtask
+
+  // With the scrubber off, a latent error stays silent until it is read
+  task automatic scrub_off_check();
+    rbd_tag_t tag;
+    int       region;
+    int       chunk;
+    int       events;
+    region = 12;
+    chunk  = 4 * 40 + 2;
+    if (!owned[region]) begin
+      grant(region, random_tag());
+      @(negedge clk);
+      idle_inputs();
+    end
+    tag = owner[region];
+    chunk_access(region, chunk, 1'b1, 48'h5A5A_0F0F_C3C3, tag);
+    repeat (8) @(negedge clk);
+
+    // Idle for longer than one pass over the bank
+    events = event_count;
+    flip_bits(region, chunk, 1);
+    repeat (BANK_WORDS + SWEEP_SLACK) @(negedge clk);
+    if (event_count != events) fail("memory event while the scrubber was off");
+
+    // The read still finds the error
+    events = corrected_count;
+    chunk_access(region, chunk, 1'b0, '0, tag);
+    repeat (6) @(negedge clk);
+    if (corrected_count != events + 1) fail("latent error not corrected on the read");
+    if (last_event_address != region * CHUNKS + chunk) fail("latent error address");
+    chunk_access(region, chunk, 1'b1, {$urandom, $urandom}, tag);
   endtask
 
   task automatic bandwidth_check();
@@ -513,6 +553,7 @@ module tb_llr_pool;
     random_traffic(3000);
     bandwidth_check();
     ecc_checks();
+    scrub_off_check();
     scrub_checks();
 
     // Reset in the middle of traffic, then requests in the first clock
