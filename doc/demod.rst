@@ -92,8 +92,10 @@ The on-time strobe of symbol k starts at ``start_sample + start_frac / 256`` and
 strobe lies one sample earlier. Both are cubic Lagrange interpolants of four ring samples,
 evaluated in Farrow form by three Horner steps. The Gardner error is
 Re{y*(k - 1/2) (y(k) - y(k - 1))}, positive when the strobes are late, and the next strobe is
-placed two samples on, less the loop output. The loop output is the error shifted right by
-``ctrl.loop_kp_shift`` plus an integrator fed by the error shifted by ``ctrl.loop_ki_shift``, and it
+placed two samples on, less the loop output. The error is first divided by 16, so that the reset
+values of the loop register give a stable loop in noise. The loop output is the scaled error
+shifted right by ``ctrl.loop_kp_shift`` plus an integrator fed by the scaled error shifted by
+``ctrl.loop_ki_shift``, and it
 is limited to half a sample. A shift of 15 turns its path off, so the strobes then follow the
 feedforward estimate exactly.
 

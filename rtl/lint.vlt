@@ -37,3 +37,9 @@ lint_off -rule UNUSEDSIGNAL -file "*/rbd_apb_regs.sv" -match "*'pprot'*"
 
 // The tracker package is compiled into every build and only the tracker uses its constants
 lint_off -rule UNUSEDPARAM -file "*/rbd_phase_tracker_pkg.sv"
+
+// The scheduler's slot index is an observation output with no consumer at the top
+lint_off -rule UNUSEDSIGNAL -file "*/rbd_top.sv" -match "*slot_index*"
+
+// The decoder package's sizes are seen by every unit top that the file list reads
+lint_off -rule UNUSEDPARAM -file "*/rbd_ldpc_pkg.sv"

@@ -93,6 +93,11 @@ module tb_top_reset;
     env.samples_enable <= 1'b1;
     env.configure(16'h0001);
     env.load_plan({case_dir, "/plan_1.txt"});
+
+    // An empty plan from the third superframe on, because the plan repeats
+    wait_slot(SUPERFRAME_SLOTS + 2, 0);
+    env.write_register(REG_PLAN_COUNT, 0);
+    env.write_register(REG_PLAN_CTRL, PLAN_SWAP_REQUEST);
     wait_slot(SLOTS, 0);
     repeat (TAIL_CLOCKS) @(posedge env.clk);
     env.drain_status_fifo();
