@@ -20,6 +20,9 @@ module tb_preamble_detector;
   localparam int KILL_SETTLE = 400;
   localparam int RESET_AFTER = 1500;
   localparam logic [7:0] DETECT_FACTOR = 8'd73;  // 4.5625
+  localparam int HOLD_ONE_IN = 4;
+  localparam int HOLD_CLOCKS = 200;
+  localparam int QUIET_CLOCKS = 8;
 
   localparam int CAT_EDGE = 0;
   localparam int CAT_NOISE = 1;
@@ -203,6 +206,8 @@ module tb_preamble_detector;
   int                   car_job       [          NC];
   int                   car_timer     [          NC];
   int                   car_kill_at   [          NC];
+  int                   car_hold_left [          NC];
+  logic          [31:0] car_hold_at   [          NC];
   int                   ctx_job       [          64];
   logic          [ 3:0] ctx_gen       [          64];
   logic          [63:0] ctx_busy;
@@ -222,6 +227,7 @@ module tb_preamble_detector;
   int                   est_hyp;
   logic                 est_bank;
 
+  int                   ring_quiet;
   int                   clock_count;
   int                   idle_clocks;
   logic                 reset_done;
@@ -229,6 +235,13 @@ module tb_preamble_detector;
 
   function automatic logic [23:0] sample_of(input int job, input int index);
     return samples[job*WINDOW_SAMPLES+index];
+  endfunction
+
+  // The ring holds a word once the carrier's sample count covers all its samples
+  function automatic logic ring_word_missing(input rbd_ring_req_t request);
+    logic [31:0] word_end;
+    word_end = 32'({request.word, 2'b00}) + 32'(RING_WORD_SAMPLES);
+    return signed'(word_end - sample_count[request.carrier]) > 0;
   endfunction
 
   function automatic int free_ctx();
@@ -431,6 +444,8 @@ module tb_preamble_detector;
         if (offset < 0 || offset >= WINDOW_WORDS)
           fail($sformatf("ring word %0d out of window", offset));
         if (det_ring_req.carrier != CARRIER_W'(job_carrier[job])) fail("ring carrier mismatch");
+        if (ring_word_missing(det_ring_req))
+          fail($sformatf("ring word %0d read before its samples were counted", offset));
         ring_data[0].tag    = det_ring_req.tag;
         ring_data[0].status = RING_OK;
         for (int n = 0; n < RING_WORD_SAMPLES; n++)
@@ -439,6 +454,7 @@ module tb_preamble_detector;
         if (job_category[job] == CAT_ECC && offset == 30) ring_data[0].status = RING_ECC;
       end
       det_ring_req_ready <= $urandom_range(0, 99) < 70;
+      ring_quiet = det_ring_req_valid ? 0 : ring_quiet + 1;
 
     end
   end
@@ -467,16 +483,20 @@ module tb_preamble_detector;
                   0, 3
               ) == 0)) begin
             int x;
-            job            = queue[c].pop_front();
-            x              = spare;
-            ctx_busy[x]    = 1'b1;
-            ctx_gen[x]     = ctx_gen[x] + 1'b1;
-            ctx_job[x]     = job;
-            job_ctx[job]   = x;
-            car_job[c]     = job;
-            car_state[c]   = CAR_OFFER;
-            car_kill_at[c] = job_category[job] == CAT_KILL ? $urandom_range(1, 160) : -1;
-            car_timer[c]   = 0;
+            int short_by;
+            job              = queue[c].pop_front();
+            x                = spare;
+            ctx_busy[x]      = 1'b1;
+            ctx_gen[x]       = ctx_gen[x] + 1'b1;
+            ctx_job[x]       = job;
+            job_ctx[job]     = x;
+            car_job[c]       = job;
+            car_state[c]     = CAR_OFFER;
+            car_kill_at[c]   = job_category[job] == CAT_KILL ? $urandom_range(1, 160) : -1;
+            car_timer[c]     = 0;
+            short_by         = $urandom_range(1, RING_WORD_SAMPLES);
+            car_hold_at[c]   = job_base[job] + 32'(WINDOW_SAMPLES - short_by);
+            car_hold_left[c] = $urandom_range(1, HOLD_ONE_IN) == 1 ? HOLD_CLOCKS : 0;
             sample_count[c] <= job_ns[job];
             noise_floor[c]  <= NOISE_W'(job_noise[job]);
             issued[job_category[job]]++;
@@ -494,10 +514,19 @@ module tb_preamble_detector;
         end
       end
 
-      // Sample counts advance while a window waits
+      // Sample counts advance while a window waits. Some windows stop one to
+      // four samples short of their last word, and the hold only counts down
+      // while the ring port is quiet. The loader is busy most of the time, so
+      // a plain timeout would expire while the window is still queued.
       for (int k = 0; k < NC; k++) begin
         if (car_state[k] == CAR_WAIT || car_state[k] == CAR_SETTLE) begin
-          sample_count[k] <= sample_count[k] + 32'($urandom_range(0, 4));
+          logic [31:0] next_count;
+          next_count = sample_count[k] + 32'($urandom_range(0, 4));
+          if (car_hold_left[k] != 0 && signed'(next_count - car_hold_at[k]) >= 0) begin
+            next_count = car_hold_at[k];
+            if (sample_count[k] == car_hold_at[k] && ring_quiet > QUIET_CLOCKS) car_hold_left[k]--;
+          end
+          sample_count[k] <= next_count;
           car_timer[k] = car_timer[k] + 1;
           if (car_state[k] == CAR_WAIT && car_timer[k] == car_kill_at[k]
               && !job_done[car_job[k]]) begin
@@ -570,6 +599,7 @@ module tb_preamble_detector;
     completed     = 0;
     lost          = 0;
     clock_count   = 0;
+    ring_quiet    = 0;
     idle_clocks   = 0;
     load_vectors();
     for (int j = 0; j < job_count; j++) begin
