@@ -31,14 +31,16 @@ The findings, their severity, their fix and their coverage are given in the foll
      - high
      - The decoder lanes form four groups that decode one, two or four blocks at once by Zc.
        There are 64 contexts, and symbol and LLR regions are allocated separately at first use.
-     - Top-level load test, not yet written.
+     - Top-level load test of 16 carriers, not yet written (README known issue 3).
    * - R2
      - Sixteen QPSK 1/3 1,536-bit bursts end together. The plan counted 108 circulants instead of
        121, and with serial loads the last job ends past the 20,000-clock bound.
      - medium
      - The APP memory is double-buffered so that loads hide behind decoding, and the budget was
        redone from the true row weights.
-     - Top-level load test, not yet written. Decoder cycle counts in the decoder testbench.
+     - Top-level test of 16 bursts ending together, not yet written. The decoder testbench
+       measures the clocks per iteration, which miss the bound by 6% to 12% (README known
+       issue 1).
    * - R3
      - At 0.25 Msym/s, a watchdog armed at the end of the detection window fires up to 25,600
        clocks after an early burst, and one armed at detection kills a long burst while it still
@@ -46,47 +48,51 @@ The findings, their severity, their fix and their coverage are given in the foll
      - high
      - The watchdog and the job deadline are armed at the detected burst end, with a bound of at
        most 19,500 clocks.
-     - Context manager unit test. Top-level test at the window edges, not yet written.
+     - Context manager unit test (arming at the detected end). Top-level test at 0.25 Msym/s,
+       not yet written.
    * - R4
      - A non-data-aided timing estimate at roll-off 0.25 and Es/N0 of −0.5 dB has about eight times
        the modified Cramér-Rao bound and can slip a whole symbol.
      - high
      - Data-aided maximum-likelihood timing on the unique word, after the frequency cascade.
-     - Preamble estimator testbench.
+     - Preamble estimator testbench, 1.28 and 1.58 times the bound for timing and phase.
    * - R5
      - An empty slot after a strong 16APSK burst with a one-symbol guard. Hypotheses that span the
        burst's tail pass the detection test about 80% of the time.
      - medium
      - Hypotheses that start before the previous burst's detected end are excluded (margin revised
        by D3).
-     - Preamble detector testbench.
+     - Preamble detector testbench, no false detection in 2,388 empty windows after a strong
+       burst.
    * - R6
      - A silent carrier, or an entry for a disabled carrier, fills its carrier queue and stops the
        walk for every carrier. Entries never walked get no outcome.
      - high
      - Queued entries expire on slot missed or input stall, entries for disabled carriers are
        invalid, and at each pulse the walk finishes the old bank before the swap.
-     - Scheduler unit test. Top-level test, not yet written.
+     - Scheduler and control plane unit tests. Top-level test, not yet written.
    * - R7
      - A watchdog kill in the clock of a decoded outcome, or during a payload on a stalled output.
        Two outcomes result, or a packet is cut off and merged with the next.
      - high
      - Single commit point, unit claims beat the watchdog, the framer claims before its first beat
        and kills carry the generation.
-     - Context manager and framer unit tests. Formal proof of the commit, not yet written.
+     - Context manager and framer unit tests, and the formal proof of the commit (one commit per
+       context instance, claim beats watchdog, no kill after a framer commit). Top-level test on a
+       stalled output, not yet written.
    * - R8
      - Without an end marker the walk reads the whole bank, so after reset 512 empty entries report
        errors and a shorter plan inherits an older tail.
      - high
      - Per-bank entry count, frozen by the swap.
-     - Plan table and scheduler unit tests, top-level plan swap test.
+     - Plan table, scheduler and control plane unit tests, and the top-level plan swap test.
    * - R9
      - A reused LLR region keeps the previous burst's values in the partly transmitted last column,
        and the loader reads them as channel values.
      - high
      - The dematcher zero-fills to the end of the last column, and the decoder loads zero at and
        beyond the transmitted end.
-     - Dematcher unit test.
+     - Dematcher unit test with a region reused from a longer burst.
    * - D1
      - A carrier goes silent, or is disabled, after its context was allocated. The watchdog is
        never armed because no burst end is seen, so the slot gets no outcome and the context and
@@ -94,7 +100,7 @@ The findings, their severity, their fix and their coverage are given in the foll
      - high
      - The stall timeout also applies to started contexts, and a disabled carrier counts as
        stalled. The context commits late (input stall), is killed and frees its regions.
-     - Context manager unit test.
+     - Context manager and control plane unit tests.
    * - D2
      - All carriers pause for the stall timeout plus 600 clocks. Every queued entry expires, the walk
        refills and expires the rest of the bank in about 500 clocks, and most reports overflow the
@@ -102,7 +108,7 @@ The findings, their severity, their fix and their coverage are given in the foll
      - high
      - An entry expires for input stall only after its slot has begun, and the walk pauses while
        the outcome path cannot accept.
-     - Scheduler unit test.
+     - Scheduler unit test, with a gap that must not end entries not yet due.
    * - D3
      - Back-to-back bursts with a one-symbol guard, the first one symbol late and the second on
        time. Excluding hypotheses up to one symbol past the first burst's end removes the second
@@ -110,7 +116,7 @@ The findings, their severity, their fix and their coverage are given in the foll
      - high
      - Only hypotheses that start more than half a symbol before the previous detected end are
        excluded.
-     - Preamble detector testbench.
+     - Preamble detector testbench, 48 back-to-back pairs found at their true starts.
    * - D4
      - A partial first write to an LLR chunk reads and merges a word of the region's previous owner.
        A double-bit upset left there ends the new burst with a memory error, and every later burst
@@ -118,4 +124,4 @@ The findings, their severity, their fix and their coverage are given in the foll
      - medium
      - A burst's first write to a chunk writes zeros in the positions it does not cover without
        reading. Only chunks the burst has already written are read and merged.
-     - Dematcher unit test.
+     - Dematcher unit test with a double-bit error left in a free region.
