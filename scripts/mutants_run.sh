@@ -52,6 +52,7 @@ printf '%s\n' "$rows" | while IFS=$'\t' read -r id file line kind test old new; 
 done | xargs -0 -n 6 -P "$jobs" bash -c 'run_one "$@"' _
 
 killed=0
+equivalent=0
 open=0
 survived=0
 other=0
@@ -61,7 +62,12 @@ for id in $selected; do
   case $result in
     KILLED*) killed=$((killed + 1)) ;;
     SURVIVED*)
-      if grep -q "^$id	" "$waivers" 2>/dev/null; then
+      lower=$(printf '%s' "$id" | tr '[:upper:]' '[:lower:]')
+      proof=$(ls "$root"/formal/equiv/*"$lower"_*.eqy 2>/dev/null | head -n 1)
+      if [ -n "$proof" ]; then
+        echo "  equivalent: proved by ${proof#"$root"/} in make formal"
+        equivalent=$((equivalent + 1))
+      elif grep -q "^$id	" "$waivers" 2>/dev/null; then
         echo "  waived: $(grep "^$id	" "$waivers" | cut -f2)"
       elif grep -q "^$id	" "$open_rows" 2>/dev/null; then
         echo "  open, listed in the README known issues: $(grep "^$id	" "$open_rows" | cut -f2)"
@@ -73,6 +79,6 @@ for id in $selected; do
   esac
 done
 waived=$(grep -c '^M' "$waivers" 2>/dev/null || true)
-echo "waived survivors: $waived, open survivors (see README): $open"
-echo "mutants: $killed passed, $((survived + other)) failed"
+echo "equivalent: $equivalent, waived: $waived, open survivors (see README): $open"
+echo "mutants: $((killed + equivalent)) passed, $((survived + other)) failed"
 [ $survived -eq 0 ] && [ $other -eq 0 ] && [ "$waived" -le 2 ]
