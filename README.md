@@ -75,6 +75,8 @@ are those of the requirements.
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | Top-level tests: one QPSK 1/3 carrier clean (3 bursts), at 3 dB with offsets (4 bursts), empty slots, plan swaps, reset in traffic | all pass | all pass | `make test` (top_*) |
+| Unit and top-level tests | all pass | 32 passed, 0 failed | `make test` |
+| Formal: context ownership and commit, job queue order (2 contexts) | proven | proven, kill and dispatch bounded at depth 17, progress bounded | `make formal` |
 | False detection on empty windows, detector unit | under 0.1% | 2 of 3,585 (0.056%) | `make test TESTS=preamble_detector` |
 | Missed detection at Es/N0 −0.5 dB, ±8 symbols, ±5%, detector unit | under 1% | 9 of 1,600 (0.56%) | `make test TESTS=preamble_detector` |
 | Timing error variance at −0.5 dB | under 2 × MCRB | 1.28 × MCRB | `make test TESTS=preamble_est` |
@@ -138,7 +140,11 @@ Each line is an open defect, a missed target or a feature not yet built, with it
     defined, so the units' own assertions are not in the proofs.
 20. The detection threshold meets both detection targets only for a detection factor of about
     4.4 to 5.0 (UQ4.4 70 to 80).
-21. RAM wrapper assertions are not gated by reset, so a random state before the first clock can
+21. Mutants M14 and M30 (LDPC lane group and shift network) survive their test. Both look
+    equivalent (extra reads whose data is never used, and a generate copy whose writes fall
+    outside the arrays), but their eqy proofs did not finish, so they are listed in
+    `dv/mutants/open.tsv` and do not fail CI.
+22. RAM wrapper assertions are not gated by reset, so a random state before the first clock can
     fire them when the testbench gives reset no falling edge.
 
 ## Tool notes
