@@ -52,7 +52,7 @@ The following work in this release, each shown by the tests named in the results
 The test command, which `.ci/run` calls, is:
 
 ```
-make lint test elab
+make lint test elab formal mutants
 ```
 
 | Target | What it runs |
@@ -60,12 +60,14 @@ make lint test elab
 | lint | Verilator -Wall and slang on each unit top and on rbd_top |
 | test | Every self-checking unit and top-level test under dv/, Verilator with assertions on |
 | elab | Yosys (read_slang) over the design, failing on a latch, loop, undriven or multiply driven net |
-| mutants | The mutant table in dv/mutants/, each fault applied to a copy and run against its test |
+| formal | SymbiYosys proofs of the job queue and the context manager, and eqy proofs of equivalent mutants |
+| mutants | The deliberate test bugs of dv/mutants/mutants.tsv, each applied to a copy and run against its test |
 | synth | Yosys synthesis of rbd_top for IHP SG13G2 in the stock OpenROAD flow, outside CI |
 | pnr | Layout of one unit in the stock OpenROAD flow, outside CI |
 
-Tools: Verilator 5.052, slang, Yosys with read_slang, SymbiYosys, Python 3 with NumPy and py3gpp
-0.6.0 (installed by `.ci/run`).
+Tools: Verilator 5.052, slang, Yosys with read_slang, SymbiYosys, eqy, the IHP SG13G2 PDK
+(its SRAM models for the RAM test), and Python 3 with NumPy, SciPy and py3gpp 0.6.0 (installed by
+`.ci/run`). A full run of the test command took about an hour on 8 loaded cores.
 
 ## Measured results
 
