@@ -123,7 +123,7 @@ def main():
     for kind in ("control", "data"):
         keys = sorted(k for k, v in keyed.items() if v[4] == kind)
         drawn += shuf(keys, count // 2)
-    next_id = len(body) + 1
+    next_id = max((int(row.split("\t")[0][1:]) for row in body), default=0) + 1
     for key in drawn:
         rel, number, old, new, kind = keyed[key]
         body.append(f"M{next_id:02d}\t{rel}\t{number}\t{kind}\t{test_for(rel)}\t{old}\t{new}")
