@@ -67,7 +67,8 @@ make lint test elab formal mutants
 
 Tools: Verilator 5.052, slang, Yosys with read_slang, SymbiYosys, eqy, the IHP SG13G2 PDK
 (its SRAM models for the RAM test), and Python 3 with NumPy, SciPy and py3gpp 0.6.0 (installed by
-`.ci/run`). A full run of the test command took about an hour on 8 loaded cores.
+`.ci/run`). On 8 cores shared with other jobs, `make lint test elab formal` took 29 minutes (the
+sby proofs only) and `make mutants` 5 minutes.
 
 ## Measured results
 
@@ -111,8 +112,8 @@ Each line is an open defect, a missed target or a feature not yet built, with it
 5. `make synth` has not been run on `rbd_top`. The layout of `rbd_reciprocal` was stopped in
    detailed routing, and that of `rbd_ram_2p` stopped at clock-tree hold repair (maximum buffer
    count reached).
-6. CI runs past its aims: `make elab` of `rbd_top` took about 15 minutes and the decoder unit
-   test about 3 minutes, on a loaded machine.
+6. CI runs past its ten-minute and half-hour aims: `make elab` of `rbd_top` took about 12 minutes
+   and the decoder unit test about 3 minutes, on a loaded machine.
 7. Memory error events are dropped without a count when a unit's small event queue is full (plan
    table, ring, LLR pool, and the decoder's single holding register).
 8. The detector's descriptor table has no SECDED, and window-store errors are claimed but not
