@@ -80,7 +80,7 @@ are those of the requirements.
 | Top-level tests: one QPSK 1/3 carrier clean (3 bursts), at 3 dB with offsets (4 bursts), empty slots, plan swaps, reset in traffic | all pass | all pass | `make test` (top_*) |
 | Unit and top-level tests | all pass | 32 passed, 0 failed | `make test` |
 | Formal: context ownership and commit, job queue order (2 contexts) | proven | proven, kill and dispatch bounded at depth 17, progress bounded | `make formal` |
-| Mutants: 31 rows (one dropped when its line changed) | every one killed or proved equivalent | 26 killed, 4 proved equivalent by eqy, 3 open | `make mutants`, `make formal` |
+| Mutants: 31 rows (one dropped when its line changed) | every one killed or proved equivalent | 24 killed, 4 proved equivalent by eqy, 3 open | `make mutants`, `make formal` |
 | False detection on empty windows, detector unit | under 0.1% | 2 of 3,585 (0.056%) | `make test TESTS=preamble_detector` |
 | Missed detection at Es/N0 −0.5 dB, ±8 symbols, ±5%, detector unit | under 1% | 9 of 1,600 (0.56%) | `make test TESTS=preamble_detector` |
 | Timing error variance at −0.5 dB | under 2 × MCRB | 1.28 × MCRB | `make test TESTS=preamble_est` |
