@@ -151,6 +151,10 @@ Each line is an open defect, a missed target or a feature not yet built, with it
     reach the outputs. All three are listed in `dv/mutants/open.tsv` and do not fail CI.
 22. RAM wrapper assertions are not gated by reset, so a random state before the first clock can
     fire them when the testbench gives reset no falling edge.
+23. slang reports sign-compare and useless-cast warnings in `rbd_ram_2p` when it is built with the
+    SG13G2 macros, a build that `make lint` does not read.
+24. The top-level tests program a detection factor of 12.0, not the reset value of 4.5625 that the
+    detector's calibration gives, so they do not exercise the calibrated threshold.
 
 ## Tool notes
 
