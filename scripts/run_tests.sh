@@ -19,7 +19,7 @@ mapfile -t known < <(grep -v '^#' "$root/dv/known_failures.txt" 2>/dev/null | aw
 
 run_one() {
   local name=$1 dir
-  dir=$(cd "$root" && ls -d dv/unit/"$name" dv/top/"$name" 2>/dev/null | head -n1)
+  dir=$(cd "$root" && ls -d dv/unit/"$name" dv/top/"$name" dv/long/"$name" 2>/dev/null | head -n1)
   [ -n "$dir" ] || { echo "FAIL $name (no such test)" >"$build/$name.result"; return; }
   "$root/scripts/sim.sh" "$root/$dir" "$build/$name" >"$build/$name.log" 2>&1
   local rc=$?
