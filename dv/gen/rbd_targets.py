@@ -6,12 +6,18 @@
 import argparse
 import ctypes
 import json
+import math
+import multiprocessing
 import os
+import shutil
 import subprocess
 import sys
+import time
 
 import numpy as np
 import py3gpp.codes
+from scipy.optimize import minimize
+from scipy.special import expit, logit
 
 import rbd_burst
 
@@ -26,15 +32,66 @@ PERIOD = 16  # clocks per sample at 3 Msym/s
 AMPLITUDE = 256.0
 OFFSET_SYMBOLS = 40
 WINDOW_MARGIN = 24
-DETECT_FACTOR_UQ44 = 192
+DETECT_RESET_UQ44 = 73  # 4.5625, the DETECT reset value
+DETECT_FACTOR_UQ44 = DETECT_RESET_UQ44
 NORM_EIGHTHS = 6
 ITERATION_MAX = 20
 TIMING_LIMIT = 7.5
 FREQ_LIMIT = 0.05
+REFERENCE_BYTES = 192
+GUARD_SYMBOLS = 24
 MODES = {
     "qpsk13": ("qpsk", 2),
     "apsk23": ("16apsk", 6),
 }
+
+# Detection runs
+SHORT_BYTES = 32
+EMPTY_DATA_SYMBOLS = 170  # shortest QPSK entry that passes the rate rule
+DETECT_GAP_SYMBOLS = 40
+DETECT_SLOT_SYMBOLS = 2048
+
+# Target figures of the requirements
+TARGET_PER = 0.01
+TARGET_LOSS_DB = 0.5
+TARGET_MISSED = 0.01
+TARGET_FALSE = 0.001
+
+PLAN_ENTRIES = 512
+SIM_TEST = "accuracy_top"
+BOOTSTRAP_DRAWS = 400
+CODEWORD_POOL = 64
+
+# Outcome codes
+OUT_DECODED = 0
+OUT_NO_BURST = 3
+
+# ============================================================================
+# Stimulus speed-up
+# ============================================================================
+
+
+def fast_transmit(symbols, first_sample, total_samples):
+    """Same waveform as rbd_burst.transmit, as one convolution, because
+    every symbol of a burst shares the fractional sample position."""
+    span = rbd_burst.RRC_SPAN_SYMBOLS * rbd_burst.SAMPLES_PER_SYMBOL
+    base = int(math.floor(first_sample))
+    fraction = first_sample - base
+    last = span + (1 if fraction > 1e-12 else 0)
+    taps = rbd_burst.rrc((np.arange(-span, last + 1) - fraction) / rbd_burst.SAMPLES_PER_SYMBOL) * rbd_burst.rrc_gain()
+    stuffed = np.zeros(rbd_burst.SAMPLES_PER_SYMBOL * (len(symbols) - 1) + 1, dtype=complex)
+    stuffed[:: rbd_burst.SAMPLES_PER_SYMBOL] = symbols
+    wave = np.convolve(stuffed, taps)
+    out = np.zeros(total_samples, dtype=complex)
+    start = base - span
+    low = max(0, start)
+    high = min(total_samples, start + len(wave))
+    if low < high:
+        out[low:high] = wave[low - start : high - start]
+    return out
+
+
+rbd_burst.transmit = fast_transmit
 
 # ============================================================================
 # Model library
@@ -43,7 +100,7 @@ MODES = {
 
 def load_model(build):
     os.makedirs(build, exist_ok=True)
-    library = os.path.join(build, "librbd_model.so")
+    library = os.path.join(build, f"librbd_model_{os.getpid()}.so")
     sources = [os.path.join(ROOT, source) for source in MODEL_SOURCES]
     subprocess.run(["gcc", "-std=c99", "-O2", "-shared", "-fPIC", "-o", library, *sources, "-lm"], check=True)
     model = ctypes.CDLL(library)
@@ -53,12 +110,13 @@ def load_model(build):
     return model
 
 
-def run_burst(model, twin, burst, i, q, noise):
+def run_burst(model, twin, burst, i, q, noise, detect_factor):
     nominal = 2 * OFFSET_SYMBOLS
     start = nominal - 2 * 8 - WINDOW_MARGIN
     count = 2 * burst.length + 2 * (2 * 8 + WINDOW_MARGIN)
-    window = np.array([rbd_burst.pack_sample(a, b) for a, b in zip(i[start : start + count], q[start : start + count])],
-                      dtype=np.int32)
+    packed = ((q[start : start + count].astype(np.int64) & 0xFFF) << 12) | (i[start : start + count].astype(np.int64)
+                                                                             & 0xFFF)
+    window = np.ascontiguousarray(packed, dtype=np.int32)
     payload = (ctypes.c_ubyte * 192)()
     outcome = ctypes.c_int()
     iterations = ctypes.c_int()
@@ -66,53 +124,176 @@ def run_burst(model, twin, burst, i, q, noise):
     status = model.rbd_model_rx_burst(
         twin, window.ctypes.data_as(ctypes.POINTER(ctypes.c_int)), len(window), nominal - start, -1,
         burst.data_symbols, rbd_burst.MODULATION_CODE[burst.modulation], burst.rate_index, burst.payload_bytes,
-        max(1, int(noise)), DETECT_FACTOR_UQ44, NORM_EIGHTHS, ITERATION_MAX, payload, ctypes.byref(outcome),
+        max(1, int(noise)), detect_factor, NORM_EIGHTHS, ITERATION_MAX, payload, ctypes.byref(outcome),
         ctypes.byref(iterations), metrics)
     if status != 0:
         raise RuntimeError("model rejected a burst")
-    return outcome.value == 0 and list(payload[: burst.payload_bytes]) == burst.payload, outcome.value
+    return outcome.value == OUT_DECODED and list(payload[: burst.payload_bytes]) == burst.payload, outcome.value
 
 
 # ============================================================================
-# Packet error rate of both twins (targets 2 and 3)
+# Packet error rate of both model twins
 # ============================================================================
 
 
-def per_sweep(model, mode, payload_bytes, points, trials, seed):
+def _model_point(job):
+    """Trials at one Es/N0. A pool of encoded bursts is reused with fresh
+    offsets, phase and noise, because the encoder costs more than the model."""
+    build, mode, payload_bytes, esn0_db, trials, seed = job
+    saved = os.path.join(build, f"{mode}_{esn0_db:+.2f}_{trials}_{seed}.json")
+    if os.path.exists(saved):
+        with open(saved) as handle:
+            return json.load(handle)
+    model = load_model(build)
     modulation, rate_index = MODES[mode]
     rng = np.random.default_rng(seed)
-    slot_symbols = rbd_burst.burst_length(rbd_burst.data_symbols_for(payload_bytes, rate_index,
-                                                                     rbd_burst.QM[modulation])) + 2 * OFFSET_SYMBOLS
-    rows = []
-    for esn0_db in points:
-        errors = [0, 0]
-        missed = 0
-        for _ in range(trials):
-            burst = rbd_burst.Burst(rng, 0, OFFSET_SYMBOLS, payload_bytes, modulation, rate_index, amplitude=AMPLITUDE,
-                                    timing=float(rng.uniform(-TIMING_LIMIT, TIMING_LIMIT)),
-                                    freq=float(rng.uniform(-FREQ_LIMIT, FREQ_LIMIT)))
-            i, q = rbd_burst.carrier_stream(rng, [burst], slot_symbols, 1, esn0_db, AMPLITUDE)
-            noise = AMPLITUDE**2 * 10 ** (-esn0_db / 10)
-            for twin in (0, 1):
-                good, outcome = run_burst(model, twin, burst, i, q, noise)
-                errors[twin] += not good
-                missed += twin == 0 and outcome == 3
-        rows.append({"esn0_db": esn0_db, "per_fixed": errors[0] / trials, "per_double": errors[1] / trials,
-                     "missed": missed / trials, "trials": trials})
-        print(json.dumps(rows[-1]), flush=True)
+    pool = [rbd_burst.Burst(rng, 0, OFFSET_SYMBOLS, payload_bytes, modulation, rate_index, amplitude=AMPLITUDE)
+            for _ in range(min(CODEWORD_POOL, trials))]
+    slot_symbols = pool[0].length + 2 * OFFSET_SYMBOLS
+    noise = AMPLITUDE**2 * 10 ** (-esn0_db / 10)
+    errors = [0, 0]
+    missed = 0
+    for trial in range(trials):
+        burst = pool[trial % len(pool)]
+        burst.timing = float(rng.uniform(-TIMING_LIMIT, TIMING_LIMIT))
+        burst.freq = float(rng.uniform(-FREQ_LIMIT, FREQ_LIMIT))
+        burst.phase = float(rng.uniform(0, 2 * math.pi))
+        i, q = rbd_burst.carrier_stream(rng, [burst], slot_symbols, 1, esn0_db, AMPLITUDE)
+        good, outcome = run_burst(model, 0, burst, i, q, noise, DETECT_RESET_UQ44)
+        errors[0] += not good
+        missed += outcome == OUT_NO_BURST
+        # The double twin has no threshold, so its errors are decoding and estimation only
+        good, _ = run_burst(model, 1, burst, i, q, noise, 0)
+        errors[1] += not good
+    os.remove(model._name)
+    row = {"esn0_db": esn0_db, "trials": trials, "errors_fixed": errors[0], "errors_double": errors[1],
+           "missed_fixed": missed}
+    with open(saved, "w") as handle:
+        json.dump(row, handle)
+    return row
+
+
+def model_sweep(build, mode, points, trials, seed, workers):
+    os.makedirs(build, exist_ok=True)
+    jobs = [(build, mode, REFERENCE_BYTES, float(x), trials, seed * 100_000 + int(round((x + 50) * 100)))
+            for x in points]
+    with multiprocessing.Pool(workers) as pool:
+        rows = pool.map(_model_point, jobs)
+    for row in rows:
+        print(json.dumps(row), flush=True)
     return rows
 
 
-def false_detection(model, trials, seed):
-    """Empty windows at the carrier's noise floor (target 3)."""
+def model_false_detection(build, trials, seed):
+    """Empty windows at the noise floor, fixed twin at the reset factor."""
+    model = load_model(build)
     rng = np.random.default_rng(seed)
+    burst = rbd_burst.Burst(rng, 0, OFFSET_SYMBOLS, SHORT_BYTES, "qpsk", 2, amplitude=AMPLITUDE, present=False)
     hits = 0
     for _ in range(trials):
-        burst = rbd_burst.Burst(rng, 0, OFFSET_SYMBOLS, 32, "qpsk", 2, amplitude=AMPLITUDE, present=False)
         i, q = rbd_burst.carrier_stream(rng, [burst], burst.length + 2 * OFFSET_SYMBOLS, 1, 0.0, AMPLITUDE)
-        _, outcome = run_burst(model, 0, burst, i, q, np.mean(i.astype(float) ** 2 + q.astype(float) ** 2))
-        hits += outcome != 3
-    return hits / trials
+        _, outcome = run_burst(model, 0, burst, i, q, np.mean(i.astype(float) ** 2 + q.astype(float) ** 2),
+                               DETECT_RESET_UQ44)
+        hits += outcome != OUT_NO_BURST
+    return hits
+
+
+# ============================================================================
+# Top-level scenarios
+# ============================================================================
+
+
+def per_scenario(mode, points, bursts_per_carrier, seed, carriers=CARRIERS):
+    """Reference bursts back to back on 16 carriers at 3 Msym/s. Carrier c
+    runs at Es/N0 points[c mod len(points)], and the carriers' start offsets
+    are spread over the slot so that decoding load stays even."""
+    modulation, rate_index = MODES[mode]
+    data_symbols = rbd_burst.data_symbols_for(REFERENCE_BYTES, rate_index, rbd_burst.QM[modulation])
+    slot_symbols = rbd_burst.burst_length(data_symbols) + GUARD_SYMBOLS
+    stagger = slot_symbols // CARRIERS
+    if carriers * bursts_per_carrier > PLAN_ENTRIES:
+        raise ValueError("more bursts than plan entries")
+    rng = np.random.default_rng(seed)
+    bursts = []
+    for slot in range(1, bursts_per_carrier + 1):
+        for carrier in range(carriers):
+            bursts.append({
+                "carrier": carrier,
+                "slot": slot,
+                "offset": carrier * stagger,
+                "payload_bytes": REFERENCE_BYTES,
+                "modulation": modulation,
+                "rate_index": rate_index,
+                "timing": float(rng.uniform(-TIMING_LIMIT, TIMING_LIMIT)),
+                "freq": float(rng.uniform(-FREQ_LIMIT, FREQ_LIMIT)),
+            })
+    slots = bursts_per_carrier + 2
+    return {
+        "seed": seed,
+        "slot_clocks": 2 * PERIOD * slot_symbols,
+        "slots": slots,
+        "superframe_slots": slots + 2,
+        "carriers": [{"carrier": c, "period": PERIOD, "amplitude": AMPLITUDE, "esn0_db": points[c % len(points)]}
+                     for c in range(carriers)],
+        "bursts": bursts,
+    }
+
+
+def detect_scenario(esn0_db, entries_per_carrier, seed):
+    """Short QPSK 1/3 bursts and empty entries in turn on 16 carriers, all
+    at one Es/N0. Empty entries are as short as the rate rule allows, so a
+    run holds as many empty windows as the plan can list."""
+    if CARRIERS * entries_per_carrier > PLAN_ENTRIES:
+        raise ValueError("more entries than plan entries")
+    rng = np.random.default_rng(seed)
+    sent_symbols = rbd_burst.burst_length(rbd_burst.data_symbols_for(SHORT_BYTES, 2, 2))
+    empty_symbols = rbd_burst.burst_length(EMPTY_DATA_SYMBOLS)
+    slot_symbols = DETECT_SLOT_SYMBOLS
+    stagger = slot_symbols // CARRIERS
+    entries = []
+    for carrier in range(CARRIERS):
+        start = slot_symbols + carrier * stagger
+        for n in range(entries_per_carrier):
+            present = n % 2 == 0
+            slot, offset = divmod(start, slot_symbols)
+            entry = {
+                "carrier": carrier,
+                "slot": slot,
+                "offset": offset,
+                "payload_bytes": SHORT_BYTES,
+                "modulation": "qpsk",
+                "rate_index": 2,
+                "present": present,
+                "timing": float(rng.uniform(-TIMING_LIMIT, TIMING_LIMIT)) if present else 0.0,
+                "freq": float(rng.uniform(-FREQ_LIMIT, FREQ_LIMIT)) if present else 0.0,
+            }
+            if not present:
+                entry["data_symbols"] = EMPTY_DATA_SYMBOLS
+            entries.append(entry)
+            start += (sent_symbols if present else empty_symbols) + DETECT_GAP_SYMBOLS
+    slots = max(e["slot"] for e in entries) + 2
+    entries.sort(key=lambda e: (e["slot"], e["offset"], e["carrier"]))
+    return {
+        "seed": seed,
+        "slot_clocks": 2 * PERIOD * slot_symbols,
+        "slots": slots,
+        "superframe_slots": slots + 2,
+        "carriers": [{"carrier": c, "period": PERIOD, "amplitude": AMPLITUDE, "esn0_db": esn0_db}
+                     for c in range(CARRIERS)],
+        "bursts": entries,
+    }
+
+
+def write_case(case, out):
+    """One run of a case definition into its build folder."""
+    if case["kind"] == "per":
+        scenario = per_scenario(case["mode"], case["points"], case["bursts_per_carrier"], case["seed"],
+                                case.get("carriers", CARRIERS))
+    else:
+        scenario = detect_scenario(case["esn0_db"], case["entries_per_carrier"], case["seed"])
+    rbd_burst.write_scenario(scenario, out)
+    with open(os.path.join(out, "case.json"), "w") as handle:
+        json.dump(case, handle)
 
 
 # ============================================================================
@@ -155,33 +336,263 @@ def full_load_scenario(esn0_db, slots, seed):
 
 
 # ============================================================================
+# Top-level runs
+# ============================================================================
+
+
+def build_simulator(build):
+    """Builds the accuracy testbench once, with the flags of scripts/sim.sh."""
+    obj = os.path.join(build, "obj")
+    test = os.path.join(ROOT, "dv", "long", SIM_TEST)
+    command = ["verilator", "--binary", "-j", "4", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
+               "--x-assign", "unique", "--x-initial", "unique", "-CFLAGS", f"-O1 -I{ROOT}/dv/model",
+               "-f", "rtl/common.f", "-f", os.path.join(test, "files.f"), os.path.join(test, f"tb_{SIM_TEST}.sv"),
+               "--top-module", f"tb_{SIM_TEST}", "--Mdir", obj, "-o", "sim"]
+    with open(os.path.join(build, "build.log"), "w") as log:
+        subprocess.run(command, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT, check=True)
+    return os.path.join(obj, "sim")
+
+
+def run_simulation(job):
+    simulator, case, out = job
+
+    # A finished run of the same case is read back, not run again
+    done = os.path.join(out, "case.json")
+    if os.path.exists(done) and os.path.exists(os.path.join(out, "seconds.txt")):
+        with open(done) as handle:
+            if json.load(handle) == case:
+                with open(os.path.join(out, "seconds.txt")) as handle:
+                    code, seconds = handle.read().split()
+                return collect_run(out, int(code), float(seconds))
+    if os.path.exists(os.path.join(out, "seconds.txt")):
+        os.remove(os.path.join(out, "seconds.txt"))
+    write_case(case, out)
+    begin = time.time()
+    with open(os.path.join(out, "run.log"), "w") as log:
+        code = subprocess.run([simulator, "+verilator+rand+reset+2", f"+verilator+seed+{case['seed']}",
+                               f"+CASE_DIR={out}"], cwd=out, stdout=log, stderr=subprocess.STDOUT).returncode
+    seconds = time.time() - begin
+    with open(os.path.join(out, "seconds.txt"), "w") as handle:
+        handle.write(f"{code} {seconds:.1f}\n")
+    return collect_run(out, code, seconds)
+
+
+def collect_run(out, code, seconds):
+    with open(os.path.join(out, "run.log")) as handle:
+        log = handle.read()
+    passed = any(line.startswith("TEST PASSED") for line in log.splitlines())
+    run = {"folder": out, "passed": passed, "returncode": code, "seconds": round(seconds, 1), "entries": []}
+    for line in log.splitlines():
+        if line.startswith("largest outcome latency"):
+            run["latency"] = int(line.split()[3])
+        if line.startswith("run clocks"):
+            run["clocks"] = int(line.split()[2])
+    results = os.path.join(out, "results.txt")
+    if not os.path.exists(results):
+        return run
+    with open(os.path.join(out, "bursts.json")) as handle:
+        scenario = json.load(handle)["scenario"]
+    esn0 = {c["carrier"]: c["esn0_db"] for c in scenario["carriers"]}
+    with open(results) as handle:
+        for line in handle:
+            terminal, carrier, present, outcome, reason, fixed, double = (int(v) for v in line.split())
+            run["entries"].append({"carrier": carrier, "esn0_db": esn0[carrier], "present": present,
+                                   "outcome": outcome, "reason": reason, "fixed": fixed, "double": double})
+    return run
+
+
+def run_cases(build, cases, processes):
+    simulator = build_simulator(build)
+    jobs = []
+    for case in cases:
+        for run in range(case.get("runs", 1)):
+            item = dict(case, seed=case["seed"] + run)
+            jobs.append((simulator, item, os.path.join(build, f"{case['name']}_{run:03d}")))
+    with multiprocessing.Pool(processes) as pool:
+        return list(pool.imap(run_simulation, jobs))
+
+
+# ============================================================================
+# Fitting and figures
+# ============================================================================
+
+
+def fit_point(rows, target=TARGET_PER):
+    """Es/N0 at the target error rate from a logistic fit of the counts."""
+    x = np.array([r[0] for r in rows], dtype=float)
+    errors = np.array([r[1] for r in rows], dtype=float)
+    trials = np.array([r[2] for r in rows], dtype=float)
+    centre = float(np.mean(x))
+
+    def cost(theta):
+        p = np.clip(expit(theta[0] + theta[1] * (x - centre)), 1e-12, 1 - 1e-12)
+        return -np.sum(errors * np.log(p) + (trials - errors) * np.log(1 - p))
+
+    theta = minimize(cost, [logit(max(1e-4, errors.sum() / trials.sum())), -5.0], method="Nelder-Mead").x
+    if theta[1] >= 0:
+        return float("nan"), theta
+    return centre + (logit(target) - theta[0]) / theta[1], theta
+
+
+def fit_with_interval(rows, seed):
+    """Fitted point and its 95% interval by parametric bootstrap."""
+    point, theta = fit_point(rows)
+    rng = np.random.default_rng(seed)
+    x = np.array([r[0] for r in rows], dtype=float)
+    centre = float(np.mean(x))
+    p = expit(theta[0] + theta[1] * (x - centre))
+    draws = []
+    for _ in range(BOOTSTRAP_DRAWS):
+        counts = rng.binomial([r[2] for r in rows], p)
+        value, _ = fit_point([(r[0], c, r[2]) for r, c in zip(rows, counts)])
+        if np.isfinite(value):
+            draws.append(value)
+    low, high = np.percentile(draws, [2.5, 97.5]) if draws else (float("nan"), float("nan"))
+    return point, float(low), float(high), draws
+
+
+def count_rows(entries, key):
+    table = {}
+    for entry in entries:
+        if not entry["present"]:
+            continue
+        row = table.setdefault(entry["esn0_db"], [0, 0])
+        row[0] += entry[key] != OUT_DECODED
+        row[1] += 1
+    return [(x, table[x][0], table[x][1]) for x in sorted(table)]
+
+
+def clopper_upper(hits, trials, confidence=0.95):
+    from scipy.stats import beta
+    return float(beta.ppf(confidence, hits + 1, trials - hits)) if trials else float("nan")
+
+
+# ============================================================================
 # Command line
 # ============================================================================
 
 
+def load_cases(path):
+    with open(os.path.join(ROOT, path)) as handle:
+        return json.load(handle)
+
+
+def accuracy(args):
+    """Model sweeps, top-level sweeps and detection runs, then the figures."""
+    os.makedirs(args.out, exist_ok=True)
+    plan = load_cases(args.cases)
+    report = {"cases": args.cases, "modes": {}}
+
+    # Double-precision and fixed-point model sweeps
+    model_rows = {}
+    for mode, sweep in plan["model"].items():
+        model_rows[mode] = model_sweep(os.path.join(args.out, "model"), mode, sweep["points"], sweep["trials"],
+                                       sweep["seed"], args.processes)
+
+    # rbd_top runs
+    runs = run_cases(os.path.join(args.out, "top"), plan["top"], args.processes)
+    failed = [run["folder"] for run in runs if not run["passed"]]
+
+    # Packet error points and loss
+    for mode in plan["model"]:
+        entries = [e for run in runs if run["passed"] for e in run["entries"]
+                   if run["folder"].split("/")[-1].startswith(mode)]
+        double_rows = [(r["esn0_db"], r["errors_double"], r["trials"]) for r in model_rows[mode]]
+        fixed_rows = [(r["esn0_db"], r["errors_fixed"], r["trials"]) for r in model_rows[mode]]
+        top_rows = count_rows(entries, "outcome")
+        double_point, double_low, double_high, double_draws = fit_with_interval(double_rows, 1)
+        fixed_point, fixed_low, fixed_high, _ = fit_with_interval(fixed_rows, 2)
+        result = {"model_double": double_rows, "model_fixed": fixed_rows, "top": top_rows,
+                  "point_double": [double_point, double_low, double_high],
+                  "point_fixed": [fixed_point, fixed_low, fixed_high]}
+        if top_rows:
+            top_point, top_low, top_high, top_draws = fit_with_interval(top_rows, 3)
+            size = min(len(top_draws), len(double_draws))
+            losses = np.array(top_draws[:size]) - np.array(double_draws[:size])
+            result["point_top"] = [top_point, top_low, top_high]
+            result["loss_db"] = [top_point - double_point, *np.percentile(losses, [2.5, 97.5]).tolist()]
+            result["paired_top_vs_double"] = [count_rows(entries, "double"), count_rows(entries, "fixed")]
+            result["bursts_top"] = sum(r[2] for r in top_rows)
+        report["modes"][mode] = result
+
+    # Detection at the QPSK 1/3 point
+    entries = [e for run in runs if run["passed"] for e in run["entries"]
+               if run["folder"].split("/")[-1].startswith("detect")]
+    sent = [e for e in entries if e["present"]]
+    empty = [e for e in entries if not e["present"]]
+    missed = sum(e["outcome"] == OUT_NO_BURST for e in sent)
+    false_hits = sum(e["outcome"] != OUT_NO_BURST for e in empty)
+    report["detection"] = {"sent": len(sent), "missed": missed, "empty": len(empty), "false": false_hits,
+                           "missed_upper95": clopper_upper(missed, len(sent)),
+                           "false_upper95": clopper_upper(false_hits, len(empty))}
+    report["runs"] = [{k: v for k, v in run.items() if k != "entries"} for run in runs]
+    report["largest_latency"] = max((run.get("latency", 0) for run in runs), default=0)
+    with open(os.path.join(args.out, "accuracy.json"), "w") as handle:
+        json.dump(report, handle, indent=1)
+    print_report(report)
+
+    # Every figure must come from completed runs and meet its target
+    verdict = not failed
+    for mode, result in report["modes"].items():
+        verdict &= "loss_db" in result and result["loss_db"][0] < TARGET_LOSS_DB
+    detection = report["detection"]
+    verdict &= detection["sent"] > 0 and detection["empty"] > 0
+    verdict &= detection["missed"] < TARGET_MISSED * max(1, detection["sent"])
+    verdict &= detection["false"] < TARGET_FALSE * max(1, detection["empty"])
+    for folder in failed:
+        print(f"run failed: {folder}")
+    print("ACCURACY TARGETS MET" if verdict else "ACCURACY TARGETS MISSED")
+    return 0 if verdict else 1
+
+
+def print_report(report):
+    for mode, result in report["modes"].items():
+        print(f"{mode}: 1% point, double model {result['point_double'][0]:.2f} dB "
+              f"[{result['point_double'][1]:.2f}, {result['point_double'][2]:.2f}], "
+              f"fixed model {result['point_fixed'][0]:.2f} dB")
+        for rows, name in ((result["model_double"], "double"), (result["model_fixed"], "fixed"),
+                           (result["top"], "rbd_top")):
+            print(f"  {name:8s} " + "  ".join(f"{x:+.2f} dB {e}/{n}" for x, e, n in rows))
+        if "loss_db" in result:
+            print(f"  rbd_top 1% point {result['point_top'][0]:.2f} dB [{result['point_top'][1]:.2f}, "
+                  f"{result['point_top'][2]:.2f}] on {result['bursts_top']} bursts, implementation loss "
+                  f"{result['loss_db'][0]:.2f} dB [{result['loss_db'][1]:.2f}, {result['loss_db'][2]:.2f}]")
+    detection = report["detection"]
+    print(f"detection: missed {detection['missed']} of {detection['sent']}, false {detection['false']} of "
+          f"{detection['empty']} empty windows")
+    print(f"largest outcome latency {report['largest_latency']} clocks")
+
+
 def main(argv):
     parser = argparse.ArgumentParser(description="Long runs for the accuracy and load targets.")
-    parser.add_argument("command", choices=("per", "false", "load"))
+    parser.add_argument("command", choices=("accuracy", "model", "false", "case", "load"))
     parser.add_argument("out", help="build folder")
+    parser.add_argument("--cases", default="dv/tests/cases/accuracy.json")
+    parser.add_argument("--case", default="dv/tests/cases/accuracy_top.json")
     parser.add_argument("--mode", choices=sorted(MODES), default="qpsk13")
-    parser.add_argument("--bytes", type=int, default=192)
     parser.add_argument("--points", type=float, nargs="+", default=[-1.0, -0.5, 0.0, 0.5, 1.0])
     parser.add_argument("--trials", type=int, default=1000)
     parser.add_argument("--esn0", type=float, default=10.0)
     parser.add_argument("--slots", type=int, default=4)
     parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--processes", type=int, default=3)
     args = parser.parse_args(argv)
 
     if args.command == "load":
         rbd_burst.write_scenario(full_load_scenario(args.esn0, args.slots, args.seed), args.out)
         return 0
-    model = load_model(args.out)
-    if args.command == "per":
-        rows = per_sweep(model, args.mode, args.bytes, args.points, args.trials, args.seed)
-        with open(os.path.join(args.out, f"per_{args.mode}.json"), "w") as handle:
+    if args.command == "case":
+        write_case(load_cases(args.case), args.out)
+        return 0
+    if args.command == "accuracy":
+        return accuracy(args)
+    if args.command == "model":
+        rows = model_sweep(args.out, args.mode, args.points, args.trials, args.seed, args.processes)
+        with open(os.path.join(args.out, f"model_{args.mode}.json"), "w") as handle:
             json.dump(rows, handle, indent=1)
-    else:
-        print(json.dumps({"false_detection": false_detection(model, args.trials, args.seed), "trials": args.trials}))
+        return 0
+    hits = model_false_detection(args.out, args.trials, args.seed)
+    print(json.dumps({"false_detection": hits, "trials": args.trials}))
     return 0
 
 
