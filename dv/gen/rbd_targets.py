@@ -563,9 +563,24 @@ def print_report(report):
     print(f"largest outcome latency {report['largest_latency']} clocks")
 
 
+def top_only(args):
+    """rbd_top runs of a case file, with error counts per carrier Es/N0."""
+    runs = run_cases(args.out, load_cases(args.cases)["top"], args.processes)
+    for run in runs:
+        rows = count_rows(run["entries"], "outcome")
+        sent = [e for e in run["entries"] if e["present"]]
+        empty = [e for e in run["entries"] if not e["present"]]
+        print(f"{run['folder']}: passed {run['passed']}, {run.get('clocks', 0)} clocks in {run['seconds']} s, "
+              f"latency {run.get('latency', 0)}")
+        print("  " + "  ".join(f"{x:+.2f} dB {e}/{n}" for x, e, n in rows))
+        print(f"  missed {sum(e['outcome'] == OUT_NO_BURST for e in sent)} of {len(sent)}, false "
+              f"{sum(e['outcome'] != OUT_NO_BURST for e in empty)} of {len(empty)}")
+    return 0 if all(run["passed"] for run in runs) else 1
+
+
 def main(argv):
     parser = argparse.ArgumentParser(description="Long runs for the accuracy and load targets.")
-    parser.add_argument("command", choices=("accuracy", "model", "false", "case", "load"))
+    parser.add_argument("command", choices=("accuracy", "top", "model", "false", "case", "load"))
     parser.add_argument("out", help="build folder")
     parser.add_argument("--cases", default="dv/tests/cases/accuracy.json")
     parser.add_argument("--case", default="dv/tests/cases/accuracy_top.json")
@@ -586,6 +601,8 @@ def main(argv):
         return 0
     if args.command == "accuracy":
         return accuracy(args)
+    if args.command == "top":
+        return top_only(args)
     if args.command == "model":
         rows = model_sweep(args.out, args.mode, args.points, args.trials, args.seed, args.processes)
         with open(os.path.join(args.out, f"model_{args.mode}.json"), "w") as handle:
