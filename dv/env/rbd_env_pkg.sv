@@ -13,14 +13,32 @@ package rbd_env_pkg;
   localparam int MAX_PAYLOAD_BYTES = 192;
   localparam int OUTCOME_BOUND_CLOCKS = 20_000;
 
-  // Register values used by every top-level test
+  // Register values, the settings at their reset values
   localparam logic [31:0] CTRL_ENABLE = 32'h1 << CTRL_ENABLE_BIT;
   localparam logic [31:0] CTRL_SCRUB = 32'h1 << CTRL_SCRUB_BIT;
   localparam logic [31:0] PLAN_SWAP_REQUEST = 32'h1 << PLAN_SWAP_BIT;
-  localparam logic [31:0] DETECT_FACTOR_UQ44 = 32'd192;
-  localparam logic [31:0] WATCHDOG_CLOCKS = 32'd19_000;
+  localparam logic [31:0] DETECT_FACTOR_UQ44 = 32'd73;
+  localparam logic [31:0] WATCHDOG_CLOCKS = 32'd19_500;
   localparam logic [31:0] ITERATION_MAX = 32'd20;
   localparam logic [31:0] NORM_EIGHTHS = 32'd6;
+
+  // ==========================================================================
+  // Report tolerances against the fixed-point model
+  // ==========================================================================
+
+  localparam real ESN0_TOLERANCE_DB = 1.5;
+  localparam real ESN0_CHECK_LIMIT_DB = 20.0;
+  localparam real ESN0_FLOOR_DB = 18.5;
+  localparam real ESN0_LOWEST_DB = -3.0;
+  localparam real FREQ_SIGMAS = 8.0;
+  localparam real FREQ_EXTRA_LSB = 2.0;
+  localparam real TIMING_SIGMAS = 8.0;
+  localparam real TIMING_EXTRA_SAMPLES = 0.125;
+  localparam real ITER_EXTRA = 2.0;
+  localparam real ITER_SHARE = 0.5;
+  localparam real PREAMBLE_LENGTH = 64.0;
+  localparam real TIMING_XI = 0.0863;  // 1/12 + b^2 (1/4 - 2/pi^2) at roll-off 0.25
+  localparam real PI = 3.14159265358979;
 
   // ==========================================================================
   // Reference model
@@ -32,7 +50,9 @@ package rbd_env_pkg;
   localparam int MODEL_FIXED = 0;
   localparam int MODEL_DOUBLE = 1;
   localparam int MODEL_NO_BURST = 3;
+  localparam int MODEL_FREQ = 0;
   localparam int MODEL_TIMING = 1;
+  localparam int MODEL_ESN0 = 3;
 
   import "DPI-C" function int rbd_model_ldpc_load_table(input string path);
 
@@ -69,6 +89,12 @@ package rbd_env_pkg;
     int unsigned  iterations;
     int unsigned  payload_bytes;
     bit           reserved_set;
+    int unsigned  slips;
+    real          esn0_db;
+    real          freq;
+    real          timing;
+    real          power_db;
+    bit           measured;
   } status_t;
 
   function automatic status_t decode_status(logic [OUT_W-1:0] word);
@@ -81,6 +107,12 @@ package rbd_env_pkg;
     status.iterations    = int'(word[SW_ITER_LSB+:ITER_W]);
     status.payload_bytes = int'(word[SW_BYTES_LSB+:PAYLOAD_BYTES_W]);
     status.reserved_set  = word[OUT_W-1:SW_RSVD_LSB] != '0;
+    status.slips         = 0;
+    status.esn0_db       = 0.0;
+    status.freq          = 0.0;
+    status.timing        = 0.0;
+    status.power_db      = 0.0;
+    status.measured      = 1'b0;
     return status;
   endfunction
 
@@ -88,6 +120,8 @@ package rbd_env_pkg;
     status_t        status;
     logic    [31:0] word0 = report[31:0];
     logic    [31:0] word1 = report[63:32];
+    logic    [31:0] word2 = report[95:64];
+    logic    [31:0] word3 = report[127:96];
     status.terminal      = int'(word0[RW0_TERMINAL_LSB+:TERMINAL_W]);
     status.slot          = int'(word0[RW0_SLOT_LSB+:SLOT_INDEX_W]);
     status.carrier       = int'(word1[RW1_CARRIER_LSB+:CARRIER_W]);
@@ -96,6 +130,12 @@ package rbd_env_pkg;
     status.iterations    = int'(word1[RW1_ITER_LSB+:ITER_W]);
     status.payload_bytes = 0;
     status.reserved_set  = 1'b0;
+    status.slips         = int'(word1[RW1_SLIPS_LSB+:SLIPS_W]);
+    status.esn0_db       = real'($signed(word2[RW2_ESN0_LSB+:16])) / 256.0;
+    status.freq          = real'($signed(word2[RW2_FREQ_LSB+:16])) / 65536.0;
+    status.timing        = real'($signed(word3[RW3_TIMING_LSB+:16])) / 256.0;
+    status.power_db      = real'($signed(word3[RW3_POWER_LSB+:16])) / 256.0;
+    status.measured      = {word2, word3} != '0;
     return status;
   endfunction
 
@@ -132,6 +172,37 @@ package rbd_env_pkg;
   } expect_t;
 
   // ==========================================================================
+  // Reference model result
+  // ==========================================================================
+
+  typedef struct {
+    int  outcome;
+    int  iterations;
+    real freq;
+    real timing;
+    real esn0_db;
+  } model_t;
+
+  // Standard deviations at the model's Es/N0 over the 64 preamble symbols,
+  // frequency in turns per symbol and timing in samples
+  function automatic real linear_esn0(real esn0_db);
+    return 10.0 ** ((esn0_db < ESN0_LOWEST_DB ? ESN0_LOWEST_DB : esn0_db) / 10.0);
+  endfunction
+
+  function automatic real freq_sigma(real esn0_db);
+    real n = PREAMBLE_LENGTH;
+    return $sqrt(3.0 / (2.0 * PI * PI * n * (n * n - 1.0) * linear_esn0(esn0_db)));
+  endfunction
+
+  function automatic real timing_sigma(real esn0_db);
+    return 2.0 * $sqrt(1.0 / (8.0 * PI * PI * TIMING_XI * PREAMBLE_LENGTH * linear_esn0(esn0_db)));
+  endfunction
+
+  function automatic real abs_real(real value);
+    return value < 0.0 ? -value : value;
+  endfunction
+
+  // ==========================================================================
   // Scoreboard
   // ==========================================================================
 
@@ -141,15 +212,28 @@ package rbd_env_pkg;
     int      stream_reasons[int];
     int      fifo_outcomes[int];
     int      fifo_reasons[int];
+    status_t stream_status[int];
+    status_t fifo_status[int];
+    model_t  model_results[int];
     int      outcome_count        [NUM_OUTCOMES];
     int      errors;
     int      decoded_wrong;
+    longint  largest_latency;
+    int      latency_count;
+    int      model_allowance;
+    int      model_mismatches;
+    int      fields_checked;
     string   name;
 
     function new(string name);
-      this.name     = name;
-      errors        = 0;
-      decoded_wrong = 0;
+      this.name        = name;
+      errors           = 0;
+      decoded_wrong    = 0;
+      largest_latency  = 0;
+      latency_count    = 0;
+      model_allowance  = 0;
+      model_mismatches = 0;
+      fields_checked   = 0;
       foreach (outcome_count[i]) outcome_count[i] = 0;
     endfunction
 
@@ -238,6 +322,7 @@ package rbd_env_pkg;
         entry_error(index, $sformatf("slot %0d in the status word", status.slot));
       stream_outcomes[index] = int'(status.outcome);
       stream_reasons[index]  = int'(status.reason);
+      stream_status[index]   = status;
       outcome_count[status.outcome]++;
 
       // Payload only after a CRC pass, and then the generated bytes
@@ -250,8 +335,12 @@ package rbd_env_pkg;
 
       // Outcome bound from the burst end
       latency = packet.clock - expected[index].end_clock;
-      if (expected[index].end_clock >= 0 && latency > OUTCOME_BOUND_CLOCKS)
-        entry_error(index, $sformatf("outcome %0d clocks after the burst end", latency));
+      if (expected[index].end_clock >= 0) begin
+        if (latency_count == 0 || latency > largest_latency) largest_latency = latency;
+        latency_count++;
+        if (latency > OUTCOME_BOUND_CLOCKS)
+          entry_error(index, $sformatf("outcome %0d clocks after the burst end", latency));
+      end
     endfunction
 
     // One status FIFO entry
@@ -265,6 +354,7 @@ package rbd_env_pkg;
       end else begin
         fifo_outcomes[index] = int'(status.outcome);
         fifo_reasons[index]  = int'(status.reason);
+        fifo_status[index]   = status;
       end
     endfunction
 
@@ -277,7 +367,90 @@ package rbd_env_pkg;
           entry_error(i, "FIFO and stream outcomes differ");
         else if (check_fifo && fifo_reasons[i] != stream_reasons[i])
           entry_error(i, "FIFO and stream reasons differ");
+        else if (check_fifo && fifo_status[i].iterations != stream_status[i].iterations)
+          entry_error(i, "FIFO and stream iterations differ");
       end
+    endfunction
+
+    // Outcome, reason and report fields of one entry against the model
+    function void check_model(int index, model_t model);
+      int      outcome = outcome_of(index);
+      int      reason = reason_of(index);
+      int      expected_reason;
+      status_t report;
+      real     limit;
+      real     expected_iterations;
+
+      model_results[index] = model;
+      if (outcome < 0) return;
+      if (outcome == int'(OUT_LATE) || outcome == int'(OUT_MEM_ERROR)) begin
+        entry_error(index, $sformatf("outcome %0d reason %0d, model outcome %0d", outcome, reason,
+                                     model.outcome));
+        return;
+      end
+      if (outcome != model.outcome) begin
+        model_mismatches++;
+        $display("%s: terminal %0d outcome %0d, model %0d", name, expected[index].terminal, outcome,
+                 model.outcome);
+        return;
+      end
+
+      // Reason of each outcome the model can give
+      case (outcome)
+        int'(OUT_NO_BURST):      expected_reason = int'(RSN_DETECT);
+        int'(OUT_NOT_CONVERGED): expected_reason = int'(RSN_ITER_MAX);
+        default:                 expected_reason = int'(RSN_NONE);
+      endcase
+      if (reason != expected_reason)
+        entry_error(index, $sformatf("reason %0d, expected %0d", reason, expected_reason));
+
+      if (!fifo_status.exists(index)) return;
+      report = fifo_status[index];
+
+      // No burst reaches neither the estimator nor the demapper
+      if (outcome == int'(OUT_NO_BURST)) begin
+        if (report.esn0_db != 0.0 || report.power_db != 0.0 || report.timing != 0.0)
+          entry_error(index, "measurements reported for no burst");
+        return;
+      end
+      fields_checked++;
+
+      // Es/N0
+      if (model.esn0_db <= ESN0_CHECK_LIMIT_DB) begin
+        if (abs_real(report.esn0_db - model.esn0_db) > ESN0_TOLERANCE_DB)
+          entry_error(index, $sformatf("Es/N0 %.2f dB, model %.2f dB", report.esn0_db,
+                                       model.esn0_db));
+      end else if (report.esn0_db < ESN0_FLOOR_DB) begin
+        entry_error(index, $sformatf("Es/N0 %.2f dB, model %.2f dB", report.esn0_db, model.esn0_db));
+      end
+
+      // Frequency
+      limit = FREQ_SIGMAS * freq_sigma(model.esn0_db) + FREQ_EXTRA_LSB / 65536.0;
+      if (abs_real(report.freq - model.freq) > limit)
+        entry_error(index, $sformatf("frequency %.5f, model %.5f, limit %.5f turns per symbol",
+                                     report.freq, model.freq, limit));
+
+      // Timing
+      limit = TIMING_SIGMAS * timing_sigma(model.esn0_db) + TIMING_EXTRA_SAMPLES;
+      if (abs_real(report.timing - model.timing) > limit)
+        entry_error(index, $sformatf("timing %.3f, model %.3f, limit %.3f samples",
+                                     report.timing, model.timing, limit));
+
+      // Iterations of a decoded burst
+      if (outcome == int'(OUT_DECODED)) begin
+        expected_iterations = real'(model.iterations);
+        limit = ITER_EXTRA + ITER_SHARE * expected_iterations;
+        if (report.iterations == 0 || abs_real(real'(report.iterations) - expected_iterations) > limit)
+          entry_error(index, $sformatf("%0d iterations, model %0d", report.iterations,
+                                       model.iterations));
+      end
+    endfunction
+
+    // Disagreements with the model beyond the test's allowance
+    function void check_model_allowance();
+      if (model_mismatches > model_allowance)
+        error($sformatf("%0d outcomes differ from the model, %0d allowed", model_mismatches,
+                        model_allowance));
     endfunction
 
     function int outcome_of(int index);
@@ -302,6 +475,9 @@ package rbd_env_pkg;
                outcome_count[OUT_NOT_CONVERGED], outcome_count[OUT_NO_BURST]);
       $display("%s: late %0d, memory error %0d, wrong payloads %0d, errors %0d", name,
                outcome_count[OUT_LATE], outcome_count[OUT_MEM_ERROR], decoded_wrong, errors);
+      $display("%s: model disagreements %0d, reports checked %0d", name, model_mismatches,
+               fields_checked);
+      $display("largest outcome latency %0d clocks", largest_latency);
     endfunction
   endclass
 

@@ -20,9 +20,11 @@ module rbd_tb_channelizer
   // ==========================================================================
 
   // Carrier c sends sample n of a slot at clock c + n * period of that slot.
-  // Every period is a multiple of 16, so no two carriers meet in one clock.
+  // Samples of carriers at different rates can fall in one clock. They wait
+  // in the pending queue, which drains because the aggregate is at most one
+  // sample per clock.
   localparam int CARRIERS = 16;
-  localparam int PERIOD_STEP = 16;
+  localparam int PERIOD_MIN = 16;
 
   int            period           [CARRIERS];
   int            slot_samples     [CARRIERS];
@@ -33,6 +35,7 @@ module rbd_tb_channelizer
   int            superframe_slots;
   longint        stall_clocks = 0;
   longint        sent_samples = 0;
+  int            deepest_queue = 0;
 
   typedef struct packed {
     logic [3:0]  carrier;
@@ -48,6 +51,7 @@ module rbd_tb_channelizer
     int symbols;
     int length;
     int value;
+    real load;
 
     foreach (period[c]) begin
       period[c]        = 0;
@@ -61,14 +65,18 @@ module rbd_tb_channelizer
     if ($fscanf(fd, "%d %d %d", slot_clocks, slots, superframe_slots) != 3)
       $fatal(1, "carriers.txt: bad header");
     if ($fscanf(fd, "%d", count) != 1) $fatal(1, "carriers.txt: bad count");
+    load = 0.0;
     for (int n = 0; n < count; n++) begin
       if ($fscanf(fd, "%d %d %d", carrier, value, symbols) != 3)
         $fatal(1, "carriers.txt: bad carrier line");
-      if (value % PERIOD_STEP != 0) $fatal(1, "carrier %0d: period %0d", carrier, value);
+      if (value < PERIOD_MIN) $fatal(1, "carrier %0d: period %0d", carrier, value);
+      if (slot_clocks % value != 0) $fatal(1, "carrier %0d: period %0d splits a slot", carrier, value);
       period[carrier]       = value;
       slot_samples[carrier] = 2 * symbols;
+      load += 1.0 / value;
     end
     $fclose(fd);
+    if (load > 1.0) $fatal(1, "carriers.txt: %.3f samples per clock", load);
 
     foreach (period[c]) begin
       if (period[c] == 0) continue;
@@ -137,6 +145,7 @@ module rbd_tb_channelizer
     end else if (s_axis_tvalid) begin
       stall_clocks++;
     end
+    if (pending.size() > deepest_queue) deepest_queue = pending.size();
     s_axis_tvalid <= pending.size() != 0;
     s_axis_tdata  <= pending.size() != 0 ? pending[0].data : 24'h0;
     s_axis_tuser  <= pending.size() != 0 ? pending[0].carrier : 4'h0;

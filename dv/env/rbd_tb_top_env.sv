@@ -162,24 +162,34 @@ module rbd_tb_top_env
     end
   endtask
 
+  // The status FIFO service runs beside the test's own accesses, so every
+  // register task holds the bus for one transfer.
+  semaphore apb_lock = new(1);
+
   task automatic write_register(logic [15:0] address, logic [31:0] data);
     logic error;
+    apb_lock.get();
     apb.write(address, data, error);
+    apb_lock.put();
     if (error) sb.error($sformatf("pslverr on write to %h", address));
   endtask
 
   task automatic read_register(logic [15:0] address, output logic [31:0] data);
     logic error;
+    apb_lock.get();
     apb.read(address, data, error);
+    apb_lock.put();
     if (error) sb.error($sformatf("pslverr on read of %h", address));
   endtask
 
+  // Every other register keeps its reset value. A test that needs another
+  // detection factor sets detect_factor before this call, and the model
+  // follows it.
+  logic [31:0] detect_factor = DETECT_FACTOR_UQ44;
+
   task automatic configure(logic [15:0] carriers);
     write_register(REG_CARRIER_EN, {16'h0, carriers});
-    write_register(REG_DETECT, DETECT_FACTOR_UQ44);
-    write_register(REG_WATCHDOG, WATCHDOG_CLOCKS);
-    write_register(REG_ITER_MAX, ITERATION_MAX);
-    write_register(REG_NORM, NORM_EIGHTHS);
+    if (detect_factor != DETECT_FACTOR_UQ44) write_register(REG_DETECT, detect_factor);
     write_register(REG_CTRL, CTRL_ENABLE | CTRL_SCRUB);
   endtask
 
@@ -233,6 +243,32 @@ module rbd_tb_top_env
     end
   endtask
 
+  // Drains the status FIFO every STATUS_POLL_CLOCKS until stopped, for runs
+  // with more outcomes than the FIFO holds
+  localparam int STATUS_POLL_CLOCKS = 256;
+  bit status_service = 1'b0;
+  bit status_service_busy = 1'b0;
+
+  task automatic start_status_service();
+    status_service      = 1'b1;
+    status_service_busy = 1'b1;
+    fork
+      begin
+        while (status_service) begin
+          drain_status_fifo();
+          repeat (STATUS_POLL_CLOCKS) @(posedge clk);
+        end
+        status_service_busy = 1'b0;
+      end
+    join_none
+  endtask
+
+  task automatic stop_status_service();
+    status_service = 1'b0;
+    while (status_service_busy) @(posedge clk);
+    drain_status_fifo();
+  endtask
+
   // Waits until every expected entry has its stream outcome
   task automatic wait_outcomes(longint limit_clocks);
     longint deadline = clock + limit_clocks;
@@ -246,15 +282,14 @@ module rbd_tb_top_env
   // start order, because each detected end bounds the next search.
   int last_end[16] = '{default: -1};
 
-  function automatic int model_outcome(int index, int twin);
+  function automatic model_t model_run(int index, int twin);
     expect_t entry = sb.expected[index];
     int window[MODEL_WINDOW];
     byte unsigned payload[MAX_PAYLOAD_BYTES];
     real metrics[MODEL_METRICS];
     int start = entry.nominal_sample - 2 * WINDOW_EARLY_SYMBOLS - MODEL_MARGIN;
     int count = 2 * (entry.burst_length + 2 * WINDOW_EARLY_SYMBOLS) + 2 * MODEL_MARGIN;
-    int outcome;
-    int iterations;
+    model_t result;
     real noise = 0.0;
     int idle = channelizer.slot_samples[entry.carrier];
     logic [23:0] sample;
@@ -282,20 +317,75 @@ module rbd_tb_top_env
             entry.rate_index,
             entry.payload_bytes,
             noise < 1.0 ? 1 : int'(noise),
-            int'(DETECT_FACTOR_UQ44),
+            int'(detect_factor),
             int'(NORM_EIGHTHS),
             int'(ITERATION_MAX),
             payload,
-            outcome,
-            iterations,
+            result.outcome,
+            result.iterations,
             metrics
         ) != 0)
       $fatal(1, "model rejected terminal %0d", entry.terminal);
-    if (outcome != MODEL_NO_BURST)
+    if (result.outcome != MODEL_NO_BURST)
       last_end[entry.carrier] = entry.nominal_sample + int'(metrics[MODEL_TIMING]) +
           2 * entry.burst_length;
-    return outcome;
+    result.freq    = metrics[MODEL_FREQ];
+    result.timing  = metrics[MODEL_TIMING];
+    result.esn0_db = metrics[MODEL_ESN0];
+    return result;
   endfunction
+
+  function automatic int model_outcome(int index, int twin);
+    model_t result = model_run(index, twin);
+    return result.outcome;
+  endfunction
+
+  // Runs the model over every entry, each carrier in start order, and checks
+  // outcome, reason and report fields against it
+  function automatic void check_against_model(int twin = MODEL_FIXED);
+    int order[$];
+    foreach (last_end[c]) last_end[c] = -1;
+    for (int carrier = 0; carrier < 16; carrier++) begin
+      order.delete();
+      foreach (sb.expected[i]) begin
+        if (sb.expected[i].carrier == carrier) order.push_back(i);
+      end
+      for (int n = 1; n < order.size(); n++) begin
+        for (int m = n; m > 0 && sb.expected[order[m-1]].nominal_sample >
+                                 sb.expected[order[m]].nominal_sample; m--) begin
+          int swap = order[m];
+          order[m]   = order[m-1];
+          order[m-1] = swap;
+        end
+      end
+      foreach (order[n]) sb.check_model(order[n], model_run(order[n], twin));
+    end
+    sb.check_model_allowance();
+  endfunction
+
+  // ==========================================================================
+  // Job queue depth
+  // ==========================================================================
+
+  // Jobs held between acceptance and dispatch, seen at the queue's ports. A
+  // kill or a queue claim removes a held job, which the queue then skips.
+  bit          queued_jobs[int];
+  int          deepest_job_queue = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      queued_jobs.delete();
+    end else begin
+      if (dut.u_job_queue.job_valid && dut.u_job_queue.job_ready)
+        queued_jobs[int'(dut.u_job_queue.job.tag)] = 1'b1;
+      if (dut.u_job_queue.dispatch_valid && dut.u_job_queue.dispatch_ready)
+        queued_jobs.delete(int'(dut.u_job_queue.dispatch.job.tag));
+      if (dut.u_job_queue.claim_valid && dut.u_job_queue.claim_ready)
+        queued_jobs.delete(int'(dut.u_job_queue.claim.tag));
+      if (dut.u_job_queue.kill_valid) queued_jobs.delete(int'(dut.u_job_queue.kill.tag));
+      if (queued_jobs.num() > deepest_job_queue) deepest_job_queue = queued_jobs.num();
+    end
+  end
 
   // Input stalls are legal only in reset and during the sweep
   bit allow_input_stall = 1'b0;
@@ -307,6 +397,8 @@ module rbd_tb_top_env
       sb.error($sformatf("input stalled for %0d clocks", channelizer.stall_clocks));
     $display("samples sent %0d, output packets %0d", channelizer.sent_samples,
              sb.stream_outcomes.num());
+    $display("deepest job queue %0d jobs, deepest input queue %0d samples", deepest_job_queue,
+             channelizer.deepest_queue);
     sb.summary();
     if (sb.errors == 0) $display("TEST PASSED");
     else $fatal(1, "TEST FAILED with %0d errors", sb.errors);

@@ -4,6 +4,7 @@
 # ============================================================================
 
 import argparse
+import functools
 import json
 import math
 import os
@@ -14,7 +15,7 @@ import numpy as np
 import py3gpp
 import py3gpp.codes
 from py3gpp.nrDLSCHInfo import getZarray
-from py3gpp.nrLDPCEncode import _check_cw, _encode_thangaraj, _load_basegraph
+from py3gpp.nrLDPCEncode import _encode_thangaraj, _load_basegraph
 
 # ============================================================================
 # Constants
@@ -114,6 +115,24 @@ def crc_attach(bits):
     return py3gpp.nrCRCEncode(np.asarray(bits, dtype=int), "16")[:, 0].astype(int)
 
 
+@functools.lru_cache(maxsize=None)
+def base_graph(set_index):
+    """py3gpp's base graph 2 table of one set, read from its CSV once."""
+    return _load_basegraph(set_index, 2)
+
+
+def parity_ok(base, zc, bits):
+    """Syndrome check over the circulants that are present only, which is
+    py3gpp's _check_cw without its empty positions."""
+    for row in base:
+        syndrome = np.zeros(zc, dtype=int)
+        for column in np.nonzero(row >= 0)[0]:
+            syndrome ^= np.roll(bits[column * zc : (column + 1) * zc], -int(row[column]))
+        if syndrome.any():
+            return False
+    return True
+
+
 def ldpc_encode(block_bits, params):
     """Code block of K' bits to the 50 Zc circular buffer bits, -1 for filler."""
     zc = params["zc"]
@@ -121,20 +140,17 @@ def ldpc_encode(block_bits, params):
     message = np.full(k, -1, dtype=int)
     message[: len(block_bits)] = block_bits
 
-    if k > 640:
-        codeword = py3gpp.nrLDPCEncode(message.reshape(-1, 1).astype(float), 2)[:, 0].astype(int)
-    else:
-        # nrLDPCEncode in py3gpp 0.6.0 derives the set index from K = 10 Zc
-        # instead of from Zc, so for Zc up to 64 it uses the wrong shift set.
-        # Encode with py3gpp's own table and encoder at the set holding Zc.
-        clean = np.where(message < 0, 0, message)
-        base = _load_basegraph(params["set_index"], 2)
-        full = _encode_thangaraj(base, zc, clean).astype(int)
-        full[: k][message < 0] = -1
-        codeword = full[2 * zc :]
+    # nrLDPCEncode in py3gpp 0.6.0 derives the set index from K = 10 Zc
+    # instead of from Zc, so for Zc up to 64 it uses the wrong shift set, and
+    # it is slow. Encode with py3gpp's own table and encoder at the set
+    # holding Zc, for every size.
+    clean = np.where(message < 0, 0, message)
+    full = _encode_thangaraj(base_graph(params["set_index"]), zc, clean).astype(int)
+    full[:k][message < 0] = -1
+    codeword = full[2 * zc :]
 
     check = np.concatenate([np.where(message < 0, 0, message)[: 2 * zc], np.where(codeword < 0, 0, codeword)])
-    if not _check_cw(_load_basegraph(params["set_index"], 2), zc, check):
+    if not parity_ok(base_graph(params["set_index"]), zc, check.astype(int)):
         raise RuntimeError("encoder output fails the parity check")
     return codeword
 

@@ -18,6 +18,7 @@
 #define PI               3.14159265358979323846
 #define SPS              2
 #define HALF_WINDOW      16
+#define DETECT_SCALE     256.0
 #define CRC_BITS         16
 #define QM_MAX           4
 #define POINTS_MAX       16
@@ -271,6 +272,7 @@ int rbd_model_rx_burst(int twin, const int *samples, int count, int nominal, int
   cplx_t diff[PREAMBLE_SYMBOLS];
   cplx_t z[PREAMBLE_SYMBOLS];
   cplx_t best_corr = cx(0, 0);
+  cplx_t hyp_corr[2 * HALF_WINDOW + 1];
   code_t code;
   int fixed = (twin == RBD_MODEL_FIXED);
   int qm;
@@ -317,21 +319,28 @@ int rbd_model_rx_burst(int twin, const int *samples, int count, int nominal, int
   for (h = -HALF_WINDOW; h <= HALF_WINDOW; h++) {
     cplx_t corr = cx(0, 0);
     int start = nominal + h;
-    double power;
-    if (previous_end >= 0 && start < previous_end - 1) continue;
     for (k = 1; k < PREAMBLE_SYMBOLS; k++) {
       cplx_t product = cmul(sample_at(start + SPS * k), cconj(sample_at(start + SPS * (k - 1))));
       corr = cadd(corr, cmul(product, cconj(diff[k])));
     }
-    power = cabs2(corr);
-    if (power > best_power) {
-      best_power = power;
-      best_h = h;
-      best_corr = corr;
+    hyp_corr[h + HALF_WINDOW] = corr;
+  }
+
+  /* Best eligible pair of adjacent hypotheses */
+  for (h = -HALF_WINDOW; h < HALF_WINDOW; h++) {
+    double first = cabs2(hyp_corr[h + HALF_WINDOW]);
+    double second = cabs2(hyp_corr[h + HALF_WINDOW + 1]);
+    if (previous_end >= 0 && nominal + h < previous_end - 1) continue;
+    if (first + second > best_power) {
+      best_power = first + second;
+      best_h = (second > first) ? h + 1 : h;
+      best_corr = cadd(hyp_corr[h + HALF_WINDOW], hyp_corr[h + HALF_WINDOW + 1]);
     }
   }
-  /* Normalized so that noise alone gives a mean of one */
-  ratio = best_power / ((PREAMBLE_SYMBOLS - 1) * (double)noise_power * (double)noise_power);
+
+  /* The detector rounds each product by 2^8 and compares against
+     eta * (16 * noise / 2^8)^2, so the ratio is taken against 2^8 noise^2. */
+  ratio = best_power < 0 ? 0 : best_power / (DETECT_SCALE * (double)noise_power * (double)noise_power);
   metrics[RBD_METRIC_DETECT] = ratio;
   metrics[RBD_METRIC_HYPOTHESIS] = best_h;
   if (ratio <= detect_factor / 16.0) return 0;

@@ -67,7 +67,7 @@ int rbd_model_ldpc_decode_double(int zc, int k_prime, int e, int rows, int iter_
 #define RBD_METRIC_PHASE     2 /* radians at the preamble centre */
 #define RBD_METRIC_ESN0      3 /* dB, from the preamble */
 #define RBD_METRIC_AMPLITUDE 4 /* symbol amplitude, LSB */
-#define RBD_METRIC_DETECT    5 /* detection ratio against the noise */
+#define RBD_METRIC_DETECT    5 /* best pair power over 2^8 noise^2, units of eta */
 #define RBD_METRIC_HYPOTHESIS 6 /* detected start, half symbols */
 #define RBD_METRICS          8
 
@@ -75,9 +75,9 @@ int rbd_model_ldpc_decode_double(int zc, int k_prime, int e, int rows, int iter_
 
 /* Runs one burst through the chain. samples are packed like s_axis_tdata
  * (I in bits 11:0, Q in bits 23:12) and sample `nominal` is the nominal
- * start. Hypotheses starting more than one sample before previous_end (the
- * detected end of the carrier's previous burst, negative for none) are
- * excluded. noise_power is the mean |x|^2 of idle samples in LSB^2, and
+ * start. Pairs whose first hypothesis starts more than one sample before
+ * previous_end (the detected end of the carrier's previous burst, negative
+ * for none) are excluded. noise_power is the mean |x|^2 of idle samples in LSB^2, and
  * detect_factor is UQ4.4. payload gets payload_bytes bytes. */
 int rbd_model_rx_burst(int twin, const int *samples, int count, int nominal, int previous_end,
                        int data_symbols,
