@@ -800,6 +800,11 @@ ones, a write to a read-only register and a write of a value out of range comple
      - RO
      - 0
      - Uncorrectable memory errors and ownership violations, saturating
+   * - 0x088
+     - ERRLOG_CLEAR
+     - WO
+     - 0
+     - Bit 0 written as one empties the error log, reads as zero
    * - 0x100 to 0x17C
      - ERRLOG
      - RO
@@ -857,8 +862,15 @@ the following table.
 12.3 Error log and statistics
 -----------------------------
 
-The error log holds the first 16 memory errors, corrected and uncorrectable, since reset. Later
-errors are counted in ERRLOG_COUNT. The fields of an entry are given in the following table.
+The error log holds the first 16 memory errors, corrected and uncorrectable, since reset or the
+last clear. It takes an error from every memory in every clock, so no memory waits for it, and the
+errors of one clock are entered in memory code order. An error that finds the log full is counted
+in ERRLOG_COUNT bits 31:16. CORRECTED and UNCORRECTED count every error that reaches the log,
+whether it is held or not.
+
+Writing one to ERRLOG_CLEAR bit 0 empties the log and zeroes both fields of ERRLOG_COUNT.
+CORRECTED and UNCORRECTED are cleared only by reset. The fields of an entry are given in the
+following table.
 
 .. list-table::
    :header-rows: 1
@@ -930,5 +942,8 @@ table.
        framer is never followed by a kill, so a started packet always completes.
    * - Status FIFO pop and a new report in the same clock
      - Both happen. The level is unchanged.
+   * - Error log clear and new errors in the same clock
+     - Errors that reach the log in the first clock of the clear's access phase are kept. The log
+       is emptied and they are held from entry 0, so ERRLOG_COUNT reads their number.
    * - Region release and grant in the same clock
      - The released region is free for a grant from the next clock.

@@ -41,6 +41,7 @@
 #define RBD_REG_CORRECTED          0x007Cu
 #define RBD_REG_ERRLOG_COUNT       0x0080u
 #define RBD_REG_UNCORRECTED        0x0084u
+#define RBD_REG_ERRLOG_CLEAR       0x0088u
 #define RBD_REG_ERRLOG_BASE        0x0100u
 #define RBD_REG_STATS_BASE         0x0400u
 #define RBD_PLAN_SHADOW_BASE       0x4000u
@@ -146,6 +147,7 @@
 #define RBD_ERRLOG_HELD_MASK       0x0000001Fu
 #define RBD_ERRLOG_MISSED_SHIFT    16u
 #define RBD_ERRLOG_MISSED_MASK     0xFFFF0000u
+#define RBD_ERRLOG_CLEAR           (1u << 0)  /* write 1 to empty the log, reads as zero */
 
 #define RBD_ELW0_ADDRESS_SHIFT     0u
 #define RBD_ELW0_ADDRESS_MASK      0x0000FFFFu

@@ -555,6 +555,7 @@ package rbd_pkg;
   // ==========================================================================
 
   localparam logic [15:0] REG_UNCORRECTED = 16'h0084;
+  localparam logic [15:0] REG_ERRLOG_CLEAR = 16'h0088;
   localparam logic [15:0] REG_ERRLOG_LAST = 16'h017C;
   localparam logic [15:0] REG_STATS_LAST = 16'h05FC;
   localparam logic [15:0] PLAN_SHADOW_LAST = 16'h5FFC;
@@ -586,6 +587,9 @@ package rbd_pkg;
   // REG_ERRLOG_COUNT
   localparam int ERRLOG_HELD_LSB = 0;  // 5 bits, entries held
   localparam int ERRLOG_MISSED_LSB = 16;  // 16 bits, saturating
+
+  // REG_ERRLOG_CLEAR
+  localparam int ERRLOG_CLEAR_BIT = 0;  // write 1, reads as zero
 
   // Error log entry n: word 0 at REG_ERRLOG_BASE + 8n, word 1 at + 4
   localparam int ERRLOG_ENTRIES = 16;

@@ -65,7 +65,6 @@ module rbd_apb_regs
   // ==========================================================================
 
   localparam int WORD_W = 32;
-  localparam int MEM_INDEX_W = (MEM_PORTS > 1) ? $clog2(MEM_PORTS) : 1;
   localparam int LOG_INDEX_W = $clog2(ERRLOG_ENTRIES);
   localparam int LOG_HELD_W = LOG_INDEX_W + 1;
   localparam int LOG_MISSED_W = 16;
@@ -259,6 +258,7 @@ module rbd_apb_regs
         local_data[ERRLOG_MISSED_LSB+:LOG_MISSED_W] = log_missed;
         local_write_error                           = 1'b1;
       end
+      REG_ERRLOG_CLEAR:  local_data = '0;
       default: begin
         local_hit         = in_errlog;
         local_write_error = 1'b1;
@@ -393,27 +393,84 @@ module rbd_apb_regs
   // Error log
   // ==========================================================================
 
-  logic       [  MEM_PORTS-1:0] mem_grant;
-  logic       [MEM_INDEX_W-1:0] mem_index;
-  logic                         events_open;
-  logic                         event_fire;
-  mem_event_t                   event_taken;
+  localparam int FIRED_W = $clog2(MEM_PORTS + 1);
+  localparam int POSITION_W = LOG_HELD_W + 1;
 
-  rbd_rr_arbiter #(
-      .N(MEM_PORTS)
-  ) u_event_arbiter (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .request    (mem_event_valid & {MEM_PORTS{events_open}}),
-      .advance    (event_fire),
-      .grant      (mem_grant),
-      .grant_index(mem_index)
-  );
+  // Every port is taken in every clock, so a unit's event queue drains at its
+  // own push rate and never fills behind another memory's errors. Events of
+  // one clock go into the log in port order.
+  logic                            events_open;
+  logic                            log_clear;
+  logic       [     MEM_PORTS-1:0] event_fire;
+  logic       [    POSITION_W-1:0] event_position      [     MEM_PORTS];
+  logic       [       FIRED_W-1:0] fired_count;
+  logic       [       FIRED_W-1:0] fired_uncorrectable;
+  logic       [       FIRED_W-1:0] fired_corrected;
+  logic       [    LOG_HELD_W-1:0] held_base;
+  logic       [    POSITION_W-1:0] log_room;
+  logic       [    POSITION_W-1:0] stored_count;
+  logic       [       FIRED_W-1:0] missed_count;
+  logic       [ERRLOG_ENTRIES-1:0] entry_write;
+  mem_event_t                      entry_data          [ERRLOG_ENTRIES];
 
-  assign mem_event_ready = mem_grant;
-  assign event_fire      = mem_grant != '0;
-  assign event_taken     = mem_event[mem_index];
+  function automatic logic [LOG_MISSED_W-1:0] missed_add(logic [LOG_MISSED_W-1:0] value,
+                                                         logic [FIRED_W-1:0] step);
+    logic [LOG_MISSED_W:0] sum;
+    sum = {1'b0, value} + (LOG_MISSED_W + 1)'(step);
+    return sum[LOG_MISSED_W] ? '1 : sum[LOG_MISSED_W-1:0];
+  endfunction
 
+  function automatic logic [WORD_W-1:0] count_add(logic [WORD_W-1:0] value,
+                                                  logic [FIRED_W-1:0] step);
+    logic [WORD_W:0] sum;
+    sum = {1'b0, value} + (WORD_W + 1)'(step);
+    return sum[WORD_W] ? '1 : sum[WORD_W-1:0];
+  endfunction
+
+  assign mem_event_ready = {MEM_PORTS{events_open}};
+  assign event_fire      = mem_event_valid & mem_event_ready;
+  assign log_clear       = local_write && paddr == REG_ERRLOG_CLEAR && pwdata[ERRLOG_CLEAR_BIT];
+  assign held_base       = log_clear ? '0 : log_held;
+
+  // Ranks and counts
+  always_comb begin
+    fired_count = '0;
+    fired_uncorrectable = '0;
+    for (int port = 0; port < MEM_PORTS; port++) begin
+      event_position[port] = POSITION_W'(held_base) + POSITION_W'(fired_count);
+      if (event_fire[port]) begin
+        fired_count = fired_count + 1'b1;
+        if (mem_event[port].uncorrectable) fired_uncorrectable = fired_uncorrectable + 1'b1;
+      end
+    end
+    fired_corrected = fired_count - fired_uncorrectable;
+  end
+
+  assign log_room = POSITION_W'(LOG_FULL) - POSITION_W'(held_base);
+  assign stored_count = (POSITION_W'(fired_count) < log_room) ? POSITION_W'(fired_count) : log_room;
+  assign missed_count = fired_count - FIRED_W'(stored_count);
+
+  // Entry writes
+  always_comb begin
+    for (int entry = 0; entry < ERRLOG_ENTRIES; entry++) begin
+      entry_write[entry] = 1'b0;
+      entry_data[entry]  = mem_event[0];
+      for (int port = 0; port < MEM_PORTS; port++) begin
+        if (event_fire[port] && event_position[port] == POSITION_W'(unsigned'(entry))) begin
+          entry_write[entry] = 1'b1;
+          entry_data[entry]  = mem_event[port];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int entry = 0; entry < ERRLOG_ENTRIES; entry++) begin
+      if (entry_write[entry]) log_entry[entry] <= entry_data[entry];
+    end
+  end
+
+  // Held count and counters
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       events_open       <= 1'b0;
@@ -423,20 +480,11 @@ module rbd_apb_regs
       uncorrected_count <= '0;
     end else begin
       events_open <= 1'b1;
-      if (event_fire) begin
-        if (log_held != LOG_FULL) log_held <= log_held + 1'b1;
-        else if (log_missed != '1) log_missed <= log_missed + 1'b1;
-        if (event_taken.uncorrectable) begin
-          if (uncorrected_count != '1) uncorrected_count <= uncorrected_count + 1'b1;
-        end else if (corrected_count != '1) begin
-          corrected_count <= corrected_count + 1'b1;
-        end
-      end
+      log_held    <= held_base + LOG_HELD_W'(stored_count);
+      log_missed  <= missed_add(log_clear ? '0 : log_missed, missed_count);
+      corrected_count   <= count_add(corrected_count, fired_corrected);
+      uncorrected_count <= count_add(uncorrected_count, fired_uncorrectable);
     end
-  end
-
-  always_ff @(posedge clk) begin
-    if (event_fire && log_held != LOG_FULL) log_entry[log_held[LOG_INDEX_W-1:0]] <= event_taken;
   end
 
   // ==========================================================================
@@ -450,8 +498,8 @@ module rbd_apb_regs
     irq_set                      = '0;
     irq_set[IRQ_STATUS_THRESH]   = status_threshold != '0 && status_level >= status_threshold;
     irq_set[IRQ_STATUS_OVERFLOW] = status_overflow;
-    irq_set[IRQ_ERRLOG]          = event_fire && log_held != LOG_FULL;
-    irq_set[IRQ_UNCORRECTABLE]   = event_fire && event_taken.uncorrectable;
+    irq_set[IRQ_ERRLOG]          = stored_count != '0;
+    irq_set[IRQ_UNCORRECTABLE]   = fired_uncorrectable != '0;
     irq_set[IRQ_SWAP_DONE]       = swap_done;
     irq_set[IRQ_INPUT_ERROR]     = input_error;
   end
@@ -482,7 +530,7 @@ module rbd_apb_regs
   assert property (@(posedge clk) disable iff (!rst_n) plan_stall |=> plan_req_valid);
   assert property (@(posedge clk) disable iff (!rst_n) plan_stall |=> $stable(plan_req));
   assert property (@(posedge clk) disable iff (!rst_n) log_held <= LOG_FULL);
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(mem_event_ready));
+  assert property (@(posedge clk) disable iff (!rst_n) stored_count <= log_room);
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(pready));
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(pslverr));
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(irq));

@@ -309,8 +309,9 @@ module tb_apb_regs;
   // Memory error sources
   // ==========================================================================
 
-  rbd_mem_event_t sent_events [    $];
-  int             event_budget[PORTS];
+  rbd_mem_event_t             sent_events  [    $];
+  int                         event_budget [PORTS];
+  logic           [PORTS-1:0] inject_mask;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -321,11 +322,10 @@ module tb_apb_regs;
           sent_events.push_back(mem_event[port]);
           mem_event_valid[port] <= 1'b0;
         end
-        if ((!mem_event_valid[port] || mem_event_ready[port]) && event_budget[port] > 0 &&
-            $urandom_range(
-                0, 3
-            ) == 0) begin
-          event_budget[port]--;
+        if ((!mem_event_valid[port] || mem_event_ready[port]) &&
+            (inject_mask[port] || (event_budget[port] > 0 && $urandom_range(0, 3) == 0))) begin
+          if (inject_mask[port]) inject_mask[port] = 1'b0;
+          else event_budget[port]--;
           mem_event_valid[port]         <= 1'b1;
           mem_event[port].mem           <= rbd_mem_e'(port);
           mem_event[port].uncorrectable <= $urandom_range(0, 3) == 0;
@@ -381,6 +381,8 @@ module tb_apb_regs;
       write_expect(ro_regs[index], 32'hFFFF_FFFF, 1'b1);
       read_expect(ro_regs[index], expected_ro(ro_regs[index]), 1'b0);
     end
+    read_expect(REG_ERRLOG_CLEAR, '0, 1'b0);
+    write_expect(REG_ERRLOG_CLEAR, 32'hFFFF_FFFE, 1'b0);
     write_expect(REG_STATUS_DATA0, 32'h1, 1'b1);
     write_expect(REG_STATUS_DATA3, 32'h1, 1'b1);
     write_expect(REG_STATS_BASE, 32'h1, 1'b1);
@@ -395,7 +397,7 @@ module tb_apb_regs;
     write_expect(REG_PLAN_COUNT, 32'h0001_0005, 1'b1);
     read_expect(REG_PLAN_COUNT, 32'd512, 1'b0);
     read_expect(16'h0034, '0, 1'b1);
-    read_expect(16'h0088, '0, 1'b1);
+    read_expect(16'h008C, '0, 1'b1);
     read_expect(16'h0200, '0, 1'b1);
     read_expect(16'h3FFC, '0, 1'b1);
     read_expect(16'h8000, '0, 1'b1);
@@ -569,6 +571,119 @@ module tb_apb_regs;
   endtask
 
   // ==========================================================================
+  // Error log clear
+  // ==========================================================================
+
+  // Compare the log with every event taken since the last clear
+  task automatic check_log_contents(int corrected_before, int uncorrected_before);
+    int             held;
+    int             corrected;
+    int             uncorrected;
+    rbd_mem_event_t entry;
+    held = (sent_events.size() < 16) ? sent_events.size() : 16;
+    read_expect(REG_ERRLOG_COUNT, 32'(held | ((sent_events.size() - held) << 16)), 1'b0);
+    for (int index = 0; index < 16; index++) begin
+      entry = (index < held) ? sent_events[index] : '0;
+      read_expect(REG_ERRLOG_BASE + 16'(8 * index), (index < held) ? {
+                  4'h0, entry.uncorrectable, entry.mem, entry.syndrome, entry.address} : '0,
+                  1'b0);
+      read_expect(REG_ERRLOG_BASE + 16'(8 * index + 4),
+                  (index < held) ? 32'({entry.tag.gen, 2'b00, entry.tag.ctx}) : '0, 1'b0);
+    end
+    corrected   = corrected_before;
+    uncorrected = uncorrected_before;
+    foreach (sent_events[index]) begin
+      if (sent_events[index].uncorrectable) uncorrected++;
+      else corrected++;
+    end
+    read_expect(REG_CORRECTED, 32'(corrected), 1'b0);
+    read_expect(REG_UNCORRECTED, 32'(uncorrected), 1'b0);
+  endtask
+
+  // Events offered on the given ports for exactly one clock
+  task automatic inject_events(logic [PORTS-1:0] ports);
+    @(negedge clk);
+    inject_mask = ports;
+    repeat (2) @(posedge clk);
+    @(negedge clk);
+    if (inject_mask != '0 || mem_event_valid != '0) fail("injected events not taken");
+  endtask
+
+  // The clear lands in the access clock, so events offered from the setup
+  // clock are taken in the clock of the clear
+  task automatic clear_with_events(logic [PORTS-1:0] ports);
+    @(negedge clk);
+    psel        <= 1'b1;
+    penable     <= 1'b0;
+    pwrite      <= 1'b1;
+    paddr       <= REG_ERRLOG_CLEAR;
+    pwdata      <= 32'h1;
+    pstrb       <= 4'hF;
+    inject_mask = ports;
+    @(negedge clk);
+    penable <= 1'b1;
+    sent_events.delete();
+    do @(posedge clk); while (!pready);
+    if (pslverr) fail("error log clear refused");
+    @(negedge clk);
+    psel    <= 1'b0;
+    penable <= 1'b0;
+  endtask
+
+  function automatic int count_uncorrectable();
+    int total = 0;
+    foreach (sent_events[index]) if (sent_events[index].uncorrectable) total++;
+    return total;
+  endfunction
+
+  task automatic check_error_log_clear();
+    int corrected;
+    int uncorrected;
+    uncorrected = count_uncorrectable();
+    corrected   = sent_events.size() - uncorrected;
+
+    // Plain clear of a full log keeps the totals
+    write_expect(REG_IRQ_STATUS, 32'h3F, 1'b0);
+    write_expect(REG_ERRLOG_CLEAR, 32'h0, 1'b0);
+    check_log_contents(0, 0);
+    write_expect(REG_ERRLOG_CLEAR, 32'h1, 1'b0);
+    sent_events.delete();
+    check_log_contents(corrected, uncorrected);
+    read_expect(REG_IRQ_STATUS, 32'h0, 1'b0);
+
+    // First events after the clear fill the log from entry 0, in port order
+    inject_events(5'b10110);
+    check_log_contents(corrected, uncorrected);
+    read_expect(REG_IRQ_STATUS, 32'(4 | (count_uncorrectable() > 0 ? 8 : 0)), 1'b0);
+
+    // Errors in the clock of the clear are kept as the first entries
+    uncorrected += count_uncorrectable();
+    corrected += sent_events.size() - count_uncorrectable();
+    write_expect(REG_IRQ_STATUS, 32'h3F, 1'b0);
+    clear_with_events(5'b01001);
+    if (sent_events.size() != 2) fail("events in the clock of the clear not taken");
+    check_log_contents(corrected, uncorrected);
+    read_expect(REG_IRQ_STATUS, 32'(4 | (count_uncorrectable() > 0 ? 8 : 0)), 1'b0);
+
+    // Five events in one clock against two free entries
+    inject_events(5'b11111);
+    inject_events(5'b11111);
+    inject_events(5'b00011);
+    check_log_contents(corrected, uncorrected);
+    inject_events(5'b11111);
+    check_log_contents(corrected, uncorrected);
+    read_expect(REG_ERRLOG_COUNT, 32'(16 | (3 << 16)), 1'b0);
+
+    // A clear with nothing arriving empties the log and its overflow count
+    uncorrected += count_uncorrectable();
+    corrected += sent_events.size() - count_uncorrectable();
+    clear_with_events('0);
+    check_log_contents(corrected, uncorrected);
+    read_expect(REG_ERRLOG_COUNT, 32'h0, 1'b0);
+    write_expect(REG_IRQ_STATUS, 32'h3F, 1'b0);
+  endtask
+
+  // ==========================================================================
   // Sequence
   // ==========================================================================
 
@@ -642,6 +757,7 @@ module tb_apb_regs;
     input_error       = 1'b0;
     swap_requests     = 0;
     for (int port = 0; port < PORTS; port++) event_budget[port] = 0;
+    inject_mask = '0;
 
     reset_with_sweep(1'b1);
     check_reset_values();
@@ -668,6 +784,7 @@ module tb_apb_regs;
     sent_events.delete();
     check_reset_values();
     check_error_log();
+    check_error_log_clear();
 
     $display("checks done, %0d swap requests", swap_requests);
     if (errors == 0) $display("TEST PASSED");
