@@ -103,11 +103,17 @@ module rbd_ram_1p #(
       assign macro_addr = addr[MACRO_ADDR_W-1:0];
       assign row        = addr[ADDR_W-1:MACRO_ADDR_W];
     end else begin : g_one_row
-      assign macro_addr = MACRO_ADDR_W'(addr);
-      assign row        = '0;
+      always_comb begin
+        macro_addr             = '0;
+        macro_addr[ADDR_W-1:0] = addr;
+      end
+      assign row = '0;
     end
 
-    assign padded_wdata = PADDED_W'(wdata);
+    always_comb begin
+      padded_wdata            = '0;
+      padded_wdata[WIDTH-1:0] = wdata;
+    end
 
     for (genvar r = 0; r < ROWS; r++) begin : g_row
       for (genvar c = 0; c < COLUMNS; c++) begin : g_column
@@ -116,7 +122,7 @@ module rbd_ram_1p #(
             .WIDTH(MACRO_WIDTH)
         ) tile (
             .clk  (clk),
-            .en   (en && row == ROW_W'(r)),
+            .en   (en && row == ROW_W'(unsigned'(r))),
             .we   (we),
             .addr (macro_addr),
             .wdata(padded_wdata[c*MACRO_WIDTH+:MACRO_WIDTH]),
@@ -130,7 +136,7 @@ module rbd_ram_1p #(
       if (en && !we) read_row <= row;
     end
 
-    assign rdata = WIDTH'(row_rdata[read_row]);
+    assign rdata = row_rdata[read_row][WIDTH-1:0];
 
   end else begin : g_flops
 
@@ -155,9 +161,18 @@ module rbd_ram_1p #(
 `ifndef SYNTHESIS
   localparam int unsigned DEPTH_LIMIT = unsigned'(DEPTH);
 
-  assert property (@(posedge clk) en |-> 32'(addr) < DEPTH_LIMIT);
-  assert property (@(posedge clk) !$isunknown(en));
-  assert property (@(posedge clk) en |-> !$isunknown({we, addr}));
+  // The wrapper has no reset, so the checks start after the first clock, by
+  // which time a reset held from time zero has cleared the caller's random
+  // start-up state. A defaulted rst_n port is not used because Verilator
+  // 5.052 lets the default override the connected signal's initial value.
+  /* verilator lint_off PROCASSINIT */
+  bit checks_on = 1'b0;
+  always @(posedge clk) checks_on <= 1'b1;
+  /* verilator lint_on PROCASSINIT */
+
+  assert property (@(posedge clk) disable iff (!checks_on) en |-> 32'(addr) < DEPTH_LIMIT);
+  assert property (@(posedge clk) disable iff (!checks_on) !$isunknown(en));
+  assert property (@(posedge clk) disable iff (!checks_on) en |-> !$isunknown({we, addr}));
 `endif
 
 endmodule

@@ -130,13 +130,20 @@ module rbd_ram_2p #(
       assign write_row        = pending_addr[ADDR_W-1:MACRO_ADDR_W];
       assign read_row         = rd_addr[ADDR_W-1:MACRO_ADDR_W];
     end else begin : g_one_row
-      assign write_macro_addr = MACRO_ADDR_W'(pending_addr);
-      assign read_macro_addr  = MACRO_ADDR_W'(rd_addr);
-      assign write_row        = '0;
-      assign read_row         = '0;
+      always_comb begin
+        write_macro_addr             = '0;
+        read_macro_addr              = '0;
+        write_macro_addr[ADDR_W-1:0] = pending_addr;
+        read_macro_addr[ADDR_W-1:0]  = rd_addr;
+      end
+      assign write_row = '0;
+      assign read_row  = '0;
     end
 
-    assign padded_data = PADDED_W'(pending_data);
+    always_comb begin
+      padded_data            = '0;
+      padded_data[WIDTH-1:0] = pending_data;
+    end
 
     for (genvar r = 0; r < ROWS; r++) begin : g_row
       for (genvar c = 0; c < COLUMNS; c++) begin : g_column
@@ -145,10 +152,10 @@ module rbd_ram_2p #(
             .WIDTH(MACRO_WIDTH)
         ) tile (
             .clk    (clk),
-            .wr_en  (pending_write && write_row == ROW_W'(r)),
+            .wr_en  (pending_write && write_row == ROW_W'(unsigned'(r))),
             .wr_addr(write_macro_addr),
             .wr_data(padded_data[c*MACRO_WIDTH+:MACRO_WIDTH]),
-            .rd_en  (rd_en && read_row == ROW_W'(r)),
+            .rd_en  (rd_en && read_row == ROW_W'(unsigned'(r))),
             .rd_addr(read_macro_addr),
             .rd_data(row_data[r][c*MACRO_WIDTH+:MACRO_WIDTH])
         );
@@ -159,7 +166,7 @@ module rbd_ram_2p #(
       if (rd_en) last_read_row <= read_row;
     end
 
-    assign rd_data = bypass ? bypass_data : WIDTH'(row_data[last_read_row]);
+    assign rd_data = bypass ? bypass_data : row_data[last_read_row][WIDTH-1:0];
 
   end else begin : g_flops
 
@@ -184,11 +191,20 @@ module rbd_ram_2p #(
 `ifndef SYNTHESIS
   localparam int unsigned DEPTH_LIMIT = unsigned'(DEPTH);
 
-  assert property (@(posedge clk) wr_en |-> 32'(wr_addr) < DEPTH_LIMIT);
-  assert property (@(posedge clk) rd_en |-> 32'(rd_addr) < DEPTH_LIMIT);
-  assert property (@(posedge clk) !$isunknown({wr_en, rd_en}));
-  assert property (@(posedge clk) wr_en |-> !$isunknown(wr_addr));
-  assert property (@(posedge clk) rd_en |-> !$isunknown(rd_addr));
+  // The wrapper has no reset, so the checks start after the first clock, by
+  // which time a reset held from time zero has cleared the caller's random
+  // start-up state. A defaulted rst_n port is not used because Verilator
+  // 5.052 lets the default override the connected signal's initial value.
+  /* verilator lint_off PROCASSINIT */
+  bit checks_on = 1'b0;
+  always @(posedge clk) checks_on <= 1'b1;
+  /* verilator lint_on PROCASSINIT */
+
+  assert property (@(posedge clk) disable iff (!checks_on) wr_en |-> 32'(wr_addr) < DEPTH_LIMIT);
+  assert property (@(posedge clk) disable iff (!checks_on) rd_en |-> 32'(rd_addr) < DEPTH_LIMIT);
+  assert property (@(posedge clk) disable iff (!checks_on) !$isunknown({wr_en, rd_en}));
+  assert property (@(posedge clk) disable iff (!checks_on) wr_en |-> !$isunknown(wr_addr));
+  assert property (@(posedge clk) disable iff (!checks_on) rd_en |-> !$isunknown(rd_addr));
 `endif
 
 endmodule

@@ -90,6 +90,13 @@ module tb_ram;
       checking = 1'b0;
       window   = 0;
 
+      // Out-of-range start-up state up to the first clock, which the
+      // wrapper must not check
+      if (k == 0) begin
+        en   = 1'b1;
+        addr = '1;
+      end
+
       // Sweep every word first, as the units do after reset
       for (int a = 0; a < DEPTH; a++) begin
         @(negedge clk);
@@ -175,9 +182,14 @@ module tb_ram;
       checking       = 1'b0;
       collisions     = 0;
       window         = 0;
+      if (k == 0) begin
+        rd_en   = 1'b1;
+        rd_addr = '1;
+      end
 
       for (int a = 0; a < DEPTH; a++) begin
         @(negedge clk);
+        rd_en    = 1'b0;
         wr_en    = 1'b1;
         wr_addr  = ADDR_W'(a);
         wr_data  = random_word();
