@@ -60,6 +60,8 @@ TARGET_FALSE = 0.001
 PLAN_ENTRIES = 512
 SIM_TEST = "accuracy_top"
 BOOTSTRAP_DRAWS = 400
+FIT_LOW = 0.001
+FIT_HIGH = 0.25
 CODEWORD_POOL = 64
 
 # Outcome codes
@@ -342,6 +344,7 @@ def full_load_scenario(esn0_db, slots, seed):
 
 def build_simulator(build):
     """Builds the accuracy testbench once, with the flags of scripts/sim.sh."""
+    os.makedirs(build, exist_ok=True)
     obj = os.path.join(build, "obj")
     test = os.path.join(ROOT, "dv", "long", SIM_TEST)
     command = ["verilator", "--binary", "-j", "4", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
@@ -418,7 +421,12 @@ def run_cases(build, cases, processes):
 
 
 def fit_point(rows, target=TARGET_PER):
-    """Es/N0 at the target error rate from a logistic fit of the counts."""
+    """Es/N0 at the target error rate from a logistic fit of the counts.
+    Only points within a decade or so of the target are fitted, because the
+    waterfall flattens away from it."""
+    near = [r for r in rows if FIT_LOW <= r[1] / r[2] <= FIT_HIGH]
+    if len({r[0] for r in near}) >= 2:
+        rows = near
     x = np.array([r[0] for r in rows], dtype=float)
     errors = np.array([r[1] for r in rows], dtype=float)
     trials = np.array([r[2] for r in rows], dtype=float)
@@ -435,15 +443,12 @@ def fit_point(rows, target=TARGET_PER):
 
 
 def fit_with_interval(rows, seed):
-    """Fitted point and its 95% interval by parametric bootstrap."""
-    point, theta = fit_point(rows)
+    """Fitted point and its 95% interval, by resampling the counts."""
+    point, _ = fit_point(rows)
     rng = np.random.default_rng(seed)
-    x = np.array([r[0] for r in rows], dtype=float)
-    centre = float(np.mean(x))
-    p = expit(theta[0] + theta[1] * (x - centre))
     draws = []
     for _ in range(BOOTSTRAP_DRAWS):
-        counts = rng.binomial([r[2] for r in rows], p)
+        counts = rng.binomial([r[2] for r in rows], [max(r[1], 0.5) / r[2] for r in rows])
         value, _ = fit_point([(r[0], c, r[2]) for r, c in zip(rows, counts)])
         if np.isfinite(value):
             draws.append(value)
