@@ -653,7 +653,11 @@ Measurements that a burst did not reach are zero.
 The APB4 slave has a 16-bit byte address and 32-bit registers. Reads and writes take at least
 three clocks. An access to an unmapped or unaligned address, a write with ``pstrb`` other than all
 ones, a write to a read-only register and a write of a value out of range complete with
-``pslverr`` and change nothing. The registers are listed in the following table.
+``pslverr`` and change nothing. Only WATCHDOG, PLAN_COUNT and STATUS_THRESH have a range, and each
+compares the whole 32-bit value with it. In every other writable register, bits outside the
+register's fields are ignored by a write and read as zero. The status bits of PLAN_CTRL (bits 1 to
+3) are read-only within a writable register, so a write to them is accepted and ignored. The
+registers are listed in the following table.
 
 .. list-table::
    :header-rows: 1
@@ -703,7 +707,8 @@ ones, a write to a read-only register and a write of a value out of range comple
      - ITER_MAX
      - RW
      - 20
-     - Maximum decoder iterations
+     - Maximum decoder iterations, 0 to 63. With 0 a burst leaves the job queue as not converged
+       (iteration maximum) without decoding
    * - 0x020
      - ITER_BUDGET
      - RW
@@ -759,7 +764,7 @@ ones, a write to a read-only register and a write of a value out of range comple
      - STATUS_THRESH
      - RW
      - 1
-     - Status FIFO level that raises the threshold interrupt, 0 disables it
+     - Status FIFO level that raises the threshold interrupt, 0 to 64, 0 disables it
    * - 0x05C
      - STATUS_LEVEL
      - RO
@@ -830,8 +835,9 @@ ones, a write to a read-only register and a write of a value out of range comple
 ---------------
 
 ``irq`` is high while any enabled status bit is set. A status bit is set by its event and cleared
-by writing one to it. An event in the clock of the clear keeps its bit set. The bits are given in
-the following table.
+by writing one to it. An event in the clock of the clear keeps its bit set. The status threshold
+event is present in every clock in which the level is at or above STATUS_THRESH, so its bit cannot
+be cleared until the level falls below the threshold. The bits are given in the following table.
 
 .. list-table::
    :header-rows: 1

@@ -137,6 +137,7 @@
 #define RBD_IRQ_ALL                0x0000003Fu
 
 #define RBD_STATUS_THRESH_MASK     0x0000007Fu
+#define RBD_STATUS_THRESH_MAX      64u
 #define RBD_STATUS_LEVEL_MASK      0x0000007Fu
 
 /* ============================================================================

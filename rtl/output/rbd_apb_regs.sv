@@ -73,6 +73,7 @@ module rbd_apb_regs
 
   localparam logic [WORD_W-1:0] WATCHDOG_LIMIT = WATCHDOG_MAX;
   localparam logic [THRESH_W-1:0] THRESH_RESET = THRESH_W'(1);
+  localparam logic [WORD_W-1:0] THRESH_LIMIT = CFG.STATUS_DEPTH;
 
   localparam logic [LOG_HELD_W-1:0] LOG_FULL = LOG_HELD_W'(ERRLOG_ENTRIES);
   localparam logic [15:0] PLAN_BANK_MASK = PLAN_ACTIVE_BASE ^ PLAN_SHADOW_BASE;
@@ -195,23 +196,23 @@ module rbd_apb_regs
         local_data[CTRL_ENABLE_BIT] = settings.enable;
         local_data[CTRL_SCRUB_BIT]  = settings.scrub_enable;
       end
-      REG_CARRIER_EN:    local_data = WORD_W'(settings.carrier_enable);
-      REG_DETECT:        local_data = WORD_W'(settings.detect_factor);
+      REG_CARRIER_EN:   local_data = WORD_W'(settings.carrier_enable);
+      REG_DETECT:       local_data = WORD_W'(settings.detect_factor);
       REG_WATCHDOG: begin
         local_data        = WORD_W'(settings.watchdog);
         local_write_error = pwdata > WATCHDOG_LIMIT;
       end
-      REG_STALL:         local_data = WORD_W'(settings.stall_timeout);
-      REG_DEADLINE:      local_data = WORD_W'(settings.decode_deadline);
-      REG_ITER_MAX:      local_data = WORD_W'(settings.max_iterations);
-      REG_ITER_BUDGET:   local_data = WORD_W'(settings.iteration_budget);
-      REG_ITER_SHARE:    local_data = WORD_W'(settings.carrier_share);
-      REG_NORM:          local_data = WORD_W'(settings.norm_factor);
+      REG_STALL:        local_data = WORD_W'(settings.stall_timeout);
+      REG_DEADLINE:     local_data = WORD_W'(settings.decode_deadline);
+      REG_ITER_MAX:     local_data = WORD_W'(settings.max_iterations);
+      REG_ITER_BUDGET:  local_data = WORD_W'(settings.iteration_budget);
+      REG_ITER_SHARE:   local_data = WORD_W'(settings.carrier_share);
+      REG_NORM:         local_data = WORD_W'(settings.norm_factor);
       REG_LOOP: begin
         local_data[LOOP_KP_LSB+:SHIFT_W] = settings.loop_kp_shift;
         local_data[LOOP_KI_LSB+:SHIFT_W] = settings.loop_ki_shift;
       end
-      REG_NOISE:         local_data = WORD_W'(settings.noise_shift);
+      REG_NOISE:        local_data = WORD_W'(settings.noise_shift);
       REG_PLAN_CTRL: begin
         local_data[PLAN_SWAP_BIT]     = swap_pending;
         local_data[PLAN_PENDING_BIT]  = swap_pending;
@@ -226,9 +227,12 @@ module rbd_apb_regs
         local_data[COUNT_W-1:0] = active_count;
         local_write_error       = 1'b1;
       end
-      REG_IRQ_STATUS:    local_data[IRQ_W-1:0] = irq_status;
-      REG_IRQ_ENABLE:    local_data[IRQ_W-1:0] = irq_enable;
-      REG_STATUS_THRESH: local_data[THRESH_W-1:0] = status_threshold;
+      REG_IRQ_STATUS:   local_data[IRQ_W-1:0] = irq_status;
+      REG_IRQ_ENABLE:   local_data[IRQ_W-1:0] = irq_enable;
+      REG_STATUS_THRESH: begin
+        local_data[THRESH_W-1:0] = status_threshold;
+        local_write_error        = pwdata > THRESH_LIMIT;
+      end
       REG_STATUS_LEVEL: begin
         local_data[LEVEL_W-1:0] = status_level;
         local_write_error       = 1'b1;
@@ -258,7 +262,7 @@ module rbd_apb_regs
         local_data[ERRLOG_MISSED_LSB+:LOG_MISSED_W] = log_missed;
         local_write_error                           = 1'b1;
       end
-      REG_ERRLOG_CLEAR:  local_data = '0;
+      REG_ERRLOG_CLEAR: local_data = '0;
       default: begin
         local_hit         = in_errlog;
         local_write_error = 1'b1;
