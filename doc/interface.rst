@@ -779,17 +779,17 @@ registers are listed in the following table.
      - STREAM_LOST
      - RO
      - 0
-     - Status words dropped from the output stream
+     - Status words dropped from the output stream, saturating
    * - 0x074
      - STATUS_LOST
      - RO
      - 0
-     - Reports lost to a full status FIFO
+     - Reports lost to a full status FIFO, saturating
    * - 0x078
      - SAMPLES_DROPPED
      - RO
      - 0
-     - Samples dropped because their carrier was disabled
+     - Samples dropped because their carrier was disabled, saturating
    * - 0x07C
      - CORRECTED
      - RO
@@ -819,7 +819,7 @@ registers are listed in the following table.
      - STATS
      - RO
      - 0
-     - Outcome count of carrier c and outcome o at 0x400 + 32c + 4o
+     - Outcome count of carrier c and outcome o at 0x400 + 32c + 4o, saturating
    * - 0x4000 to 0x5FFC
      - PLAN_SHADOW
      - RW

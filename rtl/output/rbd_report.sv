@@ -377,7 +377,7 @@ module rbd_report
       count_valid   <= record_valid && int'(record_outcome) < NUM_OUTCOMES;
       count_carrier <= record_carrier;
       count_outcome <= record_outcome;
-      if (count_valid) begin
+      if (count_valid && stats[count_carrier][count_outcome] != '1) begin
         stats[count_carrier][count_outcome] <= stats[count_carrier][count_outcome] + 1'b1;
       end
 

@@ -294,7 +294,9 @@ module tb_report;
         pending_record  = make_record(commit);
         pending_status  = make_status(commit, pending_record);
         pending_decoded = commit.outcome == OUT_DECODED;
-        stats_model[commit.desc.carrier][commit.outcome]++;
+        if (stats_model[commit.desc.carrier][commit.outcome] != -1) begin
+          stats_model[commit.desc.carrier][commit.outcome]++;
+        end
         stats_time[commit.desc.carrier][commit.outcome] = cycles;
         if (commit.has_context) begin
           if (pending_decoded && model_noise_seen[commit.tag.ctx]) begin
@@ -495,6 +497,30 @@ module tb_report;
   endtask
 
   // Every statistics counter through the read port
+  // Traffic pauses so that no count is in flight while the counters are set
+  task automatic preload_stats(logic [31:0] value);
+    traffic_on = 1'b0;
+    repeat (10) @(posedge clk);
+    @(negedge clk);
+    for (int carrier = 0; carrier < CARRIERS; carrier++) begin
+      for (int outcome = 0; outcome < NUM_OUTCOMES; outcome++) begin
+        u_dut.stats[carrier][outcome] = value;
+        stats_model[carrier][outcome] = int'(value);
+      end
+    end
+    traffic_on = 1'b1;
+  endtask
+
+  function automatic int saturated_counters();
+    int total = 0;
+    for (int carrier = 0; carrier < CARRIERS; carrier++) begin
+      for (int outcome = 0; outcome < NUM_OUTCOMES; outcome++) begin
+        if (stats_model[carrier][outcome] == -1) total++;
+      end
+    end
+    return total;
+  endfunction
+
   task automatic check_stats();
     reads_on = 1'b0;
     repeat (3) @(posedge clk);
@@ -525,6 +551,9 @@ module tb_report;
     @(posedge clk);
     reset_traffic = 1'b0;
 
+    // Counters start a few counts short of saturation
+    preload_stats(32'hFFFF_FFF9);
+
     // Normal traffic
     repeat (3000) @(posedge clk);
 
@@ -553,6 +582,7 @@ module tb_report;
     $display("reads %0d, status words %0d, status lost %0d, stream lost %0d", reads_checked,
              stream_checked, status_lost_model, stream_lost_model);
     if (status_lost_model == 0 || stream_lost_model == 0) fail("overflow was not exercised");
+    if (saturated_counters() == 0) fail("no statistics counter saturated");
     if (errors == 0) $display("TEST PASSED");
     else $fatal(1, "TEST FAILED with %0d errors", errors);
     $finish;
