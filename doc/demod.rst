@@ -13,7 +13,7 @@ LLR beat per data symbol. All four units serve every context and keep per-contex
 in small flop tables indexed by context number.
 
 The modules are listed in the following table. The package rbd_phase_tracker_pkg holds the
-tracker's state words and burst geometry.
+tracker's state words and burst geometry, and rbd_timing_pkg the timing engine's state words.
 
 .. list-table::
    :header-rows: 1
@@ -22,8 +22,11 @@ tracker's state words and burst geometry.
    * - Module
      - Function
    * - rbd_timing
-     - Cubic Farrow interpolation, Gardner detector, proportional-integral loop, gain to
-       SYMBOL_RMS
+     - Job issue, ring reads, per-context state, gain to SYMBOL_RMS, symbol output
+   * - rbd_timing_farrow
+     - Cubic Farrow interpolation of the on-time and mid-point strobes
+   * - rbd_timing_loop
+     - Gardner detector, proportional-integral loop and next strobe
    * - rbd_symbuf
      - 32 regions of 256 symbols with SECDED, owner check, scrubbing and sweep
    * - rbd_phase_tracker
@@ -89,22 +92,24 @@ symbol region when it accepts the estimate, a few clocks ahead of the first symb
 ================
 
 The on-time strobe of symbol k starts at ``start_sample + start_frac / 256`` and the mid-point
-strobe lies one sample earlier. Both are cubic Lagrange interpolants of four ring samples,
-evaluated in Farrow form by three Horner steps. The Gardner error is
+strobe lies one sample earlier. Both are cubic Lagrange interpolants of four ring samples in Farrow
+form. The fraction's square and cube are formed beside the coefficients, and the three products are
+summed and rounded once, so the polynomial takes one pipeline stage. The Gardner error is
 Re{y*(k - 1/2) (y(k) - y(k - 1))}, positive when the strobes are late, and the next strobe is
 placed two samples on, less the loop output. The error is first divided by 16, so that the reset
 values of the loop register give a stable loop in noise. The loop output is the scaled error
 shifted right by ``ctrl.loop_kp_shift`` plus an integrator fed by the scaled error shifted by
-``ctrl.loop_ki_shift``, and it
-is limited to half a sample. A shift of 15 turns its path off, so the strobes then follow the
-feedforward estimate exactly.
+``ctrl.loop_ki_shift``, and it is limited to half a sample. A shift of 15 turns its path off, so
+the strobes then follow the feedforward estimate exactly.
 
-The gain is 512 x 16 / ``desc.amplitude``, formed once per burst from rbd_reciprocal. A job
-handles one symbol of one context and may read one ring word, which it requests only when the
-carrier's ``sample_count`` covers the whole word. The engine issues one job per clock over all
-contexts, and a context waits for its previous job, which takes ten clocks. A ring response
-with status overrun or ECC ends the context with a claim (late with ring overrun, or memory error
-with ring ECC).
+The gain is 512 x 16 / ``desc.amplitude``, formed once per burst from rbd_reciprocal. A job handles
+one symbol of one context and may read one ring word, which it requests only when the carrier's
+``sample_count`` covers the samples the burst will take from it. That is the whole word except for
+the last words of a burst, so a burst whose carrier stops in the middle of a word still ends. The
+engine issues one job per clock over all contexts, and a context waits for its previous job, which
+writes its loop state seven clocks after issue, so one context is served every eight clocks. A ring
+response with status overrun or ECC ends the context with a claim (late with ring overrun, or
+memory error with ring ECC).
 
 4. Symbol buffer
 ================

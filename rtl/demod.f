@@ -7,4 +7,7 @@ rtl/demod/rbd_phase_tracker_cursor.sv
 rtl/demod/rbd_phase_tracker_step.sv
 rtl/demod/rbd_phase_tracker_cordic.sv
 rtl/demod/rbd_phase_tracker.sv
+rtl/demod/rbd_timing_pkg.sv
+rtl/demod/rbd_timing_farrow.sv
+rtl/demod/rbd_timing_loop.sv
 rtl/demod/rbd_timing.sv

@@ -43,3 +43,6 @@ lint_off -rule UNUSEDSIGNAL -file "*/rbd_top.sv" -match "*slot_index*"
 
 // The decoder package's sizes are seen by every unit top that the file list reads
 lint_off -rule UNUSEDPARAM -file "*/rbd_ldpc_pkg.sv"
+
+// The timing engine package is compiled into every build and only the engine uses its constants
+lint_off -rule UNUSEDPARAM -file "*/rbd_timing_pkg.sv"

@@ -1,9 +1,6 @@
-// ============================================================================
-// rbd_timing.sv : Farrow interpolation and Gardner timing recovery
-// ============================================================================
-
 module rbd_timing
   import rbd_pkg::*;
+  import rbd_timing_pkg::*;
 #(
     parameter rbd_cfg_t CFG   = RBD_CFG_DEFAULT,
     parameter type      est_t = rbd_pkg::rbd_est_t
@@ -46,42 +43,17 @@ module rbd_timing
   localparam int CONTEXTS = int'(CFG.NUM_CONTEXTS);
   localparam int CTX_BITS = $clog2(CONTEXTS);
   localparam int REGION_SYMBOLS = int'(CFG.SYMBUF_SYMBOLS);
-  localparam int WORD_W = SCOUNT_W - 2;
-  localparam int POS_FRAC = 16;
-  localparam int MU_W = 12;
-  localparam int COEF_W = SAMPLE_W + 5;
-  localparam int Y6_W = SAMPLE_W + 7;
-  localparam int ERROR_W = 2 * SAMPLE_W + 3;
-  localparam int LOOP_W = 24;
   localparam int OUT_DEPTH = 8;
   localparam int CLAIM_DEPTH = 4;
   localparam int GAIN_DEPTH = 8;
   localparam int WINDOW = 2 * RING_WORD_SAMPLES;
-  localparam int TAPS = 5;
 
-  // The raw Gardner error is in LSB squared of the 512 RMS symbols. It is
-  // scaled down by 16 so that the register's default shifts give a narrow
-  // loop, because at the raw scale the loop noise alone costs several dB at
-  // an Es/N0 of 6 dB.
-  localparam int ERROR_SHIFT = 4;
-
-  // Two samples per symbol, and 2^16 / 6 for the Farrow scale of six
-  localparam logic [POS_FRAC+1:0] SYMBOL_STEP = (POS_FRAC + 2)'(2) << POS_FRAC;
+  // 2^16 / 6 for the Farrow scale of six
   localparam logic [15:0] SIXTH_Q16 = 16'd10923;
-  localparam logic [3:0] SHIFT_OFF = 4'd15;
-  localparam logic signed [LOOP_W-1:0] LOOP_ZERO = '0;
-  localparam logic signed [LOOP_W-1:0] STEP_LIMIT = LOOP_W'(1) <<< (POS_FRAC - 1);
   localparam logic [$clog2(OUT_DEPTH+1)-1:0] OUT_LIMIT = ($clog2(OUT_DEPTH + 1))'(OUT_DEPTH);
 
   localparam logic [SCOUNT_W-1:0] WORD_SAMPLES = RING_WORD_SAMPLES;
-  localparam logic [SCOUNT_W-1:0] BASE_BACK = 2;
   localparam logic [SCOUNT_W-1:0] WINDOW_SPAN = WINDOW;
-
-  typedef logic signed [SAMPLE_W-1:0] sample_t;
-  typedef logic signed [COEF_W-1:0] coef_t;
-  typedef logic signed [Y6_W-1:0] y6_t;
-  typedef logic [WORD_W-1:0] word_t;
-  typedef logic [SYMLEN_W-1:0] count_t;
 
   // ==========================================================================
   // Per-context tables in flops
@@ -106,6 +78,7 @@ module rbd_timing
   count_t                   ctx_produced       [CONTEXTS];
   count_t                   ctx_freed          [CONTEXTS];
   word_t                    ctx_next_word      [CONTEXTS];
+  logic     [          2:0] ctx_next_fill      [CONTEXTS];
 
   // ==========================================================================
   // Gain from the expected amplitude
@@ -189,14 +162,15 @@ module rbd_timing
 
   assign credit_ok = out_reserved < OUT_LIMIT;
 
-  // A word may be read once the ring holds all four of its samples
+  // A word may be read once the ring holds the samples the burst will take
+  // from it, which is all four except near the burst end
   for (genvar c = 0; c < CONTEXTS; c++) begin : g_request
     logic                word_ready;
     logic                room;
     logic [SCOUNT_W-1:0] word_end;
     logic [SCOUNT_W-1:0] margin;
 
-    assign word_end = {ctx_next_word[c], 2'b00} + WORD_SAMPLES;
+    assign word_end = {ctx_next_word[c], 2'b00} + SCOUNT_W'(ctx_next_fill[c]);
     assign margin = sample_count[ctx_carrier[c]] - word_end;
     assign word_ready = !margin[SCOUNT_W-1] && tim_ring_req_ready;
     assign room       = region_valid[c] && credit_ok &&
@@ -236,23 +210,6 @@ module rbd_timing
   // ==========================================================================
   // Per-context state in RAM
   // ==========================================================================
-
-  // The sample window is rewritten when its word arrives; the loop state
-  // when the symbol's timing error is known
-  typedef struct packed {
-    word_t                       first_word;
-    logic [1:0]                  loaded;
-    logic [1:0][RING_WORD_W-1:0] words;
-  } window_t;
-
-  typedef struct packed {
-    logic [SCOUNT_W-1:0]      position;
-    logic [POS_FRAC-1:0]      fraction;
-    logic signed [LOOP_W-1:0] integrator;
-    sample_t                  prev_i;
-    sample_t                  prev_q;
-    count_t                   count;
-  } loop_t;
 
   localparam int WINDOW_W = $bits(window_t);
   localparam int LOOP_STATE_W = $bits(loop_t);
@@ -330,22 +287,16 @@ module rbd_timing
   end
 
   // ==========================================================================
-  // Stage F0: ring word, window and Farrow coefficients
+  // Stage F: ring word into the window
   // ==========================================================================
 
-  typedef struct packed {
-    logic [CTX_BITS-1:0] ctx;
-    rbd_tag_t            tag;
-    logic                symbol;
-    loop_t               loop;
-  } side_t;
-
-  logic             f_valid;
-  side_t            f_side;
-  logic             f_fetch;
-  window_t          f_base;
-  logic             f_status_error;
-  rbd_ring_status_e f_status;
+  logic                   f_valid;
+  side_t                  f_side;
+  logic                   f_fetch;
+  window_t                f_base;
+  logic                   f_status_error;
+  rbd_ring_status_e       f_status;
+  logic             [2:0] f_first;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) f_valid <= 1'b0;
@@ -353,7 +304,6 @@ module rbd_timing
   end
 
   always_ff @(posedge clk) begin
-    f_side.ctx    <= s_ctx;
     f_side.tag    <= s_tag;
     f_side.symbol <= s_window.loaded == 2'd2;
     f_side.loop   <= s_loop;
@@ -385,119 +335,36 @@ module rbd_timing
     end
   end
 
-  assign f_ctx          = f_side.ctx;
+  assign f_ctx          = f_side.tag.ctx;
   assign f_window_write = f_valid && f_fetch && !f_status_error;
-
-  // Five samples m-2 .. m+2 around the on-time base sample m
-  sample_t f_tap_i[TAPS];
-  sample_t f_tap_q[TAPS];
-
-  always_comb begin
-    logic [2:0] first;
-    first = 3'(f_side.loop.position - {f_window.first_word, 2'b00} - BASE_BACK);
-    for (int k = 0; k < TAPS; k++) begin
-      logic [     2:0] index;
-      logic [IQ_W-1:0] iq;
-      index      = first + 3'(unsigned'(k));
-      iq         = f_window.words[index[2]][IQ_W*int'(index[1:0])+:IQ_W];
-      f_tap_i[k] = sample_t'(iq[SAMPLE_W-1:0]);
-      f_tap_q[k] = sample_t'(iq[IQ_W-1:SAMPLE_W]);
-    end
-  end
-
-  // Cubic Lagrange in Farrow form, all coefficients times six
-  typedef struct packed {
-    coef_t c0;
-    coef_t c1;
-    coef_t c2;
-    coef_t c3;
-  } farrow_t;
-
-  function automatic farrow_t farrow(sample_t early, sample_t base, sample_t next, sample_t late);
-    farrow_t f;
-    coef_t   b;
-    coef_t   x0;
-    coef_t   x1;
-    coef_t   x2;
-    b    = coef_t'(early);
-    x0   = coef_t'(base);
-    x1   = coef_t'(next);
-    x2   = coef_t'(late);
-    f.c0 = 6 * x0;
-    f.c1 = -2 * b - 3 * x0 + 6 * x1 - x2;
-    f.c2 = 3 * b - 6 * x0 + 3 * x1;
-    f.c3 = -b + 3 * x0 - 3 * x1 + x2;
-    return f;
-  endfunction
+  assign f_first        = 3'(f_side.loop.position - {f_window.first_word, 2'b00} - BASE_BACK);
 
   // ==========================================================================
-  // Stages F1 to F3: Horner steps in the fraction
-  // ==========================================================================
-
-  localparam int CHAINS = 4;  // on-time I and Q, mid-point I and Q
-
-  logic                 h_valid[3];
-  side_t                h_side [3];
-  farrow_t              h_coef [3] [CHAINS];
-  y6_t                  h_acc  [3] [CHAINS];
-  logic signed [MU_W:0] h_mu   [3];
-
-  function automatic y6_t horner(y6_t acc, logic signed [MU_W:0] mu, coef_t add);
-    logic signed [Y6_W+MU_W:0] product;
-    product = (Y6_W + MU_W + 1)'(acc) * (Y6_W + MU_W + 1)'(mu);
-    return y6_t'(product >>> MU_W) + y6_t'(add);
-  endfunction
-
-  farrow_t f_coef[CHAINS];
-
-  assign f_coef[0] = farrow(f_tap_i[1], f_tap_i[2], f_tap_i[3], f_tap_i[4]);
-  assign f_coef[1] = farrow(f_tap_q[1], f_tap_q[2], f_tap_q[3], f_tap_q[4]);
-  assign f_coef[2] = farrow(f_tap_i[0], f_tap_i[1], f_tap_i[2], f_tap_i[3]);
-  assign f_coef[3] = farrow(f_tap_q[0], f_tap_q[1], f_tap_q[2], f_tap_q[3]);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int n = 0; n < 3; n++) h_valid[n] <= 1'b0;
-    end else begin
-      h_valid[0] <= f_valid && !f_status_error;
-      h_valid[1] <= h_valid[0];
-      h_valid[2] <= h_valid[1];
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    h_side[0] <= f_side;
-    h_mu[0]   <= $signed({1'b0, f_side.loop.fraction[POS_FRAC-1-:MU_W]});
-    h_coef[0] <= f_coef;
-    for (int k = 0; k < CHAINS; k++) h_acc[0][k] <= y6_t'(f_coef[k].c3);
-    for (int n = 1; n < 3; n++) begin
-      h_side[n] <= h_side[n-1];
-      h_mu[n]   <= h_mu[n-1];
-      h_coef[n] <= h_coef[n-1];
-    end
-    for (int k = 0; k < CHAINS; k++) begin
-      h_acc[1][k] <= horner(h_acc[0][k], h_mu[0], h_coef[0][k].c2);
-      h_acc[2][k] <= horner(h_acc[1][k], h_mu[1], h_coef[1][k].c1);
-    end
-  end
-
-  // ==========================================================================
-  // Stage G0: last Horner step and gain
+  // Farrow interpolator
   // ==========================================================================
 
   logic  y_valid;
   side_t y_side;
   y6_t   y_six   [CHAINS];
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) y_valid <= 1'b0;
-    else y_valid <= h_valid[2];
-  end
+  rbd_timing_farrow #(
+      .side_t(side_t)
+  ) u_farrow (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (f_valid && !f_status_error),
+      .in_side  (f_side),
+      .in_words (f_window.words),
+      .in_first (f_first),
+      .in_mu    (f_side.loop.fraction[POS_FRAC-1-:MU_W]),
+      .out_valid(y_valid),
+      .out_side (y_side),
+      .out_six  (y_six)
+  );
 
-  always_ff @(posedge clk) begin
-    y_side <= h_side[2];
-    for (int k = 0; k < CHAINS; k++) y_six[k] <= horner(h_acc[2][k], h_mu[2], h_coef[2][k].c0);
-  end
+  // ==========================================================================
+  // Stage Z: gain
+  // ==========================================================================
 
   function automatic sample_t scale(y6_t value, logic [15:0] gain, logic [4:0] shift);
     logic signed [Y6_W+16:0] product;
@@ -526,8 +393,8 @@ module rbd_timing
   always_ff @(posedge clk) begin
     logic [15:0] gain;
     logic [ 4:0] shift;
-    gain  = ctx_gain[y_side.ctx];
-    shift = ctx_shift[y_side.ctx];
+    gain  = ctx_gain[y_side.tag.ctx];
+    shift = ctx_shift[y_side.tag.ctx];
     z_side  <= y_side;
     z_on_i  <= scale(y_six[0], gain, shift);
     z_on_q  <= scale(y_six[1], gain, shift);
@@ -546,7 +413,7 @@ module rbd_timing
   always_comb begin
     out_in        = '0;
     out_in.tag    = z_side.tag;
-    out_in.region = ctx_region[z_side.ctx];
+    out_in.region = ctx_region[z_side.tag.ctx];
     out_in.index  = z_side.loop.count;
     out_in.data   = {z_on_q, z_on_i};
   end
@@ -586,81 +453,39 @@ module rbd_timing
   end
 
   // ==========================================================================
-  // Stage G1: Gardner timing error
+  // Timing loop and state write-back
   // ==========================================================================
 
-  logic                      e_valid;
-  side_t                     e_side;
-  logic signed [ERROR_W-1:0] e_error;
-  sample_t                   e_on_i;
-  sample_t                   e_on_q;
+  logic e_valid;
+  rbd_tag_t e_tag;
+  loop_t e_loop;
 
-  // Positive when the strobes are late: Re{conj(mid) (y(k) - y(k-1))}
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) e_valid <= 1'b0;
-    else e_valid <= z_valid;
-  end
-
-  always_ff @(posedge clk) begin
-    logic signed [SAMPLE_W:0] step_i;
-    logic signed [SAMPLE_W:0] step_q;
-    step_i = (SAMPLE_W + 1)'(z_on_i) - (SAMPLE_W + 1)'(z_side.loop.prev_i);
-    step_q = (SAMPLE_W + 1)'(z_on_q) - (SAMPLE_W + 1)'(z_side.loop.prev_q);
-    e_side <= z_side;
-    e_on_i <= z_on_i;
-    e_on_q <= z_on_q;
-    if (z_side.symbol && z_side.loop.count != '0) begin
-      e_error <= (ERROR_W'(step_i * (SAMPLE_W + 1)'(z_mid_i)) +
-          ERROR_W'(step_q * (SAMPLE_W + 1)'(z_mid_q))) >>> ERROR_SHIFT;
-    end else begin
-      e_error <= '0;
-    end
-  end
-
-  // ==========================================================================
-  // Stage G2: loop filter and next strobe
-  // ==========================================================================
-
-  logic signed [           LOOP_W-1:0] loop_proportional;
-  logic signed [           LOOP_W-1:0] loop_integral;
-  logic signed [           LOOP_W-1:0] loop_step;
-  logic        [SCOUNT_W+POS_FRAC-1:0] strobe;
-  logic        [SCOUNT_W+POS_FRAC-1:0] strobe_next;
-
-  // The largest shift turns its path off, which leaves the strobes on the
-  // feedforward estimate
-  assign loop_proportional = ctrl.loop_kp_shift == SHIFT_OFF ? LOOP_ZERO :
-      LOOP_W'(e_error >>> ctrl.loop_kp_shift);
-  assign loop_integral     = ctrl.loop_ki_shift == SHIFT_OFF ? e_side.loop.integrator :
-      e_side.loop.integrator + LOOP_W'(e_error >>> ctrl.loop_ki_shift);
-
-  always_comb begin
-    logic signed [LOOP_W-1:0] raw;
-    raw = loop_proportional + loop_integral;
-    if (raw > STEP_LIMIT) loop_step = STEP_LIMIT;
-    else if (raw < -STEP_LIMIT) loop_step = -STEP_LIMIT;
-    else loop_step = raw;
-  end
-
-  assign strobe = {e_side.loop.position, e_side.loop.fraction};
-  assign strobe_next = strobe + (SCOUNT_W + POS_FRAC)'(SYMBOL_STEP) -
-      unsigned'((SCOUNT_W + POS_FRAC)'(loop_step));
+  rbd_timing_loop #(
+      .side_t(side_t)
+  ) u_loop_filter (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .kp_shift (ctrl.loop_kp_shift),
+      .ki_shift (ctrl.loop_ki_shift),
+      .in_valid (z_valid),
+      .in_side  (z_side),
+      .in_on_i  (z_on_i),
+      .in_on_q  (z_on_q),
+      .in_mid_i (z_mid_i),
+      .in_mid_q (z_mid_q),
+      .out_valid(e_valid),
+      .out_tag  (e_tag),
+      .out_loop (e_loop)
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) g_write <= 1'b0;
-    else g_write <= e_valid && active[e_side.ctx] && ctx_tag[e_side.ctx] == e_side.tag;
+    else g_write <= e_valid && active[e_tag.ctx] && ctx_tag[e_tag.ctx] == e_tag;
   end
 
   always_ff @(posedge clk) begin
-    g_ctx  <= e_side.ctx;
-    g_loop <= e_side.loop;
-    if (e_side.symbol) begin
-      {g_loop.position, g_loop.fraction} <= strobe_next;
-      g_loop.integrator                  <= loop_integral;
-      g_loop.prev_i                      <= e_on_i;
-      g_loop.prev_q                      <= e_on_q;
-      g_loop.count                       <= e_side.loop.count + 1'b1;
-    end
+    g_ctx  <= e_tag.ctx;
+    g_loop <= e_loop;
   end
 
   // ==========================================================================
@@ -676,10 +501,27 @@ module rbd_timing
     return reach >= WINDOW_SPAN;
   endfunction
 
+  // Samples of the next word that the rest of the burst reads. The strobe
+  // moves at most 2.5 samples a symbol, so the last tap of the remaining
+  // symbols lies below the next base sample plus three per symbol.
+  function automatic logic [2:0] next_fill(logic [SCOUNT_W-1:0] position, count_t remaining,
+                                           word_t word);
+    logic [SCOUNT_W-1:0] reach;
+    reach = position + SCOUNT_W'({remaining, 1'b0}) + SCOUNT_W'(remaining) - {word, 2'b00};
+    if (reach[SCOUNT_W-1] || reach == '0) return 3'd1;
+    if (reach >= WORD_SAMPLES) return 3'(RING_WORD_SAMPLES);
+    return 3'(reach);
+  endfunction
+
   // The window word of a context is also kept beside the flags, so the next
   // fetch can be chosen when the loop state is written
   word_t       ctx_first_word[CONTEXTS];
   logic  [1:0] ctx_loaded    [CONTEXTS];
+
+  word_t       next_word;
+
+  assign next_word = ctx_loaded[g_ctx] == 2'd2 ? ctx_first_word[g_ctx] + word_t'(2) :
+      ctx_first_word[g_ctx] + word_t'(ctx_loaded[g_ctx]);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -706,11 +548,10 @@ module rbd_timing
       end
 
       // A ring error ends the context; its job still clears busy
-      if (e_valid && !(active[e_side.ctx] && ctx_tag[e_side.ctx] == e_side.tag))
-        busy[e_side.ctx] <= 1'b0;
+      if (e_valid && !(active[e_tag.ctx] && ctx_tag[e_tag.ctx] == e_tag)) busy[e_tag.ctx] <= 1'b0;
       if (f_valid && f_status_error) begin
-        active[f_side.ctx] <= 1'b0;
-        busy[f_side.ctx]   <= 1'b0;
+        active[f_side.tag.ctx] <= 1'b0;
+        busy[f_side.tag.ctx]   <= 1'b0;
       end
 
       if (recip_out_valid) gain_ready[gain_ctx] <= 1'b1;
@@ -747,6 +588,7 @@ module rbd_timing
       ctx_produced[est_ctx]   <= '0;
       ctx_freed[est_ctx]      <= '0;
       ctx_next_word[est_ctx]  <= word_t'((est.start_sample - BASE_BACK) >> 2);
+      ctx_next_fill[est_ctx]  <= 3'(RING_WORD_SAMPLES);
       ctx_first_word[est_ctx] <= word_t'((est.start_sample - BASE_BACK) >> 2);
       ctx_loaded[est_ctx]     <= '0;
     end
@@ -773,8 +615,10 @@ module rbd_timing
     end
 
     if (g_write) begin
-      ctx_next_word[g_ctx] <= ctx_loaded[g_ctx] == 2'd2 ? ctx_first_word[g_ctx] + word_t'(2) :
-          ctx_first_word[g_ctx] + word_t'(ctx_loaded[g_ctx]);
+      ctx_next_word[g_ctx] <= next_word;
+      ctx_next_fill[g_ctx] <= next_fill(
+          g_loop.position, ctx_length[g_ctx] - g_loop.count, next_word
+      );
     end
   end
 

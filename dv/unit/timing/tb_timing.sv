@@ -1,5 +1,5 @@
 // ============================================================================
-// tb_timing.sv : Farrow response, drift tracking and region stall
+// tb_timing.sv : Farrow, drift tracking, region stall and issue rate
 // ============================================================================
 
 module tb_timing;
@@ -19,6 +19,14 @@ module tb_timing;
   localparam real TRACK_TOLERANCE = 0.12 * 512.0;
   localparam int SETTLE = 150;  // symbols the loop may take to lock
   localparam int CARRIERS = RBD_CFG_DEFAULT.NUM_CARRIERS;
+  localparam int CONTEXTS = RBD_CFG_DEFAULT.NUM_CONTEXTS;
+  localparam real CONTEXT_INTERVAL = 8.0;  // clocks per symbol for one context
+  localparam int RATE_SYMBOLS = 250;
+  localparam int RATE_SKIP = 16;  // symbols left out while the window fills
+  localparam int PARALLEL = 8;
+
+  // Returned for samples the ring does not hold yet
+  localparam logic [SAMPLE_W-1:0] JUNK = 12'h7A5;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -119,6 +127,14 @@ module tb_timing;
   bit         overrun_mode = 1'b0;
   int         other_writes = 0;
   rbd_claim_t claims              [          $];
+  bit         full_speed = 1'b0;
+  bit         granting = 1'b0;
+  int         tag_written         [   CONTEXTS];
+  int         tag_skip_clock      [   CONTEXTS];
+  int         tag_last_clock      [   CONTEXTS];
+  bit         filled              [   CARRIERS];
+  bit         stop_at_end = 1'b0;
+  int         tail_samples;
 
   task automatic check(input bit condition, input string message);
     if (!condition) begin
@@ -163,11 +179,14 @@ module tb_timing;
     response = '0;
     if (tim_ring_req_valid && tim_ring_req_ready) begin
       response.tag = tim_ring_req.tag;
+      check(4 * int'(tim_ring_req.word) < int'(sample_count[tim_ring_req.carrier]),
+            "read of a word with no sample held");
       for (int n = 0; n < RING_WORD_SAMPLES; n++) begin
         int index;
         index = 4 * int'(tim_ring_req.word) + n;
-        check(index < int'(sample_count[tim_ring_req.carrier]), "read beyond the samples held");
-        if (index < samples) begin
+        if (index >= int'(sample_count[tim_ring_req.carrier])) begin
+          response.data[IQ_W*n+:IQ_W] = {JUNK, JUNK};
+        end else if (index < samples) begin
           response.data[IQ_W*n+:IQ_W] = {SAMPLE_W'(ring_q[index]), SAMPLE_W'(ring_i[index])};
         end
       end
@@ -184,10 +203,10 @@ module tb_timing;
   // ==========================================================================
 
   always @(negedge clk) begin
-    symbuf_wr_ready    <= ($urandom % 4) != 0;
-    tim_ring_req_ready <= ($urandom % 5) != 0;
+    symbuf_wr_ready    <= full_speed || ($urandom % 4) != 0;
+    tim_ring_req_ready <= full_speed || ($urandom % 5) != 0;
     claim_ready        <= 1'b1;
-    region_req_ready   <= ($urandom % 2) != 0;
+    region_req_ready   <= !granting && ($urandom % 2) != 0;
   end
 
   always @(posedge clk) begin
@@ -221,8 +240,13 @@ module tb_timing;
       claims.push_back(claim);
     end
     if (rst_n && symbuf_wr_valid && symbuf_wr_ready && !checking) begin
+      int ctx;
+      ctx = int'(symbuf_wr.tag.ctx);
       check(!(stop_armed && symbuf_wr.tag == stopped_tag), "write after the burst was ended");
       other_writes++;
+      if (int'(symbuf_wr.index) == RATE_SKIP) tag_skip_clock[ctx] = cycles;
+      tag_last_clock[ctx] = cycles;
+      tag_written[ctx]++;
     end
   end
 
@@ -241,9 +265,13 @@ module tb_timing;
   always @(posedge clk) begin
     region_grant_valid <= 1'b0;
     if (rst_n && region_req_valid && region_req_ready) begin
+      rbd_tag_t requested;
+      requested = region_req.tag;
+      granting  = 1'b1;
       repeat (4) @(posedge clk);
+      granting = 1'b0;
       region_grant_valid  <= 1'b1;
-      region_grant.tag    <= region_req.tag;
+      region_grant.tag    <= requested;
       region_grant.pool   <= POOL_SYMBOL;
       region_grant.region <= LREGION_W'(7);
     end
@@ -254,8 +282,10 @@ module tb_timing;
     for (int c = 0; c < CARRIERS; c++) begin
       if (!rst_n) begin
         sample_count[c] <= SCOUNT_W'(40);
+      end else if (filled[c]) begin
+        sample_count[c] <= SCOUNT_W'(samples);
       end else if (c == carrier && (cycles % SAMPLE_CLOCKS) == 0 &&
-                   int'(sample_count[c]) < samples) begin
+                   int'(sample_count[c]) < (stop_at_end ? tail_samples : samples)) begin
         sample_count[c] <= sample_count[c] + 1'b1;
       end
     end
@@ -336,6 +366,74 @@ module tb_timing;
     $display("ring overrun claimed, kill stopped the writes after %0d symbols", other_writes);
   endtask
 
+  // The carrier stops one sample after the last tap of the burst, in the
+  // middle of a ring word, and the burst must still end
+  task automatic run_tail_case();
+    int file;
+    file = $fopen({case_dir, "/cases.txt"}, "r");
+    void'($fscanf(file, "%s %d %d %d", case_name, symbols, samples, start_sample));
+    $fclose(file);
+    tail_samples = start_sample + 2 * symbols + 1;
+    check(tail_samples % RING_WORD_SAMPLES != 0, "tail case ends on a whole word");
+    stop_at_end = 1'b1;
+    file = $fopen({case_dir, "/cases.txt"}, "r");
+    run_case(file, 4);
+    $fclose(file);
+    stop_at_end = 1'b0;
+    $display("tail: carrier stopped after %0d samples", tail_samples);
+  endtask
+
+  // With every sample held and no back-pressure, one context shows the
+  // engine's own interval and eight contexts its aggregate rate
+  task automatic run_rate_cases();
+    int  first_ctx;
+    int  first_clock;
+    int  last_clock;
+    int  total;
+    real interval;
+    real aggregate;
+
+    stop_armed = 1'b0;
+    full_speed = 1'b1;
+    symbols    = RATE_SYMBOLS;
+    for (int n = 0; n < CONTEXTS; n++) tag_written[n] = 0;
+
+    carrier = 7;
+    filled[carrier] = 1'b1;
+    repeat (2) @(negedge clk);
+    send_estimate(10);
+    first_ctx = int'(case_tag.ctx);
+    wait (tag_written[first_ctx] >= RATE_SYMBOLS);
+    repeat (20) @(negedge clk);
+    check(tag_written[first_ctx] == RATE_SYMBOLS, "rate case symbol count");
+    interval = real'(tag_last_clock[first_ctx] - tag_skip_clock[first_ctx]) /
+        real'(RATE_SYMBOLS - 1 - RATE_SKIP);
+    $display("rate: %.2f clocks per symbol for one context", interval);
+    check(interval <= CONTEXT_INTERVAL, $sformatf(
+          "one context takes %.2f clocks per symbol", interval));
+
+    for (int n = 0; n < PARALLEL; n++) filled[8+n] = 1'b1;
+    repeat (2) @(negedge clk);
+    first_clock = cycles;
+    for (int n = 0; n < PARALLEL; n++) begin
+      carrier = 8 + n;
+      send_estimate(20 + n);
+    end
+    total = 0;
+    while (total < PARALLEL * RATE_SYMBOLS) begin
+      @(negedge clk);
+      total = 0;
+      for (int n = 0; n < PARALLEL; n++) total += tag_written[9+20+n];
+    end
+    last_clock = 0;
+    for (int n = 0; n < PARALLEL; n++) begin
+      if (tag_last_clock[9+20+n] > last_clock) last_clock = tag_last_clock[9+20+n];
+    end
+    aggregate = real'(total) / real'(last_clock - first_clock);
+    $display("rate: %.3f symbols per clock over %0d contexts", aggregate, PARALLEL);
+    full_speed = 1'b0;
+  endtask
+
   initial begin
     int file;
     void'($urandom(SEED));
@@ -366,7 +464,9 @@ module tb_timing;
     run_case(file, 0);
     run_case(file, 1);
     $fclose(file);
+    run_tail_case();
     run_stop_cases();
+    run_rate_cases();
 
     if (errors == 0) $display("TEST PASSED");
     else $fatal(1, "TEST FAILED with %0d errors", errors);

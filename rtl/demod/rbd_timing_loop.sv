@@ -1,0 +1,126 @@
+// ============================================================================
+// rbd_timing_loop.sv : Gardner detector and PI loop filter
+// ============================================================================
+
+module rbd_timing_loop
+  import rbd_pkg::*;
+  import rbd_timing_pkg::*;
+#(
+    parameter type side_t = rbd_timing_pkg::side_t
+) (
+    input  logic           clk,
+    input  logic           rst_n,
+    input  logic     [3:0] kp_shift,
+    input  logic     [3:0] ki_shift,
+    input  logic           in_valid,
+    input  side_t          in_side,
+    input  sample_t        in_on_i,
+    input  sample_t        in_on_q,
+    input  sample_t        in_mid_i,
+    input  sample_t        in_mid_q,
+    output logic           out_valid,
+    output rbd_tag_t       out_tag,
+    output loop_t          out_loop
+);
+
+  // ==========================================================================
+  // Constants
+  // ==========================================================================
+
+  // The raw Gardner error is in LSB squared of the 512 RMS symbols. It is
+  // scaled down by 16 so that the register's default shifts give a narrow
+  // loop, because at the raw scale the loop noise alone costs several dB at
+  // an Es/N0 of 6 dB.
+  localparam int ERROR_SHIFT = 4;
+  localparam int STROBE_W = SCOUNT_W + POS_FRAC;
+
+  // Two samples per symbol
+  localparam logic [STROBE_W-1:0] SYMBOL_STEP = STROBE_W'(2) << POS_FRAC;
+  localparam logic [3:0] SHIFT_OFF = 4'd15;
+  localparam logic signed [LOOP_W-1:0] LOOP_ZERO = '0;
+  localparam logic signed [LOOP_W-1:0] STEP_LIMIT = LOOP_W'(1) <<< (POS_FRAC - 1);
+
+  // ==========================================================================
+  // Stage D: timing error
+  // ==========================================================================
+
+  logic                      d_valid;
+  side_t                     d_side;
+  logic signed [ERROR_W-1:0] d_error;
+  sample_t                   d_on_i;
+  sample_t                   d_on_q;
+
+  // Positive when the strobes are late: Re{conj(mid) (y(k) - y(k-1))}
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) d_valid <= 1'b0;
+    else d_valid <= in_valid;
+  end
+
+  always_ff @(posedge clk) begin
+    logic signed [SAMPLE_W:0] step_i;
+    logic signed [SAMPLE_W:0] step_q;
+    step_i = (SAMPLE_W + 1)'(in_on_i) - (SAMPLE_W + 1)'(in_side.loop.prev_i);
+    step_q = (SAMPLE_W + 1)'(in_on_q) - (SAMPLE_W + 1)'(in_side.loop.prev_q);
+    d_side <= in_side;
+    d_on_i <= in_on_i;
+    d_on_q <= in_on_q;
+    if (in_side.symbol && in_side.loop.count != '0) begin
+      d_error <= (ERROR_W'(step_i * (SAMPLE_W + 1)'(in_mid_i)) +
+          ERROR_W'(step_q * (SAMPLE_W + 1)'(in_mid_q))) >>> ERROR_SHIFT;
+    end else begin
+      d_error <= '0;
+    end
+  end
+
+  // ==========================================================================
+  // Stage L: loop filter and next strobe
+  // ==========================================================================
+
+  logic signed [  LOOP_W-1:0] proportional;
+  logic signed [  LOOP_W-1:0] integral;
+  logic signed [  LOOP_W-1:0] step;
+  logic        [STROBE_W-1:0] strobe;
+  logic        [STROBE_W-1:0] strobe_next;
+
+  // The largest shift turns its path off, which leaves the strobes on the
+  // feedforward estimate
+  assign proportional = kp_shift == SHIFT_OFF ? LOOP_ZERO : LOOP_W'(d_error >>> kp_shift);
+  assign integral     = ki_shift == SHIFT_OFF ? d_side.loop.integrator :
+      d_side.loop.integrator + LOOP_W'(d_error >>> ki_shift);
+
+  always_comb begin
+    logic signed [LOOP_W-1:0] raw;
+    raw = proportional + integral;
+    if (raw > STEP_LIMIT) step = STEP_LIMIT;
+    else if (raw < -STEP_LIMIT) step = -STEP_LIMIT;
+    else step = raw;
+  end
+
+  assign strobe      = {d_side.loop.position, d_side.loop.fraction};
+  assign strobe_next = strobe + SYMBOL_STEP - unsigned'(STROBE_W'(step));
+
+  assign out_valid   = d_valid;
+  assign out_tag     = d_side.tag;
+
+  always_comb begin
+    out_loop = d_side.loop;
+    if (d_side.symbol) begin
+      {out_loop.position, out_loop.fraction} = strobe_next;
+      out_loop.integrator                    = integral;
+      out_loop.prev_i                        = d_on_i;
+      out_loop.prev_q                        = d_on_q;
+      out_loop.count                         = d_side.loop.count + 1'b1;
+    end
+  end
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  a_step_limited :
+  assert property (@(posedge clk) disable iff (!rst_n) d_valid |->
+      step <= STEP_LIMIT && step >= -STEP_LIMIT);
+`endif
+
+endmodule

@@ -1,0 +1,60 @@
+// ============================================================================
+// rbd_timing_pkg.sv : timing engine widths and per-context state
+// ============================================================================
+
+package rbd_timing_pkg;
+
+  import rbd_pkg::*;
+
+  // ==========================================================================
+  // Widths
+  // ==========================================================================
+
+  localparam int WORD_W = SCOUNT_W - 2;
+  localparam int POS_FRAC = 16;
+  localparam int MU_W = 12;
+  localparam int COEF_W = SAMPLE_W + 5;
+  localparam int Y6_W = SAMPLE_W + 7;
+  localparam int ERROR_W = 2 * SAMPLE_W + 3;
+  localparam int LOOP_W = 24;
+  localparam int TAPS = 5;
+  localparam int CHAINS = 4;  // on-time I and Q, mid-point I and Q
+
+  // The base sample sits this far into the tap window
+  localparam logic [SCOUNT_W-1:0] BASE_BACK = 2;
+
+  typedef logic signed [SAMPLE_W-1:0] sample_t;
+  typedef logic signed [COEF_W-1:0] coef_t;
+  typedef logic signed [Y6_W-1:0] y6_t;
+  typedef logic [WORD_W-1:0] word_t;
+  typedef logic [SYMLEN_W-1:0] count_t;
+
+  // ==========================================================================
+  // Per-context state
+  // ==========================================================================
+
+  // The sample window is rewritten when its word arrives, the loop state
+  // when the symbol's timing error is known
+  typedef struct packed {
+    word_t                       first_word;
+    logic [1:0]                  loaded;
+    logic [1:0][RING_WORD_W-1:0] words;
+  } window_t;
+
+  typedef struct packed {
+    logic [SCOUNT_W-1:0]      position;
+    logic [POS_FRAC-1:0]      fraction;
+    logic signed [LOOP_W-1:0] integrator;
+    sample_t                  prev_i;
+    sample_t                  prev_q;
+    count_t                   count;
+  } loop_t;
+
+  // Job fields that travel down the pipeline
+  typedef struct packed {
+    rbd_tag_t tag;
+    logic     symbol;
+    loop_t    loop;
+  } side_t;
+
+endpackage
