@@ -1,0 +1,52 @@
+// ============================================================================
+// tb_top_edge_offsets.sv : bursts at the corners of the search range
+// ============================================================================
+
+module tb_top_edge_offsets;
+
+  import rbd_pkg::*;
+  import rbd_env_pkg::*;
+
+  localparam int SLOTS = 4;
+  localparam int SLOT_CLOCKS = 22_400;
+  localparam int TAIL_CLOCKS = 30_000;
+  localparam int READY_PERCENT = 70;
+  localparam logic [15:0] CARRIERS = 16'h000F;
+
+  rbd_tb_top_env env ();
+
+  `include "rbd_recovery_tasks.svh"
+
+  initial begin
+    string case_dir;
+
+    if (!$value$plusargs("CASE_DIR=%s", case_dir)) $fatal(1, "CASE_DIR not given");
+    env.watchdog_clocks = SLOTS * SLOT_CLOCKS + 4 * TAIL_CLOCKS;
+    env.ready_percent   = READY_PERCENT;
+
+    // Bring-up and plan
+    env.reset_for(10);
+    env.wait_sweep();
+    env.configure(CARRIERS);
+    env.load_plan({case_dir, "/plan.txt"});
+
+    // Timing of +-8 symbols and frequency of +-5% in all four pairs
+    env.start(case_dir);
+    use_plan_slots();
+    env.wait_outcomes(SLOTS * SLOT_CLOCKS + TAIL_CLOCKS);
+    drain_reports();
+    print_outcomes();
+
+    foreach (env.sb.expected[i]) begin
+      env.sb.expect_outcome(i, OUT_DECODED);
+      if (env.model_outcome(i, MODEL_FIXED) != int'(OUT_DECODED))
+        env.sb.entry_error(i, "the model does not decode this burst");
+    end
+    check_statistics(CARRIERS);
+    report_latency();
+    env.sb.check_complete(1'b1);
+    env.finish();
+    $finish;
+  end
+
+endmodule
