@@ -165,9 +165,19 @@ following table.
 =========
 
 The detector loads one window in about 90 clocks and evaluates it while the next one loads. The
-estimator needs about 212 clocks per burst (measured in its testbench), which is the rate of the
-pair. When all 16 windows complete together, the last estimate is ready after about
-16 × 212 = 3,400 clocks, about 106 symbols at 3 Msym/s.
+estimator is a pipeline of four stages that each hold one burst: the window fetch, the frequency
+cascade, the timing taps and the fine timing with the results. A stage passes its burst on when
+the next stage is idle, and the sample window travels with it, so three windows of 131 samples
+are held in flops. The frequency and fine timing stages each have their own vectoring CORDIC.
+
+The timing taps stage is the longest, with 64 phasor rotations and the CORDIC latency, so the
+estimator accepts a new burst every 84 clocks and keeps up with the detector. One burst takes
+about 217 clocks from its hit to its estimate, so when all 16 windows complete together the last
+estimate follows the last detection by about 217 clocks.
+
+A kill marks the burst in whichever stage holds it. The fetch stops reading and releases the bank
+once the reads in flight have returned. In the later stages the burst finishes the stage's work
+and is then dropped, so no result of a killed burst leaves the estimator.
 
 6. Verification
 ===============
@@ -200,6 +210,10 @@ are given in the following table.
    * - Phase error variance at −0.5 dB
      - 1.58 × MCRB
      - 2 × MCRB
+   * - Estimator rate, 16 hits offered at once to a second estimator, estimates equal to the
+       main run
+     - 84.0 clocks per burst, last estimate 1,477 clocks after the first hit
+     - 90 clocks per burst
 
 The detector test also checks every decision against the floating-point model outside a band of
 ±10 % around the threshold. Estimates whose timing error exceeds one sample come from a misplaced

@@ -80,12 +80,17 @@ package rbd_detect_pkg;
   localparam int EST_FREQ_W = 24;
   localparam int LAGS = 3;
   localparam int TAPS = 5;
+  localparam int EST_CORDIC_W = 16;
+  localparam int EST_TIME_FRAC = 10;
+  localparam int EST_OFFSET_W = EST_TIME_FRAC + 5;
 
   typedef logic signed [SAMPLE_W-1:0] sample_t;
   typedef logic signed [ROT_W-1:0] rot_t;
   typedef logic signed [EST_ACC_W-1:0] est_acc_t;
   typedef logic signed [EST_FREQ_W-1:0] est_freq_t;
   typedef logic [6:0] sample_index_t;
+  typedef logic [EST_CORDIC_W:0] est_mag_t;
+  typedef logic signed [EST_OFFSET_W-1:0] est_offset_t;
 
   typedef struct packed {
     rot_t re;

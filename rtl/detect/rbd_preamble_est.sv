@@ -52,26 +52,11 @@ module rbd_preamble_est
   localparam int L = PREAMBLE_SYMBOLS;
   localparam int SPAN_SAMPLES = 2 * L + 3;
   localparam int LAST_STORE_WORD = WINDOW_WORDS - 1;
-  localparam int CORDIC_W = 16;
-  localparam int NORM_LIMIT = CORDIC_W - 3;
-  localparam int VECTORS = 1 + LAGS + TAPS;
   localparam logic [1:0] LAST_LAG = 2'(unsigned'(LAGS - 1));
-  localparam int VEC_INDEX_W = $clog2(VECTORS + 1);
-  localparam int Q_FRAC = 10;
+  localparam int FREQ_VECTORS = 1 + LAGS;
+  localparam int VEC_INDEX_W = 3;
+  localparam int Q_FRAC = EST_TIME_FRAC;
   localparam int FREQ_DROP = EST_FREQ_W - FREQ_W;
-  localparam int PRODUCT_Q_W = 2 * Q_FRAC + 4;
-  localparam int DELTA_W = Q_FRAC + 2;
-  localparam int MAG_W = CORDIC_W + 1;
-  localparam int REM_W = MAG_W + 4;
-
-  // Timing correction for the parabola through three correlation magnitudes
-  // on a raised-cosine main lobe, true = raw * (C1 - C3 * raw^2), Q.10
-  localparam int TIMING_C1 = 1184;
-  localparam int TIMING_C3 = 678;
-
-  // The unique word is removed without its common pi/4 rotation, which comes
-  // back out of the phase here, in turns
-  localparam logic [PHASE_W-1:0] UW_PHASE = PHASE_W'(unsigned'(1 << (PHASE_W - 3)));
 
   typedef logic signed [EST_ACC_W-1:0] acc_t;
   typedef est_freq_t freq_t;
@@ -82,47 +67,113 @@ module rbd_preamble_est
   endfunction
 
   // ==========================================================================
-  // Control
+  // Stage states
   // ==========================================================================
 
-  typedef enum logic [3:0] {
-    ES_IDLE,
-    ES_FETCH,
-    ES_FREQ,
-    ES_FREQ_ANGLES,
-    ES_CASCADE,
-    ES_ROTATE,
-    ES_TIME_VECTORS,
-    ES_DIVIDE,
-    ES_CORRECT,
-    ES_EMIT,
-    ES_METRIC,
-    ES_CLAIM,
-    ES_ABORT
-  } est_state_e;
+  // Four stages hold one burst each: the window fetch, the frequency
+  // cascade, the timing taps and the fine timing with the results. A stage
+  // hands its burst on when the next stage is idle, and the sample windows
+  // are copied along with it.
+  typedef enum logic [1:0] {
+    FETCH_IDLE,
+    FETCH_READ,
+    FETCH_CLAIM,
+    FETCH_FULL
+  } fetch_state_e;
 
-  est_state_e                   state;
-  hit_t                         job;
-  logic                         job_killed;
-  logic                         job_ecc;
-  logic                         bank_held;
-  logic                         kill_hit;
-  logic       [VEC_INDEX_W-1:0] vec_results;
-  logic       [            5:0] cordic_pending;
+  typedef enum logic [2:0] {
+    FREQ_IDLE,
+    FREQ_CORR,
+    FREQ_ANGLES,
+    FREQ_CASCADE,
+    FREQ_FULL
+  } freq_state_e;
 
-  assign hit_ready = state == ES_IDLE;
-  assign kill_hit  = kill_valid && state != ES_IDLE && same_tag(kill.tag, job.tag);
+  typedef enum logic [1:0] {
+    TAPS_IDLE,
+    TAPS_SETUP,
+    TAPS_RUN,
+    TAPS_FULL
+  } taps_state_e;
+
+  typedef enum logic [1:0] {
+    FINE_IDLE,
+    FINE_BUSY,
+    FINE_EMIT,
+    FINE_METRIC
+  } fine_state_e;
+
+  fetch_state_e fetch_state;
+  freq_state_e  freq_state;
+  taps_state_e  taps_state;
+  fine_state_e  fine_state;
+
+  hit_t         fetch_job;
+  hit_t         freq_job;
+  hit_t         taps_job;
+  hit_t         fine_job;
+  logic         fetch_killed;
+  logic         freq_killed;
+  logic         taps_killed;
+  logic         fine_killed;
+  logic         fetch_kill_now;
+  logic         freq_kill_now;
+  logic         taps_kill_now;
+  logic         fine_kill_now;
+
+  logic         hit_take;
+  logic         freq_take;
+  logic         taps_take;
+  logic         fine_take;
+
+  assign fetch_kill_now = kill_valid && same_tag(kill.tag, fetch_job.tag);
+  assign freq_kill_now  = kill_valid && same_tag(kill.tag, freq_job.tag);
+  assign taps_kill_now  = kill_valid && same_tag(kill.tag, taps_job.tag);
+  assign fine_kill_now  = kill_valid && same_tag(kill.tag, fine_job.tag);
+
+  assign hit_ready = fetch_state == FETCH_IDLE;
+  assign hit_take  = hit_valid && hit_ready;
+  assign freq_take = fetch_state == FETCH_FULL && freq_state == FREQ_IDLE;
+  assign taps_take = freq_state == FREQ_FULL && taps_state == TAPS_IDLE;
+  assign fine_take = taps_state == TAPS_FULL && fine_state == FINE_IDLE;
 
   // ==========================================================================
-  // Sample fetch
+  // Sample windows
   // ==========================================================================
 
   // Even entries hold x(s - 2 + 2k), odd entries x(s - 1 + 2k), where s is
   // the detected hypothesis. Samples outside the window stay zero.
-  sample_t even_re[EVEN_SAMPLES];
-  sample_t even_im[EVEN_SAMPLES];
-  sample_t odd_re [ ODD_SAMPLES];
-  sample_t odd_im [ ODD_SAMPLES];
+  sample_t fetch_even_re[EVEN_SAMPLES];
+  sample_t fetch_even_im[EVEN_SAMPLES];
+  sample_t fetch_odd_re [ ODD_SAMPLES];
+  sample_t fetch_odd_im [ ODD_SAMPLES];
+  sample_t freq_even_re [EVEN_SAMPLES];
+  sample_t freq_even_im [EVEN_SAMPLES];
+  sample_t freq_odd_re  [ ODD_SAMPLES];
+  sample_t freq_odd_im  [ ODD_SAMPLES];
+  sample_t taps_even_re [EVEN_SAMPLES];
+  sample_t taps_even_im [EVEN_SAMPLES];
+  sample_t taps_odd_re  [ ODD_SAMPLES];
+  sample_t taps_odd_im  [ ODD_SAMPLES];
+
+  always_ff @(posedge clk) begin
+    if (freq_take) begin
+      freq_even_re <= fetch_even_re;
+      freq_even_im <= fetch_even_im;
+      freq_odd_re  <= fetch_odd_re;
+      freq_odd_im  <= fetch_odd_im;
+    end
+    if (taps_take) begin
+      taps_even_re <= freq_even_re;
+      taps_even_im <= freq_even_im;
+      taps_odd_re  <= freq_odd_re;
+      taps_odd_im  <= freq_odd_im;
+    end
+  end
+
+  // ==========================================================================
+  // Window fetch
+  // ==========================================================================
 
   localparam logic signed [SAMPLE_INDEX_W:0] SPAN_LIMIT = (SAMPLE_INDEX_W + 1)'(SPAN_SAMPLES);
 
@@ -133,10 +184,14 @@ module rbd_preamble_est
   logic                           fetch_issue;
   logic                           fetch_data;
   logic                           fetch_done;
+  logic                           fetch_ecc;
 
-  assign fetch_issue   = state == ES_FETCH && fetch_word != fetch_last + 1'b1 && !job_killed;
-  assign store_rd_en   = fetch_issue;
-  assign store_rd_addr = {job.bank, fetch_word};
+  assign fetch_issue = fetch_state == FETCH_READ && fetch_word != fetch_last + 1'b1
+      && !fetch_killed;
+  assign store_rd_en = fetch_issue;
+  assign store_rd_addr = {fetch_job.bank, fetch_word};
+  assign fetch_done = fetch_data && fetch_data_word == fetch_last;
+  assign release_bank = fetch_job.bank;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -147,22 +202,23 @@ module rbd_preamble_est
   end
 
   always_ff @(posedge clk) begin
-    if (hit_valid && hit_ready) begin
+    if (hit_take) begin
       logic signed [SAMPLE_INDEX_W:0] base;
       logic signed [SAMPLE_INDEX_W:0] top;
       base = $signed({1'b0, SAMPLE_INDEX_W'(hit.hypothesis)}) + $signed({1'b0, 8'(hit.align)}) - 1;
       top  = base + (SAMPLE_INDEX_W + 1)'(SPAN_SAMPLES - 1);
+      fetch_job  <= hit;
       fetch_base <= base;
       fetch_word <= base < 0 ? '0 : WORD_INDEX_W'(unsigned'(base >>> 2));
       fetch_last <= top > (SAMPLE_INDEX_W + 1)'(LAST_STORE_WORD * RING_WORD_SAMPLES + 3) ?
           WORD_INDEX_W'(unsigned'(LAST_STORE_WORD)) : WORD_INDEX_W'(unsigned'(top >>> 2));
       for (int k = 0; k < EVEN_SAMPLES; k++) begin
-        even_re[k] <= '0;
-        even_im[k] <= '0;
+        fetch_even_re[k] <= '0;
+        fetch_even_im[k] <= '0;
       end
       for (int k = 0; k < ODD_SAMPLES; k++) begin
-        odd_re[k] <= '0;
-        odd_im[k] <= '0;
+        fetch_odd_re[k] <= '0;
+        fetch_odd_im[k] <= '0;
       end
     end else begin
       if (fetch_issue) fetch_word <= fetch_word + 1'b1;
@@ -172,195 +228,133 @@ module rbd_preamble_est
           m = $signed({1'b0, fetch_data_word, 2'(n)}) - fetch_base;
           if (m >= 0 && m < SPAN_LIMIT) begin
             if (m[0]) begin
-              odd_re[sample_index_t'(m>>>1)] <= signed'(store_rd_data[n*IQ_W+:SAMPLE_W]);
-              odd_im[sample_index_t'(m>>>1)] <= signed'(store_rd_data[n*IQ_W+SAMPLE_W+:SAMPLE_W]);
+              fetch_odd_re[sample_index_t'(m>>>1)] <= signed'(store_rd_data[n*IQ_W+:SAMPLE_W]);
+              fetch_odd_im[sample_index_t'(m>>>1)] <=
+                  signed'(store_rd_data[n*IQ_W+SAMPLE_W+:SAMPLE_W]);
             end else begin
-              even_re[sample_index_t'(m>>>1)] <= signed'(store_rd_data[n*IQ_W+:SAMPLE_W]);
-              even_im[sample_index_t'(m>>>1)] <= signed'(store_rd_data[n*IQ_W+SAMPLE_W+:SAMPLE_W]);
+              fetch_even_re[sample_index_t'(m>>>1)] <= signed'(store_rd_data[n*IQ_W+:SAMPLE_W]);
+              fetch_even_im[sample_index_t'(m>>>1)] <=
+                  signed'(store_rd_data[n*IQ_W+SAMPLE_W+:SAMPLE_W]);
             end
           end
         end
       end
     end
     if (fetch_issue) fetch_data_word <= fetch_word;
-  end
-
-  assign fetch_done = fetch_data && fetch_data_word == fetch_last;
-
-  // ==========================================================================
-  // Frequency autocorrelations
-  // ==========================================================================
-
-  logic     freq_issue_last;
-  logic     freq_done;
-  logic     freq_busy;
-  est_acc_t lag_re          [LAGS];
-  est_acc_t lag_im          [LAGS];
-
-  rbd_est_lag_corr u_lag_corr (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .clear     (hit_valid && hit_ready),
-      .run       (state == ES_FREQ && !job_killed),
-      .even_re   (even_re),
-      .even_im   (even_im),
-      .issue_last(freq_issue_last),
-      .done      (freq_done),
-      .busy      (freq_busy),
-      .lag_re    (lag_re),
-      .lag_im    (lag_im)
-  );
-
-  // ==========================================================================
-  // Vectoring
-  // ==========================================================================
-
-  // A group of phasors shares one shift so that their magnitudes stay
-  // comparable, then enters the CORDIC one per clock
-  typedef enum logic [1:0] {
-    FEED_IDLE,
-    FEED_MASK,
-    FEED_SHIFT,
-    FEED_SEND
-  } feed_state_e;
-
-  typedef enum logic [1:0] {
-    GROUP_LAG1,
-    GROUP_LAGS,
-    GROUP_TAPS
-  } feed_group_e;
-
-  feed_state_e                 feed_state;
-  feed_group_e                 feed_group;
-  logic                        feed_start;
-  feed_group_e                 feed_start_group;
-  logic        [          2:0] feed_index;
-  logic        [          2:0] feed_count;
-  logic        [EST_ACC_W-1:0] feed_mask;
-  logic        [          5:0] feed_shift;
-  acc_t                        feed_re;
-  acc_t                        feed_im;
-
-  acc_t                        tap_re            [   TAPS];
-  acc_t                        tap_im            [   TAPS];
-
-  logic                        vec_in_valid;
-  logic signed [ CORDIC_W-1:0] vec_in_x;
-  logic signed [ CORDIC_W-1:0] vec_in_y;
-  logic                        vec_out_valid;
-  logic        [   CORDIC_W:0] vec_out_magnitude;
-  logic        [  PHASE_W-1:0] vec_out_angle;
-  logic        [    MAG_W-1:0] vec_mag           [VECTORS];
-  logic        [  PHASE_W-1:0] vec_ang           [VECTORS];
-
-  function automatic logic [EST_ACC_W-1:0] magnitude(input acc_t value);
-    return unsigned'(value[EST_ACC_W-1] ? -value : value);
-  endfunction
-
-  always_comb begin
-    feed_re = '0;
-    feed_im = '0;
-    case (feed_group)
-      GROUP_LAG1: begin
-        feed_re = acc_t'(job.phasor_re);
-        feed_im = acc_t'(job.phasor_im);
-      end
-      GROUP_LAGS: begin
-        feed_re = lag_re[feed_index[1:0]];
-        feed_im = lag_im[feed_index[1:0]];
-      end
-      GROUP_TAPS: begin
-        feed_re = tap_re[feed_index];
-        feed_im = tap_im[feed_index];
-      end
-      default: ;
-    endcase
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      feed_state   <= FEED_IDLE;
-      vec_in_valid <= 1'b0;
-    end else begin
-      vec_in_valid <= 1'b0;
-      unique case (feed_state)
-        FEED_IDLE:  if (feed_start) feed_state <= FEED_MASK;
-        FEED_MASK:  feed_state <= FEED_SHIFT;
-        FEED_SHIFT: feed_state <= FEED_SEND;
-        FEED_SEND: begin
-          vec_in_valid <= 1'b1;
-          if (feed_index == feed_count - 1'b1) feed_state <= FEED_IDLE;
-        end
-      endcase
+    if (fetch_state == FETCH_CLAIM && !claim_valid) begin
+      claim         <= '0;
+      claim.tag     <= fetch_job.tag;
+      claim.outcome <= OUT_MEM_ERROR;
+      claim.reason  <= RSN_RING_ECC;
     end
   end
 
-  always_ff @(posedge clk) begin
-    unique case (feed_state)
-      FEED_IDLE: begin
-        feed_group <= feed_start_group;
-        feed_index <= '0;
-        feed_count <= feed_start_group == GROUP_LAG1 ? 3'd1 :
-            feed_start_group == GROUP_LAGS ? 3'(LAGS) : 3'(TAPS);
-      end
-      FEED_MASK: begin
-        logic [EST_ACC_W-1:0] mask;
-        mask = '0;
-        case (feed_group)
-          GROUP_LAG1: mask = magnitude(acc_t'(job.phasor_re)) | magnitude(acc_t'(job.phasor_im));
-          GROUP_LAGS:
-          for (int l = 0; l < LAGS; l++) mask = mask | magnitude(lag_re[l]) | magnitude(lag_im[l]);
-          GROUP_TAPS:
-          for (int t = 0; t < TAPS; t++) mask = mask | magnitude(tap_re[t]) | magnitude(tap_im[t]);
-          default: ;
-        endcase
-        feed_mask <= mask;
-      end
-      FEED_SHIFT: begin
-        feed_shift <= '0;
-        for (int b = NORM_LIMIT; b < EST_ACC_W; b++) begin
-          if (feed_mask[b]) feed_shift <= 6'(unsigned'(b - NORM_LIMIT + 1));
-        end
-      end
-      FEED_SEND: begin
-        vec_in_x   <= CORDIC_W'(feed_re >>> feed_shift);
-        vec_in_y   <= CORDIC_W'(feed_im >>> feed_shift);
-        feed_index <= feed_index + 1'b1;
-      end
-    endcase
-  end
-
-  rbd_cordic_vector #(
-      .WIDTH  (CORDIC_W),
-      .ANGLE_W(PHASE_W)
-  ) u_vector (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .in_valid     (vec_in_valid),
-      .in_x         (vec_in_x),
-      .in_y         (vec_in_y),
-      .out_valid    (vec_out_valid),
-      .out_magnitude(vec_out_magnitude),
-      .out_angle    (vec_out_angle)
-  );
-
+  // The bank goes back to the detector once the last word is in, or once the
+  // reads in flight have drained after a kill
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) vec_results <= '0;
-    else if (hit_valid && hit_ready) vec_results <= '0;
-    else if (vec_out_valid && vec_results != VEC_INDEX_W'(unsigned'(VECTORS)))
-      vec_results <= vec_results + 1'b1;
-  end
+    if (!rst_n) begin
+      fetch_state   <= FETCH_IDLE;
+      fetch_killed  <= 1'b0;
+      fetch_ecc     <= 1'b0;
+      release_valid <= 1'b0;
+      claim_valid   <= 1'b0;
+    end else begin
+      release_valid <= 1'b0;
+      if (claim_valid && claim_ready) claim_valid <= 1'b0;
+      if (fetch_kill_now) fetch_killed <= 1'b1;
+      if (fetch_data && store_rd_error) fetch_ecc <= 1'b1;
 
-  always_ff @(posedge clk) begin
-    if (vec_out_valid && vec_results != VEC_INDEX_W'(unsigned'(VECTORS))) begin
-      vec_mag[vec_results] <= vec_out_magnitude;
-      vec_ang[vec_results] <= vec_out_angle;
+      unique case (fetch_state)
+        FETCH_IDLE:
+        if (hit_valid) begin
+          fetch_state  <= FETCH_READ;
+          fetch_killed <= 1'b0;
+          fetch_ecc    <= 1'b0;
+        end
+        FETCH_READ:
+        if (fetch_done) begin
+          release_valid <= 1'b1;
+          if (fetch_killed || fetch_kill_now) fetch_state <= FETCH_IDLE;
+          else if (fetch_ecc || store_rd_error) fetch_state <= FETCH_CLAIM;
+          else fetch_state <= FETCH_FULL;
+        end else if (fetch_killed && !fetch_data) begin
+          release_valid <= 1'b1;
+          fetch_state   <= FETCH_IDLE;
+        end
+        FETCH_CLAIM:
+        if (fetch_killed || fetch_kill_now) begin
+          fetch_state <= FETCH_IDLE;
+        end else if (!claim_valid) begin
+          claim_valid <= 1'b1;
+          fetch_state <= FETCH_IDLE;
+        end
+        FETCH_FULL:
+        if (fetch_killed || fetch_kill_now || freq_take) fetch_state <= FETCH_IDLE;
+      endcase
     end
   end
 
   // ==========================================================================
   // Frequency cascade
   // ==========================================================================
+
+  logic                     lag_issue_last;
+  logic                     lag_done;
+  logic                     lag_busy;
+  est_acc_t                 lag_re         [        LAGS];
+  est_acc_t                 lag_im         [        LAGS];
+
+  logic                     freq_vec_start;
+  logic                     freq_vec_lags;
+  logic                     freq_vec_idle;
+  est_acc_t                 freq_vec_re    [FREQ_VECTORS];
+  est_acc_t                 freq_vec_im    [FREQ_VECTORS];
+  logic     [VEC_INDEX_W-1:0] freq_vec_results;
+  est_mag_t                 freq_vec_mag   [FREQ_VECTORS];
+  logic     [    PHASE_W-1:0] freq_vec_ang [FREQ_VECTORS];
+
+  rbd_est_lag_corr u_lag_corr (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .clear     (freq_take),
+      .run       (freq_state == FREQ_CORR),
+      .even_re   (freq_even_re),
+      .even_im   (freq_even_im),
+      .issue_last(lag_issue_last),
+      .done      (lag_done),
+      .busy      (lag_busy),
+      .lag_re    (lag_re),
+      .lag_im    (lag_im)
+  );
+
+  // The detector's lag-1 phasor goes first, then the three lags as a group
+  always_comb begin
+    freq_vec_re[0] = freq_vec_lags ? lag_re[0] : acc_t'(freq_job.phasor_re);
+    freq_vec_im[0] = freq_vec_lags ? lag_im[0] : acc_t'(freq_job.phasor_im);
+    for (int l = 1; l < LAGS; l++) begin
+      freq_vec_re[l] = lag_re[l];
+      freq_vec_im[l] = lag_im[l];
+    end
+    freq_vec_re[LAGS] = '0;
+    freq_vec_im[LAGS] = '0;
+  end
+
+  rbd_est_vector #(
+      .COUNT  (FREQ_VECTORS),
+      .INDEX_W(VEC_INDEX_W)
+  ) u_freq_vector (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (freq_take),
+      .start    (freq_vec_start),
+      .length   (freq_vec_lags ? VEC_INDEX_W'(unsigned'(LAGS)) : VEC_INDEX_W'(1)),
+      .in_re    (freq_vec_re),
+      .in_im    (freq_vec_im),
+      .idle     (freq_vec_idle),
+      .results  (freq_vec_results),
+      .magnitude(freq_vec_mag),
+      .angle    (freq_vec_ang)
+  );
 
   // Each lag resolves its phase ambiguity with the estimate of the lag before,
   // adding wrap(angle - lag * f) / lag to f (turns per symbol)
@@ -374,36 +368,73 @@ module rbd_preamble_est
   endfunction
 
   always_ff @(posedge clk) begin
-    if (state == ES_FREQ_ANGLES) begin
-      freq         <= turns(vec_ang[0]);
+    if (freq_take) freq_job <= fetch_job;
+    if (freq_state == FREQ_ANGLES) begin
+      freq         <= turns(freq_vec_ang[0]);
       cascade_step <= '0;
-    end else if (state == ES_CASCADE) begin
+    end else if (freq_state == FREQ_CASCADE) begin
       freq_t residual;
-      residual = turns(vec_ang[1+cascade_step]) - (freq <<< LAG_SHIFT[cascade_step]);
+      residual = turns(freq_vec_ang[1+cascade_step]) - (freq <<< LAG_SHIFT[cascade_step]);
       freq         <= freq + (residual >>> LAG_SHIFT[cascade_step]);
       cascade_step <= cascade_step + 1'b1;
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      freq_state     <= FREQ_IDLE;
+      freq_killed    <= 1'b0;
+      freq_vec_start <= 1'b0;
+      freq_vec_lags  <= 1'b0;
+    end else begin
+      freq_vec_start <= 1'b0;
+      if (freq_kill_now) freq_killed <= 1'b1;
+
+      unique case (freq_state)
+        FREQ_IDLE:
+        if (freq_take) begin
+          freq_state     <= FREQ_CORR;
+          freq_killed    <= fetch_killed || fetch_kill_now;
+          freq_vec_start <= 1'b1;
+          freq_vec_lags  <= 1'b0;
+        end
+        FREQ_CORR: if (lag_issue_last) freq_state <= FREQ_ANGLES;
+        FREQ_ANGLES:
+        if (lag_done) begin
+          freq_vec_start <= 1'b1;
+          freq_vec_lags  <= 1'b1;
+        end else if (freq_vec_results == VEC_INDEX_W'(unsigned'(FREQ_VECTORS))) begin
+          freq_state <= FREQ_CASCADE;
+        end
+        FREQ_CASCADE: if (cascade_step == LAST_LAG) freq_state <= FREQ_FULL;
+        FREQ_FULL:
+        if (freq_killed || freq_kill_now || taps_take) freq_state <= FREQ_IDLE;
+      endcase
+    end
+  end
+
   // ==========================================================================
-  // Timing correlations
+  // Timing taps
   // ==========================================================================
 
-  logic rot_in_valid;
-  logic rot_out_valid;
-  logic taps_done;
-  logic taps_busy;
+  freq_t    taps_freq;
+  logic     rot_in_valid;
+  logic     rot_out_valid;
+  logic     taps_done;
+  logic     taps_busy;
+  est_acc_t tap_re       [TAPS];
+  est_acc_t tap_im       [TAPS];
 
   rbd_est_tap_corr u_tap_corr (
       .clk          (clk),
       .rst_n        (rst_n),
-      .setup        (state == ES_CASCADE),
-      .run          (state == ES_ROTATE && !job_killed),
-      .freq         (freq),
-      .even_re      (even_re),
-      .even_im      (even_im),
-      .odd_re       (odd_re),
-      .odd_im       (odd_im),
+      .setup        (taps_state == TAPS_SETUP),
+      .run          (taps_state == TAPS_RUN),
+      .freq         (taps_freq),
+      .even_re      (taps_even_re),
+      .even_im      (taps_even_im),
+      .odd_re       (taps_odd_re),
+      .odd_im       (taps_odd_im),
       .rot_in_valid (rot_in_valid),
       .rot_out_valid(rot_out_valid),
       .done         (taps_done),
@@ -412,105 +443,64 @@ module rbd_preamble_est
       .tap_im       (tap_im)
   );
 
-  // ==========================================================================
-  // Fine timing
-  // ==========================================================================
-
-  // The strongest of the three inner taps is the centre, and a parabola
-  // through it and its neighbours gives the fraction
-  localparam logic [VEC_INDEX_W-1:0] TAP_BASE = VEC_INDEX_W'(unsigned'(1 + LAGS));
-
-  logic        [        1:0] centre;
-  logic                      delta_negative;
-  logic                      delta_clamp;
-  logic        [  REM_W-1:0] div_remainder;
-  logic        [  REM_W-1:0] div_divisor;
-  logic        [ Q_FRAC-1:0] div_quotient;
-  logic        [        3:0] div_step;
-  logic        [   Q_FRAC:0] raw_square;
-  logic        [ Q_FRAC+1:0] slope;
-  logic signed [DELTA_W+2:0] offset_q10;
-  logic        [        1:0] correct_step;
-
-  logic        [  MAG_W-1:0] mag_left;
-  logic        [  MAG_W-1:0] mag_mid;
-  logic        [  MAG_W-1:0] mag_right;
-
-  assign mag_left  = vec_mag[TAP_BASE+VEC_INDEX_W'(centre)-1'b1];
-  assign mag_mid   = vec_mag[TAP_BASE+VEC_INDEX_W'(centre)];
-  assign mag_right = vec_mag[TAP_BASE+VEC_INDEX_W'(centre)+1'b1];
-
   always_ff @(posedge clk) begin
-    if (state == ES_TIME_VECTORS) begin
-      logic [MAG_W-1:0] m1;
-      logic [MAG_W-1:0] m2;
-      logic [MAG_W-1:0] m3;
-      m1 = vec_mag[TAP_BASE+1'b1];
-      m2 = vec_mag[TAP_BASE+VEC_INDEX_W'(unsigned'(2))];
-      m3 = vec_mag[TAP_BASE+VEC_INDEX_W'(unsigned'(3))];
-      centre   <= (m1 > m2 && m1 >= m3) ? 2'd1 : (m3 > m2) ? 2'd3 : 2'd2;
-      div_step <= '0;
-    end else if (state == ES_DIVIDE) begin
-      if (div_step == '0) begin
-        logic signed [REM_W:0] numerator;
-        logic signed [REM_W:0] denominator;
-        numerator = signed'((REM_W + 1)'(mag_right) - (REM_W + 1)'(mag_left));
-        denominator = signed'(((REM_W + 1)'(mag_mid) << 2) - ((REM_W + 1)'(mag_left) << 1)
-            - ((REM_W + 1)'(mag_right) << 1));
-        delta_negative <= numerator < 0;
-        div_remainder <= REM_W'(unsigned'(numerator < 0 ? -numerator : numerator));
-        div_divisor <= REM_W'(unsigned'(denominator));
-        delta_clamp    <= denominator <= 0
-            || ((numerator < 0 ? -numerator : numerator) <<< 1) >= denominator;
-        div_quotient <= '0;
-      end else begin
-        logic [REM_W:0] shifted;
-        shifted = {div_remainder, 1'b0};
-        if (shifted >= (REM_W + 1)'(div_divisor)) begin
-          div_remainder <= REM_W'(shifted - (REM_W + 1)'(div_divisor));
-          div_quotient  <= {div_quotient[Q_FRAC-2:0], 1'b1};
-        end else begin
-          div_remainder <= REM_W'(shifted);
-          div_quotient  <= {div_quotient[Q_FRAC-2:0], 1'b0};
-        end
-      end
-      div_step <= div_step + 1'b1;
+    if (taps_take) begin
+      taps_job  <= freq_job;
+      taps_freq <= freq;
     end
   end
 
-  // Cubic correction over three clocks
-  logic [Q_FRAC:0] raw;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      taps_state  <= TAPS_IDLE;
+      taps_killed <= 1'b0;
+    end else begin
+      if (taps_kill_now) taps_killed <= 1'b1;
 
-  assign raw = delta_clamp ? (Q_FRAC + 1)'(unsigned'(1 << (Q_FRAC - 1))) :
-      (Q_FRAC + 1)'(div_quotient);
-
-  always_ff @(posedge clk) begin
-    if (state == ES_DIVIDE) begin
-      correct_step <= '0;
-    end else if (state == ES_CORRECT) begin
-      correct_step <= correct_step + 1'b1;
-      case (correct_step)
-        2'd0:
-        raw_square <= (Q_FRAC + 1)'(((2 * Q_FRAC + 2)'(raw) * (2 * Q_FRAC + 2)'(raw)) >> Q_FRAC);
-        2'd1:
-        slope <= (Q_FRAC + 2)'(unsigned'(TIMING_C1)) - (Q_FRAC + 2)'(
-            ((2 * Q_FRAC + 2)'(raw_square) * (2 * Q_FRAC + 2)'(unsigned'(TIMING_C3))) >> Q_FRAC);
-        2'd2: begin
-          logic signed [DELTA_W+2:0] delta;
-          delta = signed'((DELTA_W + 3)'(((PRODUCT_Q_W)'(raw) * (PRODUCT_Q_W)'(slope)) >> Q_FRAC));
-          if (delta_negative) delta = -delta;
-          offset_q10 <= delta + ((signed'((DELTA_W + 3)'(centre)) - (DELTA_W + 3)'(2)) <<< Q_FRAC);
+      unique case (taps_state)
+        TAPS_IDLE:
+        if (taps_take) begin
+          taps_state  <= TAPS_SETUP;
+          taps_killed <= freq_killed || freq_kill_now;
         end
-        default: ;
+        TAPS_SETUP: taps_state <= TAPS_RUN;
+        TAPS_RUN:   if (taps_done) taps_state <= TAPS_FULL;
+        TAPS_FULL:  if (taps_killed || taps_kill_now || fine_take) taps_state <= TAPS_IDLE;
       endcase
     end
   end
 
   // ==========================================================================
-  // Sequence
+  // Fine timing
   // ==========================================================================
 
-  localparam logic [3:0] DIVIDE_LAST = 4'(unsigned'(Q_FRAC));
+  freq_t       fine_freq;
+  logic        fine_done;
+  est_offset_t offset_q10;
+  logic [PHASE_W-1:0] centre_phase;
+
+  always_ff @(posedge clk) begin
+    if (fine_take) begin
+      fine_job  <= taps_job;
+      fine_freq <= taps_freq;
+    end
+  end
+
+  rbd_est_fine u_fine (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .start (fine_take),
+      .tap_re(tap_re),
+      .tap_im(tap_im),
+      .done  (fine_done),
+      .offset(offset_q10),
+      .phase (centre_phase)
+  );
+
+  // ==========================================================================
+  // Fine sequence
+  // ==========================================================================
+
   localparam int METRIC_DEPTH = 4;
   localparam int METRIC_LEVEL_W = $clog2(METRIC_DEPTH + 1);
 
@@ -519,112 +509,31 @@ module rbd_preamble_est
   logic                         metric_in_ready;
   logic    [METRIC_LEVEL_W-1:0] metric_level;
   logic                         emit;
-  logic                         drained;
 
-  assign emit    = state == ES_EMIT && (!est_valid || est_ready)
-      && metric_level <= METRIC_LEVEL_W'(unsigned'(METRIC_DEPTH - 2));
-  assign drained = cordic_pending == '0 && !fetch_data && !freq_busy && !taps_busy
-      && feed_state == FEED_IDLE;
+  assign emit = fine_state == FINE_EMIT && !fine_killed && !fine_kill_now
+      && (!est_valid || est_ready) && metric_level <= METRIC_LEVEL_W'(unsigned'(METRIC_DEPTH - 2));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state            <= ES_IDLE;
-      job_killed       <= 1'b0;
-      job_ecc          <= 1'b0;
-      bank_held        <= 1'b0;
-      feed_start       <= 1'b0;
-      feed_start_group <= GROUP_LAG1;
-      release_valid    <= 1'b0;
-      claim_valid      <= 1'b0;
-      cordic_pending   <= '0;
+      fine_state  <= FINE_IDLE;
+      fine_killed <= 1'b0;
     end else begin
-      feed_start    <= 1'b0;
-      release_valid <= 1'b0;
-      if (claim_valid && claim_ready) claim_valid <= 1'b0;
-      cordic_pending <= cordic_pending + 6'(vec_in_valid) + 6'(rot_in_valid)
-          - 6'(vec_out_valid) - 6'(rot_out_valid);
-      if (kill_hit) job_killed <= 1'b1;
-      if (fetch_data && store_rd_error) job_ecc <= 1'b1;
+      if (fine_kill_now) fine_killed <= 1'b1;
 
-      unique case (state)
-        ES_IDLE:
-        if (hit_valid) begin
-          state            <= ES_FETCH;
-          job_killed       <= 1'b0;
-          job_ecc          <= 1'b0;
-          bank_held        <= 1'b1;
-          feed_start       <= 1'b1;
-          feed_start_group <= GROUP_LAG1;
+      unique case (fine_state)
+        FINE_IDLE:
+        if (fine_take) begin
+          fine_state  <= FINE_BUSY;
+          fine_killed <= taps_killed || taps_kill_now;
         end
-        ES_FETCH:
-        if (job_killed || kill_hit) state <= ES_ABORT;
-        else if (fetch_done) begin
-          release_valid <= 1'b1;
-          bank_held     <= 1'b0;
-          state         <= (job_ecc || store_rd_error) ? ES_CLAIM : ES_FREQ;
-        end
-        ES_FREQ:
-        if (job_killed || kill_hit) state <= ES_ABORT;
-        else if (freq_issue_last) state <= ES_FREQ_ANGLES;
-        ES_FREQ_ANGLES:
-        if (job_killed || kill_hit) state <= ES_ABORT;
-        else if (freq_done) begin
-          feed_start       <= 1'b1;
-          feed_start_group <= GROUP_LAGS;
-        end else if (vec_results == VEC_INDEX_W'(unsigned'(1 + LAGS))) begin
-          state <= ES_CASCADE;
-        end
-        ES_CASCADE:
-        if (job_killed || kill_hit) state <= ES_ABORT;
-        else if (cascade_step == LAST_LAG) state <= ES_ROTATE;
-        ES_ROTATE:
-        if (job_killed || kill_hit) state <= ES_ABORT;
-        else if (taps_done) begin
-          feed_start       <= 1'b1;
-          feed_start_group <= GROUP_TAPS;
-          state            <= ES_TIME_VECTORS;
-        end
-        ES_TIME_VECTORS:
-        if (job_killed || kill_hit) state <= ES_ABORT;
-        else if (vec_results == VEC_INDEX_W'(unsigned'(VECTORS))) state <= ES_DIVIDE;
-        ES_DIVIDE:
-        if (job_killed || kill_hit) state <= ES_ABORT;
-        else if (div_step == DIVIDE_LAST) state <= ES_CORRECT;
-        ES_CORRECT:
-        if (job_killed || kill_hit) state <= ES_ABORT;
-        else if (correct_step == 2'd2) state <= ES_EMIT;
-        ES_EMIT:
-        if (job_killed || kill_hit) state <= ES_ABORT;
-        else if (emit) state <= ES_METRIC;
-        ES_METRIC: state <= ES_IDLE;
-        ES_CLAIM:
-        if (job_killed || kill_hit) begin
-          state <= ES_ABORT;
-        end else if (!claim_valid) begin
-          claim_valid <= 1'b1;
-          state       <= ES_ABORT;
-        end
-        ES_ABORT:
-        if (drained) begin
-          if (bank_held) release_valid <= 1'b1;
-          bank_held <= 1'b0;
-          state     <= ES_IDLE;
-        end
+        FINE_BUSY: if (fine_done) fine_state <= FINE_EMIT;
+        FINE_EMIT:
+        if (fine_killed || fine_kill_now) fine_state <= FINE_IDLE;
+        else if (emit) fine_state <= FINE_METRIC;
+        FINE_METRIC: fine_state <= FINE_IDLE;
       endcase
     end
   end
-
-  always_ff @(posedge clk) begin
-    if (hit_valid && hit_ready) job <= hit;
-    if (state == ES_CLAIM && !claim_valid) begin
-      claim         <= '0;
-      claim.tag     <= job.tag;
-      claim.outcome <= OUT_MEM_ERROR;
-      claim.reason  <= RSN_RING_ECC;
-    end
-  end
-
-  assign release_bank = job.bank;
 
   // ==========================================================================
   // Results
@@ -633,16 +542,14 @@ module rbd_preamble_est
   count_t                     hypothesis_start;
   count_t                     start_sample;
   logic signed [METRIC_W-1:0] timing_metric;
-  logic        [ PHASE_W-1:0] centre_phase;
   logic signed [  FREQ_W-1:0] freq_out;
 
-  assign hypothesis_start = job.desc.nominal_start - count_t'(WINDOW_EARLY_SAMPLES)
-      + count_t'(job.hypothesis);
+  assign hypothesis_start = fine_job.desc.nominal_start - count_t'(WINDOW_EARLY_SAMPLES)
+      + count_t'(fine_job.hypothesis);
   assign start_sample = hypothesis_start + count_t'(SCOUNT_W'(offset_q10 >>> Q_FRAC));
-  assign timing_metric = ((METRIC_W'(signed'({1'b0, job.hypothesis}))
+  assign timing_metric = ((METRIC_W'(signed'({1'b0, fine_job.hypothesis}))
       - METRIC_W'(WINDOW_EARLY_SAMPLES)) <<< FRAC_W) + METRIC_W'(offset_q10 >>> (Q_FRAC - FRAC_W));
-  assign centre_phase = vec_ang[TAP_BASE+VEC_INDEX_W'(centre)] - UW_PHASE;
-  assign freq_out = FREQ_W'((freq + freq_t'(1 << (FREQ_DROP - 1))) >>> FREQ_DROP);
+  assign freq_out = FREQ_W'((fine_freq + freq_t'(1 << (FREQ_DROP - 1))) >>> FREQ_DROP);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -657,25 +564,25 @@ module rbd_preamble_est
 
   always_ff @(posedge clk) begin
     if (emit) begin
-      est.tag             <= job.tag;
-      est.desc            <= job.desc;
+      est.tag             <= fine_job.tag;
+      est.desc            <= fine_job.desc;
       est.start_sample    <= start_sample;
-      est.start_frac      <= FRAC_W'(offset_q10[Q_FRAC-1-:FRAC_W]);
+      est.start_frac      <= FRAC_W'(unsigned'(offset_q10) >> (Q_FRAC - FRAC_W));
       est.freq            <= freq_out;
       est.phase           <= centre_phase;
-      est.end_sample      <= start_sample + count_t'({job.desc.burst_len, 1'b0});
-      detected.tag        <= job.tag;
-      detected.carrier    <= job.desc.carrier;
-      detected.end_sample <= start_sample + count_t'({job.desc.burst_len, 1'b0});
+      est.end_sample      <= start_sample + count_t'({fine_job.desc.burst_len, 1'b0});
+      detected.tag        <= fine_job.tag;
+      detected.carrier    <= fine_job.desc.carrier;
+      detected.end_sample <= start_sample + count_t'({fine_job.desc.burst_len, 1'b0});
     end
   end
 
   // Frequency then timing, one a clock
   always_comb begin
     metric_in     = '0;
-    metric_in.tag = job.tag;
-    metric_push   = emit || state == ES_METRIC;
-    if (state == ES_METRIC) begin
+    metric_in.tag = fine_job.tag;
+    metric_push   = emit || fine_state == FINE_METRIC;
+    if (fine_state == FINE_METRIC) begin
       metric_in.kind  = MET_TIMING;
       metric_in.value = unsigned'(timing_metric);
     end else begin
@@ -699,10 +606,29 @@ module rbd_preamble_est
       .level    (metric_level)
   );
 
-  // Fields of the shared structs that this unit does not need
+  // Fields and flags that this unit does not need
   logic unused_fields;
 
-  assign unused_fields = ^{job.power, job.noise, job.align, metric_in_ready};
+  assign unused_fields = ^{
+    fetch_job.power,
+    fetch_job.noise,
+    fetch_job.align,
+    fine_job.bank,
+    fine_job.align,
+    fine_job.phasor_re,
+    fine_job.phasor_im,
+    fine_job.power,
+    fine_job.noise,
+    metric_in_ready,
+    lag_busy,
+    taps_busy,
+    rot_in_valid,
+    rot_out_valid,
+    freq_vec_mag[0],
+    freq_vec_mag[1],
+    freq_vec_mag[2],
+    freq_vec_mag[3]
+  };
 
   // ==========================================================================
   // Assertions
@@ -719,9 +645,16 @@ module rbd_preamble_est
       claim
   ));
   assert property (@(posedge clk) disable iff (!rst_n) release_valid |=> !release_valid);
-  assert property (@(posedge clk) disable iff (!rst_n) vec_out_valid |-> cordic_pending != '0);
-  assert property (@(posedge clk) disable iff (!rst_n) !(vec_in_valid && rot_in_valid));
-  assert property (@(posedge clk) disable iff (!rst_n) hit_valid && hit_ready |-> !bank_held);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      store_rd_en |-> fetch_state == FETCH_READ);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lag_done |-> freq_state == FREQ_ANGLES);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      freq_take |-> freq_vec_idle && !lag_busy);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      taps_done |-> taps_state == TAPS_RUN);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      taps_take |-> !taps_busy);
   assert property (@(posedge clk) disable iff (!rst_n)
       hit_valid |-> 32'(hit.desc.carrier) < CFG.NUM_CARRIERS);
 `endif

@@ -390,7 +390,13 @@ module tb_preamble_est;
       end
 
       // One uncorrectable window word for each ECC burst
-      if (hit_valid && hit_ready) fetch_job = job_of_tag(hit.tag);
+      if (hit_valid && hit_ready) begin
+        fetch_job = job_of_tag(hit.tag);
+        if (fetch_job >= 0) begin
+          saved_hit[fetch_job] = hit;
+          hit_saved[fetch_job] = 1'b1;
+        end
+      end
       inject_error <= store_rd_en && fetch_job >= 0 && job_category[fetch_job] == CAT_ECC
           && !inject_error;
 
@@ -408,6 +414,7 @@ module tb_preamble_est;
         else if (!job_has_est[job]) fail("estimate without its detected broadcast");
         else begin
           check_estimate(job, est);
+          main_est[job] = est;
           if (job_metrics[job] == 2) begin
             check_metrics(job);
             finish_job(job);
@@ -554,6 +561,136 @@ module tb_preamble_est;
   end
 
   // ==========================================================================
+  // Back-to-back bursts
+  // ==========================================================================
+
+  // A second estimator takes 16 recorded hits at once, as when every
+  // carrier's window completes in the same clock, and must match the
+  // estimates of the main run bit for bit
+  localparam int BURST_JOBS = 16;
+  localparam int BURST_BUDGET = 90;
+
+  rbd_det_hit_t                    saved_hit        [MAX_JOBS];
+  logic                            hit_saved        [MAX_JOBS];
+  rbd_est_t                        main_est         [MAX_JOBS];
+  int                              burst_job        [BURST_JOBS];
+  logic                            burst_run;
+  int                              burst_sent;
+  int                              burst_received;
+  int                              burst_fetch;
+  int                              burst_first_take;
+  int                              burst_done_at    [BURST_JOBS];
+  logic                            burst_hit_valid;
+  logic                            burst_hit_ready;
+  rbd_det_hit_t                    burst_hit;
+  logic                            burst_rd_en;
+  logic         [STORE_ADDR_W-1:0] burst_rd_addr;
+  logic         [ RING_WORD_W-1:0] burst_rd_data;
+  logic                            burst_release_valid;
+  logic                            burst_release_bank;
+  logic                            burst_est_valid;
+  rbd_est_t                        burst_est;
+  logic                            burst_detected_valid;
+  rbd_detected_t                   burst_detected;
+  logic                            burst_metric_valid;
+  rbd_metric_t                     burst_metric;
+  logic                            burst_claim_valid;
+  rbd_claim_t                      burst_claim;
+
+  rbd_preamble_est dut_burst (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .hit_valid     (burst_hit_valid),
+      .hit_ready     (burst_hit_ready),
+      .hit           (burst_hit),
+      .store_rd_en   (burst_rd_en),
+      .store_rd_addr (burst_rd_addr),
+      .store_rd_data (burst_rd_data),
+      .store_rd_error(1'b0),
+      .release_valid (burst_release_valid),
+      .release_bank  (burst_release_bank),
+      .kill_valid    (1'b0),
+      .kill          ('0),
+      .est_valid     (burst_est_valid),
+      .est_ready     (1'b1),
+      .est           (burst_est),
+      .detected_valid(burst_detected_valid),
+      .detected      (burst_detected),
+      .metric_valid  (burst_metric_valid),
+      .metric_ready  (1'b1),
+      .metric        (burst_metric),
+      .claim_valid   (burst_claim_valid),
+      .claim_ready   (1'b1),
+      .claim         (burst_claim)
+  );
+
+  always @(posedge clk) begin
+    if (!rst_n || !burst_run) begin
+      burst_hit_valid <= 1'b0;
+    end else begin
+      // Window store model, data one clock after the read
+      if (burst_rd_en)
+        for (int n = 0; n < RING_WORD_SAMPLES; n++)
+        burst_rd_data[n*IQ_W+:IQ_W] <= samples[burst_job[burst_fetch]*WINDOW_SAMPLES
+            + int'(burst_rd_addr[WORD_INDEX_W-1:0])*RING_WORD_SAMPLES+n];
+
+      if (burst_hit_valid && burst_hit_ready) begin
+        if (burst_sent == 0) burst_first_take = clock_count;
+        burst_fetch = burst_sent;
+        burst_sent++;
+        burst_hit_valid <= 1'b0;
+      end else if (!burst_hit_valid && burst_sent < BURST_JOBS) begin
+        burst_hit_valid <= 1'b1;
+        burst_hit       <= saved_hit[burst_job[burst_sent]];
+      end
+
+      if (burst_est_valid) begin
+        if (burst_received >= BURST_JOBS) fail("extra estimate in the burst");
+        else begin
+          if (burst_est != main_est[burst_job[burst_received]])
+            fail($sformatf("burst estimate %0d differs from the main run", burst_received));
+          burst_done_at[burst_received] = clock_count;
+          burst_received++;
+        end
+      end
+      if (burst_claim_valid) fail("claim in the burst");
+    end
+  end
+
+  task automatic run_burst();
+    int  count;
+    real interval;
+    count = 0;
+    for (int j = 0; j < job_count && count < BURST_JOBS; j++) begin
+      if (hit_saved[j] && job_has_est[j] && !job_killed[j]
+          && (job_category[j] == CAT_LOW || job_category[j] == CAT_HIGH)) begin
+        burst_job[count] = j;
+        count++;
+      end
+    end
+    if (count < BURST_JOBS) begin
+      fail("too few estimates for the burst");
+      return;
+    end
+    burst_sent     = 0;
+    burst_received = 0;
+    burst_fetch    = 0;
+    @(posedge clk);
+    burst_run <= 1'b1;
+    while (burst_received < BURST_JOBS && idle_clocks < STALL_LIMIT) begin
+      @(posedge clk);
+      idle_clocks = 0;
+    end
+    burst_run <= 1'b0;
+    interval = real'(burst_done_at[BURST_JOBS-1] - burst_done_at[0]) / real'(BURST_JOBS - 1);
+    $display("");
+    $display("16 windows at once: first estimate after %0d clocks, last after %0d clocks",
+             burst_done_at[0] - burst_first_take, burst_done_at[BURST_JOBS-1] - burst_first_take);
+    $display("sustained %0.1f clocks per burst, budget %0d", interval, BURST_BUDGET);
+    if (interval > real'(BURST_BUDGET)) fail("estimator slower than its budget");
+  endtask
+
+  // ==========================================================================
   // Sequence
   // ==========================================================================
 
@@ -599,7 +736,9 @@ module tb_preamble_est;
       job_has_est[j] = 1'b0;
       job_end[j]     = '0;
       job_metrics[j] = 0;
+      hit_saved[j]   = 1'b0;
     end
+    burst_run = 1'b0;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
 
@@ -618,6 +757,7 @@ module tb_preamble_est;
 
     wait (completed + lost == job_count);
     repeat (20) @(posedge clk);
+    run_burst();
     report();
     $finish;
   end
@@ -644,7 +784,7 @@ module tb_preamble_est;
     $display("");
     $display("20 dB estimates %0d, missed %0d, bursts lost to the reset %0d, clocks %0d",
              estimates[CAT_HIGH], missed[CAT_HIGH], lost, clock_count);
-    $display("estimator busy %0.1f clocks per estimate",
+    $display("window fetch holds the detector %0.1f clocks per estimate",
              real'(busy_clocks) / real'(estimates[CAT_LOW] + estimates[CAT_HIGH]));
     if (timing_var > 2.0 * timing_bound) fail("timing variance over twice the bound");
     if (phase_var > 2.0 * phase_bound) fail("phase variance over twice the bound");
