@@ -21,7 +21,8 @@ The units, their modules and their jobs are listed in the following table.
      - Job
    * - Ingress
      - rbd_ingress
-     - Sample input, per-carrier counts and slot bases, stall timers, idle noise floor
+     - Sample input, per-carrier counts and slot bases, stall timers, idle noise floor, partial
+       word flush
    * - Sample ring
      - rbd_sample_ring
      - Per-carrier circular sample store with SECDED, one writer and two readers
@@ -133,6 +134,12 @@ the carrier has been silent for the stall timeout. An entry whose slot has not b
 for a stall, so a gap on the input ends only the bursts that overlap it. The walk pauses while the
 outcome path cannot accept, so a run of expiries never overflows the report path.
 
+The ring stores each carrier's samples in words of four. When a carrier has delivered no sample
+for 256 clocks, the ingress writes its partial word padded with zeros, and the carrier's sample
+count then includes only the samples held. The word is written again in full when the carrier
+resumes. A carrier that stops in the middle of a word after a burst therefore still reaches the
+burst end, as long as the stall timeout exceeds 256 clocks.
+
 Started contexts are covered by the same stall rule until their burst end is reached. After that,
 the watchdog takes over. It is armed when the carrier's sample count reaches the detected burst
 end and fires after the programmed bound of at most 19,500 clocks. This bound leaves 500 clocks
@@ -198,8 +205,10 @@ iteration in which every check was satisfied and no hard decision changed.
 
 Every RAM sits behind a wrapper and carries SECDED. A correctable error is corrected in flight,
 counted and logged, and the scrubber writes the corrected word back in an idle cycle. The scrubber
-abandons a write-back when a functional or APB write reached the word after its read. The memories
-are listed in the following table.
+abandons a write-back when a functional or APB write reached the word after its read. The plan
+table and the sample ring hold their reads while their event queue could not take one more event,
+so none of their events is lost before the error log. The memories are listed in the following
+table.
 
 .. list-table::
    :header-rows: 1

@@ -50,6 +50,13 @@ module rbd_ingress
   localparam int NOISE_LEAK = 6;  // average over about 64 idle samples
   localparam int NOISE_ACC_W = METRIC_W + NOISE_LEAK;
   localparam int STALL_W = $bits(ctrl.stall_timeout);
+  localparam int FILL_W = $clog2(RING_WORD_SAMPLES + 1);
+
+  // A partial group is flushed after this many clocks without a sample, which
+  // is longer than the sample spacing of the slowest carrier (192 clocks)
+  localparam int FLUSH_DELAY = 256;
+
+  localparam logic [FILL_W-1:0] FULL_FILL = FILL_W'(RING_WORD_SAMPLES);
 
   // ==========================================================================
   // Input stage
@@ -97,8 +104,8 @@ module rbd_ingress
           in_valid                       <= 1'b1;
           boundary_pending[s_axis_tuser] <= 1'b0;
         end else begin
-          dropped_count <= dropped_count + 32'd1;
-          input_error   <= 1'b1;
+          if (dropped_count != '1) dropped_count <= dropped_count + 32'd1;
+          input_error <= 1'b1;
         end
       end
     end
@@ -115,11 +122,16 @@ module rbd_ingress
   // Grouping and counters
   // ==========================================================================
 
-  logic [SCOUNT_W-1:0] raw_count[CARRIERS];
-  logic [    IQ_W-1:0] held     [CARRIERS] [RING_WORD_SAMPLES-1];
-  logic [SCOUNT_W-1:0] in_count;
+  logic [ SCOUNT_W-1:0] raw_count     [CARRIERS];
+  logic [     IQ_W-1:0] held          [CARRIERS] [RING_WORD_SAMPLES-1];
+  logic [ SCOUNT_W-1:0] in_count;
+  logic                 word_write;
+  logic                 flush_write;
+  logic [CARRIER_W-1:0] flush_carrier;
+  logic [   FILL_W-1:0] ring_fill;
 
-  assign in_count = raw_count[in_carrier];
+  assign in_count   = raw_count[in_carrier];
+  assign word_write = in_valid && in_count[1:0] == 2'(unsigned'(RING_WORD_SAMPLES - 1));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -131,7 +143,7 @@ module rbd_ingress
         slot_base_slot[c] <= '0;
       end
     end else begin
-      ring_wr_valid <= in_valid && in_count[1:0] == 2'(unsigned'(RING_WORD_SAMPLES - 1));
+      ring_wr_valid <= word_write || flush_write;
       if (in_valid) begin
         raw_count[in_carrier] <= in_count + 1'b1;
         if (in_first) begin
@@ -143,13 +155,27 @@ module rbd_ingress
     end
   end
 
+  // A flushed word is padded with zeros and written again in full once the
+  // carrier's next samples complete it
   always_ff @(posedge clk) begin
-    if (in_valid && in_count[1:0] != 2'(unsigned'(RING_WORD_SAMPLES - 1))) begin
-      held[in_carrier][in_count[1:0]] <= in_data;
+    logic [SCOUNT_W-1:0] flush_count;
+    flush_count = raw_count[flush_carrier];
+    if (in_valid && !word_write) held[in_carrier][in_count[1:0]] <= in_data;
+    if (flush_write) begin
+      ring_wr.carrier <= flush_carrier;
+      ring_wr.word    <= flush_count[SCOUNT_W-1:2];
+      ring_wr.data    <= '0;
+      for (int n = 0; n < RING_WORD_SAMPLES - 1; n++) begin
+        if (2'(unsigned'(n)) < flush_count[1:0])
+          ring_wr.data[IQ_W*n+:IQ_W] <= held[flush_carrier][n];
+      end
+      ring_fill <= FILL_W'(flush_count[1:0]);
+    end else begin
+      ring_wr.carrier <= in_carrier;
+      ring_wr.word    <= in_count[SCOUNT_W-1:2];
+      ring_wr.data    <= {in_data, held[in_carrier][2], held[in_carrier][1], held[in_carrier][0]};
+      ring_fill       <= FULL_FILL;
     end
-    ring_wr.carrier <= in_carrier;
-    ring_wr.word    <= in_count[SCOUNT_W-1:2];
-    ring_wr.data    <= {in_data, held[in_carrier][2], held[in_carrier][1], held[in_carrier][0]};
   end
 
   // The count moves in the clock after the ring write, when the word can be
@@ -158,7 +184,7 @@ module rbd_ingress
     if (!rst_n) begin
       for (int c = 0; c < CARRIERS; c++) sample_count[c] <= '0;
     end else if (ring_wr_valid) begin
-      sample_count[ring_wr.carrier] <= {ring_wr.word + 1'b1, 2'b00};
+      sample_count[ring_wr.carrier] <= {ring_wr.word, 2'b00} + SCOUNT_W'(ring_fill);
     end
   end
 
@@ -181,6 +207,43 @@ module rbd_ingress
         end
         // A zero timeout turns stall detection off
         stall[c] <= ctrl.stall_timeout != '0 && silence[c] >= ctrl.stall_timeout;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Partial group flush
+  // ==========================================================================
+
+  // A carrier that stops in the middle of a group, at the end of its last
+  // burst, would otherwise leave up to three samples out of the ring.
+  logic [CARRIERS-1:0] flush_pending;
+  logic [CARRIERS-1:0] flush_request;
+  logic [CARRIERS-1:0] flush_grant;
+  logic [CARRIERS-1:0] in_onehot;
+
+  assign in_onehot     = in_valid ? CARRIERS'(1) << in_carrier : '0;
+  assign flush_request = flush_pending & ~in_onehot;
+  assign flush_grant   = flush_request & (~flush_request + 1'b1);
+  assign flush_write   = flush_request != '0 && !word_write;
+
+  always_comb begin
+    flush_carrier = '0;
+    for (int c = 0; c < CARRIERS; c++) begin
+      if (flush_grant[c]) flush_carrier = flush_carrier | CARRIER_W'(unsigned'(c));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flush_pending <= '0;
+    end else begin
+      for (int c = 0; c < CARRIERS; c++) begin
+        if (in_onehot[c] || (flush_write && flush_grant[c])) begin
+          flush_pending[c] <= 1'b0;
+        end else if (silence[c] == STALL_W'(unsigned'(FLUSH_DELAY)) && raw_count[c][1:0] != '0) begin
+          flush_pending[c] <= 1'b1;
+        end
       end
     end
   end
@@ -241,7 +304,11 @@ module rbd_ingress
       ring_wr.carrier
   )] == {$past(
       ring_wr.word
-  ) + 1'b1, 2'b00});
+  ), 2'b00} + SCOUNT_W'($past(
+      ring_fill
+  )));
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(flush_grant));
+  assert property (@(posedge clk) disable iff (!rst_n) ring_wr_valid |-> ring_fill != '0);
   for (genvar c = 0; c < CARRIERS; c++) begin : g_count
     assert property (@(posedge clk) disable iff (!rst_n) sample_count[c] <= raw_count[c]);
   end

@@ -116,19 +116,22 @@ module rbd_sample_ring
   // ready, so neither ready may wait for that port's own request. The turn
   // alternates when both ports ask.
   port_e     read_turn;
+  logic      event_room;
   logic      det_accept;
   logic      tim_accept;
   logic      read_index;
   logic      read_accept;
   ring_req_t read_req;
 
-  assign det_ring_req_ready = sweep_done && (!tim_ring_req_valid || read_turn == PORT_DET);
-  assign tim_ring_req_ready = sweep_done && (!det_ring_req_valid || read_turn == PORT_TIM);
-  assign det_accept         = det_ring_req_valid && det_ring_req_ready;
-  assign tim_accept         = tim_ring_req_valid && tim_ring_req_ready;
-  assign read_accept        = det_accept || tim_accept;
-  assign read_index         = tim_accept;
-  assign read_req           = tim_accept ? tim_ring_req : det_ring_req;
+  assign det_ring_req_ready = sweep_done && event_room &&
+      (!tim_ring_req_valid || read_turn == PORT_DET);
+  assign tim_ring_req_ready = sweep_done && event_room &&
+      (!det_ring_req_valid || read_turn == PORT_TIM);
+  assign det_accept = det_ring_req_valid && det_ring_req_ready;
+  assign tim_accept = tim_ring_req_valid && tim_ring_req_ready;
+  assign read_accept = det_accept || tim_accept;
+  assign read_index = tim_accept;
+  assign read_req = tim_accept ? tim_ring_req : det_ring_req;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -241,6 +244,9 @@ module rbd_sample_ring
   logic                                       event_ready;
   logic           [$clog2(EVENT_DEPTH+1)-1:0] event_level;
 
+  // Reads wait while the queue could not take the event of the read in
+  // flight and their own, so no event is lost
+  assign event_room = event_level <= ($clog2(EVENT_DEPTH + 1))'(unsigned'(EVENT_DEPTH - 2));
   assign event_push = ram_valid && ram_held && (single_error || double_error);
 
   always_comb begin
@@ -252,15 +258,13 @@ module rbd_sample_ring
     event_in.tag           = ram_tag;
   end
 
-  // An event that finds the queue full is dropped. The reader still sees the
-  // status of its own word.
   rbd_fifo #(
       .T    (rbd_mem_event_t),
       .DEPTH(EVENT_DEPTH)
   ) u_event_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (event_push && event_ready),
+      .in_valid (event_push),
       .in_ready (event_ready),
       .in_data  (event_in),
       .out_valid(mem_event_valid),
@@ -275,6 +279,7 @@ module rbd_sample_ring
 
 `ifndef SYNTHESIS
   assert property (@(posedge clk) disable iff (!rst_n) !(det_accept && tim_accept));
+  assert property (@(posedge clk) disable iff (!rst_n) event_push |-> event_ready);
   assert property (@(posedge clk) disable iff (!rst_n) event_level <= ($clog2(
       EVENT_DEPTH + 1
   ))'(unsigned'(EVENT_DEPTH)));
@@ -285,8 +290,11 @@ module rbd_sample_ring
   assert property (@(posedge clk) disable iff (!rst_n)
       !(tim_ring_req_valid && tim_ring_req_ready
         && write_next[tim_ring_req.carrier] - tim_ring_req.word == '0));
+
+  // Words come in order, and a flushed partial word is written again in full
   assert property (@(posedge clk) disable iff (!rst_n)
-      ring_wr_valid |-> ring_wr.word == write_next[ring_wr.carrier]);
+      ring_wr_valid |-> ring_wr.word == write_next[ring_wr.carrier]
+          || ring_wr.word + 1'b1 == write_next[ring_wr.carrier]);
 
   // Readers wait for the sweep, one response per clock
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -1,5 +1,5 @@
 // ============================================================================
-// tb_ingress.sv : grouping, counts, slot base, drops, stall and noise
+// tb_ingress.sv : grouping, flush, counts, slot base, drops, stall, noise
 // ============================================================================
 
 module tb_ingress;
@@ -18,6 +18,7 @@ module tb_ingress;
   localparam int SEGMENT_SAMPLES = 300;
   localparam int SWEEP_CLOCKS = 50;
   localparam int WATCHDOG_CLOCKS = 200000;
+  localparam int FLUSH_DELAY = 256;
 
   // ==========================================================================
   // Clock, reset and DUT
@@ -75,17 +76,25 @@ module tb_ingress;
   // Model
   // ==========================================================================
 
-  logic [  IQ_W-1:0] pending      [CARRIERS] [$];
-  int                accepted     [CARRIERS];
-  int                words        [CARRIERS];
-  int                base         [CARRIERS];
-  int                base_slot    [CARRIERS];
-  logic              base_seen    [CARRIERS];
-  logic              boundary     [CARRIERS];
-  int                dropped;
-  int                error_pulses;
-  int                errors;
-  logic [SLOT_W-1:0] slot_last;
+  logic         [  IQ_W-1:0] history      [CARRIERS] [$];
+  int                        accepted     [CARRIERS];
+  int                        words        [CARRIERS];
+  int                        published    [CARRIERS];
+  int                        last_accept  [CARRIERS];
+  int                        prior_accept [CARRIERS];
+  int                        write_quiet;
+  int                        flushes;
+  int                        clock_count;
+  logic                      write_seen;
+  rbd_ring_wr_t              write_last;
+  int                        base         [CARRIERS];
+  int                        base_slot    [CARRIERS];
+  logic                      base_seen    [CARRIERS];
+  logic                      boundary     [CARRIERS];
+  int                        dropped;
+  int                        error_pulses;
+  int                        errors;
+  logic         [SLOT_W-1:0] slot_last;
 
   task automatic fail(input string message);
     $display("ERROR: %s", message);
@@ -94,17 +103,63 @@ module tb_ingress;
 
   task automatic clear_model();
     for (int c = 0; c < CARRIERS; c++) begin
-      pending[c].delete();
-      accepted[c]  = 0;
-      words[c]     = 0;
-      base[c]      = 0;
-      base_slot[c] = 0;
-      base_seen[c] = 1'b0;
-      boundary[c]  = 1'b1;
+      history[c].delete();
+      accepted[c]     = 0;
+      words[c]        = 0;
+      published[c]    = 0;
+      last_accept[c]  = clock_count;
+      prior_accept[c] = clock_count;
+      base[c]         = 0;
+      base_slot[c]    = 0;
+      base_seen[c]    = 1'b0;
+      boundary[c]     = 1'b1;
     end
     dropped      = 0;
     error_pulses = 0;
+    write_seen   = 1'b0;
   endtask
+
+  // A write of word w moves the count to 4w plus the samples it holds. A
+  // partial word comes only after FLUSH_DELAY clocks without a sample and is
+  // written again in full later.
+  task automatic check_write(input rbd_ring_wr_t write, input int quiet);
+    int c;
+    int fill;
+    c    = int'(write.carrier);
+    fill = int'(sample_count[c]) - RING_WORD_SAMPLES * int'(write.word);
+    if (fill < 1 || fill > RING_WORD_SAMPLES) begin
+      fail($sformatf("carrier %0d count %0d after word %0d", c, sample_count[c], write.word));
+      return;
+    end
+    if (int'(write.word) != words[c]) begin
+      fail($sformatf("ring word index %0d, expected %0d", write.word, words[c]));
+    end
+    if (RING_WORD_SAMPLES * int'(write.word) + fill > accepted[c]) begin
+      fail($sformatf("ring word for carrier %0d before its samples", c));
+      return;
+    end
+    for (int n = 0; n < RING_WORD_SAMPLES; n++) begin
+      logic [IQ_W-1:0] expected;
+      int              index;
+      index    = RING_WORD_SAMPLES * int'(write.word) + n;
+      expected = '0;
+      if (n < fill) expected = history[c][index];
+      if (write.data[n*IQ_W+:IQ_W] != expected) begin
+        fail($sformatf("ring word data, carrier %0d sample %0d", c, n));
+      end
+    end
+    if (fill < RING_WORD_SAMPLES) begin
+      flushes++;
+      if (quiet < FLUSH_DELAY) begin
+        fail($sformatf("carrier %0d flushed %0d clocks after its last sample", c, quiet));
+      end
+    end else begin
+      words[c]++;
+    end
+    published[c] = int'(sample_count[c]);
+  endtask
+
+  always @(posedge clk) clock_count++;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -127,27 +182,23 @@ module tb_ingress;
             base_seen[c] = 1'b1;
             boundary[c]  = 1'b0;
           end
-          pending[c].push_back(s_axis_tdata);
+          history[c].push_back(s_axis_tdata);
           accepted[c]++;
+          prior_accept[c] = last_accept[c];
+          last_accept[c]  = clock_count;
         end
       end
 
-      // Ring words, four samples of one carrier in arrival order
+      // Ring words, checked once the count has moved
+      // A sample accepted while the flush is on its way is not counted
+      if (write_seen) check_write(write_last, write_quiet);
+      write_seen = ring_wr_valid;
+      write_last = ring_wr;
       if (ring_wr_valid) begin
-        int                     c;
-        logic [RING_WORD_W-1:0] expected;
+        int c;
         c = int'(ring_wr.carrier);
-        if (pending[c].size() < RING_WORD_SAMPLES) begin
-          fail($sformatf("ring word for carrier %0d before four samples", c));
-        end else begin
-          for (int n = 0; n < RING_WORD_SAMPLES; n++)
-          expected[n*IQ_W+:IQ_W] = pending[c].pop_front();
-          if (ring_wr.data != expected) fail($sformatf("ring word data, carrier %0d", c));
-          if (int'(ring_wr.word) != words[c]) begin
-            fail($sformatf("ring word index %0d, expected %0d", ring_wr.word, words[c]));
-          end
-          words[c]++;
-        end
+        write_quiet = clock_count - last_accept[c];
+        if (write_quiet <= 2) write_quiet = clock_count - prior_accept[c];
       end
       if (input_error) error_pulses++;
     end
@@ -159,20 +210,31 @@ module tb_ingress;
 
   int   valid_percent;
   logic noise_only;
+  logic drop_only = 1'b0;
 
   // AXI4-Stream source: data held until accepted
   always @(posedge clk) begin
     if (!s_axis_tvalid || s_axis_tready) begin
       s_axis_tvalid <= ($urandom_range(0, 99) < valid_percent);
-      s_axis_tuser  <= noise_only ? CARRIER_W'(NOISE_CARRIER) : CARRIER_W'($urandom_range(0, 15));
-      s_axis_tdata  <= noise_only ? {12'sd300, -12'sd400} : IQ_W'($urandom);
+      s_axis_tuser  <= drop_only ? CARRIER_W'(DISABLED_CARRIER) :
+          noise_only ? CARRIER_W'(NOISE_CARRIER) : CARRIER_W'($urandom_range(
+          0, 15
+      ));
+      s_axis_tdata <= noise_only ? {12'sd300, -12'sd400} : IQ_W'($urandom);
     end
   end
 
   task automatic check_state(input string label);
     for (int c = 0; c < CARRIERS; c++) begin
-      if (int'(sample_count[c]) != RING_WORD_SAMPLES * words[c]) begin
-        fail($sformatf("%s: carrier %0d count %0d, words %0d", label, c, sample_count[c], words[c]
+      if (int'(sample_count[c]) != published[c] || words[c] != accepted[c] / RING_WORD_SAMPLES)
+      begin
+        fail($sformatf(
+             "%s: carrier %0d count %0d, words %0d of %0d samples",
+             label,
+             c,
+             sample_count[c],
+             words[c],
+             accepted[c]
              ));
       end
       if (base_seen[c] && (!slot_base_valid[c] || int'(slot_base[c]) != base[c]
@@ -204,6 +266,8 @@ module tb_ingress;
   initial begin
     int expected_floor;
     errors              = 0;
+    flushes             = 0;
+    clock_count         = 0;
     ctrl                = '0;
     ctrl.carrier_enable = ~(16'd1 << DISABLED_CARRIER);
     ctrl.stall_timeout  = 16'(STALL_TIMEOUT);
@@ -258,6 +322,21 @@ module tb_ingress;
     quiet(6);
     check_state("end of traffic");
 
+    // Silence flushes every partial group, and new samples complete it
+    quiet(FLUSH_DELAY + 40);
+    check_state("flush");
+    for (int c = 0; c < CARRIERS; c++) begin
+      if (int'(sample_count[c]) != accepted[c]) begin
+        fail($sformatf(
+             "carrier %0d holds %0d of %0d samples after the flush", c, sample_count[c], accepted[c]
+             ));
+      end
+    end
+    valid_percent = 30;
+    repeat (200) @(posedge clk);
+    quiet(6);
+    check_state("after the flush");
+
     // Silence sets every stall flag, one sample clears its own
     repeat (STALL_TIMEOUT + 4) @(posedge clk);
     if (stall != '1) fail($sformatf("stall flags %h after silence", stall));
@@ -289,8 +368,19 @@ module tb_ingress;
     if (int'(noise_floor[NOISE_CARRIER]) != expected_floor) fail("noise floor moved in a window");
     check_state("final");
 
+    // The drop counter holds at its top value
+    @(negedge clk);
+    u_dut.dropped_count = 32'hffff_fffd;
+    drop_only           = 1'b1;
+    valid_percent       = 100;
+    repeat (10) @(posedge clk);
+    quiet(4);
+    drop_only = 1'b0;
+    if (dropped_count != 32'hffff_ffff) fail($sformatf("drop count %h after wrap", dropped_count));
+
     if (errors != 0) $fatal(1, "TEST FAILED with %0d errors", errors);
-    $display("%0d samples dropped, words per carrier 0: %0d", dropped, words[0]);
+    $display("%0d samples dropped, words per carrier 0: %0d, partial words flushed: %0d", dropped,
+             words[0], flushes);
     $display("TEST PASSED");
     $finish;
   end

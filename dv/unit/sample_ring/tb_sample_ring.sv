@@ -70,12 +70,12 @@ module tb_sample_ring;
     rbd_ring_status_e       status;
   } expect_t;
 
-  logic    [RING_WORD_W-1:0] written              [CARRIERS] [int];
-  int                        count                [CARRIERS];
-  expect_t                   expected             [ READERS] [$];
-  logic                      corrupt              [CARRIERS] [int];
-  logic                      corrupt_double       [CARRIERS] [int];
-  int                        responses            [ READERS];
+  logic    [RING_WORD_W-1:0] written                [CARRIERS] [int];
+  int                        count                  [CARRIERS];
+  expect_t                   expected               [ READERS] [$];
+  logic                      corrupt                [CARRIERS] [int];
+  logic                      corrupt_double         [CARRIERS] [int];
+  int                        responses              [ READERS];
   int                        overruns;
   int                        corrected_events;
   int                        uncorrectable_events;
@@ -84,6 +84,9 @@ module tb_sample_ring;
   longint                    now;
   logic                      traffic;
   int                        overrun_percent;
+  int                        expected_corrected;
+  int                        expected_uncorrectable;
+  logic                      hold_events;
 
   task automatic fail(input string message);
     $display("ERROR at %0d: %s", now, message);
@@ -119,9 +122,11 @@ module tb_sample_ring;
           end else if (corrupt_double[c].exists(w)) begin
             item.status = RING_ECC;
             item.data   = 'x;
+            expected_uncorrectable++;
           end else begin
             item.status = RING_OK;
             item.data   = written[c][w];
+            if (corrupt[c].exists(w)) expected_corrected++;
           end
           expected[r].push_back(item);
         end
@@ -217,7 +222,7 @@ module tb_sample_ring;
     end
   end
 
-  always @(posedge clk) mem_event_ready <= ($urandom_range(0, 99) < 50);
+  always @(posedge clk) mem_event_ready <= !hold_events && ($urandom_range(0, 99) < 50);
 
   // Flip stored bits of a held word, away from the clock edge so that no
   // write of the same clock is lost
@@ -248,6 +253,7 @@ module tb_sample_ring;
     ecc_responses        = 0;
     corrected_events     = 0;
     uncorrectable_events = 0;
+    hold_events          = 1'b0;
     responses[0]         = 0;
     responses[1]         = 0;
     for (int r = 0; r < READERS; r++) begin
@@ -284,8 +290,14 @@ module tb_sample_ring;
       end
     end
 
-    // Traffic with injected single and double errors in held words
+    // Traffic with injected single and double errors in held words. The
+    // event queue is held full now and then, and no event may be lost.
+    corrected_events       = 0;
+    uncorrectable_events   = 0;
+    expected_corrected     = 0;
+    expected_uncorrectable = 0;
     for (int round = 0; round < TRAFFIC_CLOCKS / 100; round++) begin
+      hold_events = round % 10 == 5;
       repeat (100) @(posedge clk);
       for (int n = 0; n < 2; n++) begin
         int c;
@@ -293,8 +305,19 @@ module tb_sample_ring;
         if (count[c] > 8) inject(c, count[c] - $urandom_range(2, 8), 1 + (round + n) % 2);
       end
     end
-    traffic = 1'b0;
+    hold_events = 1'b0;
+    traffic     = 1'b0;
     repeat (200) @(posedge clk);
+    if (corrected_events != expected_corrected || uncorrectable_events != expected_uncorrectable)
+    begin
+      fail($sformatf(
+           "events %0d corrected %0d uncorrectable, expected %0d and %0d",
+           corrected_events,
+           uncorrectable_events,
+           expected_corrected,
+           expected_uncorrectable
+           ));
+    end
 
     if (overruns == 0 || ecc_responses == 0 || corrected_events == 0 || uncorrectable_events == 0)
     begin
