@@ -58,7 +58,7 @@ module rbd_plan_table
   localparam int ADDR_W = $clog2(DEPTH);
   localparam int WORD_INDEX_W = $clog2(PLAN_WORDS);
   localparam int CHECK_W = PLAN_CODE_W - PLAN_WORD_W;
-  localparam int EVENT_DEPTH = 2;
+  localparam int EVENT_DEPTH = 4;
 
   typedef logic [PLAN_WORDS-1:0][PLAN_CODE_W-1:0] entry_code_t;
 
@@ -165,23 +165,34 @@ module rbd_plan_table
     SCRUB_WRITE
   } scrub_state_e;
 
-  scrub_state_e                  scrub_state;
-  logic         [    ADDR_W-1:0] scrub_addr;
-  logic                          scrub_read;
-  logic                          scrub_write;
-  logic         [PLAN_WORDS-1:0] scrub_pending;
-  entry_code_t                   scrub_code;
+  logic                                       event_push;
+  logic                                       event_ready;
+  rbd_mem_event_t                             event_in;
+  logic           [$clog2(EVENT_DEPTH+1)-1:0] event_level;
+  logic           [         WORD_INDEX_W-1:0] event_word;
 
-  logic                          rd_en;
-  logic         [    ADDR_W-1:0] rd_addr;
-  entry_code_t                   rd_data;
-  logic         [PLAN_WORDS-1:0] wr_en;
-  logic         [    ADDR_W-1:0] wr_addr       [PLAN_WORDS];
-  entry_code_t                   wr_data;
+  scrub_state_e                               scrub_state;
+  logic           [               ADDR_W-1:0] scrub_addr;
+  logic                                       scrub_read;
+  logic                                       scrub_write;
+  logic           [           PLAN_WORDS-1:0] scrub_pending;
+  entry_code_t                                scrub_code;
 
-  assign walk_req_ready = sweep_done && !apb_read;
+  logic                                       event_room;
+  logic           [               ADDR_W-1:0] walk_addr;
+  logic                                       rd_en;
+  logic           [               ADDR_W-1:0] rd_addr;
+  entry_code_t                                rd_data;
+  logic           [           PLAN_WORDS-1:0] wr_en;
+  logic           [               ADDR_W-1:0] wr_addr       [PLAN_WORDS];
+  entry_code_t                                wr_data;
+
+  // Walk and scrub reads wait while the event queue could not take the
+  // event of the read already in flight and their own
+  assign event_room = event_level <= ($clog2(EVENT_DEPTH + 1))'(unsigned'(EVENT_DEPTH - 2));
+  assign walk_req_ready = sweep_done && !apb_read && event_room;
   assign scrub_read     = scrub_state == SCRUB_READ && ctrl.scrub_enable && sweep_done
-      && !apb_read && !walk_req_valid;
+      && !apb_read && !walk_req_valid && event_room;
   assign scrub_write = scrub_state == SCRUB_WRITE && !apb_write;
 
   always_comb begin
@@ -265,6 +276,7 @@ module rbd_plan_table
 
   always_ff @(posedge clk) begin
     read_word <= plan_req.word;
+    walk_addr <= {active_bank, walk_req};
     if (read_pending) begin
       plan_rsp.rdata <= corrected[read_word];
       plan_rsp.error <= double_error[read_word];
@@ -286,12 +298,6 @@ module rbd_plan_table
       write_hit[w] = apb_write && plan_req.word == WORD_INDEX_W'(unsigned'(w)) && apb_addr == scrub_addr;
     end
   end
-
-  logic                                       event_push;
-  logic                                       event_ready;
-  rbd_mem_event_t                             event_in;
-  logic           [$clog2(EVENT_DEPTH+1)-1:0] event_level;
-  logic           [         WORD_INDEX_W-1:0] event_word;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -349,11 +355,13 @@ module rbd_plan_table
     event_in               = '0;
     event_in.mem           = MEM_PLAN;
     event_in.uncorrectable = |double_error;
-    event_in.address       = 16'({scrub_addr, event_word});
+    event_in.address       = 16'({walk_rsp_valid ? walk_addr : scrub_addr, event_word});
     event_in.syndrome      = 8'(syndrome[event_word]);
   end
 
-  assign event_push = scrub_state == SCRUB_CHECK && |(single_error | double_error);
+  // The walk and the scrubber never read in the same clock, and an error
+  // that the walk corrects is logged as well
+  assign event_push = (scrub_state == SCRUB_CHECK || walk_rsp_valid) && |(single_error | double_error);
 
   rbd_fifo #(
       .T    (rbd_mem_event_t),
@@ -361,7 +369,7 @@ module rbd_plan_table
   ) u_event_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (event_push && event_ready),
+      .in_valid (event_push),
       .in_ready (event_ready),
       .in_data  (event_in),
       .out_valid(mem_event_valid),
@@ -375,6 +383,8 @@ module rbd_plan_table
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  assert property (@(posedge clk) disable iff (!rst_n) event_push |-> event_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) !(walk_rsp_valid && scrub_state == SCRUB_CHECK));
   assert property (@(posedge clk) disable iff (!rst_n) event_level <= ($clog2(
       EVENT_DEPTH + 1
   ))'(unsigned'(EVENT_DEPTH)));

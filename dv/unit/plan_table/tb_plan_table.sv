@@ -1,5 +1,5 @@
 // ============================================================================
-// tb_plan_table.sv : access rules, swap, walk port, scrubber and sweep
+// tb_plan_table.sv : access rules, swap, walk port, scrubber, events, sweep
 // ============================================================================
 
 module tb_plan_table;
@@ -89,13 +89,15 @@ module tb_plan_table;
   // ==========================================================================
 
   // Stored words per physical bank, as software wrote them
-  logic           [PLAN_WORD_W-1:0] stored               [2][ENTRIES][PLAN_WORDS];
+  logic           [PLAN_WORD_W-1:0] stored               [2] [ENTRIES][PLAN_WORDS];
   int                               model_active;
   int                               errors;
   int                               corrected_events;
   int                               uncorrectable_events;
   int                               swap_pulses;
   rbd_mem_event_t                   last_event;
+  rbd_mem_event_t                   event_log            [$];
+  bit                               hold_events = 1'b0;
 
   task automatic fail(input string message);
     $display("ERROR at %0t: %s", $time, message);
@@ -128,9 +130,10 @@ module tb_plan_table;
   endtask
 
   always @(posedge clk) begin
-    mem_event_ready <= ($urandom_range(0, 99) < 60);
+    mem_event_ready <= !hold_events && ($urandom_range(0, 99) < 60);
     if (rst_n && mem_event_valid && mem_event_ready) begin
       last_event = mem_event;
+      event_log.push_back(mem_event);
       if (mem_event.mem != MEM_PLAN) fail("event memory");
       if (mem_event.uncorrectable) uncorrectable_events++;
       else corrected_events++;
@@ -428,6 +431,46 @@ module tb_plan_table;
       end
     end
     if (abandons == 0) fail("no write-back abandoned");
+
+    // Single errors met by the walk are logged as corrected, and while the
+    // log takes nothing the walk waits rather than lose an event
+    ctrl.scrub_enable = 1'b0;
+    repeat (10) @(posedge clk);
+    for (int e = 16; e < 22; e++) begin
+      poke(e % 4, e, encode(stored[0][e][e%4]) ^ (39'd1 << (e + 4)));
+    end
+    event_log.delete();
+    hold_events = 1'b1;
+    fork
+      begin
+        repeat (60) @(posedge clk);
+        hold_events = 1'b0;
+      end
+      begin
+        int entry;
+        int stalls;
+        entry  = 16;
+        stalls = 0;
+        while (entry < 22) begin
+          walk_req_valid <= 1'b1;
+          walk_req       <= ENTRY_W'(entry);
+          @(posedge clk);
+          if (walk_req_ready) entry++;
+          else stalls++;
+        end
+        walk_req_valid <= 1'b0;
+        if (stalls < 40) fail($sformatf("walk waited %0d clocks for a held event queue", stalls));
+      end
+    join
+    repeat (40) @(posedge clk);
+    if (event_log.size() != 6) fail($sformatf("%0d walk events, expected 6", event_log.size()));
+    foreach (event_log[n]) begin
+      if (event_log[n].uncorrectable || int'(event_log[n].address) != (16 + n) * 4 + (16 + n) % 4)
+      begin
+        fail($sformatf("walk event %0d address %0d", n, event_log[n].address));
+      end
+    end
+    for (int e = 16; e < 22; e++) poke(e % 4, e, encode(stored[0][e][e%4]));
 
     // Everything still reads back
     for (int e = 0; e < TEST_ENTRIES; e++) begin
