@@ -409,49 +409,79 @@ module rbd_context_mgr
   end
 
   // ==========================================================================
-  // Arming and stall scan
+  // Arming and stall check
   // ==========================================================================
 
-  // One context per clock is checked against its carrier's sample count,
-  // which keeps the comparators to one at the cost of up to CONTEXTS clocks
-  // before a watchdog is armed or a stall is seen.
-  ctx_index_t                scan_ctx;
-  logic                      scan_valid;
-  ctx_index_t                scan_ctx_q;
-  logic       [   GEN_W-1:0] scan_gen;
-  logic                      scan_end_known;
-  logic       [SCOUNT_W-1:0] scan_end;
-  logic       [SCOUNT_W-1:0] scan_count;
-  logic                      scan_silent;
-  logic                      scan_reached;
-  logic                      scan_current;
-  logic                      arm;
-  logic                      stall_found;
+  // One carrier's count per clock is compared with the ends of all contexts
+  // on that carrier, so a watchdog is armed at most NUM_CARRIERS clocks after
+  // its end is reached. The comparison takes the difference on REACH_W bits,
+  // which is wrap-safe because an end lies less than 2^15 samples ahead of
+  // the count when it becomes known and is marked within a few clocks of
+  // being passed.
+  localparam int REACH_W = 16;
+  localparam logic [CARRIER_W-1:0] LAST_CARRIER = CARRIER_W'(unsigned'(CARRIERS - 1));
+
+  logic       [CARRIER_W-1:0] check_carrier;
+  logic       [CARRIER_W-1:0] check_carrier_q;
+  logic       [  REACH_W-1:0] check_count;
+  logic       [ CONTEXTS-1:0] reached;
+  logic       [ CONTEXTS-1:0] reach_hit;
+  logic       [ CONTEXTS-1:0] silent;
+  logic                       arm;
+  ctx_index_t                 arm_ctx;
+  logic                       stall_found;
+  ctx_index_t                 stall_ctx;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      scan_ctx   <= '0;
-      scan_valid <= 1'b0;
+      check_carrier <= '0;
     end else begin
-      scan_ctx   <= scan_ctx + 1'b1;
-      scan_valid <= live[scan_ctx] && !armed_flag[scan_ctx];
+      check_carrier <= check_carrier == LAST_CARRIER ? '0 : check_carrier + 1'b1;
     end
   end
 
   always_ff @(posedge clk) begin
-    scan_ctx_q     <= scan_ctx;
-    scan_gen       <= ctx_gen[scan_ctx];
-    scan_end_known <= end_known[scan_ctx];
-    scan_end       <= ctx_end[scan_ctx];
-    scan_count     <= sample_count[ctx_carrier[scan_ctx]];
-    scan_silent    <= stall[ctx_carrier[scan_ctx]] || !ctrl.carrier_enable[ctx_carrier[scan_ctx]];
+    check_carrier_q <= check_carrier;
+    check_count     <= sample_count[check_carrier][REACH_W-1:0];
   end
 
-  assign scan_current = scan_valid && live[scan_ctx_q] && !armed_flag[scan_ctx_q]
-      && ctx_gen[scan_ctx_q] == scan_gen;
-  assign scan_reached = scan_end_known && scan_count >= scan_end;
-  assign arm = scan_current && scan_reached;
-  assign stall_found = scan_current && !scan_reached && scan_silent;
+  always_comb begin
+    for (int c = 0; c < CONTEXTS; c++) begin
+      logic [REACH_W-1:0] ahead;
+      ahead = check_count - ctx_end[c][REACH_W-1:0];
+      reach_hit[c] = live[c] && end_known[c] && ctx_carrier[c] == check_carrier_q
+          && !ahead[REACH_W-1];
+      silent[c]    = live[c] && !armed_flag[c] && !reached[c]
+          && (stall[ctx_carrier[c]] || !ctrl.carrier_enable[ctx_carrier[c]]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reached <= '0;
+    end else begin
+      reached <= reached | reach_hit;
+      if (sched_alloc) reached[free_ctx] <= 1'b0;
+    end
+  end
+
+  // Lowest context first for both
+  always_comb begin
+    arm         = 1'b0;
+    arm_ctx     = '0;
+    stall_found = 1'b0;
+    stall_ctx   = '0;
+    for (int c = CONTEXTS - 1; c >= 0; c--) begin
+      if (live[c] && reached[c] && !armed_flag[c]) begin
+        arm     = 1'b1;
+        arm_ctx = ctx_index_t'(c);
+      end
+      if (silent[c]) begin
+        stall_found = 1'b1;
+        stall_ctx   = ctx_index_t'(c);
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -462,12 +492,12 @@ module rbd_context_mgr
     end else begin
       if (!stall_pending && stall_found) begin
         stall_pending <= 1'b1;
-        stall_tag     <= '{ctx: scan_ctx_q, gen: scan_gen};
+        stall_tag     <= '{ctx: stall_ctx, gen: ctx_gen[stall_ctx]};
       end else if (stall_pending && (source == SRC_STALL || !stall_live)) begin
         stall_pending <= 1'b0;
       end
       armed_valid <= arm;
-      armed       <= '{ctx: scan_ctx_q, gen: scan_gen};
+      armed       <= '{ctx: arm_ctx, gen: ctx_gen[arm_ctx]};
     end
   end
 
@@ -550,8 +580,8 @@ module rbd_context_mgr
 
       // Arming
       if (arm) begin
-        armed_flag[scan_ctx_q]     <= 1'b1;
-        watchdog_count[scan_ctx_q] <= watchdog_load;
+        armed_flag[arm_ctx]     <= 1'b1;
+        watchdog_count[arm_ctx] <= watchdog_load;
       end
 
       // Commit

@@ -15,7 +15,7 @@ module tb_context_mgr;
   localparam int REGION_PORTS = 2;
   localparam int SYM_REGIONS = 32;
   localparam int WATCHDOG = 200;
-  localparam int SCAN_BOUND = CONTEXTS + 8;
+  localparam int SCAN_BOUND = CARRIERS + 4;  // one carrier checked per clock
   localparam int WAIT_LIMIT = 2000;
   localparam int WATCHDOG_CLOCKS = 100000;
 
