@@ -39,8 +39,8 @@ The findings, their severity, their fix and their coverage are given in the foll
      - The APP memory is double-buffered so that loads hide behind decoding, and the budget was
        redone from the true row weights.
      - Top-level test of 16 bursts ending together, not yet written. The decoder testbench
-       measures the clocks per iteration, which miss the bound by 6% to 12% (README known
-       issue 1).
+       checks the clocks per iteration of every decode against the bound (147.8 against 162 for
+       this case).
    * - R3
      - At 0.25 Msym/s, a watchdog armed at the end of the detection window fires up to 25,600
        clocks after an early burst, and one armed at detection kills a long burst while it still

@@ -59,23 +59,29 @@ def read_base_graph():
 # Column order
 # ============================================================================
 
-# A layer reads the columns it does not share with the layer before it
-# first, and writes the columns the next layer shares first, so the next
-# layer waits as little as possible for its updated APP values.
+# A layer reads first the columns that neither of the two layers before it
+# holds, then those that only the second one before holds, and last those it
+# shares with the layer just before. It writes first the columns the next
+# layer shares, then those the layer after that reads. The bank of a layer is
+# read again before its last writes, so both neighbours count.
 def column_orders(graph):
     sets = [set(row) for row in graph]
     read_order = []
     write_order = []
     for r in range(ROWS):
         previous = sets[r - 1] if r > 0 else set()
-        following = sets[r + 1] if r + 1 < ROWS else set()
-        fresh = sorted(sets[r] - previous)
+        before = sets[r - 2] if r > 1 else set()
+        fresh = sorted(sets[r] - previous - before)
+        older = sorted((sets[r] & before) - previous)
         shared = sorted(sets[r] & previous)
-        order = fresh + shared
-        read_order.append(order)
-        first = [c for c in sorted(sets[r] & following)]
-        rest = [c for c in order if c not in first]
-        write_order.append([order.index(c) for c in first + rest])
+        read_order.append(fresh + older + shared)
+    for r in range(ROWS):
+        following = sets[r + 1] if r + 1 < ROWS else set()
+        after = sets[r + 2] if r + 2 < ROWS else set()
+        first = sorted(sets[r] & following)
+        second = [c for c in sorted(sets[r] & after) if c not in first]
+        rest = [c for c in read_order[r] if c not in first and c not in second]
+        write_order.append([read_order[r].index(c) for c in first + second + rest])
     return read_order, write_order
 
 

@@ -34,10 +34,17 @@ module rbd_ldpc_ctrl
     output logic             [       ITER_W-1:0] done_iterations
 );
 
-  localparam int HANDOFF_DELAY = 4;
+  localparam int HANDOFF_DELAY = 3;
+  localparam int TABLE_SLOTS = 3;
+  localparam int TABLE_SLOT_W = $clog2(TABLE_SLOTS);
+  localparam int RELEASE_LEAD = 4;
   localparam logic [ITER_W-1:0] FIRST_ITERATION = ITER_W'(unsigned'(1));
   localparam logic [ROWS_W-1:0] MIN_ROWS = ROWS_W'(unsigned'(4));
   localparam logic [ROWS_W-1:0] MAX_ROWS = ROWS_W'(unsigned'(BG_ROWS));
+
+  function automatic logic [TABLE_SLOT_W-1:0] next_slot(input logic [TABLE_SLOT_W-1:0] slot);
+    return (slot == TABLE_SLOT_W'(unsigned'(TABLE_SLOTS - 1))) ? '0 : slot + 1'b1;
+  endfunction
 
   logic [   ZC_INDEX_W-1:0] zc_index;
   logic [         ZC_W-1:0] zc;
@@ -59,6 +66,7 @@ module rbd_ldpc_ctrl
   logic [   BG_COLUMNS-1:0] pending;
   logic [        BANKS-1:0] bank_busy;
   logic [        BANKS-1:0] bank_ready;
+  logic [ TABLE_SLOT_W-1:0] read_slot;
 
   logic [TABLE_ENTRY_W-1:0] read_entry;
   logic [     COLUMN_W-1:0] read_column;
@@ -77,19 +85,21 @@ module rbd_ldpc_ctrl
   // column, so every layer sees the updates of the layers before it
   assign issue = reading && !pending[read_column] && (read_position != '0 || !bank_busy[read_bank]);
 
-  // Column and shift of every read, kept for the write steps of that layer
-  logic [BANKS-1:0][DEGREE_MAX-1:0][COLUMN_W-1:0] layer_column;
-  logic [BANKS-1:0][DEGREE_MAX-1:0][ SHIFT_W-1:0] layer_shift;
+  // Column and shift of every read, kept for the write steps of that layer.
+  // A bank is read again before its last writes, so three layers are kept.
+  logic [TABLE_SLOTS-1:0][DEGREE_MAX-1:0][COLUMN_W-1:0] layer_column;
+  logic [TABLE_SLOTS-1:0][DEGREE_MAX-1:0][ SHIFT_W-1:0] layer_shift;
 
   always_ff @(posedge clk) begin
     if (issue) begin
-      layer_column[read_bank][read_position] <= read_column;
-      layer_shift[read_bank][read_position]  <= read_shift;
+      layer_column[read_slot][read_position] <= read_column;
+      layer_shift[read_slot][read_position]  <= read_shift;
     end
   end
 
-  // Result of a layer reaches the group's minimum registers four clocks
-  // after its last read is issued
+  // The write side starts three clocks after the last read of a layer is
+  // issued, in the clock the group registers that layer's minimum, and the
+  // group bypasses the minimum and the last q value into the write side
   logic [HANDOFF_DELAY-1:0] handoff_valid;
   logic [HANDOFF_DELAY-1:0] handoff_bank;
 
@@ -98,6 +108,7 @@ module rbd_ldpc_ctrl
   // ==========================================================================
 
   logic                     write_bank;
+  logic [ TABLE_SLOT_W-1:0] write_slot;
   logic [        ROW_W-1:0] write_row;
   logic [       ITER_W-1:0] write_iteration;
   logic [   POSITION_W-1:0] write_step;
@@ -111,18 +122,24 @@ module rbd_ldpc_ctrl
   logic [      SHIFT_W-1:0] reverse_shift;
   logic                     write_issue;
   logic                     write_last;
+  logic                     write_release;
 
   assign write_entry    = ROW_BASE[write_row] + TABLE_ENTRY_W'(write_step);
   assign write_position = ENTRY_WRITE_POSITION[write_entry];
   assign write_degree   = ROW_DEGREE[write_row];
   assign write_last     = write_step == write_degree - 1'b1;
-  assign forward_shift  = layer_shift[write_bank][write_position];
+  assign forward_shift  = layer_shift[write_slot][write_position];
   assign reverse_shift  = (forward_shift == '0) ? '0 : zc - forward_shift;
 
   // The first layer of the next iteration is not written until the early
   // stop decision, because a finished job must keep its last hard decisions
   assign write_issue    = running && bank_ready[write_bank] && !deciding;
 
+  // The next layer on a bank may start reading four clocks before this
+  // layer's last write, because its first q value lands in the bank four
+  // clocks after its read and this layer reads the bank no later than that
+  assign write_release  = (write_degree > POSITION_W'(unsigned'(RELEASE_LEAD))) ?
+      write_step == write_degree - POSITION_W'(unsigned'(RELEASE_LEAD + 1)) : write_step == '0;
 
   // ==========================================================================
   // Bundle
@@ -140,7 +157,7 @@ module rbd_ldpc_ctrl
     bundle.read.last      = read_last;
     bundle.read.fresh     = read_iteration == FIRST_ITERATION;
     bundle.write.valid    = write_issue;
-    bundle.write.column   = layer_column[write_bank][write_position];
+    bundle.write.column   = layer_column[write_slot][write_position];
     bundle.write.position = write_position;
     bundle.write.row      = write_row;
     bundle.write.shift    = reverse_shift;
@@ -173,12 +190,14 @@ module rbd_ldpc_ctrl
       read_row        <= '0;
       read_position   <= '0;
       read_bank       <= 1'b0;
+      read_slot       <= '0;
       pending         <= '0;
       bank_busy       <= '0;
       bank_ready      <= '0;
       handoff_valid   <= '0;
       handoff_bank    <= '0;
       write_bank      <= 1'b0;
+      write_slot      <= '0;
       write_row       <= '0;
       write_iteration <= '0;
       write_step      <= '0;
@@ -205,6 +224,7 @@ module rbd_ldpc_ctrl
         if (read_last) begin
           read_position <= '0;
           read_bank     <= !read_bank;
+          read_slot     <= next_slot(read_slot);
           if (read_row == rows - 1'b1) begin
             read_row       <= '0;
             read_iteration <= read_iteration + 1'b1;
@@ -226,11 +246,12 @@ module rbd_ldpc_ctrl
       // RAM write, which the group covers by forwarding.
       if (write_issue) begin
         pending[bundle.write.column] <= 1'b0;
+        if (write_release) bank_busy[write_bank] <= 1'b0;
         if (write_last) begin
           write_step             <= '0;
           write_bank             <= !write_bank;
+          write_slot             <= next_slot(write_slot);
           bank_ready[write_bank] <= 1'b0;
-          bank_busy[write_bank]  <= 1'b0;
           if (write_row == rows - 1'b1) begin
             write_row <= '0;
             deciding  <= 1'b1;
@@ -280,7 +301,9 @@ module rbd_ldpc_ctrl
         read_row        <= '0;
         read_position   <= '0;
         read_bank       <= 1'b0;
+        read_slot       <= '0;
         write_bank      <= 1'b0;
+        write_slot      <= '0;
         write_row       <= '0;
         write_step      <= '0;
         write_iteration <= FIRST_ITERATION;
@@ -307,6 +330,11 @@ module rbd_ldpc_ctrl
   assert property (@(posedge clk) disable iff (!rst_n) issue |-> read_row < rows);
   assert property (@(posedge clk) disable iff (!rst_n)
       write_issue |-> !(issue && read_column == bundle.write.column && !pending[read_column]));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      write_issue && write_last && handoff_valid[HANDOFF_DELAY-1] |->
+      handoff_bank[HANDOFF_DELAY-1] != write_bank);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      issue && read_position == '0 |-> !(write_issue && write_bank == read_bank && write_release));
 `endif
 
 endmodule

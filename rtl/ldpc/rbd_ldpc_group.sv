@@ -416,14 +416,30 @@ module rbd_ldpc_group
 
   assign w0 = bundle.write;
 
+  // The first write step of a layer comes in the clock its last q value and
+  // its minimum are registered, so both are taken from stage 4 directly
+  minimum_t [GROUP_LANES-1:0]                  result_view;
+  qentry_t  [ DEGREE_MAX-1:0][GROUP_LANES-1:0] qbank_view;
+
+  always_comb begin
+    result_view = result[w0.bank];
+    qbank_view  = qbank[w0.bank];
+    if (s4.valid && s4.bank == w0.bank) begin
+      if (s4.last) result_view = running_next;
+      for (int lane = 0; lane < GROUP_LANES; lane++) begin
+        qbank_view[s4.position][lane] = '{old_sign: old_sign4[lane], q: q4[lane]};
+      end
+    end
+  end
+
   always_comb begin
     for (int lane = 0; lane < GROUP_LANES; lane++) begin
-      message0[lane].min1  = normalize(result[w0.bank][lane].min1, bundle.norm_factor);
-      message0[lane].min2  = normalize(result[w0.bank][lane].min2, bundle.norm_factor);
-      message0[lane].index = result[w0.bank][lane].index;
+      message0[lane].min1  = normalize(result_view[lane].min1, bundle.norm_factor);
+      message0[lane].min2  = normalize(result_view[lane].min2, bundle.norm_factor);
+      message0[lane].index = result_view[lane].index;
       for (int position = 0; position < DEGREE_MAX; position++) begin
         message0[lane].signs[position] = (unsigned'(position) < 32'(w0.degree)) &&
-            is_negative(qbank[w0.bank][position][lane].q);
+            is_negative(qbank_view[position][lane].q);
       end
     end
   end
@@ -431,10 +447,10 @@ module rbd_ldpc_group
   always_ff @(posedge clk) begin
     for (int lane = 0; lane < GROUP_LANES; lane++) begin
       qentry_t entry;
-      entry = qbank[w0.bank][w0.position][lane];
+      entry = qbank_view[w0.position][lane];
       q1[lane] <= entry.q;
       old_sign1[lane] <= entry.old_sign;
-      negative1[lane] <= result[w0.bank][lane].sign ^ is_negative(entry.q);
+      negative1[lane] <= result_view[lane].sign ^ is_negative(entry.q);
       magnitude1[lane] <= (w0.position == message0[lane].index) ? message0[lane].min2 :
           message0[lane].min1;
     end
@@ -613,6 +629,8 @@ module rbd_ldpc_group
         check_wr_addr == bundle.read.row));
   assert property (@(posedge clk) disable iff (!rst_n)
       bundle.read.valid |-> 32'(bundle.read.position) < unsigned'(DEGREE_MAX));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s4.valid && w0.valid && s4.bank == w0.bank |-> s4.last && w0.first);
 `endif
 
 endmodule

@@ -499,31 +499,38 @@ module tb_ldpc_decoder;
     @(posedge clk);
   endtask
 
-  // Two bits of the punctured column 0 are flipped in the job's own APP
-  // buffer once it decodes, so its next read of that column is uncorrectable
-  function automatic bit column_zero_writing();
-    return dut.g_group[1].u_group.w1.valid && dut.g_group[1].u_group.w1.column == '0 ||
-        dut.g_group[1].u_group.w2.valid && dut.g_group[1].u_group.w2.column == '0 ||
-        dut.g_group[1].u_group.w3.valid && dut.g_group[1].u_group.w3.column == '0;
+  // Two bits of an APP word are flipped in the job's own buffer in a clock
+  // that reads the word from the RAM, so the read finds an uncorrectable error
+  function automatic bit reading_from_ram();
+    int column;
+    column = int'(dut.g_group[1].u_group.bundle.read.column);
+    return dut.g_group[1].u_group.bundle.read.valid &&
+        !(dut.g_group[1].u_group.w1.valid && int'(dut.g_group[1].u_group.w1.column) == column) &&
+        !(dut.g_group[1].u_group.w2.valid && int'(dut.g_group[1].u_group.w2.column) == column) &&
+        !(dut.g_group[1].u_group.w3.valid && int'(dut.g_group[1].u_group.w3.column) == column);
   endfunction
 
   task automatic corrupt_later(input int job);
     fork
       begin
+        int column;
         while (!(dut.assigned[1] && job_of(
             dut.records[dut.run_record[1]].dispatch.job.tag
         ) == job && dut.records[dut.run_record[1]].phase == 3'd3)) begin
           @(posedge clk);
         end
-        // The decoder writes column 0 back after each layer that reads it, so
-        // the flip is made between clock edges while no write of it is pending
+        // Columns shared by neighbouring layers are mostly read through the
+        // write-back forwarding, so the flip waits for a read from the RAM
         repeat (20) @(posedge clk);
-        do @(negedge clk); while (dut.g_ctrl[1].u_ctrl.pending[0] || column_zero_writing());
+        do @(negedge clk);
+        while (!reading_from_ram() ||
+               job_of(dut.records[dut.run_record[1]].dispatch.job.tag) != job);
+        column       = int'(dut.g_group[1].u_group.bundle.read.column);
         ecc_injected = 1'b1;
         if (dut.place[1].slot == 1'b0) begin
-          dut.g_group[1].u_group.g_app[0].u_ram.g_flops.memory[0][1:0] ^= 2'b11;
+          dut.g_group[1].u_group.g_app[0].u_ram.g_flops.memory[column][1:0] ^= 2'b11;
         end else begin
-          dut.g_group[1].u_group.g_app[1].u_ram.g_flops.memory[0][1:0] ^= 2'b11;
+          dut.g_group[1].u_group.g_app[1].u_ram.g_flops.memory[column][1:0] ^= 2'b11;
         end
       end
     join_none
@@ -621,6 +628,7 @@ module tb_ldpc_decoder;
       end
     end
     report();
+    check_bound();
     if (errors == 0) $display("TEST PASSED");
     else $fatal(1, "TEST FAILED");
     $finish;
@@ -694,6 +702,33 @@ module tb_ldpc_decoder;
     return padded;
   endfunction
 
+  function automatic int iteration_bound(input int rows);
+    return (circulants(rows) * 5 + 3) / 4 + 10;
+  endfunction
+
+  // Every decode that ran to its end, alone or beside others, must average
+  // no more clocks per iteration than the bound
+  task automatic check_bound();
+    int checked;
+    checked = 0;
+    for (int job = 0; job < jobs; job++) begin
+      if (!finished[job] || killed[job] || job_error_row[job] >= 0 || decoder_ecc[job]) continue;
+      if (decode_iterations[job] == 0) continue;
+      checked++;
+      if (decode_cycles[job] > iteration_bound(job_rows[job]) * decode_iterations[job]) begin
+        fail($sformatf(
+             "job %0d %s: %0d clocks for %0d iterations, bound %0d per iteration",
+             job,
+             job_label[job],
+             decode_cycles[job],
+             decode_iterations[job],
+             iteration_bound(job_rows[job])
+             ));
+      end
+    end
+    $display("iteration bound checked on %0d decodes", checked);
+  endtask
+
   // Clocks per iteration against 1.25 times the circulants plus 10, and clocks
   // per job from dispatch to job done
   task automatic report();
@@ -705,7 +740,7 @@ module tb_ldpc_decoder;
     for (int job = 0; job < jobs; job++) begin
       int bound;
       if (job_phase[job] != 0) continue;
-      bound = (circulants(job_rows[job]) * 5 + 3) / 4 + 10;
+      bound = iteration_bound(job_rows[job]);
       line = {left(job_label[job], 18), left(job_noisy[job] != 0 ? "awgn" : "clean", 7)};
       line = {line, right($sformatf("%0d", job_zc[job]), 5)};
       line = {line, right($sformatf("%0d", job_rows[job]), 6)};
