@@ -189,16 +189,25 @@ contents, and later writes to the chunk read, merge and write back. After the la
 of the last column is written with zeros, and the job is queued only after that write has been
 committed.
 
-The job queue keeps jobs in arrival order and skips killed jobs at its head. The iteration cap of a
-job is the least of the maximum, the carrier's share and the shared remainder of the superframe
-budget, and what fits before the earliest queued deadline once every queued job's minimum work is
-reserved. Jobs go to four 40-lane decoder groups, one group for Zc up to 40, a pair up to 80 and
-all four above.
+The job queue keeps jobs in arrival order and skips killed jobs at its head. A kill that comes
+before its job is held for the context until the context's next job or arm, so the late job of a
+killed instance is marked on arrival and a later instance is never dropped by an old mark. The
+iteration cap of a job is the least of the maximum, the carrier's share and the shared remainder of
+the superframe budget, and what fits before the earliest queued deadline once every queued job's
+minimum work is reserved. Jobs go to four 40-lane decoder groups, one group for Zc up to 40, a pair
+up to 80 and all four above.
 
 The decoder runs layered normalized min-sum over the active rows. Its APP memory is double-buffered
 so that the next job loads at 32 LLRs per clock while the current one decodes. Filler bits load as
 saturated zeros and punctured or untransmitted positions as zero. Decoding stops after a full
 iteration in which every check was satisfied and no hard decision changed.
+
+A layer's write-back starts in the clock its minimum is registered, and a read of a column whose
+write is still in flight takes the value from the write pipeline. The q values of a layer are
+held in one of two banks, which the layer after next may start to refill four clocks before the
+last write. Each layer reads first the columns that its two predecessors do not hold and writes
+first those that its successor reads. An iteration takes at most 1.25 times the active circulants
+plus 10 clocks.
 
 6. Memories
 ===========

@@ -245,13 +245,15 @@ module rbd_job_queue
       slot_killed <= '0;
     end else begin
       if (pop && ctx_slot[head_job.tag.ctx] == head) ctx_queued[head_job.tag.ctx] <= 1'b0;
+      // An instance queues one job, so any job of the context ends the mark.
+      // A mark left in place could drop a job sixteen allocations later,
+      // once the generation has come back, if that job came before its arm.
       if (push) begin
         ctx_queued[job.tag.ctx] <= 1'b1;
-        ctx_armed[job.tag.ctx] <= 1'b0;
+        ctx_armed[job.tag.ctx]  <= 1'b0;
+        ctx_killed[job.tag.ctx] <= 1'b0;
         slot_killed[tail] <= ctx_killed[job.tag.ctx] && ctx_killed_gen[job.tag.ctx] == job.tag.gen;
       end
-      // A new instance clears the mark, because a generation comes back
-      // after sixteen allocations and not every instance ends in a kill
       if (armed_valid) begin
         ctx_armed[armed.ctx]  <= 1'b1;
         ctx_killed[armed.ctx] <= 1'b0;

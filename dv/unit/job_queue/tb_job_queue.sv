@@ -9,6 +9,8 @@ module tb_job_queue;
   localparam int WATCHDOG_CLOCKS = 200000;
   localparam int GROUPS = 4;
   localparam int BG2_ROWS = 42;
+  localparam int GENERATIONS = 1 << GEN_W;
+  localparam int STALE_CTX = 52;
 
   // Base graph 2 row weights, 3GPP TS 38.212, Table 5.3.2-3
   localparam int ROW_WEIGHT[BG2_ROWS] = '{
@@ -335,6 +337,34 @@ module tb_job_queue;
     if (claim_log.size() != 0) fail("claim in the order phase");
   endtask
 
+  // A context killed before its job, then sixteen instances whose jobs come
+  // before their arm, so the last one has the killed generation again
+  task automatic stale_mark_phase();
+    int       first_dispatch;
+    rbd_job_t value;
+    rbd_tag_t expected[$];
+    first_dispatch = dispatch_log.size();
+    arm(STALE_CTX, 0);
+    kill_job(STALE_CTX, 0);
+    for (int number = 1; number <= GENERATIONS; number++) begin
+      value = make_job(STALE_CTX, number % GENERATIONS, STALE_CTX % 16, 36, 6);
+      push_job(value);
+      expected.push_back(value.tag);
+    end
+    wait_quiet();
+
+    if (dispatch_log.size() - first_dispatch != expected.size()) begin
+      fail($sformatf("stale mark: %0d jobs dispatched, %0d expected",
+                     dispatch_log.size() - first_dispatch, expected.size()));
+    end
+    for (int index = 0; index < expected.size(); index++) begin
+      if (first_dispatch + index < dispatch_log.size() &&
+          dispatch_log[first_dispatch+index].job.tag != expected[index]) begin
+        fail($sformatf("stale mark: dispatch %0d out of order", index));
+      end
+    end
+  endtask
+
   task automatic expect_dispatch(rbd_tag_t tag, int cap, rbd_reason_e reason);
     int limit = cycle + 2000;
     int start = dispatch_log.size();
@@ -540,6 +570,8 @@ module tb_job_queue;
 
     order_phase();
     $display("order phase done at clock %0d, %0d dispatched", cycle, dispatched);
+    stale_mark_phase();
+    $display("stale mark phase done at clock %0d", cycle);
     budget_phase();
     $display("budget phase done at clock %0d", cycle);
     expiry_phase();
