@@ -43,6 +43,12 @@ tracker's state words and burst geometry, and rbd_timing_pkg the timing engine's
      - Derotation, pilot accumulation and block angle
    * - rbd_phase_tracker_step
      - Unwrapping, slip test and drift of each block phase
+   * - rbd_phase_tracker_issue
+     - Job choice over the contexts, measurement runs and output credit
+   * - rbd_phase_tracker_state
+     - Per-context state words in RAM and their forwarding within a run
+   * - rbd_phase_tracker_output
+     - Symbol queue with kill filtering, region release and slip report
 
 2. Symbol flow between the units
 ================================
@@ -165,6 +171,21 @@ Symbols leave in this order: the 64 preamble symbols, the pilots of blocks 0 to 
 segment's data followed by the pilots of the block five segments ahead. The last data symbol
 carries ``last``. After it the tracker releases the region and reports MET_SLIPS once.
 
+The tracker is one pipeline shared by all contexts. It issues one job per clock: an emit job for
+one symbol, a measure job, or a set-up job that forms a segment's smoothed phase and slope. A
+context has at most one emit or set-up job and one measure job in flight, and an emit job frees
+its context after one clock. A measure job is a run of up to 16 written symbols of one block,
+read in consecutive clocks while the job holds the issue slot. The later symbols of a run take
+the state word and the running sum of the symbol before from the pipeline instead of the state
+RAM, so a run costs one pass of about 24 clocks plus its length. A pilot block is one run, and
+the preamble takes at least four.
+
+Each 34-symbol segment needs 34 emit jobs, one measure run of two reads and one set-up job, so
+the tracker passes at most 34/37 = 0.92 symbols per clock over all contexts. That is below the
+one symbol per clock that the timing engine can write, because the pilots are read twice through
+the buffer's single read port and the set-up job takes an issue slot. The tracker's rates are
+given with its test results in section 7.
+
 6. Demapper
 ===========
 
@@ -222,11 +243,35 @@ traffic and an access in the first clock after reset. The results of
      - pass
    * - phase_tracker
      - Frequency and phase residuals removed, a slip of pi/2 (QPSK) and of pi/4 (8PSK) midway
-       between pilot blocks detected and repaired, slip count, order, region release, kill
+       between pilot blocks detected and repaired, slip count, order, region release, kill, the
+       six bursts again at the timing engine's full rate and again ending together
      - pass, largest symbol error 19.8 LSB
    * - timing
      - Farrow response against the cubic model with a fractional start, a drift of 1,500 ppm
        tracked from a start 0.3 samples off, full-region stall, ring overrun claim, kill
      - pass, 1.15 LSB and 53.7 LSB
+
+The phase tracker test repeats its six bursts (1,714 symbols) twice more with no backpressure.
+The writes come at up to one symbol per clock over the bursts and one every eight clocks for each
+burst, first as they fall and then timed so that every burst ends in the same clock. Its
+figures are given in the following table, with the tracker built with one measure job per
+symbol for comparison.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 52 24 24
+
+   * - Measurement
+     - Measure runs
+     - One symbol a job
+   * - Region-full stalls of the writes at full rate
+     - 0
+     - 0
+   * - Last symbol out after the last write, full rate
+     - 515 clocks
+     - 620 clocks
+   * - First and last burst done after the last write, ending together
+     - 282 and 750 clocks
+     - 685 and 1,067 clocks
 
 The ring ECC claim of the timing engine is not covered by these tests.

@@ -6,6 +6,9 @@ rtl/demod/rbd_phase_tracker_pkg.sv
 rtl/demod/rbd_phase_tracker_cursor.sv
 rtl/demod/rbd_phase_tracker_step.sv
 rtl/demod/rbd_phase_tracker_cordic.sv
+rtl/demod/rbd_phase_tracker_state.sv
+rtl/demod/rbd_phase_tracker_issue.sv
+rtl/demod/rbd_phase_tracker_output.sv
 rtl/demod/rbd_phase_tracker.sv
 rtl/demod/rbd_timing_pkg.sv
 rtl/demod/rbd_timing_farrow.sv

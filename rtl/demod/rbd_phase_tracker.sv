@@ -48,7 +48,6 @@ module rbd_phase_tracker
   localparam int CTX_BITS = $clog2(CONTEXTS);
   localparam int OUT_DEPTH = 16;
 
-  localparam logic [$clog2(OUT_DEPTH+1)-1:0] OUT_LIMIT = ($clog2(OUT_DEPTH + 1))'(OUT_DEPTH);
   // ==========================================================================
   // Per-context tables kept in flops
   // ==========================================================================
@@ -90,6 +89,7 @@ module rbd_phase_tracker
   logic                        s_live;
   job_e                        w_job;
   logic                        w_last;
+  logic                        w_run_last;
   logic                        s_emit_write;
   pos_t                        w_measure_pos;
   logic                        issue_valid;
@@ -105,77 +105,40 @@ module rbd_phase_tracker
   // Job issue
   // ==========================================================================
 
-  logic [           CONTEXTS-1:0] request;
-  logic [           CONTEXTS-1:0] unused_grant;
-  logic [           CTX_BITS-1:0] grant_index;
-  logic [           CONTEXTS-1:0] emit_ok;
-  logic [           CONTEXTS-1:0] setup_ok;
-  logic [           CONTEXTS-1:0] measure_ok;
-  logic [$clog2(OUT_DEPTH+1)-1:0] out_reserved;
-  logic                           credit_ok;
-  logic                           out_pop;
-  job_e                           issue_job;
+  logic       [5:0] measure_index[CONTEXTS];
+  logic             out_pop;
+  job_e             issue_job;
+  logic             issue_continue;
+  logic             issue_run_last;
 
-  assign credit_ok = out_reserved < OUT_LIMIT;
-
-  // Job choices from the per-context progress flags
-  for (genvar c = 0; c < CONTEXTS; c++) begin : g_request
-    logic             measured;
-    logic             can_emit;
-    logic [BLOCK_W:0] needed;
-    logic [BLOCK_W:0] blocks;
-
-    assign measured = measure_done[c] || measure_block[c] > emit_block[c];
-    assign blocks = {1'b0, block_count(ctx_data_len[c])};
-    assign needed   = {1'b0, emit_block[c]} + LOOKAHEAD_WIDE >= blocks ? blocks - 1'b1 :
-        {1'b0, emit_block[c]} + LOOKAHEAD_WIDE;
-
-    always_comb begin
-      case (emit_stage[c])
-        EMIT_PREAMBLE:     can_emit = !measure_preamble[c];
-        EMIT_FIRST_PILOTS: can_emit = !measure_preamble[c] && measured;
-        EMIT_PILOTS:       can_emit = measured;
-        EMIT_DATA:         can_emit = seg_ready[c];
-        EMIT_DONE:         can_emit = 1'b0;
-        default:           can_emit = 1'b0;
-      endcase
-    end
-
-    assign emit_ok[c] = !busy_emit[c] && can_emit && credit_ok;
-    assign setup_ok[c]   = !busy_emit[c] && emit_stage[c] == EMIT_DATA && !seg_ready[c] &&
-        !measure_preamble[c] && (measure_done[c] || {1'b0, measure_block[c]} > needed);
-    assign measure_ok[c] = !busy_measure[c] && !measure_done[c] &&
-        ctx_written[c] > ctx_measure_pos[c];
-    assign request[c]    = active[c] && region_valid[c] && (emit_ok[c] || setup_ok[c] || measure_ok[c]);
-  end
-
-  rbd_rr_arbiter #(
-      .N(CONTEXTS)
-  ) u_arbiter (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .request    (request),
-      .advance    (issue_valid),
-      .grant      (unused_grant),
-      .grant_index(grant_index)
+  rbd_phase_tracker_issue #(
+      .CONTEXTS (CONTEXTS),
+      .OUT_DEPTH(OUT_DEPTH)
+  ) u_issue (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .active          (active),
+      .region_valid    (region_valid),
+      .busy_emit       (busy_emit),
+      .busy_measure    (busy_measure),
+      .measure_preamble(measure_preamble),
+      .measure_done    (measure_done),
+      .seg_ready       (seg_ready),
+      .measure_block   (measure_block),
+      .measure_index   (measure_index),
+      .measure_pos     (ctx_measure_pos),
+      .written         (ctx_written),
+      .emit_stage      (emit_stage),
+      .emit_block      (emit_block),
+      .data_len        (ctx_data_len),
+      .read_ready      (symbuf_rd_ready),
+      .out_pop         (out_pop),
+      .issue_valid     (issue_valid),
+      .issue_ctx       (issue_ctx),
+      .issue_job       (issue_job),
+      .issue_continue  (issue_continue),
+      .issue_run_last  (issue_run_last)
   );
-
-  // The symbol buffer read port is taken two clocks later, so a job is only
-  // issued while it is free of other traffic
-  assign issue_valid = |request && symbuf_rd_ready;
-  assign issue_ctx = grant_index;
-  assign issue_job   = emit_ok[grant_index] ? JOB_EMIT :
-      setup_ok[grant_index] ? JOB_SETUP : JOB_MEASURE;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      out_reserved <= '0;
-    end else begin
-      out_reserved <= out_reserved + ($clog2(OUT_DEPTH + 1))
-          '(issue_valid && issue_job == JOB_EMIT) - ($clog2(OUT_DEPTH + 1))'(out_pop);
-    end
-  end
-
 
   // ==========================================================================
   // Stage S: job set-up
@@ -185,6 +148,9 @@ module rbd_phase_tracker
     logic [CTX_BITS-1:0]   ctx;
     rbd_tag_t              tag;
     job_e                  job;
+    logic                  continued;
+    logic                  run_last;
+    logic                  read;
     track_t                state;
     pos_t                  pos;
     rbd_sym_kind_e         kind;
@@ -207,36 +173,8 @@ module rbd_phase_tracker
   track_t                             s_next;
   logic                               s_next_ends_segment;
 
-  logic          [   EMIT_WORD_W-1:0] emit_rd_data;
-  logic          [MEASURE_WORD_W-1:0] measure_rd_data;
   emit_word_t                         s_emit_word;
   measure_word_t                      w_measure_word;
-
-  rbd_ram_2p #(
-      .WIDTH(EMIT_WORD_W),
-      .DEPTH(CONTEXTS)
-  ) u_emit_state (
-      .clk    (clk),
-      .wr_en  (s_emit_write),
-      .wr_addr(s_side.ctx),
-      .wr_data(s_emit_word),
-      .rd_en  (issue_valid),
-      .rd_addr(issue_ctx),
-      .rd_data(emit_rd_data)
-  );
-
-  rbd_ram_2p #(
-      .WIDTH(MEASURE_WORD_W),
-      .DEPTH(CONTEXTS)
-  ) u_measure_state (
-      .clk    (clk),
-      .wr_en  (w_live && w_job == JOB_MEASURE),
-      .wr_addr(w_ctx),
-      .wr_data(w_measure_word),
-      .rd_en  (issue_valid),
-      .rd_addr(issue_ctx),
-      .rd_data(measure_rd_data)
-  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) s_valid <= 1'b0;
@@ -249,43 +187,36 @@ module rbd_phase_tracker
       s_side.ctx      <= issue_ctx;
       s_side.tag      <= ctx_tag[issue_ctx];
       s_side.job      <= issue_job;
+      s_side.continued <= issue_continue;
+      s_side.run_last <= issue_run_last;
       s_fresh_emit    <= fresh_emit[issue_ctx];
       s_fresh_measure <= fresh_measure[issue_ctx];
     end
   end
 
-  // A fresh context starts from the all-zero words with the preamble pending
-  always_comb begin
-    emit_word_t    emit_word;
-    measure_word_t measure_word;
-    emit_word    = s_fresh_emit ? '0 : emit_word_t'(emit_rd_data);
-    measure_word = measure_word_t'(measure_rd_data);
-    if (s_fresh_measure) begin
-      measure_word            = '0;
-      measure_word.m_preamble = 1'b1;
-    end
-    s_state                = '0;
-    s_state.m_done         = measure_word.m_done;
-    s_state.m_preamble     = measure_word.m_preamble;
-    s_state.m_block        = measure_word.m_block;
-    s_state.m_index        = measure_word.m_index;
-    s_state.acc_x          = measure_word.acc_x;
-    s_state.acc_y          = measure_word.acc_y;
-    s_state.phase_preamble = measure_word.phase_preamble;
-    s_state.phase_last     = measure_word.phase_last;
-    s_state.drift          = measure_word.drift;
-    s_state.prefix         = measure_word.prefix;
-    s_state.slips          = measure_word.slips;
-    s_state.slip_count     = measure_word.slip_count;
-    s_state.e_stage        = emit_word.e_stage;
-    s_state.e_block        = emit_word.e_block;
-    s_state.e_index        = emit_word.e_index;
-    s_state.s_prev         = emit_word.s_prev;
-    s_state.seg_ready      = seg_ready[s_side.ctx];
-    s_state.seg_slip       = seg_slip[s_side.ctx];
-    s_state.s_cur          = seg_phase[s_side.ctx];
-    s_state.slope          = seg_slope[s_side.ctx];
-  end
+  rbd_phase_tracker_state #(
+      .CONTEXTS(CONTEXTS)
+  ) u_state (
+      .clk               (clk),
+      .read_en           (issue_valid),
+      .read_ctx          (issue_ctx),
+      .emit_write_en     (s_emit_write),
+      .emit_write_ctx    (s_side.ctx),
+      .emit_write_word   (s_emit_word),
+      .measure_write_en  (w_live && w_job == JOB_MEASURE),
+      .measure_write_ctx (w_ctx),
+      .measure_write_word(w_measure_word),
+      .valid             (s_valid),
+      .job               (s_side.job),
+      .continued         (s_side.continued),
+      .fresh_emit        (s_fresh_emit),
+      .fresh_measure     (s_fresh_measure),
+      .seg_ready         (seg_ready[s_side.ctx]),
+      .seg_slip          (seg_slip[s_side.ctx]),
+      .seg_phase         (seg_phase[s_side.ctx]),
+      .seg_slope         (seg_slope[s_side.ctx]),
+      .state             (s_state)
+  );
 
   assign s_live = s_valid && active[s_side.ctx] && ctx_tag[s_side.ctx] == s_side.tag;
   assign s_emit_write = s_live && s_side.job == JOB_EMIT;
@@ -379,7 +310,8 @@ module rbd_phase_tracker
   );
 
   // Symbol read for measure and emit jobs
-  assign symbuf_rd_valid  = s_valid && s_side.job != JOB_SETUP;
+  // A run goes on after a kill, but its later reads are dropped
+  assign symbuf_rd_valid  = s_valid && s_side.job != JOB_SETUP && (!s_side.continued || s_live);
   assign symbuf_rd.tag    = s_side.tag;
   assign symbuf_rd.region = ctx_region[s_side.ctx];
   assign symbuf_rd.index  = s_pos;
@@ -432,6 +364,7 @@ module rbd_phase_tracker
     a_side.radius_onehot <= s_radius;
     a_side.low_zero      <= s_low_zero;
     a_side.span          <= s_target - s_anchor;
+    a_side.read          <= symbuf_rd_valid;
     a_pilot_ring         <= 1'b0;
     if (s_side.job == JOB_MEASURE) begin
       a_side.extra <= s_ref;
@@ -516,47 +449,6 @@ module rbd_phase_tracker
       .vec_angle    (vec_angle)
   );
 
-  // Derotated symbols to the demapper
-  logic                           out_in_ready;
-  sym_t                           out_in;
-  logic                           out_valid_raw;
-  sym_t                           out_data;
-  logic                           out_live;
-  logic [$clog2(OUT_DEPTH+1)-1:0] unused_out_level;
-
-  always_comb begin
-    out_in      = '0;
-    out_in.tag  = rot_side.tag;
-    out_in.kind = rot_side.kind;
-    out_in.i    = rot_x;
-    out_in.q    = rot_y;
-    out_in.last = rot_side.last;
-  end
-
-  rbd_fifo #(
-      .T    (sym_t),
-      .DEPTH(OUT_DEPTH)
-  ) u_out (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (rot_out_valid && rot_side.job == JOB_EMIT),
-      .in_ready (out_in_ready),
-      .in_data  (out_in),
-      .out_valid(out_valid_raw),
-      .out_ready(out_pop),
-      .out_data (out_data),
-      .level    (unused_out_level)
-  );
-
-  // Symbols of a killed burst are dropped at the head. The last symbols of a
-  // finished burst can still be queued after its context went inactive, so
-  // the test is on the kill, not on the active flag.
-  assign out_live = !killed[out_data.tag.ctx] && ctx_tag[out_data.tag.ctx] == out_data.tag &&
-      !(kill_valid && kill.tag == out_data.tag);
-  assign sym_valid = out_valid_raw && out_live;
-  assign sym = out_data;
-  assign out_pop = out_valid_raw && (sym_ready || !out_live);
-
   // ==========================================================================
   // Next state
   // ==========================================================================
@@ -596,6 +488,7 @@ module rbd_phase_tracker
     w_tag <= vec_side.tag;
     w_state <= next;
     w_job <= vec_side.job;
+    w_run_last <= vec_side.run_last;
     w_last <= vec_side.last;
     w_measure_word <= '{
         m_done: next.m_done,
@@ -639,59 +532,46 @@ module rbd_phase_tracker
     endcase
   end
 
-  logic              done_event;
-  logic              release_ready;
-  logic              report_ready;
-  rbd_region_t       release_in;
-  rbd_metric_t       report_in;
-  logic        [2:0] unused_release_level;
-  logic        [2:0] unused_report_level;
-  logic              unused_inputs;
+  logic unused_inputs;
 
   // Fields the tracker does not use; a read error is claimed by the buffer
   assign unused_inputs = ^{est, symbuf_rsp, a_high.phase, vec_side, w_state, s_next, rot_side};
 
-  assign done_event    = w_live && w_job == JOB_EMIT && w_last;
+  // ==========================================================================
+  // Outputs
+  // ==========================================================================
 
-  always_comb begin
-    release_in        = '0;
-    release_in.tag    = w_tag;
-    release_in.pool   = POOL_SYMBOL;
-    release_in.region = ctx_region[w_ctx];
-    report_in         = '0;
-    report_in.tag     = w_tag;
-    report_in.kind    = MET_SLIPS;
-    report_in.value   = METRIC_W'(w_state.slip_count);
-  end
-
-  rbd_fifo #(
-      .T    (rbd_region_t),
-      .DEPTH(4)
-  ) u_release (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (done_event),
-      .in_ready (release_ready),
-      .in_data  (release_in),
-      .out_valid(region_release_valid),
-      .out_ready(region_release_ready),
-      .out_data (region_release),
-      .level    (unused_release_level)
-  );
-
-  rbd_fifo #(
-      .T    (rbd_metric_t),
-      .DEPTH(4)
-  ) u_report (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (done_event),
-      .in_ready (report_ready),
-      .in_data  (report_in),
-      .out_valid(metric_valid),
-      .out_ready(metric_ready),
-      .out_data (metric),
-      .level    (unused_report_level)
+  rbd_phase_tracker_output #(
+      .CONTEXTS (CONTEXTS),
+      .OUT_DEPTH(OUT_DEPTH),
+      .sym_t    (sym_t)
+  ) u_output (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .kill_valid          (kill_valid),
+      .kill                (kill),
+      .killed              (killed),
+      .ctx_tag             (ctx_tag),
+      .in_valid            (rot_out_valid && rot_side.job == JOB_EMIT),
+      .in_tag              (rot_side.tag),
+      .in_kind             (rot_side.kind),
+      .in_last             (rot_side.last),
+      .in_x                (rot_x),
+      .in_y                (rot_y),
+      .out_pop             (out_pop),
+      .sym_valid           (sym_valid),
+      .sym_ready           (sym_ready),
+      .sym                 (sym),
+      .done_valid          (w_live && w_job == JOB_EMIT && w_last),
+      .done_tag            (w_tag),
+      .done_region         (ctx_region[w_ctx]),
+      .done_slips          (w_state.slip_count),
+      .region_release_valid(region_release_valid),
+      .region_release_ready(region_release_ready),
+      .region_release      (region_release),
+      .metric_valid        (metric_valid),
+      .metric_ready        (metric_ready),
+      .metric              (metric)
   );
 
   // ==========================================================================
@@ -713,7 +593,7 @@ module rbd_phase_tracker
       if (issue_valid && issue_job != JOB_MEASURE) busy_emit[issue_ctx] <= 1'b1;
       if (s_valid && s_side.job == JOB_EMIT) busy_emit[s_side.ctx] <= 1'b0;
       if (w_valid && w_job == JOB_SETUP) busy_emit[w_ctx] <= 1'b0;
-      if (w_valid && w_job == JOB_MEASURE) busy_measure[w_ctx] <= 1'b0;
+      if (w_valid && w_job == JOB_MEASURE && w_run_last) busy_measure[w_ctx] <= 1'b0;
       if (issue_valid && issue_job == JOB_MEASURE) fresh_measure[issue_ctx] <= 1'b0;
       if (issue_valid && issue_job != JOB_MEASURE) fresh_emit[issue_ctx] <= 1'b0;
 
@@ -759,6 +639,7 @@ module rbd_phase_tracker
       ctx_freq[est_ctx] <= est.freq;
       ctx_phase0[est_ctx]      <= est.phase - turn_t'(unsigned'((32'(est.freq) * (PREAMBLE_SYMBOLS - 1)) >>> 1));
       ctx_measure_pos[est_ctx] <= '0;
+      measure_index[est_ctx]   <= '0;
     end
 
     if (region_grant_valid && region_grant.pool == POOL_SYMBOL) begin
@@ -779,6 +660,7 @@ module rbd_phase_tracker
 
     if (w_live && w_job == JOB_MEASURE) begin
       ctx_measure_pos[w_ctx]  <= w_measure_pos;
+      measure_index[w_ctx]    <= w_state.m_index;
       measure_preamble[w_ctx] <= w_state.m_preamble;
       measure_done[w_ctx]     <= w_state.m_done;
       measure_block[w_ctx]    <= w_state.m_block;
@@ -801,16 +683,11 @@ module rbd_phase_tracker
   // ==========================================================================
 
 `ifndef SYNTHESIS
-  a_output_credit :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rot_out_valid && rot_side.job == JOB_EMIT |-> out_in_ready);
   a_read_accepted :
   assert property (@(posedge clk) disable iff (!rst_n) symbuf_rd_valid |-> symbuf_rd_ready);
   a_response_in_step :
   assert property (@(posedge clk) disable iff (!rst_n)
-      r_valid && r_side.job != JOB_SETUP |-> symbuf_rsp_valid || !active[r_side.ctx]);
-  a_end_queues :
-  assert property (@(posedge clk) disable iff (!rst_n) done_event |-> release_ready && report_ready);
+      r_valid && r_side.read |-> symbuf_rsp_valid || !active[r_side.ctx]);
 `endif
 
 endmodule

@@ -79,13 +79,17 @@ module rbd_phase_tracker_cordic
   // Stage P: accumulate, emit, or interpolation slope
   // ==========================================================================
 
+  // A symbol that continues a measurement run adds to the sum of the symbol
+  // before it, which has just left this stage
   logic  p_valid;
   side_t p_side;
   acc_t  p_acc_x;
   acc_t  p_acc_y;
+  acc_t  run_acc_x;
+  acc_t  run_acc_y;
 
-  assign p_acc_x = rot_side.state.acc_x + acc_t'(rot_x);
-  assign p_acc_y = rot_side.state.acc_y + acc_t'(rot_y);
+  assign p_acc_x = (rot_side.continued ? run_acc_x : rot_side.state.acc_x) + acc_t'(rot_x);
+  assign p_acc_y = (rot_side.continued ? run_acc_y : rot_side.state.acc_y) + acc_t'(rot_y);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) p_valid <= 1'b0;
@@ -96,6 +100,10 @@ module rbd_phase_tracker_cordic
     p_side       <= rot_side;
     p_side.rot_x <= p_acc_x;
     p_side.rot_y <= p_acc_y;
+    if (rot_out_valid) begin
+      run_acc_x <= p_acc_x;
+      run_acc_y <= p_acc_y;
+    end
     if (rot_side.job == JOB_SETUP) begin
       p_side.state.slope <= SLOPE_W'(((2 * UNWRAP_W)'(rot_side.s_new - rot_side.state.s_prev) *
           (2 * UNWRAP_W)'($signed({1'b0, SPAN_INVERSE[rot_side.span]}))));

@@ -17,6 +17,7 @@ module tb_phase_tracker;
   localparam real TOLERANCE = 24.0;  // LSB, about 2.7 degrees at SYMBOL_RMS
   localparam int KILL_AFTER = 120;
   localparam int RESET_CYCLES = 1500;
+  localparam int WRITE_SPACING = 8;  // clocks between symbols of one burst at full rate
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -158,7 +159,17 @@ module tb_phase_tracker;
   int      releases        [BURSTS];
   bit      killed_now      [BURSTS];
   bit      checking = 1'b0;
+  bit      full_rate = 1'b0;
   real     worst = 0.0;
+  int      first_write = -1;
+  int      last_write = 0;
+  int      last_out = 0;
+  int      symbols_out = 0;
+  int      symbols_in = 0;
+  int      room_stalls = 0;
+  int      written_at      [BURSTS];
+  int      write_from      [BURSTS];
+  int      ended_at        [BURSTS];
 
   task automatic check(input bit condition, input string message);
     if (!condition) begin
@@ -223,7 +234,7 @@ module tb_phase_tracker;
   // ==========================================================================
 
   always @(negedge clk) begin
-    sym_ready            <= ($urandom % 4) != 0;
+    sym_ready            <= full_rate || ($urandom % 4) != 0;
     metric_ready         <= ($urandom % 2) != 0;
     region_release_ready <= ($urandom % 3) != 0;
   end
@@ -266,6 +277,9 @@ module tb_phase_tracker;
           end
         end
         emitted[b]++;
+        if (sym.last) ended_at[b] = cycles;
+        last_out = cycles;
+        symbols_out++;
       end
     end
     if (rst_n && checking && metric_valid && metric_ready) begin
@@ -334,22 +348,39 @@ module tb_phase_tracker;
       slips_seen[b]      = -1;
       releases[b]        = 0;
       killed_now[b]      = 1'b0;
+      written_at[b]      = -WRITE_SPACING;
+      write_from[b]      = 0;
+      ended_at[b]        = 0;
     end
   endtask
 
-  // Writes one symbol a clock in turn over the bursts, within the region room
+  // Writes symbols in turn over the bursts, within the region room. At full
+  // rate a symbol goes in every clock and bursts that cannot take one are
+  // passed over in the same clock.
   task automatic write_symbols();
     int b;
+    int passed;
     bit pending;
-    b = 0;
+    bit wrote;
+    b      = 0;
+    passed = 0;
     do begin
       pending = 1'b0;
       for (int n = 0; n < BURSTS; n++) begin
         if (written[n] < burst_len[n] && !killed_now[n]) pending = 1'b1;
       end
-      sym_written_valid = 1'b0;
+      wrote = 1'b0;
+      if (full_rate && written[b] < burst_len[b] && !killed_now[b] &&
+          cycles >= written_at[b] + WRITE_SPACING && cycles >= write_from[b] &&
+          written[b] >= freed[b] + REGION_SYMBOLS)
+        room_stalls++;
       if (written[b] < burst_len[b] && !killed_now[b] && written[b] < freed[b] + REGION_SYMBOLS &&
-          ($urandom % 3) != 0) begin
+          (full_rate ? cycles >= written_at[b] + WRITE_SPACING && cycles >= write_from[b] :
+          ($urandom % 3) != 0)) begin
+        if (first_write < 0) first_write = cycles;
+        written_at[b] = cycles;
+        last_write    = cycles;
+        symbols_in++;
         symbuf_wr_valid   = 1'b1;
         symbuf_wr.tag.ctx = CTX_W'(burst_ctx[b]);
         symbuf_wr.tag.gen = GEN_W'(burst_gen[b]);
@@ -363,6 +394,7 @@ module tb_phase_tracker;
         sym_written_valid = 1'b1;
         sym_written.tag   = symbuf_wr.tag;
         sym_written.count = SYMLEN_W'(written[b]);
+        wrote             = 1'b1;
       end
 
       // Kill one burst part way through its output
@@ -374,10 +406,16 @@ module tb_phase_tracker;
         kill.tag.gen      = GEN_W'(burst_gen[b]);
         killed_now[b]     = 1'b1;
       end
-      @(negedge clk);
-      kill_valid = 1'b0;
-      b          = (b + 1) % BURSTS;
+      passed = wrote ? 0 : passed + 1;
+      if (!full_rate || kill_valid || passed >= BURSTS) begin
+        @(negedge clk);
+        sym_written_valid = 1'b0;
+        kill_valid        = 1'b0;
+        passed            = 0;
+      end
+      b = (b + 1) % BURSTS;
     end while (pending);
+    @(negedge clk);
     sym_written_valid = 1'b0;
   endtask
 
@@ -427,6 +465,62 @@ module tb_phase_tracker;
     write_symbols();
     wait_drained();
 
+    check_ends();
+
+    // Again at the timing engine's full rate, up to one symbol a clock over
+    // the bursts and one every WRITE_SPACING clocks for each, with no
+    // backpressure. A burst that is due but finds its region full counts as
+    // a stall caused by the tracker.
+    for (int b = 0; b < BURSTS; b++) burst_gen[b] = (burst_gen[b] + 1) % (1 << GEN_W);
+    load_expected();
+    full_rate   = 1'b1;
+    first_write = -1;
+    symbols_out = 0;
+    symbols_in  = 0;
+    room_stalls = 0;
+    start_bursts();
+    write_symbols();
+    wait_drained();
+    check_ends();
+    $display("full rate: %0d symbols in over %0d clocks, %0d out over %0d clocks, %0d region stalls",
+             symbols_in, last_write - first_write, symbols_out, last_out - first_write, room_stalls);
+    $display("full rate: last symbol out %0d clocks after the last write", last_out - last_write);
+    check(room_stalls == 0, "writes stalled by a full region");
+
+    // Bursts that end in the same clock, the oldest taking the tracker first.
+    // The killed burst starts at once so that its kill lands while the others
+    // are still written.
+    for (int b = 0; b < BURSTS; b++) burst_gen[b] = (burst_gen[b] + 1) % (1 << GEN_W);
+    load_expected();
+    start_bursts();
+    begin
+      int longest;
+      int first_end;
+      int last_end;
+      longest = 0;
+      for (int b = 0; b < BURSTS; b++) if (burst_len[b] > longest) longest = burst_len[b];
+      for (int b = 0; b < BURSTS; b++)
+        write_from[b] = burst_killed[b] ? cycles : cycles + (longest - burst_len[b]) * WRITE_SPACING;
+      write_symbols();
+      wait_drained();
+      check_ends();
+      first_end = 0;
+      last_end  = 0;
+      for (int b = 0; b < BURSTS; b++) begin
+        if (!burst_killed[b] && (first_end == 0 || ended_at[b] < first_end)) first_end = ended_at[b];
+        if (!burst_killed[b] && ended_at[b] > last_end) last_end = ended_at[b];
+      end
+      $display("ending together: first burst done %0d clocks and last %0d clocks after the last write",
+               first_end - last_write, last_end - last_write);
+    end
+
+    $display("largest symbol error %.1f LSB", worst);
+    if (errors == 0) $display("TEST PASSED");
+    else $fatal(1, "TEST FAILED with %0d errors", errors);
+    $finish;
+  end
+
+  task automatic check_ends();
     for (int b = 0; b < BURSTS; b++) begin
       if (burst_killed[b]) begin
         check(releases[b] == 0 && slips_seen[b] < 0, "end of a killed burst reported");
@@ -439,10 +533,6 @@ module tb_phase_tracker;
         check(releases[b] == 1, $sformatf("ctx %0d: %0d releases", burst_ctx[b], releases[b]));
       end
     end
-    $display("largest symbol error %.1f LSB", worst);
-    if (errors == 0) $display("TEST PASSED");
-    else $fatal(1, "TEST FAILED with %0d errors", errors);
-    $finish;
-  end
+  endtask
 
 endmodule
