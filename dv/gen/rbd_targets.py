@@ -205,7 +205,8 @@ def model_false_detection(build, trials, seed):
 # ============================================================================
 
 
-def per_scenario(mode, points, bursts_per_carrier, seed, carriers=CARRIERS):
+def per_scenario(mode, points, bursts_per_carrier, seed, carriers=CARRIERS, timing_limit=TIMING_LIMIT,
+                 freq_limit=FREQ_LIMIT):
     """Reference bursts back to back on 16 carriers at 3 Msym/s. Carrier c
     runs at Es/N0 points[c mod len(points)], and the carriers' start offsets
     are spread over the slot so that decoding load stays even."""
@@ -226,8 +227,8 @@ def per_scenario(mode, points, bursts_per_carrier, seed, carriers=CARRIERS):
                 "payload_bytes": REFERENCE_BYTES,
                 "modulation": modulation,
                 "rate_index": rate_index,
-                "timing": float(rng.uniform(-TIMING_LIMIT, TIMING_LIMIT)),
-                "freq": float(rng.uniform(-FREQ_LIMIT, FREQ_LIMIT)),
+                "timing": float(rng.uniform(-timing_limit, timing_limit)),
+                "freq": float(rng.uniform(-freq_limit, freq_limit)),
             })
     slots = bursts_per_carrier + 2
     return {
@@ -290,7 +291,8 @@ def write_case(case, out):
     """One run of a case definition into its build folder."""
     if case["kind"] == "per":
         scenario = per_scenario(case["mode"], case["points"], case["bursts_per_carrier"], case["seed"],
-                                case.get("carriers", CARRIERS))
+                                case.get("carriers", CARRIERS), case.get("timing_limit", TIMING_LIMIT),
+                                case.get("freq_limit", FREQ_LIMIT))
     else:
         scenario = detect_scenario(case["esn0_db"], case["entries_per_carrier"], case["seed"])
     rbd_burst.write_scenario(scenario, out)
@@ -346,6 +348,8 @@ def build_simulator(build):
     """Builds the accuracy testbench once, with the flags of scripts/sim.sh."""
     os.makedirs(build, exist_ok=True)
     obj = os.path.join(build, "obj")
+    if os.path.exists(os.path.join(obj, "sim")) and not os.environ.get("RBD_REBUILD"):
+        return os.path.join(obj, "sim")
     test = os.path.join(ROOT, "dv", "long", SIM_TEST)
     command = ["verilator", "--binary", "-j", "4", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
                "--x-assign", "unique", "--x-initial", "unique", "-CFLAGS", f"-O1 -I{ROOT}/dv/model",
@@ -398,9 +402,13 @@ def collect_run(out, code, seconds):
     esn0 = {c["carrier"]: c["esn0_db"] for c in scenario["carriers"]}
     with open(results) as handle:
         for line in handle:
-            terminal, carrier, present, outcome, reason, fixed, double = (int(v) for v in line.split())
-            run["entries"].append({"carrier": carrier, "esn0_db": esn0[carrier], "present": present,
-                                   "outcome": outcome, "reason": reason, "fixed": fixed, "double": double})
+            fields = line.split()
+            terminal, carrier, present, outcome, reason, fixed, double, iterations, slips = (int(v) for v in
+                                                                                            fields[:9])
+            run["entries"].append({"terminal": terminal, "carrier": carrier, "esn0_db": esn0[carrier],
+                                   "present": present, "outcome": outcome, "reason": reason, "fixed": fixed,
+                                   "double": double, "iterations": iterations, "slips": slips,
+                                   "report": [float(v) for v in fields[9:12]]})
     return run
 
 
@@ -511,13 +519,20 @@ def accuracy(args):
                   "point_double": [double_point, double_low, double_high],
                   "point_fixed": [fixed_point, fixed_low, fixed_high]}
         if top_rows:
-            top_point, top_low, top_high, top_draws = fit_with_interval(top_rows, 3)
-            size = min(len(top_draws), len(double_draws))
-            losses = np.array(top_draws[:size]) - np.array(double_draws[:size])
-            result["point_top"] = [top_point, top_low, top_high]
-            result["loss_db"] = [top_point - double_point, *np.percentile(losses, [2.5, 97.5]).tolist()]
-            result["paired_top_vs_double"] = [count_rows(entries, "double"), count_rows(entries, "fixed")]
             result["bursts_top"] = sum(r[2] for r in top_rows)
+            result["paired_top_vs_double"] = [count_rows(entries, "double"), count_rows(entries, "fixed")]
+
+            # A curve that never reaches the target rate gives only a bound
+            if min(e / n for _, e, n in top_rows) > TARGET_PER:
+                highest = max(x for x, _, _ in top_rows)
+                result["point_top"] = [None, highest, None]
+                result["loss_db"] = [None, highest - double_point, None]
+            else:
+                top_point, top_low, top_high, top_draws = fit_with_interval(top_rows, 3)
+                size = min(len(top_draws), len(double_draws))
+                losses = np.array(top_draws[:size]) - np.array(double_draws[:size])
+                result["point_top"] = [top_point, top_low, top_high]
+                result["loss_db"] = [top_point - double_point, *np.percentile(losses, [2.5, 97.5]).tolist()]
         report["modes"][mode] = result
 
     # Detection at the QPSK 1/3 point
@@ -539,7 +554,8 @@ def accuracy(args):
     # Every figure must come from completed runs and meet its target
     verdict = not failed
     for mode, result in report["modes"].items():
-        verdict &= "loss_db" in result and result["loss_db"][0] < TARGET_LOSS_DB
+        verdict &= "loss_db" in result and result["loss_db"][0] is not None
+        verdict &= "loss_db" in result and (result["loss_db"][0] or TARGET_LOSS_DB) < TARGET_LOSS_DB
     detection = report["detection"]
     verdict &= detection["sent"] > 0 and detection["empty"] > 0
     verdict &= detection["missed"] < TARGET_MISSED * max(1, detection["sent"])
@@ -558,7 +574,10 @@ def print_report(report):
         for rows, name in ((result["model_double"], "double"), (result["model_fixed"], "fixed"),
                            (result["top"], "rbd_top")):
             print(f"  {name:8s} " + "  ".join(f"{x:+.2f} dB {e}/{n}" for x, e, n in rows))
-        if "loss_db" in result:
+        if "loss_db" in result and result["loss_db"][0] is None:
+            print(f"  rbd_top stays above 1% packet error up to {result['point_top'][1]:.2f} dB on "
+                  f"{result['bursts_top']} bursts, implementation loss above {result['loss_db'][1]:.2f} dB")
+        elif "loss_db" in result:
             print(f"  rbd_top 1% point {result['point_top'][0]:.2f} dB [{result['point_top'][1]:.2f}, "
                   f"{result['point_top'][2]:.2f}] on {result['bursts_top']} bursts, implementation loss "
                   f"{result['loss_db'][0]:.2f} dB [{result['loss_db'][1]:.2f}, {result['loss_db'][2]:.2f}]")

@@ -46,6 +46,8 @@ module tb_accuracy_top;
     int          model_fixed;
     int          model_double;
     int          saved_end;
+    status_t     report;
+    real         fields       [5];
     int          carrier;
     int          sent = 0;
     int          missed = 0;
@@ -93,8 +95,17 @@ module tb_accuracy_top;
       model_double = env.model_outcome(i, MODEL_DOUBLE);
       env.last_end[carrier] = saved_end;
       model_fixed = env.model_outcome(i, MODEL_FIXED);
-      $fdisplay(fd, "%0d %0d %0d %0d %0d %0d %0d", env.sb.expected[i].terminal, carrier,
-                env.sb.expected[i].present, outcome, reason, model_fixed, model_double);
+
+      // Report fields of the status FIFO, zero when it gave none
+      fields = '{0.0, 0.0, 0.0, 0.0, 0.0};
+      if (env.sb.fifo_status.exists(i)) begin
+        report = env.sb.fifo_status[i];
+        fields = '{real'(report.iterations), real'(report.slips), report.esn0_db, report.freq,
+                   report.timing};
+      end
+      $fdisplay(fd, "%0d %0d %0d %0d %0d %0d %0d %0d %0d %.3f %.5f %.3f", env.sb.expected[i].terminal,
+                carrier, env.sb.expected[i].present, outcome, reason, model_fixed, model_double,
+                int'(fields[0]), int'(fields[1]), fields[2], fields[3], fields[4]);
 
       // A sent burst may fail to decode but never ends late or in error
       if (env.sb.expected[i].present) begin
