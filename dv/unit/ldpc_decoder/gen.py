@@ -215,6 +215,10 @@ def main():
     add(5, 1536, 2, 2328, 1.2, "kill", kill_delay=300)
     add(5, 256, 4, 102, 3.0, "decoder-ecc", group=1)
     add(5, 256, 4, 102, 3.0, "after-kill", group=1)
+    add(5, 1536, 2, 2328, 1.2, "kill-load", kill_delay=4)
+    add(5, 256, 4, 102, 3.0, "kill-output", group=2)
+    add(5, 256, 4, 102, 3.0, "check-ecc", group=3)
+    add(5, 256, 4, 102, 3.0, "output-ecc", group=2)
 
     # Phase 6: reset under traffic, then jobs right after reset
     add(6, 1536, 2, 2328, 1.2, "reset")

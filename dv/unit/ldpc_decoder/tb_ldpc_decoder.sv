@@ -169,6 +169,7 @@ module tb_ldpc_decoder;
   bit           released         [MAX_JOBS];
   bit           claimed          [MAX_JOBS];
   bit           decoder_ecc      [MAX_JOBS];
+  bit           output_ecc       [MAX_JOBS];
   bit           ecc_injected;
   bit           metric_seen      [MAX_JOBS];
   int           beats_seen       [MAX_JOBS];
@@ -213,7 +214,8 @@ module tb_ldpc_decoder;
       );
       if (count != 17) break;
       job_label[jobs]   = name;
-      decoder_ecc[jobs] = name == "decoder-ecc";
+      decoder_ecc[jobs] = name == "decoder-ecc" || name == "check-ecc";
+      output_ecc[jobs]  = name == "output-ecc";
       jobs++;
     end
     $fclose(handle);
@@ -390,7 +392,7 @@ module tb_ldpc_decoder;
       job = job_of(claim.tag);
       if (claim.outcome != OUT_MEM_ERROR ||
           !(claim.reason == RSN_LLR_ECC && job_error_row[job] >= 0 ||
-            claim.reason == RSN_DECODER_ECC && decoder_ecc[job])) begin
+            claim.reason == RSN_DECODER_ECC && (decoder_ecc[job] || output_ecc[job]))) begin
         fail($sformatf("unexpected claim for job %0d reason %0d", job, claim.reason));
       end
       claimed[job] = 1'b1;
@@ -536,6 +538,62 @@ module tb_ldpc_decoder;
     join_none
   endtask
 
+  // A check message row is corrupted in the clock that reads it
+  task automatic corrupt_check_later(input int job);
+    fork
+      begin
+        int row;
+        while (!(dut.assigned[3] && job_of(
+            dut.records[dut.run_record[3]].dispatch.job.tag
+        ) == job && dut.records[dut.run_record[3]].phase == 3'd3)) begin
+          @(posedge clk);
+        end
+        do @(negedge clk);
+        while (!(dut.g_group[3].u_group.bundle.read.valid &&
+                 dut.g_group[3].u_group.bundle.read.first &&
+                 !dut.g_group[3].u_group.bundle.read.fresh) ||
+               job_of(dut.records[dut.run_record[3]].dispatch.job.tag) != job);
+        row          = int'(dut.g_group[3].u_group.bundle.read.row);
+        ecc_injected = 1'b1;
+        dut.g_group[3].u_group.u_check_ram.g_flops.memory[row][1:0] ^= 2'b11;
+      end
+    join_none
+  endtask
+
+  // Column 0 is corrupted once the decode has ended, so only the hard
+  // decision read of the output finds it. The beats still go out.
+  task automatic corrupt_output_later(input int job);
+    fork
+      begin
+        do @(negedge clk);
+        while (!(dut.ctrl_done[2] &&
+                 job_of(dut.records[dut.run_record[2]].dispatch.job.tag) == job));
+        ecc_injected = 1'b1;
+        if (dut.place[2].slot == 1'b0) begin
+          dut.g_group[2].u_group.g_app[0].u_ram.g_flops.memory[0][1:0] ^= 2'b11;
+        end else begin
+          dut.g_group[2].u_group.g_app[1].u_ram.g_flops.memory[0][1:0] ^= 2'b11;
+        end
+      end
+    join_none
+  endtask
+
+  // Kill in the clock after the job's output starts
+  task automatic kill_in_output(input int job);
+    fork
+      begin
+        do @(negedge clk);
+        while (!(dut.output_start && job_of(dut.records[dut.pick_index].dispatch.job.tag) == job));
+        @(posedge clk);
+        killed[job] = 1'b1;
+        kill_valid <= 1'b1;
+        kill.tag   <= tag_of(job);
+        @(posedge clk);
+        kill_valid <= 1'b0;
+      end
+    join_none
+  endtask
+
   task automatic kill_later(input int job);
     fork
       begin
@@ -600,7 +658,10 @@ module tb_ldpc_decoder;
           dispatch_job(job, 1'b1);
         end
         if (job_kill_delay[job] >= 0) kill_later(job);
-        if (decoder_ecc[job]) corrupt_later(job);
+        if (job_label[job] == "decoder-ecc") corrupt_later(job);
+        if (job_label[job] == "check-ecc") corrupt_check_later(job);
+        if (output_ecc[job]) corrupt_output_later(job);
+        if (job_label[job] == "kill-output") kill_in_output(job);
       end
       if (phase == RESET_PHASE) begin
         // Reset with jobs loading and decoding, then dispatch in the first
@@ -623,7 +684,8 @@ module tb_ldpc_decoder;
       if (finished[job] && !killed[job] && job_error_row[job] < 0 && !released[job]) begin
         fail($sformatf("job %0d never released its region", job));
       end
-      if (finished[job] && (job_error_row[job] >= 0 || decoder_ecc[job]) && !claimed[job]) begin
+      if (finished[job] && (job_error_row[job] >= 0 || decoder_ecc[job] || output_ecc[job]) &&
+          !claimed[job]) begin
         fail($sformatf("job %0d never claimed its memory error", job));
       end
     end
