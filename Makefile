@@ -13,7 +13,7 @@ LINT_TOPS  ?= $(shell cat rtl/lint_tops.txt)
 
 export TMPDIR := /tmp
 
-.PHONY: all lint test elab coverage formal mutants synth pnr clean
+.PHONY: all lint test elab coverage formal mutants synth pnr clean load
 
 all: lint test elab
 
@@ -45,3 +45,7 @@ clean:
 
 mutants:
 	scripts/mutants_run.sh $(BUILD)/mutants $(JOBS)
+
+# Full-load run of 16 carriers, outside CI
+load:
+	scripts/run_tests.sh $(BUILD)/load $(JOBS) load_full

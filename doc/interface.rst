@@ -644,6 +644,50 @@ removes nothing. The report fields are given in the following table.
 
 Measurements that a burst did not reach are zero.
 
+11.1 Report tolerances
+----------------------
+
+The top-level testbench runs the fixed-point reference model on the samples that the design
+receives and compares the report of every burst that both the design and the model detect. The
+front end is not bit-true to the model, so each field is allowed a limit derived from the accuracy
+of the estimators. The limits use the N = 64 preamble symbols and the Es/N0 ρ that the model
+estimates, floored at −3 dB. The limits are given in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 38 46
+
+   * - Field
+     - Limit
+     - Standard deviation σ
+   * - esn0
+     - ±4σ while the model's estimate is at most 20 dB, otherwise at least 18.5 dB
+     - σ = 4.343 · sqrt((2 + 1/ρ) / N) dB
+   * - frequency
+     - ±(8σ + 2 LSB)
+     - σ² = 3 / (2π² N (N² − 1) ρ) in turns² per symbol²
+   * - timing
+     - ±(8σ + 0.125) samples
+     - σ² = 1 / (2π² ξ N ρ) in samples², ξ = 0.0863 for roll-off 0.25
+   * - iterations
+     - Decoded bursts only, nonzero and within 2 plus half the model's count
+     - None
+
+For frequency and timing, σ is the modified Cramér-Rao bound (MCRB). Each estimator must stay
+within 2 × MCRB in variance (preamble detector and estimator specification, section 6), so the
+difference of two estimates from the same samples has a standard deviation of at most 2σ, and
+the limit is four of those plus the quantization step. For Es/N0, σ is the spread of one
+data-aided estimate over the preamble. Both estimates share the preamble noise but not the timing
+and phase that they are formed with, so their difference is held to four times the spread of one,
+as in the demapper test. Above 20 dB both estimates are set by implementation noise rather than
+by the channel, so only a floor is checked. The decoder is bit-exact with the model for equal
+channel LLRs, but the LLRs differ slightly, so the iteration count is compared loosely. The slips
+and power fields are not compared with the model.
+
+A burst that the model decodes, fails or does not detect must end with the same outcome and the
+reason of section 9 (none, iteration maximum or detection). Each test states how many bursts near
+the decision thresholds may disagree. A late or memory error outcome never agrees.
+
 12. Registers
 =============
 
@@ -953,3 +997,44 @@ table.
        is emptied and they are held from entry 0, so ERRLOG_COUNT reads their number.
    * - Region release and grant in the same clock
      - The released region is free for a grant from the next clock.
+
+14. Full-load operating point
+=============================
+
+The full-load test (``make load``) runs all 16 carriers at 3 Msym/s with back-to-back 256-bit
+16APSK rate 2/3 bursts, a one-symbol guard and random frequency offsets up to ±5% of the symbol
+rate. It runs at 12.8 dB, which is 1 dB above the 1% packet-error point of that mode.
+
+The point was found with the double-precision twin of the reference model on single bursts, with
+detection at the DETECT reset value, random phase and frequency offsets uniform over ±5%. The
+noise reference was the mean power of an idle stream at the same noise level. The command was
+``python3 dv/gen/rbd_load.py per <folder> --points 11.5 11.75 12.0 12.25 --trials 1000
+--seed 13``, and its results are given in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 25 25 25
+
+   * - Es/N0
+     - Bursts
+     - Packet errors
+     - PER
+   * - 11.5 dB
+     - 1,000
+     - 26
+     - 2.6 %
+   * - 11.75 dB
+     - 1,000
+     - 13
+     - 1.3 %
+   * - 12.0 dB
+     - 1,000
+     - 6
+     - 0.6 %
+   * - 12.25 dB
+     - 1,000
+     - 5
+     - 0.5 %
+
+Interpolated in log PER, the rate crosses 1% at 11.8 dB. With about ten errors a point, the point
+is known to about ±0.15 dB.

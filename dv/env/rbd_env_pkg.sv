@@ -26,7 +26,7 @@ package rbd_env_pkg;
   // Report tolerances against the fixed-point model
   // ==========================================================================
 
-  localparam real ESN0_TOLERANCE_DB = 1.5;
+  localparam real ESN0_SIGMAS = 4.0;
   localparam real ESN0_CHECK_LIMIT_DB = 20.0;
   localparam real ESN0_FLOOR_DB = 18.5;
   localparam real ESN0_LOWEST_DB = -3.0;
@@ -196,6 +196,11 @@ package rbd_env_pkg;
 
   function automatic real timing_sigma(real esn0_db);
     return 2.0 * $sqrt(1.0 / (8.0 * PI * PI * TIMING_XI * PREAMBLE_LENGTH * linear_esn0(esn0_db)));
+  endfunction
+
+  function automatic real esn0_sigma_db(real esn0_db);
+    real rho = linear_esn0(esn0_db);
+    return 10.0 / $ln(10.0) * $sqrt((2.0 + 1.0 / rho) / PREAMBLE_LENGTH);
   endfunction
 
   function automatic real abs_real(real value);
@@ -390,8 +395,10 @@ package rbd_env_pkg;
       end
       if (outcome != model.outcome) begin
         model_mismatches++;
-        $display("%s: terminal %0d outcome %0d, model %0d", name, expected[index].terminal, outcome,
-                 model.outcome);
+        report = fifo_status.exists(index) ? fifo_status[index] : stream_status[index];
+        $display("%s: terminal %0d outcome %0d, model %0d, slips %0d, Es/N0 %.2f dB, model %.2f dB",
+                 name, expected[index].terminal, outcome, model.outcome, report.slips,
+                 report.esn0_db, model.esn0_db);
         return;
       end
 
@@ -416,10 +423,11 @@ package rbd_env_pkg;
       fields_checked++;
 
       // Es/N0
+      limit = ESN0_SIGMAS * esn0_sigma_db(model.esn0_db);
       if (model.esn0_db <= ESN0_CHECK_LIMIT_DB) begin
-        if (abs_real(report.esn0_db - model.esn0_db) > ESN0_TOLERANCE_DB)
-          entry_error(index, $sformatf("Es/N0 %.2f dB, model %.2f dB", report.esn0_db,
-                                       model.esn0_db));
+        if (abs_real(report.esn0_db - model.esn0_db) > limit)
+          entry_error(index, $sformatf("Es/N0 %.2f dB, model %.2f dB, limit %.2f dB", report.esn0_db,
+                                       model.esn0_db, limit));
       end else if (report.esn0_db < ESN0_FLOOR_DB) begin
         entry_error(index, $sformatf("Es/N0 %.2f dB, model %.2f dB", report.esn0_db, model.esn0_db));
       end

@@ -60,6 +60,18 @@ module rbd_tb_top_env
       .slot_phase      (slot_phase)
   );
 
+  // The channelizer offers the sample of slot phase p one clock after the
+  // time base shows p, so the slot count reaches the DUT through the same
+  // delay. Without it the last sample of a slot, carrier 15 at 3 Msym/s,
+  // arrives with the next slot's count and is taken as that slot's first.
+  logic [31:0] dut_slot_count = 32'd0;
+  logic        dut_sf_pulse = 1'b0;
+
+  always @(posedge clk) begin
+    dut_slot_count <= slot_count;
+    dut_sf_pulse   <= sf_pulse;
+  end
+
   rbd_tb_channelizer channelizer (
       .clk          (clk),
       .enable       (samples_enable),
@@ -112,8 +124,8 @@ module rbd_tb_top_env
       .s_axis_tready(s_axis_tready),
       .s_axis_tdata (s_axis_tdata),
       .s_axis_tuser (s_axis_tuser),
-      .sf_pulse     (sf_pulse),
-      .slot_count   (slot_count),
+      .sf_pulse     (dut_sf_pulse),
+      .slot_count   (dut_slot_count),
       .paddr        (apb.paddr),
       .psel         (apb.psel),
       .penable      (apb.penable),
