@@ -49,3 +49,9 @@ mutants:
 # Full-load run of 16 carriers, outside CI
 load:
 	scripts/run_tests.sh $(BUILD)/load $(JOBS) load_full
+
+# Packet error, implementation loss and detection through rbd_top and the
+# model, outside CI
+.PHONY: accuracy
+accuracy:
+	python3 dv/gen/rbd_targets.py accuracy $(BUILD)/accuracy --processes 3
