@@ -394,52 +394,77 @@ module rbd_llr_pool
   // Memory events
   // ==========================================================================
 
-  // One event per clock is logged. Uncorrectable errors and blocked accesses
-  // go first, and an event that finds the queue full is dropped.
-  logic                           event_valid;
-  mem_event_t                     event_data;
-  logic                           event_ready;
-  logic       [EVENT_LEVEL_W-1:0] event_level;
+  // One event per clock enters the queue. Each bank and the ownership check
+  // hold their own event until the queue takes it, so events raised in the
+  // same clock are all logged. An event from a source whose register is
+  // still full is dropped.
+  localparam int SOURCES = BANKS + 1;
+  localparam int SOURCE_W = $clog2(SOURCES);
+  localparam int ACCESS_SOURCE = BANKS;
+
+  logic       [ SOURCES-1:0] source_valid;
+  mem_event_t [ SOURCES-1:0] source_event;
+  logic       [ SOURCES-1:0] held_valid;
+  mem_event_t [ SOURCES-1:0] held_event;
+  logic       [ SOURCES-1:0] held_grant;
+  logic       [SOURCE_W-1:0] held_pick;
+  logic                      held_take;
+  logic                      event_ready;
+  logic [EVENT_LEVEL_W-1:0]  event_level;
 
   always_comb begin
-    event_valid    = 1'b0;
-    event_data     = '0;
-    event_data.mem = MEM_LLR;
+    source_valid = '0;
+    source_event = '0;
 
-    for (int bank = BANKS - 1; bank >= 0; bank--) begin
-      if (stage2_single[bank]) begin
-        event_valid              = 1'b1;
-        event_data.uncorrectable = 1'b0;
-        event_data.address       = 16'({stage2_addr[bank], BANK_W'(bank)});
-        event_data.syndrome      = 8'(stage2_syndrome[bank]);
-        event_data.tag           = owner_tag[stage2_addr[bank][ROW_W+:REGION_W]];
-      end
+    for (int bank = 0; bank < BANKS; bank++) begin
+      source_valid[bank]               = stage2_single[bank] || stage2_double[bank];
+      source_event[bank].mem           = MEM_LLR;
+      source_event[bank].uncorrectable = stage2_double[bank];
+      source_event[bank].address       = 16'({stage2_addr[bank], BANK_W'(unsigned'(bank))});
+      source_event[bank].syndrome      = 8'(stage2_syndrome[bank]);
+      source_event[bank].tag           = owner_tag[stage2_addr[bank][ROW_W+:REGION_W]];
     end
 
-    for (int bank = BANKS - 1; bank >= 0; bank--) begin
-      if (stage2_double[bank]) begin
-        event_valid              = 1'b1;
-        event_data.uncorrectable = 1'b1;
-        event_data.address       = 16'({stage2_addr[bank], BANK_W'(bank)});
-        event_data.syndrome      = 8'(stage2_syndrome[bank]);
-        event_data.tag           = owner_tag[stage2_addr[bank][ROW_W+:REGION_W]];
-      end
-    end
-
+    source_event[ACCESS_SOURCE].mem           = MEM_LLR;
+    source_event[ACCESS_SOURCE].uncorrectable = 1'b1;
     if (stage2_chunk_valid && !stage2_chunk_ok) begin
-      event_valid              = 1'b1;
-      event_data.uncorrectable = 1'b1;
-      event_data.address       = 16'({stage2_access_addr, stage2_chunk_bank});
-      event_data.syndrome      = '0;
-      event_data.tag           = stage2_chunk_tag;
+      source_valid[ACCESS_SOURCE]         = 1'b1;
+      source_event[ACCESS_SOURCE].address = 16'({stage2_access_addr, stage2_chunk_bank});
+      source_event[ACCESS_SOURCE].tag     = stage2_chunk_tag;
     end
-
     if (stage2_load_valid && !stage2_load_ok) begin
-      event_valid              = 1'b1;
-      event_data.uncorrectable = 1'b1;
-      event_data.address       = 16'({stage2_access_addr, BANK_W'(0)});
-      event_data.syndrome      = '0;
-      event_data.tag           = stage2_load_tag;
+      source_valid[ACCESS_SOURCE]         = 1'b1;
+      source_event[ACCESS_SOURCE].address = 16'({stage2_access_addr, BANK_W'(0)});
+      source_event[ACCESS_SOURCE].tag     = stage2_load_tag;
+    end
+  end
+
+  assign held_take = |held_valid && event_ready;
+
+  rbd_rr_arbiter #(
+      .N(SOURCES)
+  ) u_event_pick (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .request    (held_valid),
+      .advance    (held_take),
+      .grant      (held_grant),
+      .grant_index(held_pick)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_valid <= '0;
+      held_event <= '0;
+    end else begin
+      if (held_take) held_valid[held_pick] <= 1'b0;
+      for (int source = 0; source < SOURCES; source++) begin
+        if (source_valid[source] &&
+            (!held_valid[source] || (held_take && held_grant[source]))) begin
+          held_valid[source] <= 1'b1;
+          held_event[source] <= source_event[source];
+        end
+      end
     end
   end
 
@@ -449,9 +474,9 @@ module rbd_llr_pool
   ) u_event_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (event_valid && event_ready),
+      .in_valid (held_take),
       .in_ready (event_ready),
-      .in_data  (event_data),
+      .in_data  (held_event[held_pick]),
       .out_valid(mem_event_valid),
       .out_ready(mem_event_ready),
       .out_data (mem_event),

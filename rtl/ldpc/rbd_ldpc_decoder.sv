@@ -606,19 +606,46 @@ module rbd_ldpc_decoder
   // Memory events
   // ==========================================================================
 
+  // Each group's event waits in its own register, so events that several
+  // groups raise in one clock all reach the log. An event from a group whose
+  // register is still full is dropped.
+  logic           [ GROUPS-1:0] held_valid;
+  mem_event_t     [ GROUPS-1:0] held_event;
+  logic           [ GROUPS-1:0] held_grant;
+  logic           [GROUP_W-1:0] held_pick;
+  logic                         held_take;
+
+  assign held_take = |held_valid && (!mem_event_valid || mem_event_ready);
+
+  rbd_rr_arbiter #(
+      .N(GROUPS)
+  ) u_event_pick (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .request    (held_valid),
+      .advance    (held_take),
+      .grant      (held_grant),
+      .grant_index(held_pick)
+  );
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      held_valid      <= '0;
+      held_event      <= '0;
       mem_event_valid <= 1'b0;
       mem_event       <= '0;
     end else begin
       if (mem_event_valid && mem_event_ready) mem_event_valid <= 1'b0;
-      if (!mem_event_valid || mem_event_ready) begin
-        for (int group = GROUPS - 1; group >= 0; group--) begin
-          if (event_valid[group]) begin
-            mem_event_valid        <= 1'b1;
-            mem_event              <= event_data[group];
-            mem_event.address[3:2] <= 2'(unsigned'(group));
-          end
+      if (held_take) begin
+        mem_event_valid       <= 1'b1;
+        mem_event             <= held_event[held_pick];
+        held_valid[held_pick] <= 1'b0;
+      end
+      for (int group = 0; group < GROUPS; group++) begin
+        if (event_valid[group] && (!held_valid[group] || (held_take && held_grant[group]))) begin
+          held_valid[group]              <= 1'b1;
+          held_event[group]              <= event_data[group];
+          held_event[group].address[3:2] <= 2'(unsigned'(group));
         end
       end
     end

@@ -171,6 +171,8 @@ module tb_ldpc_decoder;
   bit           decoder_ecc      [MAX_JOBS];
   bit           output_ecc       [MAX_JOBS];
   bit           ecc_injected;
+  bit           pair_injected;
+  logic   [3:0] pair_event_groups;
   bit           metric_seen      [MAX_JOBS];
   int           beats_seen       [MAX_JOBS];
   int           dispatch_cycle   [MAX_JOBS];
@@ -214,7 +216,7 @@ module tb_ldpc_decoder;
       );
       if (count != 17) break;
       job_label[jobs]   = name;
-      decoder_ecc[jobs] = name == "decoder-ecc" || name == "check-ecc";
+      decoder_ecc[jobs] = name == "decoder-ecc" || name == "check-ecc" || name == "pair-ecc";
       output_ecc[jobs]  = name == "output-ecc";
       jobs++;
     end
@@ -401,6 +403,7 @@ module tb_ldpc_decoder;
       if (!ecc_injected || mem_event.mem != MEM_DECODER || !mem_event.uncorrectable) begin
         fail("memory event without an injected error");
       end
+      if (pair_injected) pair_event_groups[mem_event.address[3:2]] = 1'b1;
     end
     if (rst_n && job_done_valid) begin
       job = job_of(job_done.tag);
@@ -578,6 +581,53 @@ module tb_ldpc_decoder;
     join_none
   endtask
 
+  // The same word is corrupted in both groups of a pair, so both report an
+  // uncorrectable error in the same clock and both events must reach the log
+  function automatic bit pair_reading_from_ram();
+    int column;
+    column = int'(dut.g_group[2].u_group.bundle.read.column);
+    return dut.g_group[2].u_group.bundle.read.valid &&
+        !(dut.g_group[2].u_group.w1.valid && int'(dut.g_group[2].u_group.w1.column) == column) &&
+        !(dut.g_group[2].u_group.w2.valid && int'(dut.g_group[2].u_group.w2.column) == column) &&
+        !(dut.g_group[2].u_group.w3.valid && int'(dut.g_group[2].u_group.w3.column) == column);
+  endfunction
+
+  task automatic corrupt_pair_later(input int job);
+    fork
+      begin
+        int column;
+        while (!(dut.assigned[2] && job_of(
+            dut.records[dut.run_record[2]].dispatch.job.tag
+        ) == job && dut.records[dut.run_record[2]].phase == 3'd3)) begin
+          @(posedge clk);
+        end
+        repeat (20) @(posedge clk);
+        do @(negedge clk);
+        while (!pair_reading_from_ram() ||
+               job_of(dut.records[dut.run_record[2]].dispatch.job.tag) != job);
+        column            = int'(dut.g_group[2].u_group.bundle.read.column);
+        ecc_injected      = 1'b1;
+        pair_injected     = 1'b1;
+        pair_event_groups = '0;
+        if (dut.place[2].slot == 1'b0) begin
+          dut.g_group[2].u_group.g_app[0].u_ram.g_flops.memory[column][1:0] ^= 2'b11;
+        end else begin
+          dut.g_group[2].u_group.g_app[1].u_ram.g_flops.memory[column][1:0] ^= 2'b11;
+        end
+        if (dut.place[3].slot == 1'b0) begin
+          dut.g_group[3].u_group.g_app[0].u_ram.g_flops.memory[column][1:0] ^= 2'b11;
+        end else begin
+          dut.g_group[3].u_group.g_app[1].u_ram.g_flops.memory[column][1:0] ^= 2'b11;
+        end
+        repeat (50) @(posedge clk);
+        if (pair_event_groups[3:2] != 2'b11) begin
+          fail($sformatf("pair error logged for groups %b, expected both", pair_event_groups));
+        end
+        pair_injected = 1'b0;
+      end
+    join_none
+  endtask
+
   // Kill in the clock after the job's output starts
   task automatic kill_in_output(input int job);
     fork
@@ -662,6 +712,7 @@ module tb_ldpc_decoder;
         if (job_label[job] == "check-ecc") corrupt_check_later(job);
         if (output_ecc[job]) corrupt_output_later(job);
         if (job_label[job] == "kill-output") kill_in_output(job);
+        if (job_label[job] == "pair-ecc") corrupt_pair_later(job);
       end
       if (phase == RESET_PHASE) begin
         // Reset with jobs loading and decoding, then dispatch in the first

@@ -366,6 +366,17 @@ module tb_llr_pool;
     if (event_count < count) fail("memory event missing");
   endtask
 
+  // Events pass a holding register and the queue, whose ready is random
+  task automatic wait_corrected(int target);
+    int limit = cycle + 20;
+    while (corrected_count < target && cycle < limit) @(negedge clk);
+  endtask
+
+  task automatic wait_uncorrectable(int target);
+    int limit = cycle + 20;
+    while (uncorrectable_count < target && cycle < limit) @(negedge clk);
+  endtask
+
   task automatic ecc_checks();
     rbd_tag_t tag;
     code_t    clean;
@@ -390,7 +401,8 @@ module tb_llr_pool;
       flip_bits(region, chunk, 1);
       if (n % 2 == 0) chunk_access(region, chunk, 1'b0, '0, tag);
       else load_access(region, chunk / 4, tag);
-      repeat (6) @(negedge clk);
+      wait_corrected(events + 1);
+      repeat (2) @(negedge clk);
       if (corrected_count != events + 1)
         fail($sformatf("corrected events %0d, expected %0d", corrected_count, events + 1));
       if (last_event_address != region * CHUNKS + chunk) fail("corrected error address");
@@ -404,12 +416,51 @@ module tb_llr_pool;
       else load_access(region, chunk / 4, tag);
       repeat (3) @(negedge clk);
       expect_ecc_error = 1'b0;
-      repeat (3) @(negedge clk);
+      wait_uncorrectable(events + 1);
+      repeat (2) @(negedge clk);
       if (uncorrectable_count != events + 1)
         fail($sformatf("uncorrectable events %0d, expected %0d", uncorrectable_count, events + 1));
 
       // A write makes the word good again without reading it
       chunk_access(region, chunk, 1'b1, {$urandom, $urandom}, tag);
+    end
+  endtask
+
+  // Double errors in two banks of one load row are read in the same clock,
+  // and each must be logged as its own event
+  task automatic bank_pair_check();
+    rbd_tag_t tag;
+    int       region;
+    int       row;
+    int       events;
+    region = $urandom_range(REGIONS - 1);
+    row    = $urandom_range(255);
+    if (!owned[region]) begin
+      grant(region, random_tag());
+      @(negedge clk);
+      idle_inputs();
+    end
+    tag = owner[region];
+    for (int bank = 0; bank < 4; bank++) begin
+      chunk_access(region, row * 4 + bank, 1'b1, {$urandom, $urandom}, tag);
+    end
+    repeat (3) @(negedge clk);
+
+    events = uncorrectable_count;
+    flip_bits(region, row * 4, 2);
+    flip_bits(region, row * 4 + 2, 2);
+    expect_ecc_error = 1'b1;
+    load_access(region, row, tag);
+    repeat (3) @(negedge clk);
+    expect_ecc_error = 1'b0;
+    wait_uncorrectable(events + 2);
+    repeat (2) @(negedge clk);
+    if (uncorrectable_count != events + 2) begin
+      fail($sformatf("two-bank error gave %0d events, expected 2", uncorrectable_count - events));
+    end
+
+    for (int bank = 0; bank < 4; bank++) begin
+      chunk_access(region, row * 4 + bank, 1'b1, {$urandom, $urandom}, tag);
     end
   endtask
 
@@ -553,6 +604,7 @@ module tb_llr_pool;
     random_traffic(3000);
     bandwidth_check();
     ecc_checks();
+    bank_pair_check();
     scrub_off_check();
     scrub_checks();
 
