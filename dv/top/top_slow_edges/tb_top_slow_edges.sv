@@ -1,0 +1,101 @@
+// ============================================================================
+// tb_top_slow_edges.sv : 0.25 Msym/s bursts at the window edges, output held
+// ============================================================================
+
+module tb_top_slow_edges;
+
+  import rbd_pkg::*;
+  import rbd_env_pkg::*;
+
+  localparam int SLOTS = 3;
+  localparam int SLOT_CLOCKS = 230_400;
+  localparam int TAIL_CLOCKS = 40_000;
+  localparam logic [15:0] CARRIERS = 16'h0001;
+
+  // The output is held from shortly before each burst end until well after
+  // its decode, so that the framer and the watchdog both wait on it
+  localparam int HOLD_BEFORE_END = 5_000;
+  localparam int HOLD_AFTER_END = 15_000;
+
+  rbd_tb_top_env env ();
+
+  `include "rbd_recovery_tasks.svh"
+
+  longint commit_clock[int];
+  bit     polling = 1'b1;
+
+  // Pops reports as soon as they are written, so that the clock of each
+  // commit is known to within one poll
+  task automatic poll_reports();
+    logic [        31:0] level;
+    logic [REPORT_W-1:0] report;
+    int                  index;
+    while (polling) begin
+      env.read_register(REG_STATUS_LEVEL, level);
+      if (level == 0) continue;
+      for (int word = 0; word < REPORT_WORDS; word++) begin
+        env.read_register(REG_STATUS_DATA0 + 16'(word * 4), report[32*word+:32]);
+      end
+      env.sb.add_fifo(report);
+      index = env.sb.find(int'(report[RW0_TERMINAL_LSB+:TERMINAL_W]));
+      if (index >= 0) commit_clock[index] = env.clock;
+    end
+  endtask
+
+  task automatic hold_output();
+    foreach (env.sb.expected[i]) begin
+      while (env.clock < env.sb.expected[i].end_clock - HOLD_BEFORE_END) @(posedge env.clk);
+      env.ready_percent = 0;
+      while (env.clock < env.sb.expected[i].end_clock + HOLD_AFTER_END) @(posedge env.clk);
+      env.ready_percent = 100;
+    end
+  endtask
+
+  initial begin
+    string  case_dir;
+    longint latency;
+    longint largest = 0;
+
+    if (!$value$plusargs("CASE_DIR=%s", case_dir)) $fatal(1, "CASE_DIR not given");
+    env.watchdog_clocks = SLOTS * SLOT_CLOCKS + 4 * TAIL_CLOCKS;
+    env.ready_percent   = 100;
+
+    // Bring-up and plan
+    env.reset_for(10);
+    env.wait_sweep();
+    env.configure(CARRIERS);
+    env.load_plan({case_dir, "/plan.txt"});
+
+    // Traffic 8 symbols early and late, with the output held at each end
+    env.start(case_dir);
+    use_plan_slots();
+    fork
+      poll_reports();
+      hold_output();
+    join_none
+    env.wait_outcomes(SLOTS * SLOT_CLOCKS + TAIL_CLOCKS);
+    polling = 1'b0;
+    repeat (200) @(posedge env.clk);
+    print_outcomes();
+
+    // Commit latency from the true burst end, which includes the timing
+    // offset
+    foreach (env.sb.expected[i]) begin
+      env.sb.expect_outcome(i, OUT_DECODED);
+      if (!commit_clock.exists(i)) continue;
+      latency = commit_clock[i] - env.sb.expected[i].end_clock;
+      $display("terminal %0d: committed %0d clocks after its burst end",
+               env.sb.expected[i].terminal, latency);
+      if (latency > largest) largest = latency;
+      if (latency > OUTCOME_BOUND_CLOCKS) env.sb.entry_error(i, "commit past the outcome bound");
+    end
+    $display("largest commit latency %0d clocks", largest);
+
+    check_statistics(CARRIERS);
+    report_latency();
+    env.sb.check_complete(1'b1);
+    env.finish();
+    $finish;
+  end
+
+endmodule
