@@ -360,25 +360,37 @@ module rbd_report
   // Statistics and noise reference
   // ==========================================================================
 
-  logic [ CARRIERS-1:0][NUM_OUTCOMES-1:0][WORD_W-1:0] stats;
-  logic                                               count_valid;
-  logic [CARRIER_W-1:0]                               count_carrier;
-  logic [OUTCOME_W-1:0]                               count_outcome;
+  logic [CARRIERS-1:0][NUM_OUTCOMES-1:0][WORD_W-1:0] stats;
+  logic [CARRIERS-1:0][NUM_OUTCOMES-1:0]             count_select;
+  logic [  WORD_W-1:0]                               count_current;
+
+  // The counter to update is decoded a clock early, so each select bit fans
+  // out to one counter and the read-modify-write stays within a clock
+  always_comb begin
+    count_current = '0;
+    for (int carrier = 0; carrier < CARRIERS; carrier++) begin
+      for (int outcome = 0; outcome < NUM_OUTCOMES; outcome++) begin
+        if (count_select[carrier][outcome]) count_current |= stats[carrier][outcome];
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      count_valid     <= 1'b0;
-      count_carrier   <= '0;
-      count_outcome   <= '0;
+      count_select    <= '0;
       stats           <= '0;
       noise_ref       <= '0;
       noise_ref_valid <= '0;
     end else begin
-      count_valid   <= record_valid && int'(record_outcome) < NUM_OUTCOMES;
-      count_carrier <= record_carrier;
-      count_outcome <= record_outcome;
-      if (count_valid && stats[count_carrier][count_outcome] != '1) begin
-        stats[count_carrier][count_outcome] <= stats[count_carrier][count_outcome] + 1'b1;
+      for (int carrier = 0; carrier < CARRIERS; carrier++) begin
+        for (int outcome = 0; outcome < NUM_OUTCOMES; outcome++) begin
+          count_select[carrier][outcome] <= record_valid &&
+              record_carrier == CARRIER_W'(unsigned'(carrier)) &&
+              record_outcome == rbd_outcome_e'(outcome);
+          if (count_select[carrier][outcome] && count_current != '1) begin
+            stats[carrier][outcome] <= count_current + 1'b1;
+          end
+        end
       end
 
       // Only a decoded burst is trusted as a noise reference
