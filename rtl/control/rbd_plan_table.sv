@@ -393,7 +393,11 @@ module rbd_plan_table
   assert property (@(posedge clk) disable iff (!rst_n)
       !(apb_write && apb_addr[ADDR_W-1] == active_bank));
   assert property (@(posedge clk) disable iff (!rst_n) !(flush_done && !flushing));
-  assert property (@(posedge clk) disable iff (!rst_n) swap_done |-> !swap_pending);
+
+  // A request in the clock of the exchange stays pending for the next pulse
+  assert property (@(posedge clk) disable iff (!rst_n) swap_done |-> !swap_pending || $past(
+      swap_req
+  ));
   assert property (@(posedge clk) disable iff (!rst_n) !(apb_write && refuse));
 
   // Ports closed during the sweep, one register request in flight

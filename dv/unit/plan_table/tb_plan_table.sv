@@ -472,6 +472,37 @@ module tb_plan_table;
     end
     for (int e = 16; e < 22; e++) poke(e % 4, e, encode(stored[0][e][e%4]));
 
+    // A request in the clock before the pulse is taken at it. One in the
+    // clock of the pulse, which comes from an APB write one clock after it,
+    // and one in the clock of the exchange wait for the next pulse.
+    for (int round = 0; round < 4; round++) begin
+      if (round == 0) begin
+        swap_req <= 1'b1;
+        @(posedge clk);
+      end
+      swap_req <= round == 1;
+      sf_pulse <= 1'b1;
+      @(posedge clk);
+      swap_req <= 1'b0;
+      sf_pulse <= 1'b0;
+      repeat (3) @(posedge clk);
+      flush_done <= 1'b1;
+      swap_req   <= round == 2;
+      @(posedge clk);
+      flush_done <= 1'b0;
+      swap_req   <= 1'b0;
+      repeat (2) @(posedge clk);
+      if (round != 1) model_active = 1 - model_active;
+      if (active_bank != model_active[0] || swap_pending != (round == 1 || round == 2)) begin
+        fail($sformatf(
+             "round %0d: bank %0b pending %0b after a request near the pulse or the exchange",
+             round,
+             active_bank,
+             swap_pending
+             ));
+      end
+    end
+
     // Everything still reads back
     for (int e = 0; e < TEST_ENTRIES; e++) begin
       for (int w = 0; w < PLAN_WORDS; w++) check_word(1'b1, e, w, 1'b0);
