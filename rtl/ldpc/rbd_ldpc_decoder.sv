@@ -436,6 +436,8 @@ module rbd_ldpc_decoder
       .start_converged (output_job.converged),
       .start_reason    (output_job.dispatch.cap_reason),
       .start_iterations(output_job.iterations),
+      .kill_valid      (kill_valid),
+      .kill_tag        (kill.tag),
       .idle            (output_idle),
       .done            (output_done),
       .read_error      (output_error),

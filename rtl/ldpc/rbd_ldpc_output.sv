@@ -26,6 +26,8 @@ module rbd_ldpc_output
     input  logic                                                    start_converged,
     input  rbd_reason_e                                             start_reason,
     input  logic        [   ITER_W-1:0]                             start_iterations,
+    input  logic                                                    kill_valid,
+    input  rbd_tag_t                                                kill_tag,
     output logic                                                    idle,
     output logic                                                    done,
     output logic                                                    read_error,
@@ -83,6 +85,19 @@ module rbd_ldpc_output
   logic        [    COLUMN_W-1:0] column;
 
   // ==========================================================================
+  // Kill
+  // ==========================================================================
+
+  // A killed job sends no further beat, so the framer never completes its
+  // block and claims for it. A beat already offered is held until taken.
+  logic                           cancelled;
+  logic                           cancel_now;
+  logic                           beat_held;
+
+  assign cancel_now = kill_valid && ((state != OUT_IDLE && kill_tag == tag) ||
+                                     (state == OUT_IDLE && start && kill_tag == start_tag));
+
+  // ==========================================================================
   // Column reads
   // ==========================================================================
 
@@ -90,7 +105,8 @@ module rbd_ldpc_output
   logic                           read_issue;
 
   assign columns_left = bits_read < (KBITS_W + 1)'(k_prime);
-  assign read_issue   = state == OUT_BEATS && columns_left && reading == '0 && fill < BEAT_BITS;
+  assign read_issue   = state == OUT_BEATS && columns_left && reading == '0 && fill < BEAT_BITS &&
+      !cancelled;
 
   always_comb begin
     for (int group = 0; group < GROUPS; group++) begin
@@ -129,7 +145,8 @@ module rbd_ldpc_output
   assign beat_mask  = (bits_left >= BEAT_BITS_WIDE) ? '1 :
       ~({OUT_W{1'b1}} >> bits_left[BEAT_SHIFT-1:0]);
   assign beat_ready = state == OUT_BEATS && beats_sent < beats_total &&
-      (fill >= BEAT_BITS || (!columns_left && reading == '0 && fill != '0));
+      (fill >= BEAT_BITS || (!columns_left && reading == '0 && fill != '0)) &&
+      (!cancelled || beat_held);
 
   assign dec_valid = beat_ready;
   assign dec = '{
@@ -174,7 +191,13 @@ module rbd_ldpc_output
       column      <= '0;
       read_error  <= 1'b0;
       buffer      <= '0;
+      cancelled   <= 1'b0;
+      beat_held   <= 1'b0;
     end else begin
+      beat_held <= dec_valid && !dec_ready;
+      if (state == OUT_IDLE && start) cancelled <= cancel_now;
+      else if (cancel_now) cancelled <= 1'b1;
+
       reading    <= {reading[READ_LATENCY-2:0], read_issue};
       read_error <= reading[READ_LATENCY-1] && |(read_data_error & members);
 
@@ -210,7 +233,9 @@ module rbd_ldpc_output
         end
 
         OUT_BEATS: begin
-          if (reading[READ_LATENCY-1]) begin
+          if (cancelled && !beat_held) begin
+            state <= OUT_DONE;
+          end else if (reading[READ_LATENCY-1]) begin
             buffer <= buffer | (aligned >> fill);
             fill   <= fill + FILL_W'(zc);
           end else if (dec_valid && dec_ready) begin

@@ -220,6 +220,7 @@ def main():
     add(5, 256, 4, 102, 3.0, "check-ecc", group=3)
     add(5, 256, 4, 102, 3.0, "output-ecc", group=2)
     add(5, 704, 2, 1100, 2.0, "pair-ecc", group=2)
+    add(5, 256, 4, 102, 3.0, "kill-start", group=1)
 
     # Phase 6: reset under traffic, then jobs right after reset
     add(6, 1536, 2, 2328, 1.2, "reset")

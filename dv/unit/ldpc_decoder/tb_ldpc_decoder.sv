@@ -430,6 +430,10 @@ module tb_ldpc_decoder;
     end else if (!killed[job] && beats_seen[job] != 0) begin
       fail($sformatf("job %0d with a memory error sent beats", job));
     end
+    if ((job_label[job] == "kill-output" || job_label[job] == "kill-start") &&
+        beats_seen[job] != 0) begin
+      fail($sformatf("job %0d killed at its output start sent %0d beats", job, beats_seen[job]));
+    end
     if (int'(job_done.carrier) != job % 16) fail($sformatf("job %0d carrier", job));
   endtask
 
@@ -628,13 +632,14 @@ module tb_ldpc_decoder;
     join_none
   endtask
 
-  // Kill in the clock after the job's output starts
-  task automatic kill_in_output(input int job);
+  // Kill in the clock the job's output starts, or in the clock after it.
+  // Either way no beat of the job may reach the framer.
+  task automatic kill_in_output(input int job, input bit same_clock);
     fork
       begin
         do @(negedge clk);
         while (!(dut.output_start && job_of(dut.records[dut.pick_index].dispatch.job.tag) == job));
-        @(posedge clk);
+        if (!same_clock) @(posedge clk);
         killed[job] = 1'b1;
         kill_valid <= 1'b1;
         kill.tag   <= tag_of(job);
@@ -711,7 +716,8 @@ module tb_ldpc_decoder;
         if (job_label[job] == "decoder-ecc") corrupt_later(job);
         if (job_label[job] == "check-ecc") corrupt_check_later(job);
         if (output_ecc[job]) corrupt_output_later(job);
-        if (job_label[job] == "kill-output") kill_in_output(job);
+        if (job_label[job] == "kill-output") kill_in_output(job, 1'b0);
+        if (job_label[job] == "kill-start") kill_in_output(job, 1'b1);
         if (job_label[job] == "pair-ecc") corrupt_pair_later(job);
       end
       if (phase == RESET_PHASE) begin
