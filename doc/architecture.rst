@@ -207,7 +207,8 @@ write is still in flight takes the value from the write pipeline. The q values o
 held in one of two banks, which the layer after next may start to refill four clocks before the
 last write. Each layer reads first the columns that its two predecessors do not hold and writes
 first those that its successor reads. An iteration takes at most 1.25 times the active circulants
-plus 10 clocks.
+plus 10 clocks. A job that is killed while its hard decisions are being sent stops before its next
+beat, and a beat already offered is held until it is taken.
 
 6. Memories
 ===========
