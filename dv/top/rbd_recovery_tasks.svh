@@ -107,14 +107,19 @@ endtask
 // Statistics
 // ============================================================================
 
-// Every stream outcome of a carrier must appear in its statistics
-task automatic check_statistics(logic [15:0] carriers);
+// Every outcome of a carrier must appear in its statistics, counted from
+// the stream or, where status words were dropped, from the status FIFO
+task automatic check_statistics(logic [15:0] carriers, bit from_fifo = 1'b0);
   int          expected[16][NUM_OUTCOMES];
   logic [31:0] count;
 
   foreach (expected[c, o]) expected[c][o] = 0;
-  foreach (env.sb.stream_outcomes[i]) begin
-    expected[env.sb.expected[i].carrier][env.sb.stream_outcomes[i]]++;
+  if (from_fifo) begin
+    foreach (env.sb.fifo_outcomes[i]) expected[env.sb.expected[i].carrier][env.sb.fifo_outcomes[i]]++;
+  end else begin
+    foreach (env.sb.stream_outcomes[i]) begin
+      expected[env.sb.expected[i].carrier][env.sb.stream_outcomes[i]]++;
+    end
   end
   for (int carrier = 0; carrier < 16; carrier++) begin
     if (!carriers[carrier]) continue;
