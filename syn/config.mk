@@ -17,7 +17,9 @@ RBD_FILELIST              ?= rtl/rbd.f
 export VERILOG_FILES       = $(shell $(RBD_ROOT)/syn/filelist.sh $(RBD_ROOT) $(RBD_FILELIST))
 export SDC_FILE            = $(RBD_ROOT)/syn/constraint.sdc
 export SYNTH_HDL_FRONTEND  = slang
-export SYNTH_ARGS          = -noabc
+# SAT-based resource sharing ran for over an hour on the full design without
+# finishing, so it is left out
+export SYNTH_ARGS          = -noabc -noshare
 export VERILOG_DEFINES    += -DRBD_SG13G2_MACROS -DSYNTHESIS
 
 # ============================================================================
