@@ -99,8 +99,9 @@ symbol region when it accepts the estimate, a few clocks ahead of the first symb
 
 The on-time strobe of symbol k starts at ``start_sample + start_frac / 256`` and the mid-point
 strobe lies one sample earlier. Both are cubic Lagrange interpolants of four ring samples in Farrow
-form. The fraction's square and cube are formed beside the coefficients, and the three products are
-summed and rounded once, so the polynomial takes one pipeline stage. The Gardner error is
+form. The square of the fraction is formed as the loop state is written and the cube beside the
+coefficients, and the three products are summed and rounded once, so the polynomial takes one
+pipeline stage. The Gardner error is
 Re{y*(k - 1/2) (y(k) - y(k - 1))}, positive when the strobes are late, and the next strobe is
 placed two samples on, less the loop output. The error is first divided by 16, so that the reset
 values of the loop register give a stable loop in noise. The loop output is the scaled error
@@ -140,8 +141,13 @@ after its read.
 The tracker derotates symbol n by the NCO phase ``phase0 + freq x n``, where ``phase0`` moves the
 estimator's phase from the preamble centre (symbol 31.5) to symbol 0. It measures the preamble
 phase over the unique word and the phase of each pilot block, and it unwraps each block phase
-against the previous one. A block step that differs from the drift by more than the modulation's
-threshold is a slip. The thresholds are listed in the following table.
+against the previous one. Slips are tested against a prediction, the track phase plus the
+drift times the number of blocks since the track was last updated. A block whose phase lies
+further from the prediction than the modulation's threshold is a slip candidate, and the slip is
+taken at the candidate only when the next two blocks lie beyond the threshold on the same side.
+Otherwise the candidate is dropped as an outlier. Near the end of a burst a candidate is
+confirmed by the blocks that remain, and the last block is tested alone. The thresholds are
+listed in the following table.
 
 .. list-table::
    :header-rows: 1
@@ -160,7 +166,13 @@ threshold is a slip. The thresholds are listed in the following table.
      - pi/12
      - 2731
 
-The drift is an exponential average of the accepted steps between pilot blocks, with weight 1/2.
+A block phase comes from two pilot symbols, so at Es/N0 = 6 dB its error is about 0.04 turns
+rms, and a test of single steps against the QPSK threshold of 1/8 turn fires on several percent
+of blocks. An accepted block moves the track half way from the prediction to its phase and the
+drift by 1/8 of the difference. A slip moves the track to the block's phase. Because a slip is
+settled two blocks after its candidate, a segment is set up only once the blocks up to six ahead
+of it are measured.
+
 The smoothed phase of block j is the mean of the unwrapped phases over j - r to j + r, where r is
 the largest radius up to 4 that stays inside the burst and does not cross a slip. A data symbol
 takes the straight line between the smoothed phases of the blocks on either side of its segment,
@@ -254,24 +266,25 @@ traffic and an access in the first clock after reset. The results of
 The phase tracker test repeats its six bursts (1,714 symbols) twice more with no backpressure.
 The writes come at up to one symbol per clock over the bursts and one every eight clocks for each
 burst, first as they fall and then timed so that every burst ends in the same clock. Its
-figures are given in the following table, with the tracker built with one measure job per
-symbol for comparison.
+figures are given in the following table, with the previous release (one measure job per symbol
+and a single-block slip test) for comparison. The later set-up that the slip confirmation needs
+shows in the last burst's finish.
 
 .. list-table::
    :header-rows: 1
    :widths: 52 24 24
 
    * - Measurement
-     - Measure runs
-     - One symbol a job
+     - This release
+     - Previous release
    * - Region-full stalls of the writes at full rate
      - 0
      - 0
    * - Last symbol out after the last write, full rate
-     - 515 clocks
+     - 739 clocks
      - 620 clocks
    * - First and last burst done after the last write, ending together
-     - 282 and 750 clocks
+     - 289 and 1,079 clocks
      - 685 and 1,067 clocks
 
 The ring ECC claim of the timing engine is not covered by these tests.

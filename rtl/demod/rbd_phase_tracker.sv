@@ -502,7 +502,11 @@ module rbd_phase_tracker
         drift: next.drift,
         prefix: next.prefix,
         slips: next.slips,
-        slip_count: next.slip_count
+        slip_count: next.slip_count,
+        track: next.track,
+        gap: next.gap,
+        pend: next.pend,
+        pend_negative: next.pend_negative
     };
     w_measure_pos <= next.m_preamble ? pos_t'(next.m_index) : pilot_pos(
         next.m_block, next.m_index, v_data_len

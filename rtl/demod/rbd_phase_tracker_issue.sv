@@ -37,6 +37,7 @@ module rbd_phase_tracker_issue
 
   localparam int LEVEL_W = $clog2(OUT_DEPTH + 1);
   localparam logic [LEVEL_W-1:0] OUT_LIMIT = LEVEL_W'(OUT_DEPTH);
+  localparam logic [BLOCK_W:0] SETUP_AHEAD = (BLOCK_W + 1)'(LOOKAHEAD + 2);
 
   // ==========================================================================
   // Job choice
@@ -61,8 +62,10 @@ module rbd_phase_tracker_issue
 
     assign measured = measure_done[c] || measure_block[c] > emit_block[c];
     assign blocks = {1'b0, block_count(data_len[c])};
-    assign needed = {1'b0, emit_block[c]} + LOOKAHEAD_WIDE >= blocks ? blocks - 1'b1 :
-        {1'b0, emit_block[c]} + LOOKAHEAD_WIDE;
+    // A block's slip is settled two blocks later, so a segment's set-up
+    // waits for two blocks past its smoothing window
+    assign needed = {1'b0, emit_block[c]} + SETUP_AHEAD >= blocks ? blocks - 1'b1 :
+        {1'b0, emit_block[c]} + SETUP_AHEAD;
 
     always_comb begin
       case (emit_stage[c])

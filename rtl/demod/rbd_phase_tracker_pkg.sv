@@ -108,6 +108,10 @@ package rbd_phase_tracker_pkg;
     prefix_t                   prefix;
     logic [RING-1:0]           slips;
     logic [7:0]                slip_count;
+    unwrap_t                   track;
+    logic [1:0]                gap;
+    logic [1:0]                pend;
+    logic                      pend_negative;
   } measure_word_t;
 
   typedef struct packed {
@@ -123,6 +127,10 @@ package rbd_phase_tracker_pkg;
     prefix_t                   prefix;
     logic [RING-1:0]           slips;
     logic [7:0]                slip_count;
+    unwrap_t                   track;
+    logic [1:0]                gap;
+    logic [1:0]                pend;
+    logic                      pend_negative;
     emit_e                     e_stage;
     block_t                    e_block;
     logic [5:0]                e_index;

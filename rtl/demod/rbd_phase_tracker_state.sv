@@ -108,6 +108,10 @@ module rbd_phase_tracker_state
     state.prefix         = measure_word.prefix;
     state.slips          = measure_word.slips;
     state.slip_count     = measure_word.slip_count;
+    state.track          = measure_word.track;
+    state.gap            = measure_word.gap;
+    state.pend           = measure_word.pend;
+    state.pend_negative  = measure_word.pend_negative;
     state.e_stage        = emit_word.e_stage;
     state.e_block        = emit_word.e_block;
     state.e_index        = emit_word.e_index;
