@@ -13,6 +13,7 @@ AMPLITUDE_UQ124 = 256 * 16
 
 REASON_PLAN_RANGE = 13
 REASON_PLAN_CARRIER = 14
+OUTCOME_MEMORY_ERROR = 5
 
 
 def fill_entry(index, terminal, carrier, disabled_carrier):
@@ -32,6 +33,17 @@ def fill_entry(index, terminal, carrier, disabled_carrier):
     ]
     reason = REASON_PLAN_RANGE if invalid else REASON_PLAN_CARRIER
     return words, target, modulation, reason
+
+
+def valid_entry(slot, offset, terminal, carrier):
+    """Plan words of a valid QPSK rate 1/3 entry of 32 bytes."""
+    data_symbols = rbd_burst.data_symbols_for(FILL_BYTES, FILL_RATE_INDEX, rbd_burst.QM["qpsk"])
+    return [
+        (slot & 0xFFFF) | ((offset & 0xFFF) << 16) | (carrier << 28),
+        data_symbols | (FILL_RATE_INDEX << 14) | (FILL_BYTES << 18),
+        (terminal & 0xFFFF) | (AMPLITUDE_UQ124 << 16),
+        0,
+    ]
 
 
 def fill_entries(count, first_terminal, carrier, disabled_carrier):

@@ -529,6 +529,19 @@ module tb_top_regs;
     write_checked(address, 32'h0, 1'b0, "shadow plan");
   endtask
 
+  // Shadow writes back to back from the start of the time base, so that the
+  // first ones meet the first pulse
+  task automatic check_first_pulse_writes();
+    for (int word = 0; word < 8; word++)
+      write_checked(16'(rbd_regs_plan(0, 201 + word / 4, word % 4)), 32'h0200 + 32'(word), 1'b0,
+                    $sformatf("shadow write %0d after the time base starts", word));
+    for (int word = 0; word < 8; word++) begin
+      expect_value(16'(rbd_regs_plan(0, 201 + word / 4, word % 4)), 32'h0200 + 32'(word),
+                   "shadow write at the first pulse");
+      write_checked(16'(rbd_regs_plan(0, 201 + word / 4, word % 4)), 32'h0, 1'b0, "shadow plan");
+    end
+  endtask
+
   // A request set in the clock of the pulse takes effect at that pulse.
   // Requests land at offsets around the pulse, with empty banks.
   task automatic check_swap_meets_pulse();
@@ -562,7 +575,7 @@ module tb_top_regs;
                                apb_done_clock, pulse + 1));
       wait_clock(pulse + 100);
       read_name("PLAN_CTRL", value);
-      $display("clock %0d: swap request done %0d clocks from the pulse sampled at %0d, PLAN_CTRL %h",
+      $display("clock %0d: swap request %0d clocks from the pulse at %0d, PLAN_CTRL %h",
                env.clock, offset, pulse + 1, value);
       if (offset <= 0 && (value[PLAN_BANK_BIT] == active_bank || value[PLAN_PENDING_BIT]))
         env.sb.error($sformatf("request %0d clocks before the pulse not taken at it: PLAN_CTRL %h",
@@ -603,6 +616,7 @@ module tb_top_regs;
     env.slot_clocks      = SLOT_CLOCKS;
     env.superframe_slots = 1;
     env.time_run <= 1'b1;
+    check_first_pulse_writes();
     check_shadow_write_at_pulse();
     check_plan_swap();
     check_swap_meets_pulse();

@@ -15,6 +15,8 @@ import rbd_plan_fill  # noqa: E402
 
 CASE = os.path.join(ROOT, "dv", "tests", "cases", "top_status_fifo.json")
 CARRIER = 0
+OUTCOME_LATE = 4
+REASON_SF_ENDED = 11
 
 
 def main():
@@ -41,19 +43,27 @@ def main():
     fill = rbd_plan_fill.fill_entries(case["fill_entries"], case["fill_terminal"], CARRIER, disabled)
     meet = rbd_plan_fill.fill_entries(case["meet_entries"], case["meet_terminal"], CARRIER, disabled)
     bursts_plan = rbd_plan_fill.read_plan(f"{out}/plan.txt")
-    rbd_plan_fill.write_plan(f"{out}/plan.txt", [row[0] for row in fill] + bursts_plan)
+    # An entry whose slot index lies past the superframe never starts and
+    # ends late when the superframe does
+    late = rbd_plan_fill.valid_entry(case["late_slot"], case["late_offset"], case["late_terminal"], CARRIER)
+    plan = [row[0] for row in fill] + bursts_plan + [late]
+    rbd_plan_fill.write_plan(f"{out}/plan.txt", plan)
     rbd_plan_fill.write_plan(f"{out}/plan_1.txt", [row[0] for row in meet])
 
     rows = [(terminal, carrier, 0, modulation) for _, carrier, modulation, _, terminal in fill]
     rows += [(terminal, carrier, case["superframe_slots"], modulation)
              for _, carrier, modulation, _, terminal in meet]
+    rows.append((case["late_terminal"], CARRIER, case["late_slot"], 0))
     rbd_plan_fill.append_expected(f"{out}/expect.txt", rows)
 
+    # Terminal, plan entry, carrier, outcome and reason of every entry that
+    # takes no context
     with open(f"{out}/fill.txt", "w") as handle:
-        handle.write(f"{len(fill) + len(meet)}\n")
+        handle.write(f"{len(fill) + len(meet) + 1}\n")
         for entries in (fill, meet):
             for index, (_, carrier, _, reason, terminal) in enumerate(entries):
-                handle.write(f"{terminal} {index} {carrier} {reason}\n")
+                handle.write(f"{terminal} {index} {carrier} {rbd_plan_fill.OUTCOME_MEMORY_ERROR} {reason}\n")
+        handle.write(f"{case['late_terminal']} {len(plan) - 1} {CARRIER} {OUTCOME_LATE} {REASON_SF_ENDED}\n")
 
 
 if __name__ == "__main__":

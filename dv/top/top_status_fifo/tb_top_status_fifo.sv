@@ -20,14 +20,19 @@ module tb_top_status_fifo;
   localparam int FLIP_BASE = 400;
   localparam int SCRUB_TIMEOUT = 400_000;
   localparam int SYNTHETIC_TERMINAL = 1000;
+  localparam int LATE_TERMINAL = 3000;
+  localparam int LATE_SLOT = 5;
+  localparam int CAPPED_SLOT = 2;
 
   rbd_tb_top_env env ();
 
   `include "rbd_regs_tasks.svh"
 
-  // Invalid entries by terminal: plan entry index, carrier and reason
+  // Entries that take no context, by terminal: plan entry index, carrier,
+  // outcome and reason
   int     fill_entry[int];
   int     fill_carrier[int];
+  int     fill_outcome[int];
   int     fill_reason[int];
   int     fill_total;
   int     meet_terminal;
@@ -49,14 +54,16 @@ module tb_top_status_fifo;
     int terminal;
     int plan_entry;
     int carrier;
+    int outcome;
     int reason;
     if (fd == 0) $fatal(1, "%s missing", path);
     if ($fscanf(fd, "%d", count) != 1) $fatal(1, "%s: bad count", path);
     for (int n = 0; n < count; n++) begin
-      if ($fscanf(fd, "%d %d %d %d", terminal, plan_entry, carrier, reason) != 4)
+      if ($fscanf(fd, "%d %d %d %d %d", terminal, plan_entry, carrier, outcome, reason) != 5)
         $fatal(1, "%s: bad line %0d", path, n);
       fill_entry[terminal]   = plan_entry;
       fill_carrier[terminal] = carrier;
+      fill_outcome[terminal] = outcome;
       fill_reason[terminal]  = reason;
     end
     $fclose(fd);
@@ -79,13 +86,18 @@ module tb_top_status_fifo;
     if (fill_entry.exists(terminal)) begin
       if (field(word1, "RBD_RW1_ENTRY") != fill_entry[terminal] ||
           field(word1, "RBD_RW1_CARRIER") != fill_carrier[terminal] ||
-          field(word1, "RBD_RW1_OUTCOME") != int'(OUT_MEM_ERROR) ||
+          field(word1, "RBD_RW1_OUTCOME") != fill_outcome[terminal] ||
           field(word1, "RBD_RW1_REASON") != fill_reason[terminal] ||
           field(word1, "RBD_RW1_ITER") != 0 || field(word1, "RBD_RW1_SLIPS") != 0 ||
           report[127:64] != '0)
         env.sb.error($sformatf("terminal %0d report %h", terminal, report));
     end
     env.sb.add_fifo(report);
+  endtask
+
+  task automatic wait_slot(int slot, int phase);
+    while (env.slot_number < slot || (env.slot_number == slot && env.slot_phase < phase))
+      @(negedge env.clk);
   endtask
 
   task automatic expect_irq_status(logic [31:0] mask, logic [31:0] expected, string what);
@@ -126,7 +138,8 @@ module tb_top_status_fifo;
     expect_irq_status(threshold, threshold, "threshold cleared with the FIFO full");
 
     // Word reads other than word 3 leave the entry in place
-    for (int word = 0; word < 3; word++) read_name($sformatf("STATUS_DATA%0d", 2 - word), words[word]);
+    for (int word = 0; word < 3; word++)
+      read_name($sformatf("STATUS_DATA%0d", 2 - word), words[word]);
     read_name("STATUS_DATA1", value);
     if (value !== words[1]) env.sb.error("second read of word 1 differs");
     expect_value(address_of("STATUS_LEVEL"), FIFO_DEPTH, "level after reads of words 0 to 2");
@@ -169,8 +182,9 @@ module tb_top_status_fifo;
       if (level == 0) continue;
       pop_and_check(terminal);
       if (apb_done_clock >= pulse && apb_done_clock < pulse + meet_count * 4) pops_in_walk++;
-      if (terminal >= meet_terminal) begin
-        if (terminal != next) env.sb.error($sformatf("terminal %0d popped for %0d", terminal, next));
+      if (terminal >= meet_terminal && terminal < LATE_TERMINAL) begin
+        if (terminal != next)
+          env.sb.error($sformatf("terminal %0d popped for %0d", terminal, next));
         next = terminal + 1;
       end
     end
@@ -197,7 +211,8 @@ module tb_top_status_fifo;
       if (!env.sb.fifo_outcomes.exists(i)) fifo_missing++;
       if (env.sb.stream_outcomes.exists(i)) outcome = env.sb.stream_outcomes[i];
       else if (env.sb.fifo_outcomes.exists(i)) outcome = env.sb.fifo_outcomes[i];
-      else if (fill_entry.exists(env.sb.expected[i].terminal)) outcome = int'(OUT_MEM_ERROR);
+      else if (fill_entry.exists(env.sb.expected[i].terminal))
+        outcome = fill_outcome[env.sb.expected[i].terminal];
       else begin
         env.sb.entry_error(i, "no outcome on the stream or in the FIFO");
         continue;
@@ -331,7 +346,8 @@ module tb_top_status_fifo;
     fill_total    = read_fill({case_dir, "/fill.txt"});
     meet_terminal = 2000;
     meet_count    = 0;
-    foreach (fill_entry[terminal]) if (terminal >= meet_terminal) meet_count++;
+    foreach (fill_entry[terminal])
+      if (terminal >= meet_terminal && terminal < LATE_TERMINAL) meet_count++;
 
     // Bring-up and the filling plan
     env.reset_for(10);
@@ -342,16 +358,24 @@ module tb_top_status_fifo;
     env.ready_percent = FILL_READY_PERCENT;
     env.load_plan({case_dir, "/plan.txt"});
     env.start(case_dir);
-    foreach (env.sb.expected[i])
+    foreach (env.sb.expected[i]) begin
       if (fill_entry.exists(env.sb.expected[i].terminal)) env.sb.expected[i].end_clock = -1;
+      if (env.sb.expected[i].terminal == LATE_TERMINAL) env.sb.expected[i].slot_index = LATE_SLOT;
+    end
 
     // Overflow at the first walk
     repeat (WALK_CLOCKS) @(negedge env.clk);
-    check_overflow(fill_total - meet_count);
+    check_overflow(fill_total - meet_count - 1);
     env.ready_percent = 100;
 
-    // Second plan, popped while it is walked
+    // Second plan, then no decoder iterations for the burst of one slot
     env.load_plan({case_dir, "/plan_1.txt"});
+    wait_slot(CAPPED_SLOT, 8_000);
+    write_name("ITER_MAX", 0);
+    wait_slot(CAPPED_SLOT + 1, 8_000);
+    write_name("ITER_MAX", ITERATION_MAX);
+
+    // Pops while the second plan is walked
     pulse = env.run_start + SUPERFRAME_CLOCKS;
     pop_through_walk(pulse);
     write_name("PLAN_COUNT", 0);
@@ -368,11 +392,18 @@ module tb_top_status_fifo;
       repeat (level) pop_and_check(terminal);
     end
 
-    // Outcomes of the bursts
+    // Outcomes, one of each but CRC fail
     foreach (env.sb.expected[i]) begin
-      if (fill_entry.exists(env.sb.expected[i].terminal)) continue;
-      if (env.sb.expected[i].present) env.sb.expect_outcome(i, OUT_DECODED);
-      else env.sb.expect_outcome(i, OUT_NO_BURST, int'(RSN_DETECT));
+      int terminal;
+      terminal = env.sb.expected[i].terminal;
+      if (fill_entry.exists(terminal) && env.sb.stream_outcomes.exists(i))
+        env.sb.expect_outcome(i, rbd_outcome_e'(fill_outcome[terminal]), fill_reason[terminal]);
+      else if (fill_entry.exists(terminal)) continue;
+      else if (!env.sb.expected[i].present)
+        env.sb.expect_outcome(i, OUT_NO_BURST, int'(RSN_DETECT));
+      else if (env.sb.expected[i].slot == CAPPED_SLOT)
+        env.sb.expect_outcome(i, OUT_NOT_CONVERGED, int'(RSN_ITER_MAX));
+      else env.sb.expect_outcome(i, OUT_DECODED);
     end
     check_statistics();
     check_error_log();
