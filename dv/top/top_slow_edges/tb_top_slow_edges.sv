@@ -8,7 +8,7 @@ module tb_top_slow_edges;
   import rbd_env_pkg::*;
 
   localparam int SLOTS = 3;
-  localparam int SLOT_CLOCKS = 230_400;
+  localparam int SLOT_CLOCKS = 115_200;
   localparam int TAIL_CLOCKS = 40_000;
   localparam logic [15:0] CARRIERS = 16'h0001;
 
