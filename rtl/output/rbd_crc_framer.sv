@@ -97,6 +97,7 @@ module rbd_crc_framer
 
   logic                           dec_fire;
   logic                           kill_held;
+  logic                           kill_first;
   logic                           claim_fire;
   logic                           payload_released;
   logic         [BEAT_BITS_W-1:0] tail_bits;
@@ -110,6 +111,7 @@ module rbd_crc_framer
 
   assign dec_fire     = dec_valid && dec_ready;
   assign kill_held    = kill_valid && (kill.tag == held_tag);
+  assign kill_first   = kill_valid && dec_fire && dec.first && (kill.tag == dec.tag);
   assign claim_fire   = claim_valid && claim_ready;
 
   // Bits past K' in the last beat are cleared before the update. Trailing
@@ -134,7 +136,11 @@ module rbd_crc_framer
     end else begin
       case (rx_state)
         RX_IDLE, RX_RECEIVE: begin
-          if (dec_fire && (dec.first || rx_state == RX_RECEIVE)) begin
+          // held_tag is not yet loaded when the first beat arrives, so a kill
+          // in that clock is matched against the beat itself
+          if (kill_first) begin
+            rx_state <= RX_IDLE;
+          end else if (dec_fire && (dec.first || rx_state == RX_RECEIVE)) begin
             crc_state   <= crc_next;
             write_index <= dec.first ? BEAT_W'(1) : write_index + 1'b1;
             if (dec.first) held_tag <= dec.tag;

@@ -45,7 +45,10 @@ def main():
             word[int(rng.integers(0, word.size))] ^= 1
         k_prime = word.size
         num_beats = (k_prime + 63) // 64
-        kill_beat = int(rng.integers(1, num_beats)) if kill == KILL_IN_BEATS else 0
+        # Kill beat 0 puts the kill in the clock of the first beat
+        kill_beat = 0
+        if kill == KILL_IN_BEATS and rng.random() < 0.6:
+            kill_beat = int(rng.integers(1, num_beats))
 
         info.append(size | (kind << 8) | (reason << 10) | (kill << 16) | (kill_beat << 18))
 

@@ -62,6 +62,9 @@ module tb_crc_framer;
   rbd_dec_beat_t           dec;
   logic                    kill_valid;
   rbd_kill_t               kill;
+  logic                    issued_valid;
+  rbd_kill_t               issued;
+  logic                    first_beat_kill;
   logic                    claim_valid;
   logic                    claim_ready;
   rbd_claim_t              claim;
@@ -108,6 +111,7 @@ module tb_crc_framer;
   int          dec_beat;
   int          last_case;
   bit          killed            [NUM_CASES];
+  bit          killed_at_first   [NUM_CASES];
   bit          claimed           [NUM_CASES];
 
   // Status words waiting for the framer, and case index or -1 beside each
@@ -146,6 +150,13 @@ module tb_crc_framer;
   // Decoder and context manager model
   // ==========================================================================
 
+  // A kill planned for beat 0 is driven in the clock in which the first beat
+  // is taken, and an issued kill that meets it is offered again a clock later
+  assign first_beat_kill = dec_valid && dec_ready && dec.first && dec_case < last_case &&
+      case_kill(dec_case) == KILL_IN_BEATS && info[dec_case][23:18] == '0;
+  assign kill_valid = issued_valid || first_beat_kill;
+  assign kill.tag = first_beat_kill ? dec.tag : issued.tag;
+
   // Kills follow each case's plan. The claim port stalls to open a window
   // before the handshake, and never takes a claim in its first clock.
   int claim_case;
@@ -158,11 +169,18 @@ module tb_crc_framer;
       dec_valid   <= (dec_case < last_case);
       dec         <= '0;
       claim_ready <= 1'b0;
-      kill_valid  <= 1'b0;
-      kill        <= '0;
+      issued_valid <= 1'b0;
+      issued      <= '0;
       if (dec_case < last_case) dec <= make_beat(dec_case, 0);
     end else begin
-      kill_valid <= 1'b0;
+      if (first_beat_kill) begin
+        killed[dec_case]          = 1'b1;
+        killed_at_first[dec_case] = 1'b1;
+        count_killed++;
+        status_queue.push_back(make_status(dec_case, OUT_LATE, RSN_WATCHDOG, 0));
+        status_case.push_back(-1);
+      end
+      if (!first_beat_kill) issued_valid <= 1'b0;
 
       // Beat handshake
       if (dec_valid && dec_ready) begin
@@ -176,8 +194,10 @@ module tb_crc_framer;
         end
       end
 
-      // The decoder drops the rest of a killed block
-      if (dec_case < last_case && killed[dec_case] && dec_beat > 0) begin
+      // The decoder drops the rest of a killed block, except after a kill in
+      // the clock of its first beat, which it is taken to have missed
+      if (dec_case < last_case && killed[dec_case] && !killed_at_first[dec_case] &&
+          dec_beat > 0) begin
         dec_case++;
         dec_beat = 0;
         dec_valid <= 1'b0;
@@ -249,8 +269,8 @@ module tb_crc_framer;
 
   // A watchdog kill commits late, which reaches the stream as a status word
   task automatic issue_kill(int index);
-    kill_valid <= 1'b1;
-    kill.tag   <= case_tag(index);
+    issued_valid <= 1'b1;
+    issued.tag   <= case_tag(index);
     killed[index] = 1'b1;
     count_killed++;
     status_queue.push_back(make_status(index, OUT_LATE, RSN_WATCHDOG, 0));
