@@ -230,6 +230,14 @@ module rbd_timing
   logic                        g_write;
   logic     [    CTX_BITS-1:0] g_ctx;
   loop_t                       g_loop;
+  loop_t                       g_state;
+
+  // The square of the next fraction is formed on the way into the RAM, which
+  // keeps it out of the clock that forms the cube
+  always_comb begin
+    g_state        = g_loop;
+    g_state.square = fraction_square(g_loop.fraction[POS_FRAC-1-:MU_W]);
+  end
 
   rbd_ram_2p #(
       .WIDTH(WINDOW_W),
@@ -251,7 +259,7 @@ module rbd_timing
       .clk    (clk),
       .wr_en  (g_write),
       .wr_addr(g_ctx),
-      .wr_data(g_loop),
+      .wr_data(g_state),
       .rd_en  (issue_valid),
       .rd_addr(issue_ctx),
       .rd_data(loop_rd_data)
@@ -283,6 +291,7 @@ module rbd_timing
       s_loop              = '0;
       s_loop.position     = ctx_start[s_ctx];
       s_loop.fraction     = {ctx_frac[s_ctx], (POS_FRAC - FRAC_W)'(0)};
+      s_loop.square       = fraction_square(s_loop.fraction[POS_FRAC-1-:MU_W]);
     end
   end
 
@@ -357,6 +366,7 @@ module rbd_timing
       .in_words (f_window.words),
       .in_first (f_first),
       .in_mu    (f_side.loop.fraction[POS_FRAC-1-:MU_W]),
+      .in_square(f_side.loop.square),
       .out_valid(y_valid),
       .out_side (y_side),
       .out_six  (y_six)

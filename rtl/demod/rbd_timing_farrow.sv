@@ -8,29 +8,25 @@ module rbd_timing_farrow
 #(
     parameter type side_t = rbd_timing_pkg::side_t
 ) (
-    input  logic                              clk,
-    input  logic                              rst_n,
-    input  logic                              in_valid,
-    input  side_t                             in_side,
-    input  logic  [     1:0][RING_WORD_W-1:0] in_words,
-    input  logic  [     2:0]                  in_first,
-    input  logic  [MU_W-1:0]                  in_mu,
-    output logic                              out_valid,
-    output side_t                             out_side,
-    output y6_t                               out_six  [CHAINS]
+    input  logic                               clk,
+    input  logic                               rst_n,
+    input  logic                               in_valid,
+    input  side_t                              in_side,
+    input  logic   [     1:0][RING_WORD_W-1:0] in_words,
+    input  logic   [     2:0]                  in_first,
+    input  logic   [MU_W-1:0]                  in_mu,
+    input  power_t                             in_square,
+    output logic                               out_valid,
+    output side_t                              out_side,
+    output y6_t                                out_six  [CHAINS]
 );
 
   // ==========================================================================
   // Sizes
   // ==========================================================================
 
-  // The square and cube of the fraction are kept in Q16, wider than the
-  // fraction, so that their truncation stays well below one sample LSB
-  localparam int POW_FRAC = 16;
   localparam int PRODUCT_W = COEF_W + POW_FRAC + 1;
   localparam int SUM_W = PRODUCT_W + 2;
-
-  typedef logic [POW_FRAC-1:0] power_t;
 
   localparam logic signed [SUM_W-1:0] HALF = SUM_W'(1) <<< (POW_FRAC - 1);
 
@@ -88,13 +84,12 @@ module rbd_timing_farrow
   assign coef[2] = farrow(tap_i[0], tap_i[1], tap_i[2], tap_i[3]);
   assign coef[3] = farrow(tap_q[0], tap_q[1], tap_q[2], tap_q[3]);
 
+  // The square comes with the loop state, so only one product is formed here
   always_comb begin
-    logic [       2*MU_W-1:0] square;
     logic [POW_FRAC+MU_W-1:0] cube;
-    square   = (2 * MU_W)'(in_mu) * (2 * MU_W)'(in_mu);
     mu_one   = {in_mu, (POW_FRAC - MU_W)'(0)};
-    mu_two   = power_t'(square >> (2 * MU_W - POW_FRAC));
-    cube     = (POW_FRAC + MU_W)'(mu_two) * (POW_FRAC + MU_W)'(in_mu);
+    mu_two   = in_square;
+    cube     = (POW_FRAC + MU_W)'(in_square) * (POW_FRAC + MU_W)'(in_mu);
     mu_three = power_t'(cube >> MU_W);
   end
 

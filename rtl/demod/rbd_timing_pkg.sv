@@ -13,6 +13,7 @@ package rbd_timing_pkg;
   localparam int WORD_W = SCOUNT_W - 2;
   localparam int POS_FRAC = 16;
   localparam int MU_W = 12;
+  localparam int POW_FRAC = 16;
   localparam int COEF_W = SAMPLE_W + 5;
   localparam int Y6_W = SAMPLE_W + 7;
   localparam int ERROR_W = 2 * SAMPLE_W + 3;
@@ -28,6 +29,15 @@ package rbd_timing_pkg;
   typedef logic signed [Y6_W-1:0] y6_t;
   typedef logic [WORD_W-1:0] word_t;
   typedef logic [SYMLEN_W-1:0] count_t;
+  typedef logic [POW_FRAC-1:0] power_t;
+
+  // The square and cube of the fraction are kept in Q16, wider than the
+  // fraction, so that their truncation stays well below one sample LSB
+  function automatic power_t fraction_square(logic [MU_W-1:0] mu);
+    logic [2*MU_W-1:0] square;
+    square = (2 * MU_W)'(mu) * (2 * MU_W)'(mu);
+    return power_t'(square >> (2 * MU_W - POW_FRAC));
+  endfunction
 
   // ==========================================================================
   // Per-context state
@@ -48,6 +58,7 @@ package rbd_timing_pkg;
     sample_t                  prev_i;
     sample_t                  prev_q;
     count_t                   count;
+    power_t                   square;
   } loop_t;
 
   // Job fields that travel down the pipeline
