@@ -75,6 +75,7 @@ module tb_top_status_fifo;
   task automatic pop_and_check(output int terminal);
     logic [127:0] report;
     logic [ 31:0] word1;
+    status_t      status;
     pop_report(report);
     word1    = report[63:32];
     terminal = field(report[31:0], "RBD_RW0_TERMINAL");
@@ -83,6 +84,13 @@ module tb_top_status_fifo;
       env.sb.error("empty report popped while the level was not zero");
       return;
     end
+    status = decode_report(report);
+    if (field(report[31:0], "RBD_RW0_SLOT") != status.slot || terminal != status.terminal ||
+        field(word1, "RBD_RW1_CARRIER") != status.carrier ||
+        field(word1, "RBD_RW1_OUTCOME") != int'(status.outcome) ||
+        field(word1, "RBD_RW1_REASON") != int'(status.reason) ||
+        field(word1, "RBD_RW1_ITER") != status.iterations)
+      env.sb.error($sformatf("header fields of report %h disagree", report));
     if (fill_entry.exists(terminal)) begin
       if (field(word1, "RBD_RW1_ENTRY") != fill_entry[terminal] ||
           field(word1, "RBD_RW1_CARRIER") != fill_carrier[terminal] ||
