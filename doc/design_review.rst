@@ -48,8 +48,9 @@ The findings, their severity, their fix and their coverage are given in the foll
      - high
      - The watchdog and the job deadline are armed at the detected burst end, with a bound of at
        most 19,500 clocks.
-     - Context manager unit test (arming at the detected end). Top-level test at 0.25 Msym/s,
-       not yet written.
+     - Context manager unit test (arming at the detected end). Top-level test top_slow_edges,
+       0.25 Msym/s bursts 8 symbols early and late with the output held, committed within 1,339
+       clocks of the true burst end.
    * - R4
      - A non-data-aided timing estimate at roll-off 0.25 and Es/N0 of −0.5 dB has about eight times
        the modified Cramér-Rao bound and can slip a whole symbol.
@@ -63,14 +64,15 @@ The findings, their severity, their fix and their coverage are given in the foll
      - Hypotheses that start before the previous burst's detected end are excluded (margin revised
        by D3).
      - Preamble detector testbench, no false detection in 2,388 empty windows after a strong
-       burst.
+       burst. Top-level test top_back_to_back.
    * - R6
      - A silent carrier, or an entry for a disabled carrier, fills its carrier queue and stops the
        walk for every carrier. Entries never walked get no outcome.
      - high
      - Queued entries expire on slot missed or input stall, entries for disabled carriers are
        invalid, and at each pulse the walk finishes the old bank before the swap.
-     - Scheduler and control plane unit tests. Top-level test, not yet written.
+     - Scheduler and control plane unit tests. Top-level test top_silent_carrier, with a silent
+       carrier, a disabled carrier and a skipped slot.
    * - R7
      - A watchdog kill in the clock of a decoded outcome, or during a payload on a stalled output.
        Two outcomes result, or a packet is cut off and merged with the next.
@@ -78,14 +80,16 @@ The findings, their severity, their fix and their coverage are given in the foll
      - Single commit point, unit claims beat the watchdog, the framer claims before its first beat
        and kills carry the generation.
      - Context manager and framer unit tests, and the formal proof of the commit (one commit per
-       context instance, claim beats watchdog, no kill after a framer commit). Top-level test on a
-       stalled output, not yet written.
+       context instance, claim beats watchdog, no kill after a framer commit). Top-level tests
+       top_watchdog_race and top_watchdog_early_kill, with the watchdog bound swept across the
+       decode time on an output that takes one beat in five.
    * - R8
      - Without an end marker the walk reads the whole bank, so after reset 512 empty entries report
        errors and a shorter plan inherits an older tail.
      - high
      - Per-bank entry count, frozen by the swap.
-     - Plan table, scheduler and control plane unit tests, and the top-level plan swap test.
+     - Plan table, scheduler and control plane unit tests, and the top-level tests top_plan_swap
+       and top_plan_lengths.
    * - R9
      - A reused LLR region keeps the previous burst's values in the partly transmitted last column,
        and the loader reads them as channel values.
@@ -100,7 +104,8 @@ The findings, their severity, their fix and their coverage are given in the foll
      - high
      - The stall timeout also applies to started contexts, and a disabled carrier counts as
        stalled. The context commits late (input stall), is killed and frees its regions.
-     - Context manager and control plane unit tests.
+     - Context manager and control plane unit tests. Top-level test top_input_gap, with carriers
+       going silent before and after detection.
    * - D2
      - All carriers pause for the stall timeout plus 600 clocks. Every queued entry expires, the walk
        refills and expires the rest of the bank in about 500 clocks, and most reports overflow the
@@ -108,7 +113,8 @@ The findings, their severity, their fix and their coverage are given in the foll
      - high
      - An entry expires for input stall only after its slot has begun, and the walk pauses while
        the outcome path cannot accept.
-     - Scheduler unit test, with a gap that must not end entries not yet due.
+     - Scheduler unit test, with a gap that must not end entries not yet due. Top-level test
+       top_input_gap, with a 3,000-clock gap on every carrier.
    * - D3
      - Back-to-back bursts with a one-symbol guard, the first one symbol late and the second on
        time. Excluding hypotheses up to one symbol past the first burst's end removes the second
@@ -116,7 +122,9 @@ The findings, their severity, their fix and their coverage are given in the foll
      - high
      - Only hypotheses that start more than half a symbol before the previous detected end are
        excluded.
-     - Preamble detector testbench, 48 back-to-back pairs found at their true starts.
+     - Preamble detector testbench, 48 back-to-back pairs found at their true starts. Top-level
+       test top_back_to_back, with the first burst one symbol late and with the second one symbol
+       early.
    * - D4
      - A partial first write to an LLR chunk reads and merges a word of the region's previous owner.
        A double-bit upset left there ends the new burst with a memory error, and every later burst
