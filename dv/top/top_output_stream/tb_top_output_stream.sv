@@ -8,18 +8,18 @@ module tb_top_output_stream;
   import rbd_env_pkg::*;
   import rbd_regs_dpi_pkg::*;
 
-  localparam int SUPERFRAME_SLOTS = 4;
-  localparam int SLOTS = 6;
-  localparam int SLOT_CLOCKS = 22_400;
-  localparam int TAIL_CLOCKS = 30_000;
-  localparam int RESET_SLOT = 2;
-  localparam int RESET_PHASE = 17_000;  // some bursts decoding, the rest arriving
-  localparam int RESET_CLOCKS = 20;
-  localparam int SWEEP_CLOCKS = 8_192;
-  localparam int SWEEP_SLACK = 64;
-  localparam int PATTERN_PERIOD = 7_000;
-  localparam int LONG_STALL = 3_000;
-  localparam int RANDOM_PERCENT = 35;
+  localparam int SUPERFRAME_SLOTS      = 4;
+  localparam int SLOTS                 = 6;
+  localparam int SLOT_CLOCKS           = 22_400;
+  localparam int TAIL_CLOCKS           = 30_000;
+  localparam int RESET_SLOT            = 2;
+  localparam int RESET_PHASE           = 17_000;  // some bursts decoding, the rest arriving
+  localparam int RESET_CLOCKS          = 20;
+  localparam int SWEEP_CLOCKS          = 8_192;
+  localparam int SWEEP_SLACK           = 64;
+  localparam int PATTERN_PERIOD        = 7_000;
+  localparam int LONG_STALL            = 3_000;
+  localparam int RANDOM_PERCENT        = 35;
   localparam logic [23:0] PROBE_SAMPLE = 24'h00F_00A;
 
   rbd_tb_top_env env ();
@@ -50,14 +50,25 @@ module tb_top_output_stream;
   int quiet_errors = 0;
   int status_words = 0;
 
-  // Status word fields the scoreboard leaves out
+  // Status word fields the scoreboard leaves out, and the header's fields
+  // against the scoreboard's
   always @(posedge env.clk) begin
-    int outcome;
-    int iterations;
+    int      outcome;
+    int      iterations;
+    status_t status;
     if (env.rst_n === 1'b1 && env.m_axis_tvalid === 1'b1 && env.m_axis_tready === 1'b1 &&
         env.m_axis_tuser === 1'b1) begin
       outcome    = field(env.m_axis_tdata, "RBD_SW_OUTCOME");
       iterations = field(env.m_axis_tdata, "RBD_SW_ITER");
+      status     = decode_status(env.m_axis_tdata);
+      if (field(env.m_axis_tdata, "RBD_SW_SLOT") != status.slot ||
+          field(env.m_axis_tdata, "RBD_SW_TERMINAL") != status.terminal ||
+          field(env.m_axis_tdata, "RBD_SW_CARRIER") != status.carrier ||
+          outcome != int'(status.outcome) ||
+          field(env.m_axis_tdata, "RBD_SW_REASON") != int'(status.reason) ||
+          iterations != status.iterations ||
+          field(env.m_axis_tdata, "RBD_SW_BYTES") != status.payload_bytes)
+        env.sb.error($sformatf("header fields of status word %h disagree", env.m_axis_tdata));
       status_words++;
       stream_order.push_back(field(env.m_axis_tdata, "RBD_SW_TERMINAL"));
       if (outcome == int'(OUT_DECODED) && (iterations == 0 || iterations > ITERATION_MAX))

@@ -8,10 +8,10 @@ module tb_top_regs;
   import rbd_env_pkg::*;
   import rbd_regs_dpi_pkg::*;
 
-  localparam int SLOT_CLOCKS = 2_000;
-  localparam int DISABLED_CARRIER = 15;
-  localparam int PROBE_CARRIER = 5;
-  localparam int MEET_OFFSETS = 4;
+  localparam int SLOT_CLOCKS       = 2_000;
+  localparam int DISABLED_CARRIER  = 15;
+  localparam int PROBE_CARRIER     = 5;
+  localparam int MEET_OFFSETS      = 4;
   localparam logic [31:0] ALL_ONES = 32'hFFFF_FFFF;
 
   rbd_tb_top_env env ();

@@ -8,21 +8,21 @@ module tb_top_status_fifo;
   import rbd_env_pkg::*;
   import rbd_regs_dpi_pkg::*;
 
-  localparam int SUPERFRAME_SLOTS = 4;
-  localparam int SLOT_CLOCKS = 22_400;
-  localparam int SUPERFRAME_CLOCKS = SUPERFRAME_SLOTS * SLOT_CLOCKS;
-  localparam int TAIL_CLOCKS = 30_000;
-  localparam int FIFO_DEPTH = 64;
-  localparam int THRESHOLD = 8;
+  localparam int SUPERFRAME_SLOTS   = 4;
+  localparam int SLOT_CLOCKS        = 22_400;
+  localparam int SUPERFRAME_CLOCKS  = SUPERFRAME_SLOTS * SLOT_CLOCKS;
+  localparam int TAIL_CLOCKS        = 30_000;
+  localparam int FIFO_DEPTH         = 64;
+  localparam int THRESHOLD          = 8;
   localparam int FILL_READY_PERCENT = 5;
-  localparam int WALK_CLOCKS = 4_000;
-  localparam int SINGLE_FLIPS = 17;
-  localparam int FLIP_BASE = 400;
-  localparam int SCRUB_TIMEOUT = 400_000;
+  localparam int WALK_CLOCKS        = 4_000;
+  localparam int SINGLE_FLIPS       = 17;
+  localparam int FLIP_BASE          = 400;
+  localparam int SCRUB_TIMEOUT      = 400_000;
   localparam int SYNTHETIC_TERMINAL = 1000;
-  localparam int LATE_TERMINAL = 3000;
-  localparam int LATE_SLOT = 5;
-  localparam int CAPPED_SLOT = 2;
+  localparam int LATE_TERMINAL      = 3000;
+  localparam int LATE_SLOT          = 5;
+  localparam int CAPPED_SLOT        = 2;
 
   rbd_tb_top_env env ();
 
