@@ -144,7 +144,9 @@ module rbd_plan_table
   assign plan_req_ready = sweep_done && !read_pending;
   assign apb_accept     = plan_req_valid && plan_req_ready;
   assign apb_read       = apb_accept && !plan_req.write;
-  assign apb_refused    = plan_req.active || refuse;
+  // A flush with no swap pending leaves the shadow bank where it is, so its
+  // entries stay writable. The count is refused for the whole flush.
+  assign apb_refused    = plan_req.active || swap_pending;
   assign apb_write      = apb_accept && plan_req.write && !apb_refused;
   assign apb_addr       = {plan_req.active ? active_bank : !active_bank, plan_req.entry};
 
@@ -398,7 +400,7 @@ module rbd_plan_table
   assert property (@(posedge clk) disable iff (!rst_n) swap_done |-> !swap_pending || $past(
       swap_req
   ));
-  assert property (@(posedge clk) disable iff (!rst_n) !(apb_write && refuse));
+  assert property (@(posedge clk) disable iff (!rst_n) !(apb_write && swap_pending));
 
   // Ports closed during the sweep, one register request in flight
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -503,6 +503,21 @@ module tb_plan_table;
       end
     end
 
+    // A flush with no swap pending takes shadow entry writes and refuses the
+    // count
+    sf_pulse <= 1'b1;
+    @(posedge clk);
+    sf_pulse <= 1'b0;
+    @(posedge clk);
+    if (!flushing || swap_pending) fail("flush without a swap");
+    write_word(1'b0, 5, 3, 32'h0bad_cafe, 1'b0);
+    write_count(TEST_ENTRIES, 1'b1);
+    flush_done <= 1'b1;
+    @(posedge clk);
+    flush_done <= 1'b0;
+    repeat (2) @(posedge clk);
+    check_word(1'b0, 5, 3, 1'b0);
+
     // Everything still reads back
     for (int e = 0; e < TEST_ENTRIES; e++) begin
       for (int w = 0; w < PLAN_WORDS; w++) check_word(1'b1, e, w, 1'b0);
