@@ -43,7 +43,8 @@ module rbd_context_mgr
     // Outcome claims
     input  logic   [NUM_CLAIM_PORTS-1:0] claim_valid,
     output logic   [NUM_CLAIM_PORTS-1:0] claim_ready,
-    input  claim_t                       claim      [NUM_CLAIM_PORTS],
+    input  claim_t                       claim          [NUM_CLAIM_PORTS],
+    output logic   [NUM_CLAIM_PORTS-1:0] claim_committed,
 
     // Region pools
     input  logic              [NUM_REGION_PORTS-1:0] region_req_valid,
@@ -163,11 +164,14 @@ module rbd_context_mgr
     end
   end
 
-  // A claim for the same instance as the winner loses and is dropped
+  // A claim for the same instance as the winner loses and is dropped, and so
+  // is a claim for an instance that is no longer live. Only the winner is
+  // marked committed in the clock of its handshake.
   always_comb begin
     for (int p = 0; p < NUM_CLAIM_PORTS; p++) begin
       claim_ready[p] = running
           && (!claim_hit[p] || (claim_win && claim[p].tag == claim[claim_index].tag));
+      claim_committed[p] = claim_win && claim_index == CLAIM_INDEX_W'(unsigned'(p));
     end
   end
 
@@ -653,6 +657,11 @@ module rbd_context_mgr
     assert property (@(posedge clk) disable iff (!rst_n)
         armed_age[c] <= 16'(unsigned'(WATCHDOG_MAX + CONTEXTS + NUM_CLAIM_PORTS)));
   end
+
+  // A committed claim is one that is taken
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (claim_committed & ~(claim_valid & claim_ready)) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(claim_committed));
 
   // Nothing taken before the ports open
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -45,6 +45,7 @@ module tb_context_mgr;
   rbd_tag_t                             armed;
   logic              [ CLAIM_PORTS-1:0] claim_valid;
   logic              [ CLAIM_PORTS-1:0] claim_ready;
+  logic              [ CLAIM_PORTS-1:0] claim_committed;
   rbd_claim_t                           claim                [ CLAIM_PORTS];
   logic              [REGION_PORTS-1:0] region_req_valid;
   logic              [REGION_PORTS-1:0] region_req_ready;
@@ -83,6 +84,7 @@ module tb_context_mgr;
       .armed               (armed),
       .claim_valid         (claim_valid),
       .claim_ready         (claim_ready),
+      .claim_committed     (claim_committed),
       .claim               (claim),
       .region_req_valid    (region_req_valid),
       .region_req_ready    (region_req_ready),
@@ -103,6 +105,7 @@ module tb_context_mgr;
 
   // Each port's valid has its own driver process
   logic claim_drive     [ CLAIM_PORTS];
+  logic claim_taken     [ CLAIM_PORTS];
   logic region_req_drive[REGION_PORTS];
   logic release_drive   [REGION_PORTS];
 
@@ -321,6 +324,7 @@ module tb_context_mgr;
       #1;
       if (++waited > WAIT_LIMIT) $fatal(1, "TEST FAILED: claim never taken");
     end
+    claim_taken[port] = claim_committed[port];
     @(negedge clk);
     claim_drive[port] = 1'b0;
   endtask
@@ -637,6 +641,9 @@ module tb_context_mgr;
       send_claim(3, tag_c, OUT_NOT_CONVERGED, RSN_ITER_MAX);
     join
     settle(30);
+    if (!claim_taken[2] || claim_taken[5] || !claim_taken[0] || !claim_taken[3]) begin
+      fail("committed flags of claims in one clock");
+    end
     expect_commit(tag_a, OUT_CRC_FAIL, RSN_NONE, 1, "same-instance claims");
     if (count_commits(tag_a) != 1) fail("two commits for one instance");
     expect_commit(tag_b, OUT_DECODED, RSN_NONE, 0, "claim on port 0");
@@ -645,7 +652,7 @@ module tb_context_mgr;
     // Stale claims are taken and dropped
     send_claim(4, tag_a, OUT_DECODED, RSN_NONE);
     settle(10);
-    if (count_commits(tag_a) != 1) fail("claim after commit committed again");
+    if (count_commits(tag_a) != 1 || claim_taken[4]) fail("claim after commit committed again");
 
     // The freed context comes back with the next generation
     old_a = tag_a;

@@ -234,6 +234,7 @@ module tb_control_plane;
       .armed               (armed),
       .claim_valid         (claim_valid),
       .claim_ready         (claim_ready),
+      .claim_committed     (),
       .claim               (claim),
       .region_req_valid    ('0),
       .region_req_ready    (region_req_ready),
