@@ -522,11 +522,16 @@ def accuracy(args):
             result["bursts_top"] = sum(r[2] for r in top_rows)
             result["paired_top_vs_double"] = [count_rows(entries, "double"), count_rows(entries, "fixed")]
 
-            # A curve that never reaches the target rate gives only a bound
-            if min(e / n for _, e, n in top_rows) > TARGET_PER:
-                highest = max(x for x, _, _ in top_rows)
-                result["point_top"] = [None, highest, None]
-                result["loss_db"] = [None, highest - double_point, None]
+            # Without two points near the target rate the points only bracket it
+            near = {x for x, e, n in top_rows if FIT_LOW <= e / n <= FIT_HIGH}
+            above = [x for x, e, n in top_rows if e / n > TARGET_PER]
+            below = [x for x, e, n in top_rows if e / n <= TARGET_PER and x > max(above, default=-99.0)]
+            if len(near) < 2 or not below:
+                low = max(above, default=None)
+                high = min(below, default=None)
+                result["point_top"] = [None, low, high]
+                result["loss_db"] = [None, None if low is None else low - double_point,
+                                     None if high is None else high - double_point]
             else:
                 top_point, top_low, top_high, top_draws = fit_with_interval(top_rows, 3)
                 size = min(len(top_draws), len(double_draws))
@@ -554,8 +559,8 @@ def accuracy(args):
     # Every figure must come from completed runs and meet its target
     verdict = not failed
     for mode, result in report["modes"].items():
-        verdict &= "loss_db" in result and result["loss_db"][0] is not None
-        verdict &= "loss_db" in result and (result["loss_db"][0] or TARGET_LOSS_DB) < TARGET_LOSS_DB
+        loss = result.get("loss_db", [None])[0]
+        verdict &= loss is not None and loss < TARGET_LOSS_DB
     detection = report["detection"]
     verdict &= detection["sent"] > 0 and detection["empty"] > 0
     verdict &= detection["missed"] < TARGET_MISSED * max(1, detection["sent"])
@@ -575,15 +580,25 @@ def print_report(report):
                            (result["top"], "rbd_top")):
             print(f"  {name:8s} " + "  ".join(f"{x:+.2f} dB {e}/{n}" for x, e, n in rows))
         if "loss_db" in result and result["loss_db"][0] is None:
-            print(f"  rbd_top stays above 1% packet error up to {result['point_top'][1]:.2f} dB on "
-                  f"{result['bursts_top']} bursts, implementation loss above {result['loss_db'][1]:.2f} dB")
+            def text(value):
+                return "none" if value is None else f"{value:.2f} dB"
+
+            low, high = result["point_top"][1:]
+            print(f"  rbd_top 1% point not fitted on {result['bursts_top']} bursts: highest point above 1% "
+                  f"{text(low)}, lowest point at or below it {text(high)}, so the implementation loss lies "
+                  f"between {text(result['loss_db'][1])} and {text(result['loss_db'][2])}")
         elif "loss_db" in result:
             print(f"  rbd_top 1% point {result['point_top'][0]:.2f} dB [{result['point_top'][1]:.2f}, "
                   f"{result['point_top'][2]:.2f}] on {result['bursts_top']} bursts, implementation loss "
                   f"{result['loss_db'][0]:.2f} dB [{result['loss_db'][1]:.2f}, {result['loss_db'][2]:.2f}]")
     detection = report["detection"]
-    print(f"detection: missed {detection['missed']} of {detection['sent']}, false {detection['false']} of "
-          f"{detection['empty']} empty windows")
+    print(f"detection: missed {detection['missed']} of {detection['sent']} (95% upper bound "
+          f"{100 * detection['missed_upper95']:.2f}%), false {detection['false']} of {detection['empty']} empty "
+          f"windows (95% upper bound {100 * detection['false_upper95']:.3f}%)")
+    rates = [run["clocks"] / run["seconds"] for run in report["runs"] if run.get("clocks") and run["seconds"]]
+    if rates:
+        print(f"simulation speed: median {np.median(rates):.0f} clocks per second over {len(rates)} runs "
+              f"of 16 carriers")
     print(f"largest outcome latency {report['largest_latency']} clocks")
 
 
