@@ -9,7 +9,6 @@ import json
 import math
 import multiprocessing
 import os
-import shutil
 import subprocess
 import sys
 import time
@@ -18,6 +17,7 @@ import numpy as np
 import py3gpp.codes
 from scipy.optimize import minimize
 from scipy.special import expit, logit
+from scipy.stats import beta
 
 import rbd_burst
 
@@ -25,47 +25,46 @@ import rbd_burst
 # Settings
 # ============================================================================
 
-ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
-MODEL_SOURCES = ("dv/model/rbd_model.c", "dv/model/rbd_ldpc_model.c")
-CARRIERS = 16
-PERIOD = 16  # clocks per sample at 3 Msym/s
-AMPLITUDE = 256.0
-OFFSET_SYMBOLS = 40
-WINDOW_MARGIN = 24
+ROOT              = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
+MODEL_SOURCES     = ("dv/model/rbd_model.c", "dv/model/rbd_ldpc_model.c")
+CARRIERS          = 16
+PERIOD            = 16  # clocks per sample at 3 Msym/s
+AMPLITUDE         = 256.0
+OFFSET_SYMBOLS    = 40
+WINDOW_MARGIN     = 24
 DETECT_RESET_UQ44 = 73  # 4.5625, the DETECT reset value
-DETECT_FACTOR_UQ44 = DETECT_RESET_UQ44
-NORM_EIGHTHS = 6
-ITERATION_MAX = 20
-TIMING_LIMIT = 7.5
-FREQ_LIMIT = 0.05
-REFERENCE_BYTES = 192
-GUARD_SYMBOLS = 24
+NORM_EIGHTHS      = 6
+ITERATION_MAX     = 20
+TIMING_LIMIT      = 7.5
+FREQ_LIMIT        = 0.05
+REFERENCE_BYTES   = 192
+GUARD_SYMBOLS     = 24
 MODES = {
     "qpsk13": ("qpsk", 2),
     "apsk23": ("16apsk", 6),
 }
 
 # Detection runs
-SHORT_BYTES = 32
-EMPTY_DATA_SYMBOLS = 170  # shortest QPSK entry that passes the rate rule
-DETECT_GAP_SYMBOLS = 40
+SHORT_BYTES         = 32
+EMPTY_DATA_SYMBOLS  = 170  # shortest QPSK entry that passes the rate rule
+DETECT_GAP_SYMBOLS  = 40
 DETECT_SLOT_SYMBOLS = 2048
 
 # Target figures of the requirements
-TARGET_PER = 0.01
-TARGET_LOSS_DB = 0.5
-TARGET_MISSED = 0.01
-TARGET_FALSE = 0.001
+TARGET_PER          = 0.01
+TARGET_LOSS_DB      = 0.5
+TARGET_MISSED       = 0.01
+TARGET_FALSE        = 0.001
 
-PLAN_ENTRIES = 512
-SIM_TEST = "accuracy_top"
-BOOTSTRAP_DRAWS = 400
-FIT_LOW = 0.001
-FIT_HIGH = 0.25
-CODEWORD_POOL = 64
+PLAN_ENTRIES        = 512
+SIM_TEST            = "accuracy_top"
+BOOTSTRAP_DRAWS     = 400
+FIT_LOW             = 0.001
+FIT_HIGH            = 0.25
+CODEWORD_POOL       = 64
 
 # Outcome codes
-OUT_DECODED = 0
+OUT_DECODED  = 0
 OUT_NO_BURST = 3
 
 # ============================================================================
@@ -476,7 +475,7 @@ def count_rows(entries, key):
 
 
 def clopper_upper(hits, trials, confidence=0.95):
-    from scipy.stats import beta
+    """One-sided upper bound of a rate, Clopper-Pearson."""
     return float(beta.ppf(confidence, hits + 1, trials - hits)) if trials else float("nan")
 
 
@@ -585,8 +584,11 @@ def print_report(report):
 
             low, high = result["point_top"][1:]
             print(f"  rbd_top 1% point not fitted on {result['bursts_top']} bursts: highest point above 1% "
-                  f"{text(low)}, lowest point at or below it {text(high)}, so the implementation loss lies "
-                  f"between {text(result['loss_db'][1])} and {text(result['loss_db'][2])}")
+                  f"{text(low)}, lowest point at or below it {text(high)}")
+            if high is None:
+                print(f"  implementation loss at least {text(result['loss_db'][1])}")
+            else:
+                print(f"  implementation loss between {text(result['loss_db'][1])} and {text(result['loss_db'][2])}")
         elif "loss_db" in result:
             print(f"  rbd_top 1% point {result['point_top'][0]:.2f} dB [{result['point_top'][1]:.2f}, "
                   f"{result['point_top'][2]:.2f}] on {result['bursts_top']} bursts, implementation loss "
