@@ -7,9 +7,9 @@ module tb_accuracy_top;
   import rbd_pkg::*;
   import rbd_env_pkg::*;
 
-  localparam int TAIL_CLOCKS = 60_000;
-  localparam int DRAIN_CLOCKS = 4_096;
-  localparam int READY_PERCENT = 90;
+  localparam int          TAIL_CLOCKS       = 60_000;
+  localparam int          DRAIN_CLOCKS      = 4_096;
+  localparam int          READY_PERCENT     = 90;
   localparam logic [31:0] DETECT_RESET_UQ44 = 32'h49;
 
   rbd_tb_top_env env ();
