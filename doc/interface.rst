@@ -676,7 +676,8 @@ estimates, floored at −3 dB. The limits are given in the following table.
 For frequency and timing, σ is the modified Cramér-Rao bound (MCRB). Each estimator must stay
 within 2 × MCRB in variance (preamble detector and estimator specification, section 6), so the
 difference of two estimates from the same samples has a standard deviation of at most 2σ, and
-the limit is four of those plus the quantization step. For Es/N0, σ is the spread of one
+the limit is four of those. The extra 2 LSB cover quantization, and the extra 0.125 samples
+cover the bias of the parabolic timing interpolation. For Es/N0, σ is the spread of one
 data-aided estimate over the preamble. Both estimates share the preamble noise but not the timing
 and phase that they are formed with, so their difference is held to four times the spread of one,
 as in the demapper test. Above 20 dB both estimates are set by implementation noise rather than
