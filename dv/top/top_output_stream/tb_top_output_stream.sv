@@ -106,12 +106,19 @@ module tb_top_output_stream;
     longint      ready_clock = -1;
     longint      accepted_before;
     longint      deadline = env.clock + 4_000;
+    int          arriving;
 
     while (!(env.m_axis_tvalid === 1'b1 && env.m_axis_tuser === 1'b0) && env.clock < deadline)
       @(negedge env.clk);
     if (env.clock >= deadline) $display("no payload beat was pending at the reset");
     outcomes_before = env.sb.stream_outcomes.num();
-    $display("reset at clock %0d with %0d outcomes on the stream", env.clock, outcomes_before);
+    arriving = 0;
+    foreach (env.sb.expected[i])
+      if (env.sb.expected[i].slot == RESET_SLOT && env.sb.expected[i].end_clock > env.clock)
+        arriving++;
+    $display("reset at slot %0d phase %0d with %0d outcomes on the stream and %0d bursts arriving",
+             env.slot_number, env.slot_phase, outcomes_before, arriving);
+    if (arriving == 0) env.sb.error("no burst was arriving at the reset");
 
     pattern_on = 1'b0;
     env.ready_percent = 100;
