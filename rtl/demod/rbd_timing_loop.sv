@@ -82,11 +82,26 @@ module rbd_timing_loop
   logic        [STROBE_W-1:0] strobe;
   logic        [STROBE_W-1:0] strobe_next;
 
+  // The shifts round to nearest. The floor of a plain arithmetic shift feeds
+  // half an LSB a symbol into the integrator, which a narrow loop cannot
+  // pull back.
+  function automatic logic signed [LOOP_W-1:0] scaled(logic signed [ERROR_W-1:0] value,
+                                                      logic [3:0] shift);
+    logic signed [ERROR_W:0] half;
+    logic signed [ERROR_W:0] sum;
+    half = '0;
+    if (shift != '0) half[5'(shift)-5'd1] = 1'b1;
+    sum = (ERROR_W + 1)'(value) + half;
+    return LOOP_W'(sum >>> shift);
+  endfunction
+
   // The largest shift turns its path off, which leaves the strobes on the
   // feedforward estimate
-  assign proportional = kp_shift == SHIFT_OFF ? LOOP_ZERO : LOOP_W'(d_error >>> kp_shift);
+  assign proportional = kp_shift == SHIFT_OFF ? LOOP_ZERO : scaled(d_error, kp_shift);
   assign integral     = ki_shift == SHIFT_OFF ? d_side.loop.integrator :
-      d_side.loop.integrator + LOOP_W'(d_error >>> ki_shift);
+      d_side.loop.integrator + scaled(
+      d_error, ki_shift
+  );
 
   always_comb begin
     logic signed [LOOP_W-1:0] raw;
