@@ -20,6 +20,7 @@ module rbd_crc_framer
     input  kill_t               kill,
     output logic                claim_valid,
     input  logic                claim_ready,
+    input  logic                claim_committed,
     output claim_t              claim,
     input  logic                stream_full,
     input  logic                status_valid,
@@ -171,8 +172,11 @@ module rbd_crc_framer
         RX_CLAIM: begin
           if (kill_held) claim_lost <= 1'b1;
           if (claim_fire) begin
-            if (claim_outcome == OUT_DECODED && !claim_lost && !kill_held) rx_state <= RX_HOLD;
-            else rx_state <= RX_IDLE;
+            if (claim_outcome == OUT_DECODED && claim_committed && !claim_lost && !kill_held) begin
+              rx_state <= RX_HOLD;
+            end else begin
+              rx_state <= RX_IDLE;
+            end
           end
         end
 

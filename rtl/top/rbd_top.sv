@@ -195,6 +195,11 @@ module rbd_top
   logic [CLAIM_PORTS-1:0] claim_ready;
   rbd_claim_t claim[CLAIM_PORTS];
 
+  // Only the framer holds data past its claim, so the other results are not read
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [CLAIM_PORTS-1:0] claim_committed;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // Regions
   logic [REGION_PORTS-1:0] region_req_valid;
   logic [REGION_PORTS-1:0] region_req_ready;
@@ -479,6 +484,7 @@ module rbd_top
       .armed               (armed),
       .claim_valid         (claim_valid),
       .claim_ready         (claim_ready),
+      .claim_committed     (claim_committed),
       .claim               (claim),
       .region_req_valid    (region_req_valid),
       .region_req_ready    (region_req_ready),
@@ -813,26 +819,27 @@ module rbd_top
   rbd_crc_framer #(
       .CFG(CFG)
   ) u_crc_framer (
-      .clk          (clk),
-      .rst_n        (reset_n),
-      .dec_valid    (dec_valid),
-      .dec_ready    (dec_ready),
-      .dec          (dec),
-      .kill_valid   (kill_valid),
-      .kill         (kill),
-      .claim_valid  (claim_valid[CLAIM_FRAMER]),
-      .claim_ready  (claim_ready[CLAIM_FRAMER]),
-      .claim        (claim[CLAIM_FRAMER]),
-      .status_valid (status_valid),
-      .status_ready (status_ready),
-      .status       (status),
-      .stream_full  (stream_full),
-      .m_axis_tvalid(m_axis_tvalid),
-      .m_axis_tready(m_axis_tready),
-      .m_axis_tdata (m_axis_tdata),
-      .m_axis_tkeep (m_axis_tkeep),
-      .m_axis_tlast (m_axis_tlast),
-      .m_axis_tuser (m_axis_tuser)
+      .clk            (clk),
+      .rst_n          (reset_n),
+      .dec_valid      (dec_valid),
+      .dec_ready      (dec_ready),
+      .dec            (dec),
+      .kill_valid     (kill_valid),
+      .kill           (kill),
+      .claim_valid    (claim_valid[CLAIM_FRAMER]),
+      .claim_ready    (claim_ready[CLAIM_FRAMER]),
+      .claim_committed(claim_committed[CLAIM_FRAMER]),
+      .claim          (claim[CLAIM_FRAMER]),
+      .status_valid   (status_valid),
+      .status_ready   (status_ready),
+      .status         (status),
+      .stream_full    (stream_full),
+      .m_axis_tvalid  (m_axis_tvalid),
+      .m_axis_tready  (m_axis_tready),
+      .m_axis_tdata   (m_axis_tdata),
+      .m_axis_tkeep   (m_axis_tkeep),
+      .m_axis_tlast   (m_axis_tlast),
+      .m_axis_tuser   (m_axis_tuser)
   );
 
   rbd_report #(

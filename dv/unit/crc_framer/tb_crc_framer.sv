@@ -67,6 +67,7 @@ module tb_crc_framer;
   logic                    first_beat_kill;
   logic                    claim_valid;
   logic                    claim_ready;
+  logic                    claim_committed;
   rbd_claim_t              claim;
   logic                    stream_full;
   logic                    status_valid;
@@ -89,6 +90,7 @@ module tb_crc_framer;
       .kill         (kill),
       .claim_valid  (claim_valid),
       .claim_ready  (claim_ready),
+      .claim_committed(claim_committed),
       .claim        (claim),
       .stream_full  (stream_full),
       .status_valid (status_valid),
@@ -112,6 +114,8 @@ module tb_crc_framer;
   int          last_case;
   bit          killed            [NUM_CASES];
   bit          killed_at_first   [NUM_CASES];
+  bit          dropped           [NUM_CASES];
+  int          committed_case;
   bit          claimed           [NUM_CASES];
 
   // Status words waiting for the framer, and case index or -1 beside each
@@ -156,6 +160,16 @@ module tb_crc_framer;
       case_kill(dec_case) == KILL_IN_BEATS && info[dec_case][23:18] == '0;
   assign kill_valid = issued_valid || first_beat_kill;
   assign kill.tag = first_beat_kill ? dec.tag : issued.tag;
+
+  // A claim is committed unless its burst was killed, and some claims of
+  // decoded bursts are dropped as if their burst had already ended unseen
+  always_comb begin
+    committed_case  = int'(claim.tag.ctx) + 64 * (int'(claim.tag.gen) - 1);
+    claim_committed = 1'b0;
+    if (claim_valid && claim_ready && committed_case >= 0 && committed_case < NUM_CASES) begin
+      claim_committed = !killed[committed_case] && !dropped[committed_case];
+    end
+  end
 
   // Kills follow each case's plan. The claim port stalls to open a window
   // before the handshake, and never takes a claim in its first clock.
@@ -214,7 +228,7 @@ module tb_crc_framer;
         end else begin
           claimed[claim_case] = 1'b1;
           check_claim(claim_case);
-          if (!killed[claim_case]) begin
+          if (!killed[claim_case] && !dropped[claim_case]) begin
             status_queue.push_back(make_status(
                                    claim_case,
                                    claim.outcome,
@@ -439,8 +453,16 @@ module tb_crc_framer;
   function automatic int expected_decoded(int first, int last);
     int count = 0;
     for (int index = first; index < last; index++) begin
-      if (case_kind(index) == KIND_DECODED && case_kill(index) == KILL_NONE) count++;
+      if (case_kind(index) == KIND_DECODED && case_kill(index) == KILL_NONE && !dropped[index]) begin
+        count++;
+      end
     end
+    return count;
+  endfunction
+
+  function automatic int dropped_count(int first, int last);
+    int count = 0;
+    for (int index = first; index < last; index++) if (dropped[index]) count++;
     return count;
   endfunction
 
@@ -457,6 +479,10 @@ module tb_crc_framer;
     $readmemh({case_dir, "/info.hex"}, info);
     $readmemh({case_dir, "/beats.hex"}, beats);
     $readmemh({case_dir, "/payload.hex"}, payload);
+    for (int index = 0; index < NUM_CASES; index++) begin
+      dropped[index] = case_kind(index) == KIND_DECODED && case_kill(index) == KILL_NONE &&
+          $urandom_range(0, 7) == 0;
+    end
 
     // Traffic, then reset in the middle of it
     dec_case  = 0;
@@ -497,8 +523,11 @@ module tb_crc_framer;
       if (!killed[index] && !claimed[index]) fail($sformatf("case %0d never claimed", index));
     end
 
-    $display("packets %0d, payloads %0d, kills %0d, extra status words %0d", count_packets,
-             count_decoded, count_killed, count_extra);
+    if (dropped_count(RESET_CASE, NUM_CASES) == 0) fail("no claim was dropped");
+
+    $display("packets %0d, payloads %0d, kills %0d, dropped claims %0d, extra status words %0d",
+             count_packets, count_decoded, count_killed, dropped_count(RESET_CASE, NUM_CASES),
+             count_extra);
     if (errors == 0) $display("TEST PASSED");
     else $fatal(1, "TEST FAILED with %0d errors", errors);
     $finish;
