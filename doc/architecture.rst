@@ -175,8 +175,9 @@ timing with a Gardner detector and a proportional-integral loop. It issues at mo
 clock over all contexts and one every eight clocks per context. The phase tracker derotates the
 symbols, measures a phase on every pilot block, smooths it over up to four blocks either side and
 interpolates it across each segment. A departure from the predicted phase larger than the
-modulation's slip threshold, confirmed by the next two blocks, is taken as a cycle slip. Smoothing
-then stops at the step and each half of the segment takes the phase of its nearer block. The demapper estimates the amplitude and Es/N0 from the preamble and early
+modulation's slip threshold, confirmed by the next two blocks with a margin scaled to the measured
+spread of the block phases, is taken as a cycle slip. No slip is taken where the spread is too
+large for the margin to be met. Smoothing then stops at the step and each half of the segment takes the phase of its nearer block. The demapper estimates the amplitude and Es/N0 from the preamble and early
 pilots and forms max-log LLRs scaled by the inverse noise power.
 
 5. Decoding

@@ -143,11 +143,13 @@ estimator's phase from the preamble centre (symbol 31.5) to symbol 0. It measure
 phase over the unique word and the phase of each pilot block, and it unwraps each block phase
 against the previous one. Slips are tested against a prediction, the track phase plus the
 drift times the number of blocks since the track was last updated. A block whose phase lies
-further from the prediction than the modulation's threshold is a slip candidate, and the slip is
-taken at the candidate only when the next two blocks lie beyond the threshold on the same side.
-Otherwise the candidate is dropped as an outlier. Near the end of a burst a candidate is
-confirmed by the blocks that remain, and the last block is tested alone. The thresholds are
-listed in the following table.
+further from the prediction than the modulation's threshold is a slip candidate. The slip is
+taken at the candidate only when the next two blocks lie beyond the threshold on the same side
+and the mean deviation of the three blocks exceeds the threshold by the slip margin. Otherwise
+the candidate is dropped as an outlier. Near the end of a burst a candidate is confirmed by the
+blocks that remain, with the same rule on their mean. A block tested alone (the last block, or a
+block on the other side of two pending ones) must exceed the threshold by twice the margin. The
+thresholds are listed in the following table.
 
 .. list-table::
    :header-rows: 1
@@ -168,10 +170,63 @@ listed in the following table.
 
 A block phase comes from two pilot symbols, so at Es/N0 = 6 dB its error is about 0.04 turns
 rms, and a test of single steps against the QPSK threshold of 1/8 turn fires on several percent
-of blocks. An accepted block moves the track half way from the prediction to its phase and the
-drift by 1/8 of the difference. A slip moves the track to the block's phase. Because a slip is
-settled two blocks after its candidate, a segment is set up only once the blocks up to six ahead
-of it are measured.
+of blocks. The margin is therefore scaled to the measured spread of the block phases. The spread
+is an average with weight 1/8 of the deviation magnitude, clipped at twice the threshold, and is
+about 0.8 of the deviation's standard deviation. It is set to a quarter of the threshold by the
+preamble and updated by every accepted block after block 0. The margin is 2.5 spreads. When the
+threshold plus the margin comes within one spread of the nominal slip of twice the threshold
+(a spread of 2/7 of the threshold or more), the margin cannot be met, so no block is a
+candidate and every block is accepted.
+
+An accepted block moves the track half way from the prediction to its phase and the drift by 1/8
+of the difference. A slip moves the track to the block's phase. Because a slip is settled two
+blocks after its candidate, a segment is set up only once the blocks up to six ahead of it are
+measured.
+
+Note that a true slip is missed where the spread closes the test. Its segment is then smoothed
+across the step, and the burst will usually fail to decode. This is accepted because a false
+repair rotates the rest of a burst that would otherwise decode. The slip test is modelled in
+floating point by ``dv/unit/phase_tracker/slip_model.py``, with 73-block bursts and no slip for
+the false slips and a step of twice the threshold at block 6 of 12 for the true ones. Its
+figures for 4,000 bursts per point are given in the following table, with the test of the
+previous release (no margin) for comparison.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 14 33 33
+
+   * - Modulation
+     - Es/N0
+     - False slips per block, previous / this release
+     - True slips found, previous / this release
+   * - QPSK
+     - 0 dB
+     - 2.9% / 0.016%
+     - 62% / 12%
+   * - QPSK
+     - 6 dB
+     - 0.057% / 0
+     - 96% / 47%
+   * - QPSK
+     - 10 dB
+     - 0 / 0
+     - 100% / 90%
+   * - 8PSK
+     - 15 dB
+     - 0.002% / 0
+     - 100% / 83%
+   * - 16APSK
+     - 12.8 dB
+     - 0.61% / 0.001%
+     - 83% / 25%
+   * - 16APSK
+     - 15 dB
+     - 0.096% / 0
+     - 94% / 42%
+   * - 16APSK
+     - 20 dB
+     - 0 / 0
+     - 100% / 93%
 
 The smoothed phase of block j is the mean of the unwrapped phases over j - r to j + r, where r is
 the largest radius up to 4 that stays inside the burst and does not cross a slip. A data symbol

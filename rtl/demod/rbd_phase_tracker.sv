@@ -506,7 +506,9 @@ module rbd_phase_tracker
         track: next.track,
         gap: next.gap,
         pend: next.pend,
-        pend_negative: next.pend_negative
+        pend_negative: next.pend_negative,
+        pend_sum: next.pend_sum,
+        spread: next.spread
     };
     w_measure_pos <= next.m_preamble ? pos_t'(next.m_index) : pilot_pos(
         next.m_block, next.m_index, v_data_len

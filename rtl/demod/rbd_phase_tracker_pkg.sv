@@ -30,6 +30,7 @@ package rbd_phase_tracker_pkg;
   typedef logic [PHASE_W-1:0] turn_t;
   typedef logic [POS_W-1:0] pos_t;
   typedef logic [BLOCK_W-1:0] block_t;
+  typedef logic signed [PHASE_W+1:0] pend_sum_t;
 
   localparam logic [DLEN_W-1:0] SEGMENT_ROUND = DLEN_W'(SEGMENT_SYMBOLS - 1);
   localparam logic [5:0] PREAMBLE_LAST = 6'(PREAMBLE_SYMBOLS - 1);
@@ -112,6 +113,8 @@ package rbd_phase_tracker_pkg;
     logic [1:0]                gap;
     logic [1:0]                pend;
     logic                      pend_negative;
+    pend_sum_t                 pend_sum;
+    turn_t                     spread;
   } measure_word_t;
 
   typedef struct packed {
@@ -131,6 +134,8 @@ package rbd_phase_tracker_pkg;
     logic [1:0]                gap;
     logic [1:0]                pend;
     logic                      pend_negative;
+    pend_sum_t                 pend_sum;
+    turn_t                     spread;
     emit_e                     e_stage;
     block_t                    e_block;
     logic [5:0]                e_index;

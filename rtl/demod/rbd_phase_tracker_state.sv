@@ -112,6 +112,8 @@ module rbd_phase_tracker_state
     state.gap            = measure_word.gap;
     state.pend           = measure_word.pend;
     state.pend_negative  = measure_word.pend_negative;
+    state.pend_sum       = measure_word.pend_sum;
+    state.spread         = measure_word.spread;
     state.e_stage        = emit_word.e_stage;
     state.e_block        = emit_word.e_block;
     state.e_index        = emit_word.e_index;
