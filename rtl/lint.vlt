@@ -46,6 +46,3 @@ lint_off -rule UNUSEDPARAM -file "*/rbd_ldpc_pkg.sv"
 
 // The timing engine package is compiled into every build and only the engine uses its constants
 lint_off -rule UNUSEDPARAM -file "*/rbd_timing_pkg.sv"
-
-// The framer does not read the context manager's claim results yet
-lint_off -rule PINMISSING -file "*/rbd_top.sv" -match "*claim_committed*"
