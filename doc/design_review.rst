@@ -31,16 +31,19 @@ The findings, their severity, their fix and their coverage are given in the foll
      - high
      - The decoder lanes form four groups that decode one, two or four blocks at once by Zc.
        There are 64 contexts, and symbol and LLR regions are allocated separately at first use.
-     - Top-level load test of 16 carriers, not yet written (README known issue 3).
+     - Top-level test top_r1_apsk, 256 bursts on 16 carriers at 17 dB, and ``make load``,
+       448 bursts at 12.8 dB. Neither has a late outcome (deepest job queue 2 and 7). Both fail
+       on bursts that end not converged where the model decodes them (README known issues).
    * - R2
      - Sixteen QPSK 1/3 1,536-bit bursts end together. The plan counted 108 circulants instead of
        121, and with serial loads the last job ends past the 20,000-clock bound.
      - medium
      - The APP memory is double-buffered so that loads hide behind decoding, and the budget was
        redone from the true row weights.
-     - Top-level test of 16 bursts ending together, not yet written. The decoder testbench
-       checks the clocks per iteration of every decode against the bound (147.8 against 162 for
-       this case).
+     - Top-level test top_r2_qpsk, no late outcome and every outcome within 11,757 clocks of its
+       burst end. It fails on one burst that ends not converged where the model decodes it
+       (README known issues). The decoder testbench checks the clocks per iteration of every
+       decode against the bound (147.8 against 162 for this case).
    * - R3
      - At 0.25 Msym/s, a watchdog armed at the end of the detection window fires up to 25,600
        clocks after an early burst, and one armed at detection kills a long burst while it still
