@@ -13,7 +13,7 @@ LINT_TOPS  ?= $(shell cat rtl/lint_tops.txt)
 
 export TMPDIR := /tmp
 
-.PHONY: all lint test elab coverage formal mutants synth pnr clean load
+.PHONY: all lint test elab coverage formal mutants synth synth-units pnr clean load
 
 all: lint test elab
 
@@ -32,10 +32,15 @@ formal:
 # Synthesis of SYN_TOP with a timing report, layout of one unit PNR_UNIT
 SYN_TOP    ?= rbd_top
 PNR_UNIT   ?= rbd_fifo
+SYN_JOBS   ?= 4
 ORFS_ARGS   = -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk
 
 synth:
 	$(MAKE) $(ORFS_ARGS) DESIGN_NAME=$(SYN_TOP) WORK_HOME=$(CURDIR)/$(BUILD)/syn synth-report
+
+# Every unit of rbd_top synthesized and timed on its own, in parallel
+synth-units:
+	syn/units.sh $(BUILD)/syn_units $(SYN_JOBS)
 
 pnr:
 	$(MAKE) $(ORFS_ARGS) DESIGN_NAME=$(PNR_UNIT) WORK_HOME=$(CURDIR)/$(BUILD)/pnr

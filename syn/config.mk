@@ -21,6 +21,12 @@ export SYNTH_HDL_FRONTEND  = slang
 # finishing, so it is left out
 export SYNTH_ARGS          = -noabc -noshare
 export VERILOG_DEFINES    += -DRBD_SG13G2_MACROS -DSYNTHESIS
+# Yosys turns the constant tables into read-only memories before the flow's
+# memory check, the largest being the LDPC shift table of 32 x 1,576 bits, and
+# maps them to logic. The flow's check counts them as RAMs, so its limit is
+# raised here and syn/mem_check.py refuses any RAM above 4,096 bits instead:
+# those must be SRAM macros behind the RAM wrappers.
+export SYNTH_MEMORY_MAX_BITS = 65536
 
 # ============================================================================
 # SRAM macros

@@ -33,7 +33,9 @@ module rbd_phase_tracker_cordic
   localparam int ITERATIONS_PER_STAGE = 2;
 
   // Clocks through the two CORDICs; the side information of a job travels in
-  // a delay line of the same length, checked against out_valid below
+  // a shift register of the same length, checked against out_valid below. The
+  // shift registers are packed so that synthesis keeps them as flops and does
+  // not infer a memory with a read multiplexer
   localparam int ROTATE_LATENCY =
       (ROTATE_ITERATIONS + ITERATIONS_PER_STAGE - 1) / ITERATIONS_PER_STAGE + 3;
   localparam int VECTOR_LATENCY =
@@ -43,7 +45,7 @@ module rbd_phase_tracker_cordic
   // Rotation
   // ==========================================================================
 
-  side_t                      rot_delay       [ROTATE_LATENCY];
+  side_t [ROTATE_LATENCY-1:0] rot_delay;
   logic  [ROTATE_LATENCY-1:0] rot_delay_valid;
 
   rbd_cordic_rotate #(
@@ -115,7 +117,7 @@ module rbd_phase_tracker_cordic
   // ==========================================================================
 
   logic  [           ACC_W:0] unused_magnitude;
-  side_t                      vec_delay        [VECTOR_LATENCY];
+  side_t [VECTOR_LATENCY-1:0] vec_delay;
   logic  [VECTOR_LATENCY-1:0] vec_delay_valid;
 
   rbd_cordic_vector #(
