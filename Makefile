@@ -57,6 +57,8 @@ load:
 
 # Packet error, implementation loss and detection through rbd_top and the
 # model, outside CI
+ACCURACY_JOBS ?= 2
+
 .PHONY: accuracy
 accuracy:
-	python3 dv/gen/rbd_targets.py accuracy $(BUILD)/accuracy --processes 3
+	python3 dv/gen/rbd_targets.py accuracy $(BUILD)/accuracy --processes $(ACCURACY_JOBS)
