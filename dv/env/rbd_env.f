@@ -3,4 +3,5 @@ dv/env/rbd_tb_apb_if.sv
 dv/env/rbd_tb_timebase.sv
 dv/env/rbd_tb_channelizer.sv
 dv/env/rbd_tb_switch.sv
+dv/env/rbd_tb_probe.sv
 dv/env/rbd_tb_top_env.sv

@@ -146,6 +146,30 @@ module rbd_tb_top_env
   );
 
   // ==========================================================================
+  // Stage probe
+  // ==========================================================================
+
+  rbd_tb_probe probe (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .clock          (clock),
+      .ctx_start_valid(dut.ctx_start_valid),
+      .ctx_start      (dut.ctx_start),
+      .est_valid      (dut.est_valid),
+      .est_ready      (dut.est_ready),
+      .est            (dut.est),
+      .symbuf_wr_valid(dut.symbuf_wr_valid),
+      .symbuf_wr_ready(dut.symbuf_wr_ready),
+      .symbuf_wr      (dut.symbuf_wr),
+      .sym_valid      (dut.sym_valid),
+      .sym_ready      (dut.sym_ready),
+      .sym            (dut.sym),
+      .llr_valid      (dut.llr_valid),
+      .llr_ready      (dut.llr_ready),
+      .llr            (dut.llr)
+  );
+
+  // ==========================================================================
   // Scoreboard feed
   // ==========================================================================
 

@@ -250,6 +250,9 @@ int rbd_model_crc16(const unsigned char *bits, int count) {
  * Receive chain
  * ============================================================================ */
 static cplx_t symbols[MAX_BURST];
+static cplx_t symbols_untracked[MAX_BURST];
+static int last_length;
+static int last_e;
 static cplx_t pilot_sum[MAX_BURST / SEGMENT_SYMBOLS + 1];
 static int pilot_start[MAX_BURST / SEGMENT_SYMBOLS + 1];
 static double llr_double[E_LIMIT];
@@ -293,6 +296,8 @@ int rbd_model_rx_burst(int twin, const int *samples, int count, int nominal, int
 
   if (samples == NULL || payload == NULL || outcome == NULL || iterations == NULL || metrics == NULL)
     return -1;
+  last_length = 0;
+  last_e = 0;
   for (k = 0; k < RBD_METRICS; k++) metrics[k] = 0;
   *outcome = RBD_OUT_NO_BURST;
   *iterations = 0;
@@ -414,6 +419,9 @@ int rbd_model_rx_burst(int twin, const int *samples, int count, int nominal, int
   }
   noise *= gain * gain;
   amplitude *= gain;
+  memcpy(symbols_untracked, symbols, sizeof(cplx_t) * (size_t)length);
+  last_length = length;
+  last_e = code.e;
 
   /* Pilot phase tracking */
   {
@@ -543,4 +551,29 @@ int rbd_model_rx_burst(int twin, const int *samples, int count, int nominal, int
   metrics[RBD_METRIC_ESN0] = 10 * log10(amplitude * amplitude / noise);
   metrics[RBD_METRIC_AMPLITUDE] = amplitude / gain;
   return 0;
+}
+
+/* ============================================================================
+ * Stage symbols of the last burst
+ * ============================================================================ */
+int rbd_model_last_symbols(int stage, double *re, double *im, int limit) {
+  const cplx_t *source = (stage == RBD_STAGE_TRACKED) ? symbols : symbols_untracked;
+  int count = last_length < limit ? last_length : limit;
+  int n;
+
+  if (re == NULL || im == NULL) return -1;
+  for (n = 0; n < count; n++) {
+    re[n] = source[n].re;
+    im[n] = source[n].im;
+  }
+  return count;
+}
+
+int rbd_model_last_llrs(double *llr, int limit) {
+  int count = last_e < limit ? last_e : limit;
+  int n;
+
+  if (llr == NULL) return -1;
+  for (n = 0; n < count; n++) llr[n] = llr_double[n];
+  return count;
 }

@@ -85,6 +85,19 @@ int rbd_model_rx_burst(int twin, const int *samples, int count, int nominal, int
                        int detect_factor, int norm_factor, int iter_cap,
                        unsigned char *payload, int *outcome, int *iterations, double *metrics);
 
+/* Symbols of the last burst run, by burst position, after the preamble
+ * estimate, derotation and gain (RBD_STAGE_TIMED) or after pilot tracking
+ * (RBD_STAGE_TRACKED). Returns the count written, 0 when no burst was
+ * demodulated. */
+#define RBD_STAGE_TIMED   0
+#define RBD_STAGE_TRACKED 1
+
+int rbd_model_last_symbols(int stage, double *re, double *im, int limit);
+
+/* LLRs of the last burst in natural-log units, rate-matched bit i * D + j
+ * for bit i of data symbol j. Returns the count written. */
+int rbd_model_last_llrs(double *llr, int limit);
+
 /* CRC16 remainder of a block with its parity bits appended, zero when it passes */
 int rbd_model_crc16(const unsigned char *bits, int count);
 
