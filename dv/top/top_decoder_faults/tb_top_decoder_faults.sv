@@ -1,0 +1,367 @@
+// ============================================================================
+// tb_top_decoder_faults.sv : decoder memory errors and timed watchdog kills
+// ============================================================================
+
+module tb_top_decoder_faults;
+
+  import rbd_pkg::*;
+  import rbd_env_pkg::*;
+
+  localparam int SLOTS = 14;
+  localparam int SLOT_CLOCKS = 22_400;
+  localparam int TAIL_CLOCKS = 30_000;
+  localparam logic [15:0] CARRIERS = 16'h0007;
+  localparam int GROUPS = RBD_CFG_DEFAULT.LANE_GROUPS;
+  localparam int APP_BANKS = 2;
+
+  // Terminals of the case file
+  localparam int CALIBRATION_TERMINAL = 1;
+  localparam int APP_TERMINAL = 2;
+  localparam int CHECK_TERMINAL = 5;
+  localparam int LOAD_KILL_FIRST = 8;
+  localparam int LOAD_KILL_LAST = 11;
+  localparam int OUTPUT_KILL_FIRST = 12;
+  localparam int OUTPUT_KILL_LAST = 15;
+  localparam int FINAL_SLOT = 12;
+
+  // Where each kill is aimed, in eighths of the load or output span of the
+  // calibration burst. The arm of a burst moves by up to about 40 clocks
+  // against its decoder load, so four kills are aimed at each span.
+  localparam int LOAD_AIM_EIGHTHS[4] = '{2, 3, 5, 6};
+  localparam int OUTPUT_AIM_EIGHTHS[4] = '{2, 3, 5, 6};
+
+  rbd_tb_top_env env ();
+
+  `include "rbd_recovery_tasks.svh"
+
+  // ==========================================================================
+  // Burst events at the unit ports of rbd_top
+  // ==========================================================================
+
+  int     index_of_tag[int];
+  int     context_of[int];
+  int     generation_of[int];
+  longint arm_clock[int];
+  longint dispatch_clock[int];
+  int     dispatch_group[int];
+  longint load_first[int];
+  longint load_last[int];
+  longint output_first[int];
+  longint output_last[int];
+  longint kill_clock[int];
+  int     contexts_open[int];
+  int     regions_held[int];
+  int     starts = 0;
+  int     commits = 0;
+
+  function automatic int index_from_tag(rbd_tag_t tag);
+    return index_of_tag.exists(int'(tag)) ? index_of_tag[int'(tag)] : -1;
+  endfunction
+
+  always @(posedge env.clk) begin
+    int index;
+    int key;
+    if (env.rst_n) begin
+
+      // Allocation and commit
+      if (env.dut.ctx_start_valid) begin
+        index = env.sb.find(int'(env.dut.ctx_start.desc.terminal));
+        index_of_tag[int'(env.dut.ctx_start.tag)] = index;
+        context_of[index] = int'(env.dut.ctx_start.tag.ctx);
+        generation_of[index] = int'(env.dut.ctx_start.tag.gen);
+        contexts_open[int'(env.dut.ctx_start.tag.ctx)] = index;
+        starts++;
+      end
+      if (env.dut.commit_valid && env.dut.commit_ready && env.dut.commit.has_context) begin
+        contexts_open.delete(int'(env.dut.commit.tag.ctx));
+        commits++;
+      end
+
+      // Regions, keyed by pool and region number
+      if (env.dut.region_event_valid) begin
+        key = 256 * int'(env.dut.region_event.region.pool) + int'(env.dut.region_event.region.region);
+        if (env.dut.region_event.grant)
+          regions_held[key] = index_from_tag(env.dut.region_event.region.tag);
+        else regions_held.delete(key);
+      end
+
+      // Decoder stages
+      if (env.dut.armed_valid) begin
+        index = index_from_tag(env.dut.armed);
+        if (index >= 0 && !arm_clock.exists(index)) arm_clock[index] = env.clock;
+      end
+      if (env.dut.dispatch_valid && env.dut.dispatch_ready) begin
+        index = index_from_tag(env.dut.dispatch.job.tag);
+        if (index >= 0) begin
+          dispatch_clock[index] = env.clock;
+          dispatch_group[index] = int'(env.dut.dispatch.group);
+        end
+      end
+      if (env.dut.load_req_valid && env.dut.load_req_ready) begin
+        index = index_from_tag(env.dut.load_req.tag);
+        if (index >= 0) begin
+          if (!load_first.exists(index)) load_first[index] = env.clock;
+          load_last[index] = env.clock;
+        end
+      end
+      if (env.dut.dec_valid && env.dut.dec_ready) begin
+        index = index_from_tag(env.dut.dec.tag);
+        if (index >= 0) begin
+          if (!output_first.exists(index)) output_first[index] = env.clock;
+          if (env.dut.dec.last) output_last[index] = env.clock;
+        end
+      end
+      if (env.dut.kill_valid) begin
+        index = index_from_tag(env.dut.kill.tag);
+        if (index >= 0 && !kill_clock.exists(index)) kill_clock[index] = env.clock;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Double-bit errors on the first decoder read of a job
+  // ==========================================================================
+
+  // A fault is armed at its job's dispatch and placed in the word that the
+  // job's first APP or check message read of its lane group will fetch. The
+  // word is changed on the falling edge, after the read address has settled
+  // and before the RAM samples it.
+  typedef enum int {
+    FAULT_APP   = 0,
+    FAULT_CHECK = 1
+  } fault_e;
+
+  string  fault_name  [2] = '{"APP", "check message"};
+  int     fault_index [2] = '{-1, -1};
+  bit     fault_armed [2] = '{1'b0, 1'b0};
+  bit     fault_placed[2] = '{1'b0, 1'b0};
+  int     fault_group [2];
+  int     fault_address[2];
+  longint fault_clock [2];
+
+  always @(posedge env.clk) begin
+    int index;
+    if (env.rst_n && env.dut.dispatch_valid && env.dut.dispatch_ready) begin
+      index = index_from_tag(env.dut.dispatch.job.tag);
+      for (int fault = 0; fault < 2; fault++) begin
+        if (index >= 0 && index == fault_index[fault] && !fault_placed[fault]) begin
+          fault_armed[fault] = 1'b1;
+          fault_group[fault] = int'(env.dut.dispatch.group);
+        end
+      end
+    end
+  end
+
+  for (genvar g = 0; g < GROUPS; g++) begin : g_fault_group
+    for (genvar b = 0; b < APP_BANKS; b++) begin : g_fault_bank
+      always @(negedge env.clk) begin
+        if (fault_armed[FAULT_APP] && fault_group[FAULT_APP] == g &&
+            env.dut.u_ldpc_decoder.g_group[g].u_group.g_app[b].u_ram.rd_en) begin
+          fault_address[FAULT_APP] = int'(env.dut.u_ldpc_decoder.g_group[g].u_group.g_app[b].u_ram.rd_addr);
+          env.dut.u_ldpc_decoder.g_group[g].u_group.g_app[b].u_ram.g_flops.memory[fault_address[FAULT_APP]][1:0] ^= 2'b11;
+          fault_armed[FAULT_APP]  = 1'b0;
+          fault_placed[FAULT_APP] = 1'b1;
+          fault_clock[FAULT_APP]  = env.clock;
+        end
+      end
+    end
+
+    always @(negedge env.clk) begin
+      if (fault_armed[FAULT_CHECK] && fault_group[FAULT_CHECK] == g &&
+          env.dut.u_ldpc_decoder.g_group[g].u_group.u_check_ram.rd_en) begin
+        fault_address[FAULT_CHECK] = int'(env.dut.u_ldpc_decoder.g_group[g].u_group.u_check_ram.rd_addr);
+        env.dut.u_ldpc_decoder.g_group[g].u_group.u_check_ram.g_flops.memory[fault_address[FAULT_CHECK]][1:0] ^= 2'b11;
+        fault_armed[FAULT_CHECK]  = 1'b0;
+        fault_placed[FAULT_CHECK] = 1'b1;
+        fault_clock[FAULT_CHECK]  = env.clock;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Error log
+  // ==========================================================================
+
+  // Whether a held entry is an uncorrectable decoder error of the context
+  task automatic find_decoder_log(int context_number, output bit found);
+    logic [31:0] count;
+    logic [31:0] word0;
+    logic [31:0] word1;
+    found = 1'b0;
+    env.read_register(REG_ERRLOG_COUNT, count);
+    for (int n = 0; n < int'(count[ERRLOG_HELD_LSB+:5]); n++) begin
+      env.read_register(REG_ERRLOG_BASE + 16'(8 * n), word0);
+      env.read_register(REG_ERRLOG_BASE + 16'(8 * n + 4), word1);
+      if (word0[ELW0_MEM_LSB+:3] == MEM_DECODER && word0[ELW0_UNCORR_BIT] &&
+          int'(word1[ELW1_CTX_LSB+:CTX_W]) == context_number)
+        found = 1'b1;
+    end
+  endtask
+
+  // ==========================================================================
+  // Timed kills
+  // ==========================================================================
+
+  // Offsets from the arm of the calibration burst, and the clocks from the
+  // arm to the kill beyond the programmed bound, learned from each kill
+  longint span_load_first;
+  longint span_load_last;
+  longint span_output_first;
+  longint span_output_last;
+  longint kill_delay = 0;
+
+  // The short bound is written this far into the slot, after the bursts of
+  // the slot before have left the decoder and before the target arms
+  localparam int WATCHDOG_WRITE_CLOCKS = 8_000;
+
+  task automatic aim_kill(int terminal, longint target);
+    int     index = index_of(terminal);
+    longint bound = target - kill_delay;
+    wait_slot(env.sb.expected[index].slot);
+    repeat (WATCHDOG_WRITE_CLOCKS) @(posedge env.clk);
+    env.write_register(REG_WATCHDOG, 32'(bound));
+    while (!arm_clock.exists(index) && env.slot_number <= env.sb.expected[index].slot + 1)
+      @(posedge env.clk);
+    repeat (int'(bound) + 400) @(posedge env.clk);
+    if (kill_clock.exists(index) && arm_clock.exists(index))
+      kill_delay = kill_clock[index] - arm_clock[index] - bound;
+    $display("terminal %0d: watchdog %0d clocks, kill %0d clocks after the arm", terminal, bound,
+             kill_clock.exists(index) ? kill_clock[index] - arm_clock[index] : -1);
+  endtask
+
+  // A kill inside the span of its own burst's load or output
+  function automatic bit killed_in_load(int index);
+    return kill_clock.exists(index) && load_first.exists(index) &&
+        kill_clock[index] > load_first[index] &&
+        kill_clock[index] <= load_first[index] + span_load_last - span_load_first;
+  endfunction
+
+  function automatic bit killed_in_output(int index);
+    return kill_clock.exists(index) && output_first.exists(index) &&
+        kill_clock[index] > output_first[index] && !output_last.exists(index);
+  endfunction
+
+  // ==========================================================================
+  // Test
+  // ==========================================================================
+
+  initial begin
+    string       case_dir;
+    int          terminal;
+    int          index;
+    int          load_hits = 0;
+    int          output_hits = 0;
+    logic [31:0] uncorrected;
+    bit          found;
+
+    if (!$value$plusargs("CASE_DIR=%s", case_dir)) $fatal(1, "CASE_DIR not given");
+    env.watchdog_clocks = SLOTS * SLOT_CLOCKS + 4 * TAIL_CLOCKS;
+
+    // Bring-up and plan
+    env.reset_for(10);
+    env.wait_sweep();
+    env.configure(CARRIERS);
+    env.load_plan({case_dir, "/plan.txt"});
+
+    env.start(case_dir);
+    use_plan_slots();
+    fault_index[FAULT_APP]   = index_of(APP_TERMINAL);
+    fault_index[FAULT_CHECK] = index_of(CHECK_TERMINAL);
+
+    // Calibration burst at the reset bound
+    index = index_of(CALIBRATION_TERMINAL);
+    wait_slot(env.sb.expected[index].slot + 1);
+    if (!arm_clock.exists(index) || !load_first.exists(index) || !output_last.exists(index))
+      $fatal(1, "calibration burst did not reach the decoder output");
+    span_load_first   = load_first[index] - arm_clock[index];
+    span_load_last    = load_last[index] - arm_clock[index];
+    span_output_first = output_first[index] - arm_clock[index];
+    span_output_last  = output_last[index] - arm_clock[index];
+    $display("calibration: load %0d to %0d, output %0d to %0d clocks after the arm",
+             span_load_first, span_load_last, span_output_first, span_output_last);
+
+    // Kills aimed into the load, then into the output
+    for (terminal = LOAD_KILL_FIRST; terminal <= LOAD_KILL_LAST; terminal++) begin
+      aim_kill(terminal, span_load_first + (span_load_last - span_load_first) *
+               LOAD_AIM_EIGHTHS[terminal-LOAD_KILL_FIRST] / 8);
+    end
+    for (terminal = OUTPUT_KILL_FIRST; terminal <= OUTPUT_KILL_LAST; terminal++) begin
+      aim_kill(terminal, span_output_first + (span_output_last - span_output_first) *
+               OUTPUT_AIM_EIGHTHS[terminal-OUTPUT_KILL_FIRST] / 8);
+    end
+    wait_slot(FINAL_SLOT);
+    repeat (WATCHDOG_WRITE_CLOCKS) @(posedge env.clk);
+    env.write_register(REG_WATCHDOG, WATCHDOG_CLOCKS);
+
+    env.wait_outcomes(SLOTS * SLOT_CLOCKS + TAIL_CLOCKS);
+    repeat (1_000) @(posedge env.clk);
+    drain_reports();
+    print_outcomes();
+
+    // Faults placed and read
+    for (int fault = 0; fault < 2; fault++) begin
+      if (!fault_placed[fault]) begin
+        env.sb.error($sformatf("%s fault never met a read", fault_name[fault]));
+      end else begin
+        $display("%s fault: group %0d word %0d, %0d clocks after the dispatch", fault_name[fault],
+                 fault_group[fault],
+                 fault_address[fault], fault_clock[fault] - dispatch_clock[fault_index[fault]]);
+      end
+    end
+
+    // Outcomes
+    foreach (env.sb.expected[i]) begin
+      terminal = env.sb.expected[i].terminal;
+      if (terminal == APP_TERMINAL || terminal == CHECK_TERMINAL) begin
+        env.sb.expect_outcome(i, OUT_MEM_ERROR, int'(RSN_DECODER_ECC));
+      end else if (terminal >= LOAD_KILL_FIRST && terminal <= OUTPUT_KILL_LAST) begin
+        if (killed_in_load(i) || killed_in_output(i)) begin
+          env.sb.expect_outcome(i, OUT_LATE, int'(RSN_WATCHDOG));
+        end else if (!(env.sb.outcome_of(i) == int'(OUT_DECODED) ||
+                       (env.sb.outcome_of(i) == int'(OUT_LATE) &&
+                        env.sb.reason_of(i) == int'(RSN_WATCHDOG)))) begin
+          env.sb.entry_error(i, $sformatf("outcome %0d reason %0d", env.sb.outcome_of(i),
+                                          env.sb.reason_of(i)));
+        end
+        if (terminal <= LOAD_KILL_LAST && killed_in_load(i)) load_hits++;
+        if (terminal >= OUTPUT_KILL_FIRST && killed_in_output(i)) output_hits++;
+        $display("terminal %0d: kill %0d, load %0d to %0d, output %0d to %0d", terminal,
+                 kill_clock.exists(i) ? kill_clock[i] : -1, load_first.exists(i) ? load_first[i] : -1,
+                 load_last.exists(i) ? load_last[i] : -1,
+                 output_first.exists(i) ? output_first[i] : -1,
+                 output_last.exists(i) ? output_last[i] : -1);
+      end else begin
+        env.sb.expect_outcome(i, OUT_DECODED);
+      end
+    end
+    $display("kills inside a decoder load %0d, inside a decoder output %0d", load_hits,
+             output_hits);
+    if (load_hits == 0) env.sb.error("no kill landed inside a decoder load");
+    if (output_hits == 0) env.sb.error("no kill landed inside a decoder output");
+
+    // Error log and counters
+    env.read_register(REG_UNCORRECTED, uncorrected);
+    $display("UNCORRECTED %0d", uncorrected);
+    if (uncorrected < 32'd2) env.sb.error("fewer uncorrectable errors than faults placed");
+    find_decoder_log(context_of[fault_index[FAULT_APP]], found);
+    if (!found) env.sb.error("no uncorrectable decoder error of the APP fault's context in the log");
+    find_decoder_log(context_of[fault_index[FAULT_CHECK]], found);
+    if (!found) env.sb.error("no uncorrectable decoder error of the check fault's context in the log");
+
+    // Every context committed and every region released
+    $display("contexts started %0d, committed %0d, still open %0d, regions held %0d", starts,
+             commits, contexts_open.num(), regions_held.num());
+    if (contexts_open.num() != 0) env.sb.error("contexts left open");
+    foreach (regions_held[key]) begin
+      env.sb.error($sformatf("pool %0d region %0d still held by terminal %0d", key >> 8, key & 255,
+                             regions_held[key] >= 0 ? env.sb.expected[regions_held[key]].terminal : -1));
+    end
+
+    check_statistics(CARRIERS);
+    report_latency();
+    env.sb.check_complete(1'b1);
+    env.finish();
+    $finish;
+  end
+
+endmodule
