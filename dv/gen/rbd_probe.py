@@ -187,8 +187,12 @@ def segment_fit(received, sent, with_timing):
         else:
             a = np.vdot(s, y) / np.vdot(s, s)
             tau = float("nan")
+        residual = np.angle(y * np.conj(s) / a)
+        position = np.arange(start, end)[keep]
+        slope = np.polyfit(position - position.mean(), residual, 1)[0]
         error = y - a * s
         rows.append({
+            "slope": math.degrees(slope) * SEGMENT,
             "start": start,
             "phase": math.degrees(np.angle(a)),
             "timing": tau,
@@ -342,6 +346,33 @@ def derotate(timed, sent):
     return timed * np.exp(-2j * math.pi * sent.record["freq"] * n)
 
 
+def applied_phase(sent, probed):
+    """Phase the tracker removed from each symbol on top of the estimate's
+    NCO, degrees."""
+    estimate = probed.estimate
+    n = np.arange(sent.length)
+    timed = np.array([probed.timed.get(k, complex(np.nan, np.nan)) for k in range(sent.length)])
+    nco_phase = 2 * math.pi * (estimate["phase"] / 65536 + estimate["freq"] / 65536 * (n - 31.5))
+    derotated = timed * np.exp(-1j * nco_phase)
+    return derotated, np.degrees(np.angle(derotated / tracked_in_order(probed, sent)))
+
+
+def model_deviation(sent, probed, model_result, limit=10.0):
+    """Largest difference per data segment between the phase the design
+    applied and the phase the model's tracker applied. Returns the count of
+    segments beyond limit degrees and the segment count."""
+    _, applied = applied_phase(sent, probed)
+    model_applied = np.degrees(np.angle(model_result["timed"] / model_result["tracked"]))
+    offset = np.angle(np.mean(np.exp(1j * np.radians(applied[:64] - model_applied[:64]))), deg=True)
+    deviation = (applied - model_applied - offset + 180) % 360 - 180
+    worst = []
+    for start, end in segments(sent.length)[1:]:
+        data = [k for k in range(start, end) if sent.kinds[k] == 2]
+        if data:
+            worst.append(np.nanmax(abs(deviation[data])))
+    return int(np.sum(np.array(worst) > limit)), len(worst)
+
+
 def analyse(sent, probed, model_result):
     timed = np.array([probed.timed.get(n, complex(np.nan, np.nan)) for n in range(sent.length)])
     timing_rows = segment_fit(derotate(timed, sent), sent, True)
@@ -384,6 +415,7 @@ def analyse(sent, probed, model_result):
         model_timed = segment_fit(model_result["timed"], sent, True)
         model_tracked = segment_fit(model_result["tracked"], sent, False)
         model_snr, _ = burst_snr(model_result["tracked"], sent)
+        out["off_model"] = model_deviation(sent, probed, model_result)
         out["model"] = {
             "freq_error": model_result["freq"] - sent.record["freq"],
             "start_error": model_result["timing"] - first,
@@ -420,6 +452,9 @@ def summary_line(result):
     if "decoded" in llr:
         line += (f"\n    model decoder on these LLRs: {decoded(llr['decoded'])}; halved: "
                  f"{decoded(llr['decoded_half'])}")
+    if "off_model" in result:
+        line += (f"\n    segments more than 10 deg from the model's tracker: {result['off_model'][0]} of "
+                 f"{result['off_model'][1]}")
     if "model" in result:
         model = result["model"]
         mllr = model["llr"]
@@ -436,12 +471,29 @@ def summary_line(result):
 
 
 def segment_lines(result):
-    lines = ["    segment  start  timing  channel deg  SNR dB | tracker phase deg  SNR dB"]
+    lines = ["    segment  start  timing  channel deg  SNR dB | tracker phase deg  slope deg  SNR dB"]
     reference = result["timing_rows"][0]["phase"]
     for index, (timing, tracked) in enumerate(zip(result["timing_rows"], result["tracked_rows"])):
         channel = (timing["phase"] - reference + 180) % 360 - 180
         lines.append(f"    {index:7d} {timing['start']:6d} {timing['timing']:7.3f} {channel:12.1f} "
-                     f"{timing['snr']:7.2f} | {tracked['phase']:17.1f} {tracked['snr']:7.2f}")
+                     f"{timing['snr']:7.2f} | {tracked['phase']:17.1f} {tracked['slope']:10.1f} "
+                     f"{tracked['snr']:7.2f}")
+    return lines
+
+
+def block_lines(sent, probed):
+    """Phase of each pilot block after the estimate's NCO, and the phase
+    the tracker applied over the segment that the block closes."""
+    derotated, applied = applied_phase(sent, probed)
+    pilots = np.nonzero(sent.kinds == 1)[0].reshape(-1, rbd_burst.PILOT_SYMBOLS)
+    preamble = np.angle(np.vdot(sent.symbols[:64], derotated[:64]), deg=True)
+    lines = [f"    preamble phase {preamble:7.1f} deg", "    block  position  measured deg  applied from  to"]
+    start = rbd_burst.PREAMBLE_SYMBOLS
+    for block, pilot in enumerate(pilots):
+        measured = np.angle(np.vdot(sent.symbols[pilot], derotated[pilot]), deg=True)
+        lines.append(f"    {block:5d} {pilot[0]:9d} {measured:13.1f} {applied[start]:13.1f} "
+                     f"{applied[pilot[0] - 1]:7.1f}")
+        start = pilot[-1] + 1
     return lines
 
 
@@ -457,6 +509,7 @@ def main(argv):
     parser.add_argument("--terminals", type=int, nargs="*", help="terminals to report, default every one")
     parser.add_argument("--model", action="store_true", help="run the fixed twin on the same samples")
     parser.add_argument("--segments", action="store_true", help="print the figures of every segment")
+    parser.add_argument("--blocks", action="store_true", help="print the pilot block phases and applied phases")
     parser.add_argument("--json", help="write the figures to this file")
     args = parser.parse_args(argv)
 
@@ -511,6 +564,8 @@ def main(argv):
         print(summary_line(result))
         if args.segments:
             print("\n".join(segment_lines(result)))
+        if args.blocks:
+            print("\n".join(block_lines(sent, probe[record["terminal"]])))
 
     if args.json:
         for result in results:
