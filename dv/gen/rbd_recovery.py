@@ -113,6 +113,23 @@ def carrier_stream(rng, bursts, slot_symbols, slots, esn0_db, reference_amplitud
 # ============================================================================
 
 
+def expand_trains(scenario):
+    """Listed bursts and trains of `count` bursts a carrier, `spacing`
+    symbols apart from `offset` plus `stagger` times the carrier's place in
+    the list. With trains, the plan is sorted into start order."""
+    specs = list(scenario.get("bursts", []))
+    for train in scenario.get("trains", []):
+        shared = {key: value for key, value in train.items()
+                  if key not in ("carriers", "offset", "spacing", "count", "stagger")}
+        for n in range(train["count"]):
+            for place, carrier in enumerate(train["carriers"]):
+                offset = train["offset"] + n * train["spacing"] + place * train.get("stagger", 0)
+                specs.append(dict(shared, carrier=carrier, offset=offset))
+    if scenario.get("trains"):
+        specs.sort(key=lambda spec: (spec["slot"], spec["offset"]))
+    return specs
+
+
 def build(scenario):
     rng = np.random.default_rng(scenario["seed"])
     slot_clocks = scenario["slot_clocks"]
@@ -126,7 +143,7 @@ def build(scenario):
         carriers[carrier["carrier"]] = dict(carrier, slot_symbols=slot_clocks // (rbd_burst.SAMPLES_PER_SYMBOL * period))
 
     bursts = []
-    for terminal, spec in enumerate(scenario["bursts"]):
+    for terminal, spec in enumerate(expand_trains(scenario)):
         carrier = carriers[spec["carrier"]]
         burst = rbd_burst.Burst(
             rng,
