@@ -137,13 +137,17 @@ outcome path cannot accept, so a run of expiries never overflows the report path
 The ring stores each carrier's samples in words of four. When a carrier has delivered no sample
 for 256 clocks, the ingress writes its partial word padded with zeros, and the carrier's sample
 count then includes only the samples held. The word is written again in full when the carrier
-resumes. A carrier that stops in the middle of a word after a burst therefore still reaches the
-burst end, as long as the stall timeout exceeds 256 clocks.
+resumes. The ingress also counts every accepted sample, and the context manager takes this input
+count to decide that a burst end is reached. A burst end is then reached with its last sample and
+not up to three sample spacings later (576 clocks at 0.25 Msym/s), and a carrier that stops in the
+middle of a word after a burst reaches the burst end whatever the stall timeout.
 
 Started contexts are covered by the same stall rule until their burst end is reached. After that,
-the watchdog takes over. It is armed when the carrier's sample count reaches the detected burst
-end and fires after the programmed bound of at most 19,500 clocks. This bound leaves 500 clocks
-for the report path within the 20,000-clock outcome limit.
+the watchdog takes over. It is armed at most 20 clocks after the end is reached, since the context
+manager compares one carrier's count per clock, and fires after the programmed bound of at most
+19,500 clocks. A firing watchdog waits behind at most one commit per context and claim port, so
+the outcome is committed within 19,600 clocks, which leaves 400 clocks for the report path within
+the 20,000-clock outcome limit.
 
 The context manager is the single commit point. Units claim outcomes, one claim is taken per
 clock, the first claim for a context instance wins, and a unit's claim beats the watchdog in the

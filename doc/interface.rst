@@ -510,10 +510,11 @@ given in the following table, with their codes.
      - An uncorrectable error in that memory, or an access by a stale owner
 
 An input stall ends only entries whose slot has begun, so a short gap on the input ends the bursts
-that overlap it and no later ones. The watchdog of a burst is armed when the carrier's sample count
-reaches the detected burst end and fires after the programmed bound, at most 19,500 clocks, so every
-outcome is committed within 20,000 clocks of its burst's end. A silent carrier cannot hold a context,
-because the stall rule applies to started bursts too.
+that overlap it and no later ones. The watchdog of a burst is armed at most 20 clocks after the
+input accepts the sample at the detected burst end, because the carriers are checked in turn. It
+fires after the programmed bound, at most 19,500 clocks, and can then wait behind other commits for
+at most 72 clocks, so every outcome is committed within 19,600 clocks of its burst's end. A silent
+carrier cannot hold a context, because the stall rule applies to started bursts too.
 
 An uncorrectable memory error ends only the burst that owns the word. A burst's first write to an
 LLR chunk never reads the old contents, so an error left in a free region by an earlier owner
@@ -742,7 +743,7 @@ registers are listed in the following table.
      - STALL
      - RW
      - 2,048
-     - Stall timeout in clocks, 0 turns stall detection off
+     - Stall timeout in clocks, 0 turns stall detection off and 1 to 31 act as 32
    * - 0x018
      - DEADLINE
      - RW

@@ -102,6 +102,7 @@
 #define RBD_WATCHDOG_MASK          0x00007FFFu
 #define RBD_WATCHDOG_MAX           19500u
 #define RBD_STALL_MASK             0x0000FFFFu
+#define RBD_STALL_FLOOR            32u  /* 1 to 31 act as this */
 #define RBD_DEADLINE_MASK          0x0000FFFFu
 #define RBD_ITER_MAX_MASK          0x0000003Fu
 #define RBD_ITER_BUDGET_MASK       0x000FFFFFu

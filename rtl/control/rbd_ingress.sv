@@ -31,6 +31,7 @@ module rbd_ingress
 
     // Carrier state
     output logic [        SCOUNT_W-1:0] sample_count   [CFG.NUM_CARRIERS],
+    output logic [        SCOUNT_W-1:0] input_count    [CFG.NUM_CARRIERS],
     output logic [        SCOUNT_W-1:0] slot_base      [CFG.NUM_CARRIERS],
     output logic [          SLOT_W-1:0] slot_base_slot [CFG.NUM_CARRIERS],
     output logic [CFG.NUM_CARRIERS-1:0] slot_base_valid,
@@ -55,6 +56,11 @@ module rbd_ingress
   // A partial group is flushed after this many clocks without a sample, which
   // is longer than the sample spacing of the slowest carrier (192 clocks)
   localparam int FLUSH_DELAY = 256;
+
+  // A stall timeout below this acts as this, so that the context manager's
+  // carrier scan (20 clocks) sees a finished burst's end before its carrier
+  // can be flagged as stalled
+  localparam int STALL_FLOOR = 32;
 
   localparam logic [FILL_W-1:0] FULL_FILL = FILL_W'(RING_WORD_SAMPLES);
 
@@ -188,11 +194,21 @@ module rbd_ingress
     end
   end
 
+  // The input count leads the ring count by the samples held for the next
+  // word, up to three sample spacings of the slowest carrier (576 clocks)
+  always_comb begin
+    for (int c = 0; c < CARRIERS; c++) input_count[c] = raw_count[c];
+  end
+
   // ==========================================================================
   // Stall timers
   // ==========================================================================
 
-  logic [STALL_W-1:0] silence[CARRIERS];
+  logic [STALL_W-1:0] silence     [CARRIERS];
+  logic [STALL_W-1:0] stall_limit;
+
+  assign stall_limit = ctrl.stall_timeout < STALL_W'(unsigned'(STALL_FLOOR)) ?
+      STALL_W'(unsigned'(STALL_FLOOR)) : ctrl.stall_timeout;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -206,7 +222,7 @@ module rbd_ingress
           silence[c] <= silence[c] + 1'b1;
         end
         // A zero timeout turns stall detection off
-        stall[c] <= ctrl.stall_timeout != '0 && silence[c] >= ctrl.stall_timeout;
+        stall[c] <= ctrl.stall_timeout != '0 && silence[c] >= stall_limit;
       end
     end
   end

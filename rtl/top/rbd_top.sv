@@ -115,6 +115,7 @@ module rbd_top
 
   // Carrier state
   logic [    SCOUNT_W-1:0]               sample_count        [NUM_CARRIERS];
+  logic [    SCOUNT_W-1:0]               input_count         [NUM_CARRIERS];
   logic [    SCOUNT_W-1:0]               slot_base           [NUM_CARRIERS];
   logic [      SLOT_W-1:0]               slot_base_slot      [NUM_CARRIERS];
   logic [NUM_CARRIERS-1:0]               slot_base_valid;
@@ -401,6 +402,7 @@ module rbd_top
       .ring_wr_valid  (ring_wr_valid),
       .ring_wr        (ring_wr),
       .sample_count   (sample_count),
+      .input_count    (input_count),
       .slot_base      (slot_base),
       .slot_base_slot (slot_base_slot),
       .slot_base_valid(slot_base_valid),
@@ -459,6 +461,10 @@ module rbd_top
       .sched_req      (sched_req)
   );
 
+  // The context manager takes the input count, so that a burst end is
+  // reached when its last sample arrives rather than when its ring word
+  // fills or is flushed. This keeps the watchdog within its bound on slow
+  // carriers and keeps a short stall timeout from ending a finished burst.
   rbd_context_mgr #(
       .CFG             (CFG),
       .NUM_CLAIM_PORTS (CLAIM_PORTS),
@@ -467,7 +473,7 @@ module rbd_top
       .clk                 (clk),
       .rst_n               (reset_n),
       .ctrl                (ctrl),
-      .sample_count        (sample_count),
+      .sample_count        (input_count),
       .stall               (stall),
       .window_open         (window_open),
       .sched_req_valid     (sched_req_valid),

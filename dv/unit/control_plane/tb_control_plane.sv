@@ -47,6 +47,7 @@ module tb_control_plane;
   logic                                                  ring_wr_valid;
   rbd_ring_wr_t                                          ring_wr;
   logic              [    SCOUNT_W-1:0]                  sample_count         [    CARRIERS];
+  logic              [    SCOUNT_W-1:0]                  input_count          [    CARRIERS];
   logic              [    SCOUNT_W-1:0]                  slot_base            [    CARRIERS];
   logic              [      SLOT_W-1:0]                  slot_base_slot       [    CARRIERS];
   logic              [    CARRIERS-1:0]                  slot_base_valid;
@@ -127,6 +128,7 @@ module tb_control_plane;
       .ring_wr_valid  (ring_wr_valid),
       .ring_wr        (ring_wr),
       .sample_count   (sample_count),
+      .input_count    (input_count),
       .slot_base      (slot_base),
       .slot_base_slot (slot_base_slot),
       .slot_base_valid(slot_base_valid),
@@ -217,7 +219,7 @@ module tb_control_plane;
       .clk                 (clk),
       .rst_n               (rst_n),
       .ctrl                (ctrl),
-      .sample_count        (sample_count),
+      .sample_count        (input_count),
       .stall               (stall),
       .window_open         (window_open),
       .sched_req_valid     (sched_req_valid),

@@ -41,6 +41,7 @@ module tb_ingress;
   logic                         ring_wr_valid;
   rbd_ring_wr_t                 ring_wr;
   logic         [ SCOUNT_W-1:0] sample_count    [CARRIERS];
+  logic         [ SCOUNT_W-1:0] input_count     [CARRIERS];
   logic         [ SCOUNT_W-1:0] slot_base       [CARRIERS];
   logic         [   SLOT_W-1:0] slot_base_slot  [CARRIERS];
   logic         [ CARRIERS-1:0] slot_base_valid;
@@ -63,6 +64,7 @@ module tb_ingress;
       .ring_wr_valid  (ring_wr_valid),
       .ring_wr        (ring_wr),
       .sample_count   (sample_count),
+      .input_count    (input_count),
       .slot_base      (slot_base),
       .slot_base_slot (slot_base_slot),
       .slot_base_valid(slot_base_valid),
@@ -237,6 +239,11 @@ module tb_ingress;
              accepted[c]
              ));
       end
+      if (int'(input_count[c]) != accepted[c]) begin
+        fail($sformatf(
+             "%s: carrier %0d input count %0d of %0d samples", label, c, input_count[c], accepted[c]
+             ));
+      end
       if (base_seen[c] && (!slot_base_valid[c] || int'(slot_base[c]) != base[c]
           || int'(slot_base_slot[c]) != base_slot[c])) begin
         fail($sformatf(
@@ -346,10 +353,20 @@ module tb_ingress;
     quiet(2);
     if (stall[NOISE_CARRIER] || !stall[NOISE_CARRIER+1]) fail("stall flag after a sample");
 
+    // A timeout below 32 clocks acts as 32
+    ctrl.stall_timeout = 16'd4;
+    valid_percent      = 100;
+    repeat (3) @(posedge clk);
+    quiet(24);
+    if (stall[NOISE_CARRIER]) fail("stall flag within 32 clocks at a timeout of 4");
+    repeat (12) @(posedge clk);
+    if (!stall[NOISE_CARRIER]) fail("no stall flag 36 clocks after the last sample");
+    ctrl.stall_timeout = 16'(STALL_TIMEOUT);
+
     // Idle noise floor of a constant sample, mean |x|^2 >> 8
-    expected_floor = (300 * 300 + 400 * 400) >> 8;
-    noise_only     = 1'b1;
-    valid_percent  = 100;
+    expected_floor     = (300 * 300 + 400 * 400) >> 8;
+    noise_only         = 1'b1;
+    valid_percent      = 100;
     repeat (2000) @(posedge clk);
     quiet(4);
     if (int'(noise_floor[NOISE_CARRIER]) < expected_floor * 98 / 100
