@@ -402,13 +402,15 @@ e\ :sub:`i·D + j` for i = 0 to Qm − 1, with i = 0 as b0. The same rule applie
 The detector searches 33 timing hypotheses at half-symbol spacing, from 8 symbols before to 8
 symbols after the nominal start, and frequency offsets up to ±5% of the symbol rate. Two adjacent
 hypotheses form a pair whose power is the sum of their squared differential correlation
-magnitudes. The best pair passes when its power exceeds η·(16·N)², where η is the detection factor
-(UQ4.4) and N is the carrier's noise reference, the mean sample power shifted right by 8 in LSB².
-The reset value of η is 4.5625. With it the preamble detector testbench (``make test
-TESTS=preamble_detector``) measured 2 false detections in 3,585 empty windows and 9 misses in
-1,600 bursts at Es/N0 of −0.5 dB. The noise reference is the idle noise floor measured on
-samples outside every detection window, replaced by each decoded burst's noise estimate. A slot
-whose window has no passing hypothesis ends with outcome no burst.
+magnitudes. The best pair passes when its power exceeds η·(16·N)² and its summed correlation lies
+within 45 degrees of the positive real axis, which is a frequency within 1/8 of the symbol rate.
+η is the detection factor (UQ4.4) and N is the carrier's noise reference, the mean sample power
+shifted right by 8 in LSB². The noise reference is the larger of the idle noise floor, measured on
+samples outside every detection window, and the noise estimate of the carrier's last decoded
+burst. The reset value of η is 4.5625. With it the preamble detector testbench (``make test
+TESTS=preamble_detector``) measured 5 false detections in 5,991 empty windows and 15 misses in
+3,196 bursts at Es/N0 of −0.15 dB. A slot whose window has no passing pair ends with outcome no
+burst.
 
 Hypotheses that start more than half a symbol before the detected end of the previous burst on the
 same carrier are excluded. This keeps a strong data tail from passing the test in an empty slot

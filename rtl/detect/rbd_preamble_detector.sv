@@ -233,14 +233,25 @@ module rbd_preamble_detector
     end
   end
 
+  // The reference is the larger of the idle floor and the last decoded burst's
+  // estimate. Either one alone varies by about 12 percent, and a low reference
+  // raises false detections far faster than a high one raises misses.
+  logic [NOISE_W-1:0] noise_pick[NC];
+
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < NC; c++) begin
+      noise_pick[c] <= noise_ref_valid[c] && noise_ref[c] > noise_floor[c] ? noise_ref[c] :
+          noise_floor[c];
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (dispatch) begin
       load_tag <= slot_tag[dispatch_index];
       load_carrier <= dispatch_index;
       load_bank <= free_bank;
       load_killed <= kill_valid && same_tag(kill.tag, slot_tag[dispatch_index]);
-      load_noise   <= noise_ref_valid[dispatch_index] ? noise_ref[dispatch_index] :
-          noise_floor[dispatch_index];
+      load_noise <= noise_pick[dispatch_index];
       load_overrun <= 1'b0;
       load_ecc <= 1'b0;
     end else if (kill_valid && same_tag(kill.tag, load_tag)) begin
@@ -585,7 +596,23 @@ module rbd_preamble_detector
   // Results
   // ==========================================================================
 
-  assign eval_pass = best_valid && best_power > eval_threshold;
+  // A pair whose phasor lies more than 45 degrees off the real axis (1/8 turn
+  // per symbol, 2.5 times the search range) is refused. Three quarters of the
+  // peaks of noise alone lie there, while a burst's pair lies within 18 degrees
+  // plus an error of about 7 degrees rms at the sensitivity point.
+  logic                best_in_range;
+  logic [PHASOR_W-1:0] best_im_magnitude;
+
+  assign best_im_magnitude = best_im[PHASOR_W-1] ? unsigned'(-best_im) : unsigned'(best_im);
+
+  always_ff @(posedge clk) begin
+    if (eval_finish) begin
+      best_in_range <= !best_re[PHASOR_W-1] && best_re != '0
+          && best_im_magnitude <= unsigned'(best_re);
+    end
+  end
+
+  assign eval_pass = best_valid && best_in_range && best_power > eval_threshold;
   assign eval_hit = eval_state == EV_OUT && !eval_killed && !eval_overrun && !eval_ecc && eval_pass;
   assign eval_claim = eval_state == EV_OUT && !eval_killed && !eval_hit;
 
