@@ -8,6 +8,7 @@ import ctypes
 import json
 import math
 import os
+import subprocess
 import sys
 
 import numpy as np
@@ -19,20 +20,22 @@ import rbd_load
 # Settings
 # ============================================================================
 
-WINDOW_SYMBOLS = 8
-MODEL_MARGIN = 40
-MODEL_FIXED = 0
-STAGE_TIMED = 0
-STAGE_TRACKED = 1
-ISI_SPAN = 8
-LLR_PER_NAT = 4.0
-MODEL_LLR_PER_NAT = 2.0
-LLR_LIMIT = 31
-LLR_BITS = 6
+ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
+
+WINDOW_SYMBOLS     = 8
+MODEL_MARGIN       = 40
+MODEL_FIXED        = 0
+STAGE_TIMED        = 0
+STAGE_TRACKED      = 1
+ISI_SPAN           = 8
+LLR_PER_NAT        = 4.0
+MODEL_LLR_PER_NAT  = 2.0
+LLR_LIMIT          = 31
+LLR_BITS           = 6
 DETECT_FACTOR_UQ44 = 73
-NORM_EIGHTHS = 6
-ITERATION_MAX = 20
-SEGMENT = rbd_burst.SEGMENT_SYMBOLS + rbd_burst.PILOT_SYMBOLS
+NORM_EIGHTHS       = 6
+ITERATION_MAX      = 20
+SEGMENT            = rbd_burst.SEGMENT_SYMBOLS + rbd_burst.PILOT_SYMBOLS
 
 # ============================================================================
 # Sent bursts
@@ -502,6 +505,27 @@ def block_lines(sent, probed):
 # ============================================================================
 
 
+def run_test(name, folder, probe):
+    """Builds and runs a test as make test does, then runs its binary again
+    with the probe on."""
+    found = [os.path.join(ROOT, kind, name) for kind in ("dv/top", "dv/long")
+             if os.path.isdir(os.path.join(ROOT, kind, name))]
+    if not found:
+        raise SystemExit(f"no test {name}")
+    folder = os.path.abspath(folder)
+    subprocess.run([os.path.join(ROOT, "scripts", "sim.sh"), found[0], folder], check=False)
+    if not os.path.exists(os.path.join(folder, "obj", "sim")):
+        raise SystemExit(f"{name} did not build, see {folder}/build.log")
+
+    # Same seed as scripts/sim.sh
+    checksum = subprocess.run(["cksum"], input=name.encode(), capture_output=True, check=True)
+    seed = int(checksum.stdout.split()[0]) % 100000 + 1
+    with open(os.path.join(folder, "probe_run.log"), "w") as log:
+        subprocess.run([os.path.join(folder, "obj", "sim"), "+verilator+rand+reset+2", f"+verilator+seed+{seed}",
+                        f"+CASE_DIR={folder}", f"+ROOT={ROOT}", f"+PROBE={os.path.abspath(probe)}"],
+                       cwd=folder, stdout=log, stderr=subprocess.STDOUT, check=False)
+
+
 def main(argv):
     parser = argparse.ArgumentParser(description="Stage quality of probed bursts.")
     parser.add_argument("folder", help="test build folder with bursts.json, expect.txt and the carrier files")
@@ -509,10 +533,13 @@ def main(argv):
     parser.add_argument("--terminals", type=int, nargs="*", help="terminals to report, default every one")
     parser.add_argument("--model", action="store_true", help="run the fixed twin on the same samples")
     parser.add_argument("--segments", action="store_true", help="print the figures of every segment")
+    parser.add_argument("--run", metavar="TEST", help="build and run this test into the folder first")
     parser.add_argument("--blocks", action="store_true", help="print the pilot block phases and applied phases")
     parser.add_argument("--json", help="write the figures to this file")
     args = parser.parse_args(argv)
 
+    if args.run:
+        run_test(args.run, args.folder, args.probe)
     with open(os.path.join(args.folder, "bursts.json")) as handle:
         records = json.load(handle)["bursts"]
     probe = read_probe(args.probe)
