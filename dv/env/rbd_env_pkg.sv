@@ -53,6 +53,8 @@ package rbd_env_pkg;
   localparam int MODEL_FREQ = 0;
   localparam int MODEL_TIMING = 1;
   localparam int MODEL_ESN0 = 3;
+  localparam int MODEL_NOISE = 7;
+  localparam int MODEL_DECODED = 0;
 
   import "DPI-C" function int rbd_model_ldpc_load_table(input string path);
 

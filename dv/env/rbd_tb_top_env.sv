@@ -315,8 +315,10 @@ module rbd_tb_top_env
 
   // Outcome of the reference model for expected entry `index`, from the
   // same samples the design receives. Entries of a carrier must be run in
-  // start order, because each detected end bounds the next search.
+  // start order, because each detected end bounds the next search and each
+  // decoded burst's noise estimate can raise the next noise reference.
   int last_end[16] = '{default: -1};
+  int last_noise[16] = '{default: 0};
 
   function automatic model_t model_run(int index, int twin);
     expect_t entry = sb.expected[index];
@@ -336,6 +338,7 @@ module rbd_tb_top_env
       noise += real'($signed(sample[11:0])) ** 2 + real'($signed(sample[23:12])) ** 2;
     end
     noise = noise / idle;
+    if (last_noise[entry.carrier] > noise) noise = last_noise[entry.carrier];
 
     if (count > MODEL_WINDOW) count = MODEL_WINDOW;
     for (int n = 0; n < count; n++) begin
@@ -365,6 +368,7 @@ module rbd_tb_top_env
     if (result.outcome != MODEL_NO_BURST)
       last_end[entry.carrier] = entry.nominal_sample + int'(metrics[MODEL_TIMING]) +
           2 * entry.burst_length;
+    if (result.outcome == MODEL_DECODED) last_noise[entry.carrier] = int'(metrics[MODEL_NOISE]);
     result.freq    = metrics[MODEL_FREQ];
     result.timing  = metrics[MODEL_TIMING];
     result.esn0_db = metrics[MODEL_ESN0];
@@ -381,6 +385,7 @@ module rbd_tb_top_env
   function automatic void check_against_model(int twin = MODEL_FIXED);
     int order[$];
     foreach (last_end[c]) last_end[c] = -1;
+    foreach (last_noise[c]) last_noise[c] = 0;
     for (int carrier = 0; carrier < 16; carrier++) begin
       order.delete();
       foreach (sb.expected[i]) begin

@@ -350,6 +350,10 @@ int rbd_model_rx_burst(int twin, const int *samples, int count, int nominal, int
   metrics[RBD_METRIC_HYPOTHESIS] = best_h;
   if (ratio <= detect_factor / 16.0) return 0;
 
+  /* The pair's summed correlation must lie within 45 degrees of the
+     positive real axis, a frequency within 1/8 of the symbol rate. */
+  if (best_corr.re <= 0 || fabs(best_corr.im) > best_corr.re) return 0;
+
   /* Frequency cascade from lag 1 */
   freq = cangle(best_corr) / (2 * PI);
   for (k = 0; k < PREAMBLE_SYMBOLS; k++) {
@@ -550,6 +554,7 @@ int rbd_model_rx_burst(int twin, const int *samples, int count, int nominal, int
   metrics[RBD_METRIC_PHASE] = phase;
   metrics[RBD_METRIC_ESN0] = 10 * log10(amplitude * amplitude / noise);
   metrics[RBD_METRIC_AMPLITUDE] = amplitude / gain;
+  metrics[RBD_METRIC_NOISE] = noise / (gain * gain);
   return 0;
 }
 

@@ -69,6 +69,7 @@ int rbd_model_ldpc_decode_double(int zc, int k_prime, int e, int rows, int iter_
 #define RBD_METRIC_AMPLITUDE 4 /* symbol amplitude, LSB */
 #define RBD_METRIC_DETECT    5 /* best pair power over 2^8 noise^2, units of eta */
 #define RBD_METRIC_HYPOTHESIS 6 /* detected start, half symbols */
+#define RBD_METRIC_NOISE     7 /* preamble noise estimate at the input, LSB^2 */
 #define RBD_METRICS          8
 
 #define RBD_WINDOW_MAX 8704
@@ -77,7 +78,8 @@ int rbd_model_ldpc_decode_double(int zc, int k_prime, int e, int rows, int iter_
  * (I in bits 11:0, Q in bits 23:12) and sample `nominal` is the nominal
  * start. Pairs whose first hypothesis starts more than one sample before
  * previous_end (the detected end of the carrier's previous burst, negative
- * for none) are excluded. noise_power is the mean |x|^2 of idle samples in LSB^2, and
+ * for none) are excluded. noise_power is the noise reference in LSB^2 (the larger of the
+ * idle mean |x|^2 and the carrier's last decoded burst's RBD_METRIC_NOISE), and
  * detect_factor is UQ4.4. payload gets payload_bytes bytes. */
 int rbd_model_rx_burst(int twin, const int *samples, int count, int nominal, int previous_end,
                        int data_symbols,
