@@ -1,20 +1,33 @@
 # ============================================================================
 # sta.tcl : slow-corner setup timing of one synthesized netlist
 # ============================================================================
-#
-# Reads the netlist in RBD_NETLIST (top RBD_TOP) with the slow-corner
-# standard cell and SRAM macro libraries and the project's constraints. Before
-# placement the resets are unbuffered, so the register-to-register figure
-# times register data pins only; the port figures use the SDC port budgets.
 
-read_liberty $::env(FLOW_HOME)/platforms/ihp-sg13g2/lib/sg13g2_stdcell_slow_1p08V_125C.lib
-foreach lib [glob -nocomplain $::env(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram/lib/RM_IHPSG13_*_slow_1p08V_125C.lib] {
+# Reads RBD_NETLIST (top RBD_TOP) with the slow-corner libraries and the
+# project's constraints. Synthesis leaves high-fanout nets unbuffered, so
+# gain-based buffering runs first, with no placement and no wire parasitics.
+# Resets are unbuffered before placement, so the register-to-register figure
+# times register data pins only.
+
+set platform $::env(FLOW_HOME)/platforms/ihp-sg13g2
+set sram     $::env(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
+
+read_lef $platform/lef/sg13g2_tech.lef
+read_lef $platform/lef/sg13g2_stdcell.lef
+foreach lef [glob $sram/lef/RM_IHPSG13_*.lef] {
+  read_lef $lef
+}
+read_liberty $platform/lib/sg13g2_stdcell_slow_1p08V_125C.lib
+foreach lib [glob $sram/lib/RM_IHPSG13_*_slow_1p08V_125C.lib] {
   read_liberty $lib
 }
 read_verilog $::env(RBD_NETLIST)
 link_design $::env(RBD_TOP)
 read_sdc $::env(RBD_SDC)
 
+# Buffering
+repair_design -pre_placement -buffer_gain 4
+
+# Reports
 set reg_clk  [all_registers -clock_pins]
 set reg_data [all_registers -data_pins]
 

@@ -6,7 +6,7 @@
 # usage: syn/units.sh <build dir> <parallel jobs> [unit ...]
 #
 # Synthesizes each unit instanced in rbd_top as its own top, from the same
-# config.mk and constraint.sdc, then times it with syn/sta.tcl. The LDPC
+# config.mk and constraint.sdc, then buffers and times it with syn/sta.tcl. The LDPC
 # decoder keeps its hierarchy so that its four identical lane groups are
 # synthesized once. rbd_top's own glue (wiring and a few gates) is not in the
 # figures. Writes <build dir>/summary.txt; a unit whose synthesis, memory
@@ -36,7 +36,7 @@ run_unit() {
     WORK_HOME="$dir" "${extra[@]}" synth > "$dir.synth.log" 2>&1 || { echo "$unit synth FAIL"; return 0; }
   python3 "$ROOT/syn/mem_check.py" "$res/mem.json" > "$dir.mem.txt" 2>&1 || { echo "$unit mem FAIL"; return 0; }
   RBD_NETLIST="$res/1_2_yosys.v" RBD_TOP="$unit" RBD_SDC="$ROOT/syn/constraint.sdc" \
-    sta -no_splash -exit "$ROOT/syn/sta.tcl" > "$dir.sta.txt" 2>&1 || { echo "$unit sta FAIL"; return 0; }
+    openroad -no_splash -exit "$ROOT/syn/sta.tcl" > "$dir.sta.txt" 2>&1 || { echo "$unit sta FAIL"; return 0; }
   echo "$unit done"
 }
 export -f run_unit
