@@ -109,6 +109,12 @@ shifted right by ``ctrl.loop_kp_shift`` plus an integrator fed by the scaled err
 ``ctrl.loop_ki_shift``, and it is limited to half a sample. A shift of 15 turns its path off, so
 the strobes then follow the feedforward estimate exactly.
 
+The LOOP reset value sets a proportional shift of 7 and turns the integral path off, because with
+any integral path the timing wanders over a long burst at Es/N0 of 0 to 3 dB. Without it, a symbol
+rate offset leaves a timing error that grows with the offset (about 0.04 samples at 20 ppm by the
+end of a 2,538-symbol burst in a model of the loop arithmetic). Software can set an integral shift
+where terminals have larger clock offsets.
+
 The gain is 512 x 16 / ``desc.amplitude``, formed once per burst from rbd_reciprocal. A job handles
 one symbol of one context and may read one ring word, which it requests only when the carrier's
 ``sample_count`` covers the samples the burst will take from it. That is the whole word except for

@@ -775,7 +775,7 @@ registers are listed in the following table.
    * - 0x02C
      - LOOP
      - RW
-     - 0x94
+     - 0xF7
      - Timing loop gains as right shifts, bits 3:0 proportional and 7:4 integral
    * - 0x030
      - NOISE

@@ -147,7 +147,7 @@ module tb_apb_regs;
       '{REG_ITER_BUDGET, 32'hFFFFF, 32'hFFFFF},
       '{REG_ITER_SHARE, 32'hFFFF, 32'hFFFF},
       '{REG_NORM, 32'd6, 32'h7},
-      '{REG_LOOP, 32'h94, 32'hFF},
+      '{REG_LOOP, 32'hF7, 32'hFF},
       '{REG_NOISE, 32'd8, 32'hFF},
       '{REG_PLAN_COUNT, 32'd0, 32'h3FF},
       '{REG_IRQ_ENABLE, 32'd0, 32'h3F},
