@@ -3,8 +3,10 @@
 # ============================================================================
 
 # Reads RBD_NETLIST (top RBD_TOP) with the slow-corner libraries and the
-# project's constraints. Synthesis leaves high-fanout nets unbuffered, so
-# gain-based buffering runs first, with no placement and no wire parasitics.
+# project's constraints. As the flow's floorplan step does, the buffers that
+# ABC put after most gates are removed. Synthesis leaves high-fanout nets
+# unbuffered, so gain-based buffering follows, with no placement and no wire
+# parasitics.
 # Resets are unbuffered before placement, so the register-to-register figure
 # times register data pins only.
 
@@ -25,6 +27,7 @@ link_design $::env(RBD_TOP)
 read_sdc $::env(RBD_SDC)
 
 # Buffering
+remove_buffers
 repair_design -pre_placement -buffer_gain 4
 
 # Reports
