@@ -190,6 +190,40 @@ module rbd_det_correlator
   end
 
   // ==========================================================================
+  // Rotation candidates
+  // ==========================================================================
+
+  // The negated products are registered here so that the accumulators see
+  // only a select and one adder after the wide first-word fan-out
+  typedef logic signed [Z_W:0] z_wide_t;
+
+  logic    rotated_valid;
+  logic    rotated_first;
+  logic    rotated_last;
+  z_wide_t plus_re       [PAIRS];
+  z_wide_t plus_im       [PAIRS];
+  z_wide_t minus_re      [PAIRS];
+  z_wide_t minus_im      [PAIRS];
+  weight_t rotated_code  [PAIRS] [BASES];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) rotated_valid <= 1'b0;
+    else rotated_valid <= scaled_valid;
+  end
+
+  always_ff @(posedge clk) begin
+    rotated_first <= scaled_first;
+    rotated_last  <= scaled_last;
+    rotated_code  <= weights;
+    for (int n = 0; n < PAIRS; n++) begin
+      plus_re[n]  <= z_wide_t'(z_re[n]);
+      plus_im[n]  <= z_wide_t'(z_im[n]);
+      minus_re[n] <= -z_wide_t'(z_re[n]);
+      minus_im[n] <= -z_wide_t'(z_im[n]);
+    end
+  end
+
+  // ==========================================================================
   // Accumulators
   // ==========================================================================
 
@@ -203,44 +237,40 @@ module rbd_det_correlator
       weight_t weight;
       corr_t   term_re;
       corr_t   term_im;
-      corr_t   zr;
-      corr_t   zi;
-      weight = weights[h%2][h/2];
-      zr     = corr_t'(z_re[h%2]);
-      zi     = corr_t'(z_im[h%2]);
+      weight = rotated_code[h%2][h/2];
       unique case (weight.code)
         2'd0: begin
-          term_re = zr;
-          term_im = zi;
+          term_re = corr_t'(plus_re[h%2]);
+          term_im = corr_t'(plus_im[h%2]);
         end
         2'd1: begin
-          term_re = -zi;
-          term_im = zr;
+          term_re = corr_t'(minus_im[h%2]);
+          term_im = corr_t'(plus_re[h%2]);
         end
         2'd2: begin
-          term_re = -zr;
-          term_im = -zi;
+          term_re = corr_t'(minus_re[h%2]);
+          term_im = corr_t'(minus_im[h%2]);
         end
         2'd3: begin
-          term_re = zi;
-          term_im = -zr;
+          term_re = corr_t'(plus_im[h%2]);
+          term_im = corr_t'(minus_re[h%2]);
         end
       endcase
       if (!weight.valid) begin
         term_re = '0;
         term_im = '0;
       end
-      next_re[h] = (scaled_first ? corr_t'(0) : acc_re[h]) + term_re;
-      next_im[h] = (scaled_first ? corr_t'(0) : acc_im[h]) + term_im;
+      next_re[h] = (rotated_first ? corr_t'(0) : acc_re[h]) + term_re;
+      next_im[h] = (rotated_first ? corr_t'(0) : acc_im[h]) + term_im;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (scaled_valid) begin
+    if (rotated_valid) begin
       acc_re <= next_re;
       acc_im <= next_im;
     end
-    if (scaled_valid && scaled_last) begin
+    if (rotated_valid && rotated_last) begin
       out_re <= next_re;
       out_im <= next_im;
     end
@@ -248,7 +278,7 @@ module rbd_det_correlator
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) out_valid <= 1'b0;
-    else out_valid <= scaled_valid && scaled_last;
+    else out_valid <= rotated_valid && rotated_last;
   end
 
   // ==========================================================================
