@@ -208,12 +208,13 @@ saturated zeros and punctured or untransmitted positions as zero. Decoding stops
 iteration in which every check was satisfied and no hard decision changed.
 
 A layer's write-back starts in the clock its minimum is registered, and a read of a column whose
-write is still in flight takes the value from the write pipeline. The q values of a layer are
-held in one of two banks, which the layer after next may start to refill four clocks before the
-last write. Each layer reads first the columns that its two predecessors do not hold and writes
-first those that its successor reads. An iteration takes at most 1.25 times the active circulants
-plus 10 clocks. A job that is killed while its hard decisions are being sent stops before its next
-beat, and a beat already offered is held until it is taken.
+write is still in flight takes the value from the write pipeline. Each q magnitude is scaled by the
+normalization factor before the minimum search, so the write-back takes the two minima without a
+multiplier. The q values of a layer are held in one of two banks, which the layer after next may
+start to refill four clocks before the last write. Each layer reads first the columns that its two
+predecessors do not hold and writes first those that its successor reads. An iteration takes at most
+1.25 times the active circulants plus 10 clocks. A job that is killed while its hard decisions are
+being sent stops before its next beat, and a beat already offered is held until it is taken.
 
 6. Memories
 ===========

@@ -70,8 +70,8 @@ module rbd_ldpc_group
   } qentry_t;
 
   typedef struct packed {
-    logic [MAG_W-1:0]      min1;
-    logic [MAG_W-1:0]      min2;
+    logic [NORM_W-1:0]     min1;
+    logic [NORM_W-1:0]     min2;
     logic [POSITION_W-1:0] index;
     logic                  sign;
   } minimum_t;
@@ -351,10 +351,26 @@ module rbd_ldpc_group
     end
   end
 
+  // Magnitudes are normalized here, ahead of the minimum search, to keep the
+  // scaling off the write side. Scaling is monotonic, so the two least
+  // normalized values are the normalized two least, and an index that moves
+  // on a tie points between two equal minima.
+  app_lanes_t                               q3;
+  logic       [GROUP_LANES-1:0][NORM_W-1:0] magnitude4;
+
+  always_comb begin
+    for (int lane = 0; lane < GROUP_LANES; lane++) begin
+      q3[lane] = saturate(wide_t'(data3[lane]) - wide_t'(old3[lane]));
+    end
+  end
+
   always_ff @(posedge clk) begin
     for (int lane = 0; lane < GROUP_LANES; lane++) begin
-      q4[lane]        <= saturate(wide_t'(data3[lane]) - wide_t'(old3[lane]));
-      old_sign4[lane] <= is_negative(data3[lane]);
+      app_t absolute;
+      absolute = is_negative(q3[lane]) ? -q3[lane] : q3[lane];
+      q4[lane]         <= q3[lane];
+      magnitude4[lane] <= normalize(MAG_W'(unsigned'(absolute)), bundle.norm_factor);
+      old_sign4[lane]  <= is_negative(data3[lane]);
     end
   end
 
@@ -365,15 +381,13 @@ module rbd_ldpc_group
 
   always_comb begin
     for (int lane = 0; lane < GROUP_LANES; lane++) begin
-      logic [MAG_W-1:0] magnitude;
-      logic             negative;
-      app_t             absolute;
+      logic [NORM_W-1:0] magnitude;
+      logic              negative;
       negative  = is_negative(q4[lane]);
-      absolute  = negative ? -q4[lane] : q4[lane];
-      magnitude = MAG_W'(unsigned'(absolute));
+      magnitude = magnitude4[lane];
       if (s4.first) begin
         running_next[lane].min1  = magnitude;
-        running_next[lane].min2  = MAG_W'(APP_MAX);
+        running_next[lane].min2  = normalize(MAG_W'(APP_MAX), bundle.norm_factor);
         running_next[lane].index = s4.position;
         running_next[lane].sign  = negative;
       end else begin
@@ -434,8 +448,8 @@ module rbd_ldpc_group
 
   always_comb begin
     for (int lane = 0; lane < GROUP_LANES; lane++) begin
-      message0[lane].min1  = normalize(result_view[lane].min1, bundle.norm_factor);
-      message0[lane].min2  = normalize(result_view[lane].min2, bundle.norm_factor);
+      message0[lane].min1  = result_view[lane].min1;
+      message0[lane].min2  = result_view[lane].min2;
       message0[lane].index = result_view[lane].index;
       for (int position = 0; position < DEGREE_MAX; position++) begin
         message0[lane].signs[position] = (unsigned'(position) < 32'(w0.degree)) &&
