@@ -75,7 +75,6 @@ module rbd_ldpc_ctrl
   logic                     read_last;
   logic                     issue;
 
-  assign read_entry = ROW_BASE[read_row] + TABLE_ENTRY_W'(read_position);
   assign read_column = ENTRY_COLUMN[read_entry];
   assign read_shift = ENTRY_SHIFT[zc_index][read_entry];
   assign read_degree = ROW_DEGREE[read_row];
@@ -124,7 +123,6 @@ module rbd_ldpc_ctrl
   logic                     write_last;
   logic                     write_release;
 
-  assign write_entry    = ROW_BASE[write_row] + TABLE_ENTRY_W'(write_step);
   assign write_position = ENTRY_WRITE_POSITION[write_entry];
   assign write_degree   = ROW_DEGREE[write_row];
   assign write_last     = write_step == write_degree - 1'b1;
@@ -189,6 +187,7 @@ module rbd_ldpc_ctrl
       read_iteration  <= '0;
       read_row        <= '0;
       read_position   <= '0;
+      read_entry      <= '0;
       read_bank       <= 1'b0;
       read_slot       <= '0;
       pending         <= '0;
@@ -201,6 +200,7 @@ module rbd_ldpc_ctrl
       write_row       <= '0;
       write_iteration <= '0;
       write_step      <= '0;
+      write_entry     <= '0;
       deciding        <= 1'b0;
       iteration_bad   <= 1'b0;
       zc_index        <= '0;
@@ -220,6 +220,7 @@ module rbd_ldpc_ctrl
       // Read issue
       if (issue) begin
         pending[read_column] <= 1'b1;
+        read_entry           <= read_entry + 1'b1;
         if (read_position == '0) bank_busy[read_bank] <= 1'b1;
         if (read_last) begin
           read_position <= '0;
@@ -227,6 +228,7 @@ module rbd_ldpc_ctrl
           read_slot     <= next_slot(read_slot);
           if (read_row == rows - 1'b1) begin
             read_row       <= '0;
+            read_entry     <= '0;
             read_iteration <= read_iteration + 1'b1;
             if (read_iteration == iter_cap) reading <= 1'b0;
           end else begin
@@ -246,6 +248,7 @@ module rbd_ldpc_ctrl
       // RAM write, which the group covers by forwarding.
       if (write_issue) begin
         pending[bundle.write.column] <= 1'b0;
+        write_entry                  <= write_entry + 1'b1;
         if (write_release) bank_busy[write_bank] <= 1'b0;
         if (write_last) begin
           write_step             <= '0;
@@ -254,7 +257,8 @@ module rbd_ldpc_ctrl
           bank_ready[write_bank] <= 1'b0;
           if (write_row == rows - 1'b1) begin
             write_row <= '0;
-            deciding  <= 1'b1;
+            write_entry <= '0;
+            deciding    <= 1'b1;
           end else begin
             write_row <= write_row + 1'b1;
           end
@@ -300,12 +304,14 @@ module rbd_ldpc_ctrl
         read_iteration  <= FIRST_ITERATION;
         read_row        <= '0;
         read_position   <= '0;
+        read_entry      <= '0;
         read_bank       <= 1'b0;
         read_slot       <= '0;
         write_bank      <= 1'b0;
         write_slot      <= '0;
         write_row       <= '0;
         write_step      <= '0;
+        write_entry     <= '0;
         write_iteration <= FIRST_ITERATION;
         zc_index        <= start_zc_index;
         zc              <= start_zc;
@@ -328,6 +334,10 @@ module rbd_ldpc_ctrl
   assert property (@(posedge clk) disable iff (!rst_n)
       start |-> start_rows >= MIN_ROWS && start_rows <= MAX_ROWS);
   assert property (@(posedge clk) disable iff (!rst_n) issue |-> read_row < rows);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      running |-> read_entry == ROW_BASE[read_row] + TABLE_ENTRY_W'(read_position));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      running |-> write_entry == ROW_BASE[write_row] + TABLE_ENTRY_W'(write_step));
   assert property (@(posedge clk) disable iff (!rst_n)
       write_issue |-> !(issue && read_column == bundle.write.column && !pending[read_column]));
   assert property (@(posedge clk) disable iff (!rst_n)
