@@ -364,14 +364,20 @@ def run_simulation(job):
 
     # A finished run of the same case is read back, not run again
     done = os.path.join(out, "case.json")
-    if os.path.exists(done) and os.path.exists(os.path.join(out, "seconds.txt")):
-        with open(done) as handle:
-            if json.load(handle) == case:
-                with open(os.path.join(out, "seconds.txt")) as handle:
-                    code, seconds = handle.read().split()
-                return collect_run(out, int(code), float(seconds))
-    if os.path.exists(os.path.join(out, "seconds.txt")):
-        os.remove(os.path.join(out, "seconds.txt"))
+    record = os.path.join(out, "seconds.txt")
+    if os.path.exists(done) and os.path.exists(record):
+        with open(done) as handle, open(record) as timing:
+            try:
+                same = json.load(handle) == case
+            except ValueError:
+                same = False
+            fields = timing.read().split()
+
+        # A run stopped by a full disk leaves its files empty, so it is run again
+        if same and len(fields) == 2:
+            return collect_run(out, int(fields[0]), float(fields[1]))
+    if os.path.exists(record):
+        os.remove(record)
     write_case(case, out)
     begin = time.time()
     with open(os.path.join(out, "run.log"), "w") as log:
