@@ -84,7 +84,9 @@ module rbd_ram_2p #(
     // every write is held for a clock and a read of the held word is served
     // from the buffer. A read in the clock of its write then sees the old
     // data, as the behavioural array does. The buffer needs no reset because
-    // it follows wr_en from the first clock.
+    // it follows wr_en from the first clock. Address and data are taken in
+    // every clock and count only while pending_write is set, so that wr_en
+    // does not enable every data bit.
     logic              pending_write;
     logic [ADDR_W-1:0] pending_addr;
     logic [ WIDTH-1:0] pending_data;
@@ -93,10 +95,8 @@ module rbd_ram_2p #(
 
     always_ff @(posedge clk) begin
       pending_write <= wr_en;
-      if (wr_en) begin
-        pending_addr <= wr_addr;
-        pending_data <= wr_data;
-      end
+      pending_addr  <= wr_addr;
+      pending_data  <= wr_data;
       if (rd_en) begin
         bypass      <= pending_write && rd_addr == pending_addr;
         bypass_data <= pending_data;
