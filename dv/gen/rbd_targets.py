@@ -359,23 +359,33 @@ def build_simulator(build):
     return os.path.join(obj, "sim")
 
 
+def finished_run(case, out):
+    """The collected run of a finished simulation of the same case, or None."""
+    done = os.path.join(out, "case.json")
+    record = os.path.join(out, "seconds.txt")
+    if not (os.path.exists(done) and os.path.exists(record)):
+        return None
+    with open(done) as handle, open(record) as timing:
+        try:
+            same = json.load(handle) == case
+        except ValueError:
+            same = False
+        fields = timing.read().split()
+
+    # A run stopped by a full disk leaves its files empty, so it counts as not run
+    if not same or len(fields) != 2:
+        return None
+    return collect_run(out, int(fields[0]), float(fields[1]))
+
+
 def run_simulation(job):
     simulator, case, out = job
 
     # A finished run of the same case is read back, not run again
-    done = os.path.join(out, "case.json")
+    run = finished_run(case, out)
+    if run is not None:
+        return run
     record = os.path.join(out, "seconds.txt")
-    if os.path.exists(done) and os.path.exists(record):
-        with open(done) as handle, open(record) as timing:
-            try:
-                same = json.load(handle) == case
-            except ValueError:
-                same = False
-            fields = timing.read().split()
-
-        # A run stopped by a full disk leaves its files empty, so it is run again
-        if same and len(fields) == 2:
-            return collect_run(out, int(fields[0]), float(fields[1]))
     if os.path.exists(record):
         os.remove(record)
     write_case(case, out)
@@ -417,15 +427,24 @@ def collect_run(out, code, seconds):
     return run
 
 
-def run_cases(build, cases, processes):
-    simulator = build_simulator(build)
+def run_cases(build, cases, processes, finished_only=False):
     jobs = []
     for case in cases:
         for run in range(case.get("runs", 1)):
             item = dict(case, seed=case["seed"] + run)
-            jobs.append((simulator, item, os.path.join(build, f"{case['name']}_{run:03d}")))
+            jobs.append((item, os.path.join(build, f"{case['name']}_{run:03d}")))
+
+    # Runs not finished are reported as failed runs, never left out
+    if finished_only:
+        runs = []
+        for item, out in jobs:
+            run = finished_run(item, out)
+            runs.append(run if run else {"folder": out, "passed": False, "returncode": None, "seconds": 0.0,
+                                         "entries": [], "missing": True})
+        return runs
+    simulator = build_simulator(build)
     with multiprocessing.Pool(processes) as pool:
-        return list(pool.imap(run_simulation, jobs))
+        return list(pool.imap(run_simulation, [(simulator, item, out) for item, out in jobs]))
 
 
 # ============================================================================
@@ -496,7 +515,8 @@ def load_cases(path):
 
 
 def accuracy(args):
-    """Model sweeps, top-level sweeps and detection runs, then the figures."""
+    """Model sweeps, top-level sweeps and detection runs, then the figures.
+    The figures command reads back the finished rbd_top runs and runs none."""
     os.makedirs(args.out, exist_ok=True)
     plan = load_cases(args.cases)
     report = {"cases": args.cases, "modes": {}}
@@ -508,7 +528,7 @@ def accuracy(args):
                                        sweep["seed"], args.processes)
 
     # rbd_top runs
-    runs = run_cases(os.path.join(args.out, "top"), plan["top"], args.processes)
+    runs = run_cases(os.path.join(args.out, "top"), plan["top"], args.processes, args.command == "figures")
     failed = [run["folder"] for run in runs if not run["passed"]]
 
     # Packet error points and loss
@@ -570,8 +590,9 @@ def accuracy(args):
     verdict &= detection["sent"] > 0 and detection["empty"] > 0
     verdict &= detection["missed"] < TARGET_MISSED * max(1, detection["sent"])
     verdict &= detection["false"] < TARGET_FALSE * max(1, detection["empty"])
-    for folder in failed:
-        print(f"run failed: {folder}")
+    for run in runs:
+        if not run["passed"]:
+            print(f"run {'not finished' if run.get('missing') else 'failed'}: {run['folder']}")
     print("ACCURACY TARGETS MET" if verdict else "ACCURACY TARGETS MISSED")
     return 0 if verdict else 1
 
@@ -627,7 +648,7 @@ def top_only(args):
 
 def main(argv):
     parser = argparse.ArgumentParser(description="Long runs for the accuracy and load targets.")
-    parser.add_argument("command", choices=("accuracy", "top", "model", "false", "case", "load"))
+    parser.add_argument("command", choices=("accuracy", "figures", "top", "model", "false", "case", "load"))
     parser.add_argument("out", help="build folder")
     parser.add_argument("--cases", default="dv/tests/cases/accuracy.json")
     parser.add_argument("--case", default="dv/tests/cases/accuracy_top.json")
@@ -646,7 +667,7 @@ def main(argv):
     if args.command == "case":
         write_case(load_cases(args.case), args.out)
         return 0
-    if args.command == "accuracy":
+    if args.command in ("accuracy", "figures"):
         return accuracy(args)
     if args.command == "top":
         return top_only(args)
