@@ -167,6 +167,8 @@ module rbd_plan_table
     SCRUB_WRITE
   } scrub_state_e;
 
+  logic                                       event_found;
+  rbd_mem_event_t                             event_next;
   logic                                       event_push;
   logic                                       event_ready;
   rbd_mem_event_t                             event_in;
@@ -190,8 +192,8 @@ module rbd_plan_table
   entry_code_t                                wr_data;
 
   // Walk and scrub reads wait while the event queue could not take the
-  // event of the read already in flight and their own
-  assign event_room = event_level <= ($clog2(EVENT_DEPTH + 1))'(unsigned'(EVENT_DEPTH - 2));
+  // events of the read and the event register already in flight and their own
+  assign event_room = event_level <= ($clog2(EVENT_DEPTH + 1))'(unsigned'(EVENT_DEPTH - 3));
   assign walk_req_ready = sweep_done && !apb_read && event_room;
   assign scrub_read     = scrub_state == SCRUB_READ && ctrl.scrub_enable && sweep_done
       && !apb_read && !walk_req_valid && event_room;
@@ -334,19 +336,21 @@ module rbd_plan_table
     end
   end
 
+  logic [PLAN_WORDS-1:0][PLAN_WORD_W-1:0] scrub_data;
+
+  // The corrected word is held and encoded again on its way to the write,
+  // because decoding and encoding after the macro read do not fit one clock
   for (genvar w = 0; w < PLAN_WORDS; w++) begin : g_scrub_enc
-    logic [PLAN_CODE_W-1:0] code;
+    always_ff @(posedge clk) begin
+      if (scrub_state == SCRUB_CHECK) scrub_data[w] <= corrected[w];
+    end
 
     rbd_secded_enc #(
         .DATA_W(PLAN_WORD_W)
     ) u_scrub_enc (
-        .data(corrected[w]),
-        .code(code)
+        .data(scrub_data[w]),
+        .code(scrub_code[w])
     );
-
-    always_ff @(posedge clk) begin
-      if (scrub_state == SCRUB_CHECK) scrub_code[w] <= code;
-    end
   end
 
   always_comb begin
@@ -354,16 +358,29 @@ module rbd_plan_table
     for (int w = PLAN_WORDS - 1; w >= 0; w--) begin
       if (single_error[w] || double_error[w]) event_word = WORD_INDEX_W'(unsigned'(w));
     end
-    event_in               = '0;
-    event_in.mem           = MEM_PLAN;
-    event_in.uncorrectable = |double_error;
-    event_in.address       = 16'({walk_rsp_valid ? walk_addr : scrub_addr, event_word});
-    event_in.syndrome      = 8'(syndrome[event_word]);
+    event_next               = '0;
+    event_next.mem           = MEM_PLAN;
+    event_next.uncorrectable = |double_error;
+    event_next.address       = 16'({walk_rsp_valid ? walk_addr : scrub_addr, event_word});
+    event_next.syndrome      = 8'(syndrome[event_word]);
   end
 
   // The walk and the scrubber never read in the same clock, and an error
   // that the walk corrects is logged as well
-  assign event_push = (scrub_state == SCRUB_CHECK || walk_rsp_valid) && |(single_error | double_error);
+  assign event_found = (scrub_state == SCRUB_CHECK || walk_rsp_valid) && |(single_error | double_error);
+
+  // Events are registered before the queue to keep the decoder off its input
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      event_push <= 1'b0;
+    end else begin
+      event_push <= event_found;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    event_in <= event_next;
+  end
 
   rbd_fifo #(
       .T    (rbd_mem_event_t),
