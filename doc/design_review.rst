@@ -85,7 +85,8 @@ The findings, their severity, their fix and their coverage are given in the foll
      - Context manager and framer unit tests, and the formal proof of the commit (one commit per
        context instance, claim beats watchdog, no kill after a framer commit). Top-level tests
        top_watchdog_race and top_watchdog_early_kill, with the watchdog bound swept across the
-       decode time on an output that takes one beat in five.
+       decode time on an output that takes one beat in five, and top_decoder_faults, with kills
+       placed inside a decoder load and inside a decoder output.
    * - R8
      - Without an end marker the walk reads the whole bank, so after reset 512 empty entries report
        errors and a shorter plan inherits an older tail.
@@ -99,7 +100,9 @@ The findings, their severity, their fix and their coverage are given in the foll
      - high
      - The dematcher zero-fills to the end of the last column, and the decoder loads zero at and
        beyond the transmitted end.
-     - Dematcher unit test with a region reused from a longer burst.
+     - Dematcher unit test with a region reused from a longer burst. Top-level test
+       top_region_reuse, 16 short bursts in LLR regions last held by longer ones, decoded and
+       matching the model, with the decoder input checked against the demapper output.
    * - D1
      - A carrier goes silent, or is disabled, after its context was allocated. The watchdog is
        never armed because no burst end is seen, so the slot gets no outcome and the context and
