@@ -155,6 +155,7 @@ module rbd_preamble_detector
   typedef enum logic [1:0] {
     LD_IDLE,
     LD_DESC,
+    LD_WORD,
     LD_LOAD
   } load_state_e;
 
@@ -199,9 +200,9 @@ module rbd_preamble_detector
   logic                         load_done;
 
   rbd_desc_t                    desc_read;
-  count_t                       desc_early;
+  count_t                       load_early;
   assign desc_read = rbd_desc_t'(desc_rd_data);
-  assign desc_early = desc_read.nominal_start - count_t'(WINDOW_EARLY_SAMPLES + 1);
+  assign load_early = load_desc.nominal_start - count_t'(WINDOW_EARLY_SAMPLES + 1);
 
   assign det_ring_req_valid   = load_state == LD_LOAD && !load_gap
       && load_requested != WORD_INDEX_W'(unsigned'(WINDOW_WORDS));
@@ -221,7 +222,8 @@ module rbd_preamble_detector
       load_gap <= det_ring_req_valid && det_ring_req_ready;
       unique case (load_state)
         LD_IDLE: if (dispatch) load_state <= LD_DESC;
-        LD_DESC: load_state <= LD_LOAD;
+        LD_DESC: load_state <= LD_WORD;
+        LD_WORD: load_state <= LD_LOAD;
         LD_LOAD: if (load_done) load_state <= LD_IDLE;
       endcase
       if (dispatch) begin
@@ -257,10 +259,12 @@ module rbd_preamble_detector
     end else if (kill_valid && same_tag(kill.tag, load_tag)) begin
       load_killed <= 1'b1;
     end
-    if (load_state == LD_DESC) begin
-      load_desc  <= desc_read;
-      load_word  <= word_t'(desc_early >> 2);
-      load_align <= desc_early[1:0];
+    // The first word is formed a clock after the descriptor read, because
+    // the RAM output and the 32-bit subtraction do not fit one clock
+    if (load_state == LD_DESC) load_desc <= desc_read;
+    if (load_state == LD_WORD) begin
+      load_word  <= word_t'(load_early >> 2);
+      load_align <= load_early[1:0];
     end
     if (det_ring_rsp_valid) begin
       if (det_ring_rsp.status == RING_OVERRUN) load_overrun <= 1'b1;
