@@ -781,7 +781,8 @@ registers are listed in the following table.
      - NOISE
      - RW
      - 8
-     - Shift of the leaky average of the idle noise floor
+     - Shift of the leaky average of the idle noise floor, 0 to 12, and larger values act as 12.
+       Until a carrier has 2^shift idle samples after reset its floor is about their mean
    * - 0x040
      - PLAN_CTRL
      - RW

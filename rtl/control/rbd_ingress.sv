@@ -48,8 +48,9 @@ module rbd_ingress
   localparam int CARRIERS = int'(CFG.NUM_CARRIERS);
   localparam int POWER_W = 2 * SAMPLE_W;
   localparam int POWER_SHIFT = 8;
-  localparam int NOISE_LEAK = 6;  // average over about 64 idle samples
-  localparam int NOISE_ACC_W = METRIC_W + NOISE_LEAK;
+  localparam int NOISE_SHIFT_MAX = 12;
+  localparam int NOISE_SHIFT_W = $clog2(NOISE_SHIFT_MAX + 1);
+  localparam int NOISE_ACC_W = METRIC_W + NOISE_SHIFT_MAX;
   localparam int STALL_W = $bits(ctrl.stall_timeout);
   localparam int FILL_W = $clog2(RING_WORD_SAMPLES + 1);
 
@@ -272,7 +273,6 @@ module rbd_ingress
   logic        [        CARRIER_W-1:0] power_carrier;
   logic        [          POWER_W-1:0] power_i;
   logic        [          POWER_W-1:0] power_q;
-  logic        [      NOISE_ACC_W-1:0] noise_acc     [CARRIERS];
   logic        [POWER_W-POWER_SHIFT:0] power_scaled;
   logic signed [         SAMPLE_W-1:0] in_i;
   logic signed [         SAMPLE_W-1:0] in_q;
@@ -296,18 +296,58 @@ module rbd_ingress
 
   assign power_scaled = (POWER_W - POWER_SHIFT + 1)'(({1'b0, power_i} + {1'b0, power_q}) >> POWER_SHIFT);
 
+  // Leaky average of the idle power, held as the mean times 2^depth. The
+  // depth starts at zero and grows by one each time the carrier's idle count
+  // reaches the next power of two, up to the NOISE shift, so until the
+  // average has filled the floor is the mean of the samples seen. A depth
+  // change rescales the sum, so a new NOISE value keeps the floor and only
+  // changes the weight of later samples.
+  logic [  NOISE_SHIFT_W-1:0] noise_shift;
+  logic [    NOISE_ACC_W-1:0] noise_acc     [CARRIERS];
+  logic [  NOISE_SHIFT_W-1:0] noise_depth   [CARRIERS];
+  logic [NOISE_SHIFT_MAX+1:0] noise_count   [CARRIERS];
+  logic [    NOISE_ACC_W-1:0] acc_current;
+  logic [    NOISE_ACC_W-1:0] acc_base;
+  logic [  NOISE_SHIFT_W-1:0] depth_current;
+  logic [NOISE_SHIFT_MAX+1:0] count_current;
+  logic [NOISE_SHIFT_MAX+1:0] count_next;
+  logic                       deepen;
+  logic                       shallow;
+
+  assign noise_shift = ctrl.noise_shift > 8'(unsigned'(NOISE_SHIFT_MAX)) ?
+      NOISE_SHIFT_W'(NOISE_SHIFT_MAX) : NOISE_SHIFT_W'(ctrl.noise_shift);
+
+  assign acc_current = noise_acc[power_carrier];
+  assign depth_current = noise_depth[power_carrier];
+  assign count_current = noise_count[power_carrier];
+  assign count_next = count_current == '1 ? count_current : count_current + 1'b1;
+  assign deepen = depth_current < noise_shift && count_next[depth_current+1'b1];
+  assign shallow = depth_current > noise_shift;
+
+  always_comb begin
+    if (deepen) acc_base = acc_current << 1;
+    else if (shallow) acc_base = acc_current >> 1;
+    else acc_base = acc_current;
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int c = 0; c < CARRIERS; c++) noise_acc[c] <= '0;
+      for (int c = 0; c < CARRIERS; c++) begin
+        noise_acc[c]   <= '0;
+        noise_depth[c] <= '0;
+        noise_count[c] <= '0;
+      end
     end else if (power_valid) begin
-      noise_acc[power_carrier] <= noise_acc[power_carrier]
-          + NOISE_ACC_W'(power_scaled)
-          - (noise_acc[power_carrier] >> NOISE_LEAK);
+      noise_acc[power_carrier] <= acc_base + NOISE_ACC_W'(power_scaled)
+          - (acc_current >> depth_current);
+      noise_count[power_carrier] <= count_next;
+      if (deepen) noise_depth[power_carrier] <= depth_current + 1'b1;
+      else if (shallow) noise_depth[power_carrier] <= depth_current - 1'b1;
     end
   end
 
   for (genvar c = 0; c < CARRIERS; c++) begin : g_noise
-    assign noise_floor[c] = noise_acc[c][NOISE_ACC_W-1:NOISE_LEAK];
+    assign noise_floor[c] = METRIC_W'(noise_acc[c] >> noise_depth[c]);
   end
 
   // ==========================================================================

@@ -210,9 +210,10 @@ module tb_ingress;
   // Stimulus
   // ==========================================================================
 
-  int   valid_percent;
-  logic noise_only;
-  logic drop_only = 1'b0;
+  int              valid_percent;
+  logic            noise_only;
+  logic            drop_only = 1'b0;
+  logic [IQ_W-1:0] noise_sample;
 
   // AXI4-Stream source: data held until accepted
   always @(posedge clk) begin
@@ -222,7 +223,7 @@ module tb_ingress;
           noise_only ? CARRIER_W'(NOISE_CARRIER) : CARRIER_W'($urandom_range(
           0, 15
       ));
-      s_axis_tdata <= noise_only ? {12'sd300, -12'sd400} : IQ_W'($urandom);
+      s_axis_tdata <= noise_only ? noise_sample : IQ_W'($urandom);
     end
   end
 
@@ -270,14 +271,28 @@ module tb_ingress;
     repeat (clocks) @(posedge clk);
   endtask
 
+  // About the given number of samples on the noise carrier, one or two more
+  task automatic send_noise(input logic [IQ_W-1:0] sample, input int samples);
+    int target;
+    target        = accepted[NOISE_CARRIER] + samples;
+    noise_sample  = sample;
+    noise_only    = 1'b1;
+    valid_percent = 100;
+    while (accepted[NOISE_CARRIER] < target - 1) @(posedge clk);
+    quiet(4);
+  endtask
+
   initial begin
     int expected_floor;
+    int step_floor;
     errors              = 0;
     flushes             = 0;
     clock_count         = 0;
     ctrl                = '0;
     ctrl.carrier_enable = ~(16'd1 << DISABLED_CARRIER);
     ctrl.stall_timeout  = 16'(STALL_TIMEOUT);
+    ctrl.noise_shift    = 8'd8;
+    noise_sample        = {12'sd300, -12'sd400};
     sweep_done          = 1'b0;
     slot_count          = 32'd7;
     slot_last           = 32'd7;
@@ -367,7 +382,7 @@ module tb_ingress;
     expected_floor     = (300 * 300 + 400 * 400) >> 8;
     noise_only         = 1'b1;
     valid_percent      = 100;
-    repeat (2000) @(posedge clk);
+    repeat (4000) @(posedge clk);
     quiet(4);
     if (int'(noise_floor[NOISE_CARRIER]) < expected_floor * 98 / 100
         || int'(noise_floor[NOISE_CARRIER]) > expected_floor) begin
@@ -383,6 +398,29 @@ module tb_ingress;
     quiet(4);
     window_open[NOISE_CARRIER] = 1'b0;
     if (int'(noise_floor[NOISE_CARRIER]) != expected_floor) fail("noise floor moved in a window");
+
+    // A step of the idle power moves the floor by 1 - (1 - 2^-8)^256 of the
+    // step in 256 samples at a NOISE shift of 8
+    step_floor     = ((600 * 600 + 800 * 800) >> 8) - expected_floor;
+    expected_floor = expected_floor + step_floor * 633 / 1000;
+    send_noise({12'sd800, -12'sd600}, 256);
+    if (int'(noise_floor[NOISE_CARRIER]) < expected_floor - 40
+        || int'(noise_floor[NOISE_CARRIER]) > expected_floor + 40) begin
+      fail($sformatf(
+           "noise floor %0d after a step, expected %0d", noise_floor[NOISE_CARRIER], expected_floor
+           ));
+    end
+
+    // A shift of 2 settles within 40 samples
+    ctrl.noise_shift = 8'd2;
+    expected_floor   = (300 * 300 + 400 * 400) >> 8;
+    send_noise({12'sd300, -12'sd400}, 40);
+    if (int'(noise_floor[NOISE_CARRIER]) < expected_floor * 99 / 100
+        || int'(noise_floor[NOISE_CARRIER]) > expected_floor) begin
+      fail($sformatf(
+           "noise floor %0d at shift 2, expected %0d", noise_floor[NOISE_CARRIER], expected_floor));
+    end
+    ctrl.noise_shift = 8'd8;
     check_state("final");
 
     // The drop counter holds at its top value
