@@ -14,10 +14,11 @@ module tb_top_decoder_faults;
   localparam int GROUPS = RBD_CFG_DEFAULT.LANE_GROUPS;
   localparam int APP_BANKS = 2;
 
-  // Terminals of the case file
+  // Terminals of the case file. Each fault's job is alone in the decoder.
   localparam int CALIBRATION_TERMINAL = 1;
   localparam int APP_TERMINAL = 2;
   localparam int CHECK_TERMINAL = 5;
+  localparam int PAIR_TERMINAL = 4;
   localparam int LOAD_KILL_FIRST = 8;
   localparam int LOAD_KILL_LAST = 11;
   localparam int OUTPUT_KILL_FIRST = 12;
@@ -125,28 +126,31 @@ module tb_top_decoder_faults;
   // A fault is armed at its job's dispatch and placed in the word that the
   // job's first APP or check message read of its lane group will fetch. The
   // word is changed on the falling edge, after the read address has settled
-  // and before the RAM samples it.
-  typedef enum int {
-    FAULT_APP   = 0,
-    FAULT_CHECK = 1
-  } fault_e;
+  // and before the RAM samples it. The third fault hits the second lane
+  // group of a job that takes a pair.
+  localparam int NUM_FAULTS = 3;
+  localparam int FAULT_APP = 0;
+  localparam int FAULT_CHECK = 1;
+  localparam int FAULT_PAIR = 2;
+  localparam bit FAULT_IN_APP[NUM_FAULTS] = '{1'b1, 1'b0, 1'b1};
+  localparam int FAULT_GROUP_STEP[NUM_FAULTS] = '{0, 0, 1};
 
-  string  fault_name  [2] = '{"APP", "check message"};
-  int     fault_index [2] = '{-1, -1};
-  bit     fault_armed [2] = '{1'b0, 1'b0};
-  bit     fault_placed[2] = '{1'b0, 1'b0};
-  int     fault_group [2];
-  int     fault_address[2];
-  longint fault_clock [2];
+  string  fault_name   [NUM_FAULTS] = '{"APP", "check message", "second group APP"};
+  int     fault_index  [NUM_FAULTS] = '{-1, -1, -1};
+  bit     fault_armed  [NUM_FAULTS] = '{1'b0, 1'b0, 1'b0};
+  bit     fault_placed [NUM_FAULTS] = '{1'b0, 1'b0, 1'b0};
+  int     fault_group  [NUM_FAULTS];
+  int     fault_address[NUM_FAULTS];
+  longint fault_clock  [NUM_FAULTS];
 
   always @(posedge env.clk) begin
     int index;
     if (env.rst_n && env.dut.dispatch_valid && env.dut.dispatch_ready) begin
       index = index_from_tag(env.dut.dispatch.job.tag);
-      for (int fault = 0; fault < 2; fault++) begin
+      for (int fault = 0; fault < NUM_FAULTS; fault++) begin
         if (index >= 0 && index == fault_index[fault] && !fault_placed[fault]) begin
           fault_armed[fault] = 1'b1;
-          fault_group[fault] = int'(env.dut.dispatch.group);
+          fault_group[fault] = int'(env.dut.dispatch.group) + FAULT_GROUP_STEP[fault];
         end
       end
     end
@@ -155,25 +159,33 @@ module tb_top_decoder_faults;
   for (genvar g = 0; g < GROUPS; g++) begin : g_fault_group
     for (genvar b = 0; b < APP_BANKS; b++) begin : g_fault_bank
       always @(negedge env.clk) begin
-        if (fault_armed[FAULT_APP] && fault_group[FAULT_APP] == g &&
-            env.dut.u_ldpc_decoder.g_group[g].u_group.g_app[b].u_ram.rd_en) begin
-          fault_address[FAULT_APP] = int'(env.dut.u_ldpc_decoder.g_group[g].u_group.g_app[b].u_ram.rd_addr);
-          env.dut.u_ldpc_decoder.g_group[g].u_group.g_app[b].u_ram.g_flops.memory[fault_address[FAULT_APP]][1:0] ^= 2'b11;
-          fault_armed[FAULT_APP]  = 1'b0;
-          fault_placed[FAULT_APP] = 1'b1;
-          fault_clock[FAULT_APP]  = env.clock;
+        int address;
+        for (int fault = 0; fault < NUM_FAULTS; fault++) begin
+          if (FAULT_IN_APP[fault] && fault_armed[fault] && fault_group[fault] == g &&
+              env.dut.u_ldpc_decoder.g_group[g].u_group.g_app[b].u_ram.rd_en) begin
+            address = int'(env.dut.u_ldpc_decoder.g_group[g].u_group.g_app[b].u_ram.rd_addr);
+            env.dut.u_ldpc_decoder.g_group[g].u_group.g_app[b].u_ram.g_flops.memory[address][1:0] ^= 2'b11;
+            fault_address[fault] = address;
+            fault_armed[fault]   = 1'b0;
+            fault_placed[fault]  = 1'b1;
+            fault_clock[fault]   = env.clock;
+          end
         end
       end
     end
 
     always @(negedge env.clk) begin
-      if (fault_armed[FAULT_CHECK] && fault_group[FAULT_CHECK] == g &&
-          env.dut.u_ldpc_decoder.g_group[g].u_group.u_check_ram.rd_en) begin
-        fault_address[FAULT_CHECK] = int'(env.dut.u_ldpc_decoder.g_group[g].u_group.u_check_ram.rd_addr);
-        env.dut.u_ldpc_decoder.g_group[g].u_group.u_check_ram.g_flops.memory[fault_address[FAULT_CHECK]][1:0] ^= 2'b11;
-        fault_armed[FAULT_CHECK]  = 1'b0;
-        fault_placed[FAULT_CHECK] = 1'b1;
-        fault_clock[FAULT_CHECK]  = env.clock;
+      int address;
+      for (int fault = 0; fault < NUM_FAULTS; fault++) begin
+        if (!FAULT_IN_APP[fault] && fault_armed[fault] && fault_group[fault] == g &&
+            env.dut.u_ldpc_decoder.g_group[g].u_group.u_check_ram.rd_en) begin
+          address = int'(env.dut.u_ldpc_decoder.g_group[g].u_group.u_check_ram.rd_addr);
+          env.dut.u_ldpc_decoder.g_group[g].u_group.u_check_ram.g_flops.memory[address][1:0] ^= 2'b11;
+          fault_address[fault] = address;
+          fault_armed[fault]   = 1'b0;
+          fault_placed[fault]  = 1'b1;
+          fault_clock[fault]   = env.clock;
+        end
       end
     end
   end
@@ -182,8 +194,36 @@ module tb_top_decoder_faults;
   // Error log
   // ==========================================================================
 
+  // Decoder events as they leave the decoder, to tell its tag from the log's
+  localparam int DECODER_MEMORY_PORT = 4;
+
+  always @(posedge env.clk) begin
+    if (env.rst_n && env.dut.mem_event_valid[DECODER_MEMORY_PORT] &&
+        env.dut.mem_event_ready[DECODER_MEMORY_PORT])
+      $display("decoder memory event: uncorrectable %0d, address %0d, context %0d, generation %0d",
+               env.dut.mem_event[DECODER_MEMORY_PORT].uncorrectable,
+               env.dut.mem_event[DECODER_MEMORY_PORT].address,
+               env.dut.mem_event[DECODER_MEMORY_PORT].tag.ctx,
+               env.dut.mem_event[DECODER_MEMORY_PORT].tag.gen);
+  end
+
+  task automatic print_log();
+    logic [31:0] count;
+    logic [31:0] word0;
+    logic [31:0] word1;
+    env.read_register(REG_ERRLOG_COUNT, count);
+    for (int n = 0; n < int'(count[ERRLOG_HELD_LSB+:5]); n++) begin
+      env.read_register(REG_ERRLOG_BASE + 16'(8 * n), word0);
+      env.read_register(REG_ERRLOG_BASE + 16'(8 * n + 4), word1);
+      $display("error log %0d: memory %0d, uncorrectable %0d, address %0d, syndrome %h, context %0d, generation %0d",
+               n, word0[ELW0_MEM_LSB+:3], word0[ELW0_UNCORR_BIT], word0[ELW0_ADDRESS_LSB+:16],
+               word0[ELW0_SYNDROME_LSB+:8], word1[ELW1_CTX_LSB+:CTX_W], word1[ELW1_GEN_LSB+:GEN_W]);
+    end
+  endtask
+
   // Whether a held entry is an uncorrectable decoder error of the context
-  task automatic find_decoder_log(int context_number, output bit found);
+  // instance
+  task automatic find_decoder_log(int context_number, int generation, output bit found);
     logic [31:0] count;
     logic [31:0] word0;
     logic [31:0] word1;
@@ -193,7 +233,8 @@ module tb_top_decoder_faults;
       env.read_register(REG_ERRLOG_BASE + 16'(8 * n), word0);
       env.read_register(REG_ERRLOG_BASE + 16'(8 * n + 4), word1);
       if (word0[ELW0_MEM_LSB+:3] == MEM_DECODER && word0[ELW0_UNCORR_BIT] &&
-          int'(word1[ELW1_CTX_LSB+:CTX_W]) == context_number)
+          int'(word1[ELW1_CTX_LSB+:CTX_W]) == context_number &&
+          int'(word1[ELW1_GEN_LSB+:GEN_W]) == generation)
         found = 1'b1;
     end
   endtask
@@ -267,6 +308,7 @@ module tb_top_decoder_faults;
     use_plan_slots();
     fault_index[FAULT_APP]   = index_of(APP_TERMINAL);
     fault_index[FAULT_CHECK] = index_of(CHECK_TERMINAL);
+    fault_index[FAULT_PAIR]  = index_of(PAIR_TERMINAL);
 
     // Calibration burst at the reset bound
     index = index_of(CALIBRATION_TERMINAL);
@@ -299,7 +341,7 @@ module tb_top_decoder_faults;
     print_outcomes();
 
     // Faults placed and read
-    for (int fault = 0; fault < 2; fault++) begin
+    for (int fault = 0; fault < NUM_FAULTS; fault++) begin
       if (!fault_placed[fault]) begin
         env.sb.error($sformatf("%s fault never met a read", fault_name[fault]));
       end else begin
@@ -312,7 +354,7 @@ module tb_top_decoder_faults;
     // Outcomes
     foreach (env.sb.expected[i]) begin
       terminal = env.sb.expected[i].terminal;
-      if (terminal == APP_TERMINAL || terminal == CHECK_TERMINAL) begin
+      if (terminal == APP_TERMINAL || terminal == CHECK_TERMINAL || terminal == PAIR_TERMINAL) begin
         env.sb.expect_outcome(i, OUT_MEM_ERROR, int'(RSN_DECODER_ECC));
       end else if (terminal >= LOAD_KILL_FIRST && terminal <= OUTPUT_KILL_LAST) begin
         if (killed_in_load(i) || killed_in_output(i)) begin
@@ -342,11 +384,15 @@ module tb_top_decoder_faults;
     // Error log and counters
     env.read_register(REG_UNCORRECTED, uncorrected);
     $display("UNCORRECTED %0d", uncorrected);
-    if (uncorrected < 32'd2) env.sb.error("fewer uncorrectable errors than faults placed");
-    find_decoder_log(context_of[fault_index[FAULT_APP]], found);
-    if (!found) env.sb.error("no uncorrectable decoder error of the APP fault's context in the log");
-    find_decoder_log(context_of[fault_index[FAULT_CHECK]], found);
-    if (!found) env.sb.error("no uncorrectable decoder error of the check fault's context in the log");
+    if (uncorrected < 32'(NUM_FAULTS)) env.sb.error("fewer uncorrectable errors than faults placed");
+    print_log();
+    for (int fault = 0; fault < NUM_FAULTS; fault++) begin
+      $display("%s fault: terminal %0d, context %0d, generation %0d", fault_name[fault],
+               env.sb.expected[fault_index[fault]].terminal, context_of[fault_index[fault]],
+               generation_of[fault_index[fault]]);
+      find_decoder_log(context_of[fault_index[fault]], generation_of[fault_index[fault]], found);
+      if (!found) env.sb.error($sformatf("no decoder error of the %s fault's context in the log", fault_name[fault]));
+    end
 
     // Every context committed and every region released
     $display("contexts started %0d, committed %0d, still open %0d, regions held %0d", starts,
