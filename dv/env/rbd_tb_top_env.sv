@@ -149,6 +149,8 @@ module rbd_tb_top_env
   // Stage probe
   // ==========================================================================
 
+  // The probe reads rbd_top's internal streams by name, so a rename there
+  // breaks every top-level build until it is followed here.
   rbd_tb_probe probe (
       .clk            (clk),
       .rst_n          (rst_n),
