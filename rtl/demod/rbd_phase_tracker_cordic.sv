@@ -98,6 +98,17 @@ module rbd_phase_tracker_cordic
     else p_valid <= rot_out_valid;
   end
 
+  // The slope saturates instead of wrapping, because a wrapped slope turns
+  // the segment's phase ramp the wrong way
+  localparam logic signed [2*UNWRAP_W-1:0] SLOPE_MAX = (2 * UNWRAP_W)'((1 <<< (SLOPE_W - 1)) - 1);
+
+  logic signed [   RECIP_W:0] p_inverse;
+  logic signed [2*UNWRAP_W-1:0] p_slope_full;
+
+  assign p_inverse = signed'({1'b0, SPAN_INVERSE[rot_side.span]});
+  assign p_slope_full = (2 * UNWRAP_W)'(rot_side.s_new - rot_side.state.s_prev) *
+      (2 * UNWRAP_W)'(p_inverse);
+
   always_ff @(posedge clk) begin
     p_side       <= rot_side;
     p_side.rot_x <= p_acc_x;
@@ -107,8 +118,9 @@ module rbd_phase_tracker_cordic
       run_acc_y <= p_acc_y;
     end
     if (rot_side.job == JOB_SETUP) begin
-      p_side.state.slope <= SLOPE_W'(((2 * UNWRAP_W)'(rot_side.s_new - rot_side.state.s_prev) *
-          (2 * UNWRAP_W)'($signed({1'b0, SPAN_INVERSE[rot_side.span]}))));
+      if (p_slope_full > SLOPE_MAX) p_side.state.slope <= SLOPE_W'(SLOPE_MAX);
+      else if (p_slope_full < -SLOPE_MAX) p_side.state.slope <= SLOPE_W'(-SLOPE_MAX);
+      else p_side.state.slope <= SLOPE_W'(p_slope_full);
     end
   end
 

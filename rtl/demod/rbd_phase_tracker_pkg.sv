@@ -17,7 +17,9 @@ package rbd_phase_tracker_pkg;
   localparam int UNWRAP_W = PHASE_W + 4;  // turns, Q4.16
   localparam int PREFIX_W = UNWRAP_W + BLOCK_W;
   localparam int ACC_W = SAMPLE_W + 8;
-  localparam int SLOPE_W = UNWRAP_W + 2;
+  // Interpolation slope in 2^-32 turns per half symbol. It holds a step of
+  // two turns across a full segment and 67 degrees across the shortest one.
+  localparam int SLOPE_W = UNWRAP_W + 8;
   localparam int RECIP_W = 17;
   localparam int HALF_POS_W = POS_W + 2;
   localparam int LOOKAHEAD = 4;
