@@ -239,23 +239,36 @@ module rbd_sample_ring
   // Error events
   // ==========================================================================
 
+  rbd_mem_event_t                             event_next;
   rbd_mem_event_t                             event_in;
   logic                                       event_push;
   logic                                       event_ready;
   logic           [$clog2(EVENT_DEPTH+1)-1:0] event_level;
 
-  // Reads wait while the queue could not take the event of the read in
-  // flight and their own, so no event is lost
-  assign event_room = event_level <= ($clog2(EVENT_DEPTH + 1))'(unsigned'(EVENT_DEPTH - 2));
-  assign event_push = ram_valid && ram_held && (single_error || double_error);
+  // Reads wait while the queue could not take the events of the read and the
+  // event register in flight and their own, so no event is lost
+  assign event_room = event_level <= ($clog2(EVENT_DEPTH + 1))'(unsigned'(EVENT_DEPTH - 3));
 
   always_comb begin
-    event_in               = '0;
-    event_in.mem           = MEM_RING;
-    event_in.uncorrectable = double_error;
-    event_in.address       = 16'(ram_addr);
-    event_in.syndrome      = syndrome;
-    event_in.tag           = ram_tag;
+    event_next               = '0;
+    event_next.mem           = MEM_RING;
+    event_next.uncorrectable = double_error;
+    event_next.address       = 16'(ram_addr);
+    event_next.syndrome      = syndrome;
+    event_next.tag           = ram_tag;
+  end
+
+  // Events are registered before the queue to keep the decoder off its input
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      event_push <= 1'b0;
+    end else begin
+      event_push <= ram_valid && ram_held && (single_error || double_error);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    event_in <= event_next;
   end
 
   rbd_fifo #(
