@@ -212,6 +212,40 @@ module tb_top_mem_errors;
   // Error log
   // ==========================================================================
 
+  // Uncorrectable symbol and LLR events as they leave their memories, by
+  // the context instance they name. The scrubber's own events name none.
+  localparam int SYMBOL_MEMORY_PORT = 2;
+  localparam int LLR_MEMORY_PORT = 3;
+
+  int symbol_event_tags[int];
+  int llr_event_tags[int];
+  int tag_of[int];
+
+  always @(posedge env.clk) begin
+    if (env.rst_n) begin
+      if (env.dut.ctx_start_valid)
+        tag_of[env.sb.find(int'(env.dut.ctx_start.desc.terminal))] = int'(env.dut.ctx_start.tag);
+      if (env.dut.mem_event_valid[SYMBOL_MEMORY_PORT] && env.dut.mem_event_ready[SYMBOL_MEMORY_PORT] &&
+          env.dut.mem_event[SYMBOL_MEMORY_PORT].uncorrectable)
+        symbol_event_tags[int'(env.dut.mem_event[SYMBOL_MEMORY_PORT].tag)]++;
+      if (env.dut.mem_event_valid[LLR_MEMORY_PORT] && env.dut.mem_event_ready[LLR_MEMORY_PORT] &&
+          env.dut.mem_event[LLR_MEMORY_PORT].uncorrectable)
+        llr_event_tags[int'(env.dut.mem_event[LLR_MEMORY_PORT].tag)]++;
+    end
+  end
+
+  // At least one uncorrectable event must name the burst that owns the bad
+  // words
+  function automatic void check_event_tags(string memory, int terminal, int tags[int]);
+    int index = index_of(terminal);
+    foreach (tags[tag]) begin
+      $display("%s events naming context %0d generation %0d: %0d", memory, tag >> GEN_W,
+               tag % (1 << GEN_W), tags[tag]);
+    end
+    if (!tag_of.exists(index) || !tags.exists(tag_of[index]))
+      env.sb.error($sformatf("no uncorrectable %s event names terminal %0d", memory, terminal));
+  endfunction
+
   // Whether a held log entry names the memory with the given kind of error
   task automatic find_log(rbd_mem_e memory, bit uncorrectable, output bit found);
     logic [31:0] count;
@@ -293,6 +327,8 @@ module tb_top_mem_errors;
     if (!found) env.sb.error("no corrected plan error in the log");
     find_log(MEM_PLAN, 1'b1, found);
     if (!found) env.sb.error("no uncorrectable plan error in the log");
+    check_event_tags("symbol buffer", SYMBOL_TERMINAL, symbol_event_tags);
+    check_event_tags("LLR pool", LLR_TERMINAL, llr_event_tags);
 
     check_statistics(CARRIERS);
     report_latency();
