@@ -619,6 +619,22 @@ module rbd_ldpc_decoder
 
   assign held_take = |held_valid && (!mem_event_valid || mem_event_ready);
 
+  // An output read is charged to the job on the output, any other read to
+  // the job that the group decodes
+  localparam logic [15:0] EVENT_OUTPUT = 16'd3;
+
+  rbd_tag_t [GROUPS-1:0] event_tag;
+
+  always_comb begin
+    for (int group = 0; group < GROUPS; group++) begin
+      if (event_data[group].address == EVENT_OUTPUT) begin
+        event_tag[group] = records[output_record].dispatch.job.tag;
+      end else begin
+        event_tag[group] = records[run_record[place[group].leader]].dispatch.job.tag;
+      end
+    end
+  end
+
   rbd_rr_arbiter #(
       .N(GROUPS)
   ) u_event_pick (
@@ -648,6 +664,7 @@ module rbd_ldpc_decoder
           held_valid[group]              <= 1'b1;
           held_event[group]              <= event_data[group];
           held_event[group].address[3:2] <= 2'(unsigned'(group));
+          held_event[group].tag          <= event_tag[group];
         end
       end
     end

@@ -171,6 +171,7 @@ module tb_ldpc_decoder;
   bit           decoder_ecc      [MAX_JOBS];
   bit           output_ecc       [MAX_JOBS];
   bit           ecc_injected;
+  bit           ecc_job          [MAX_JOBS];
   bit           pair_injected;
   logic   [3:0] pair_event_groups;
   bit           metric_seen      [MAX_JOBS];
@@ -403,6 +404,11 @@ module tb_ldpc_decoder;
       if (!ecc_injected || mem_event.mem != MEM_DECODER || !mem_event.uncorrectable) begin
         fail("memory event without an injected error");
       end
+      // The event names the job whose memory read found the error
+      if (job_of(mem_event.tag) >= jobs || !ecc_job[job_of(mem_event.tag)]) begin
+        fail($sformatf("memory event with tag %0d:%0d, no error injected in that job",
+                       mem_event.tag.ctx, mem_event.tag.gen));
+      end
       if (pair_injected) pair_event_groups[mem_event.address[3:2]] = 1'b1;
     end
     if (rst_n && job_done_valid) begin
@@ -536,6 +542,7 @@ module tb_ldpc_decoder;
                job_of(dut.records[dut.run_record[1]].dispatch.job.tag) != job);
         column       = int'(dut.g_group[1].u_group.bundle.read.column);
         ecc_injected = 1'b1;
+        ecc_job[job] = 1'b1;
         if (dut.place[1].slot == 1'b0) begin
           dut.g_group[1].u_group.g_app[0].u_ram.g_flops.memory[column][1:0] ^= 2'b11;
         end else begin
@@ -562,6 +569,7 @@ module tb_ldpc_decoder;
                job_of(dut.records[dut.run_record[3]].dispatch.job.tag) != job);
         row          = int'(dut.g_group[3].u_group.bundle.read.row);
         ecc_injected = 1'b1;
+        ecc_job[job] = 1'b1;
         dut.g_group[3].u_group.u_check_ram.g_flops.memory[row][1:0] ^= 2'b11;
       end
     join_none
@@ -576,6 +584,7 @@ module tb_ldpc_decoder;
         while (!(dut.ctrl_done[2] &&
                  job_of(dut.records[dut.run_record[2]].dispatch.job.tag) == job));
         ecc_injected = 1'b1;
+        ecc_job[job] = 1'b1;
         if (dut.place[2].slot == 1'b0) begin
           dut.g_group[2].u_group.g_app[0].u_ram.g_flops.memory[0][1:0] ^= 2'b11;
         end else begin
@@ -611,6 +620,7 @@ module tb_ldpc_decoder;
                job_of(dut.records[dut.run_record[2]].dispatch.job.tag) != job);
         column            = int'(dut.g_group[2].u_group.bundle.read.column);
         ecc_injected      = 1'b1;
+        ecc_job[job]      = 1'b1;
         pair_injected     = 1'b1;
         pair_event_groups = '0;
         if (dut.place[2].slot == 1'b0) begin
