@@ -388,12 +388,26 @@ module rbd_timing
     return sample_t'(rounded);
   endfunction
 
-  logic    z_valid;
-  side_t   z_side;
-  sample_t z_on_i;
-  sample_t z_on_q;
-  sample_t z_mid_i;
-  sample_t z_mid_q;
+  logic    [15:0] p_gain;
+  logic    [ 4:0] p_shift;
+  logic    [15:0] y_gain;
+  logic    [ 4:0] y_shift;
+  logic           z_valid;
+  side_t          z_side;
+  sample_t        z_on_i;
+  sample_t        z_on_q;
+  sample_t        z_mid_i;
+  sample_t        z_mid_q;
+
+  // The gain is read as the job enters the two Farrow stages and travels with
+  // it, which keeps the context lookup off the multiplier. A context's gain is
+  // written before its first job can issue.
+  always_ff @(posedge clk) begin
+    p_gain  <= ctx_gain[f_side.tag.ctx];
+    p_shift <= ctx_shift[f_side.tag.ctx];
+    y_gain  <= p_gain;
+    y_shift <= p_shift;
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) z_valid <= 1'b0;
@@ -401,15 +415,11 @@ module rbd_timing
   end
 
   always_ff @(posedge clk) begin
-    logic [15:0] gain;
-    logic [ 4:0] shift;
-    gain  = ctx_gain[y_side.tag.ctx];
-    shift = ctx_shift[y_side.tag.ctx];
     z_side  <= y_side;
-    z_on_i  <= scale(y_six[0], gain, shift);
-    z_on_q  <= scale(y_six[1], gain, shift);
-    z_mid_i <= scale(y_six[2], gain, shift);
-    z_mid_q <= scale(y_six[3], gain, shift);
+    z_on_i  <= scale(y_six[0], y_gain, y_shift);
+    z_on_q  <= scale(y_six[1], y_gain, y_shift);
+    z_mid_i <= scale(y_six[2], y_gain, y_shift);
+    z_mid_q <= scale(y_six[3], y_gain, y_shift);
   end
 
   // Symbols to the buffer region
