@@ -586,74 +586,26 @@ module rbd_ldpc_group
   assign any_single   = (decode_check && |decode_single) || (check_read1 && |check_single) ||
       (output_check && |output_single);
 
-  // The lowest flagged word or lane of each memory is found by a balanced
-  // tree, because a priority chain over 40 lanes does not fit behind a read
-  typedef struct packed {
-    logic                  hit;
-    logic [SYNDROME_W-1:0] syndrome;
-  } flagged_t;
-
-  localparam int WORD_TREE = 2 ** $clog2(WORDS);
-  localparam int LANE_TREE = 2 ** $clog2(GROUP_LANES);
-
-  function automatic flagged_t first_word(input flagged_t [WORD_TREE-1:0] entries);
-    for (int width = WORD_TREE / 2; width > 0; width /= 2) begin
-      for (int index = 0; index < width; index++) begin
-        entries[index] = entries[2*index].hit ? entries[2*index] : entries[2*index+1];
-      end
-    end
-    return entries[0];
-  endfunction
-
-  function automatic flagged_t first_lane(input flagged_t [LANE_TREE-1:0] entries);
-    for (int width = LANE_TREE / 2; width > 0; width /= 2) begin
-      for (int index = 0; index < width; index++) begin
-        entries[index] = entries[2*index].hit ? entries[2*index] : entries[2*index+1];
-      end
-    end
-    return entries[0];
-  endfunction
-
-  flagged_t [WORD_TREE-1:0] app_flags;
-  flagged_t [LANE_TREE-1:0] check_flags;
-  flagged_t [WORD_TREE-1:0] output_flags;
-  flagged_t                 app_first;
-  flagged_t                 check_first;
-  flagged_t                 output_first;
-
-  always_comb begin
-    app_flags    = '0;
-    check_flags  = '0;
-    output_flags = '0;
-    for (int word = 0; word < WORDS; word++) begin
-      app_flags[word].hit         = decode_single[word] || decode_double[word];
-      app_flags[word].syndrome    = SYNDROME_W'(decode_syndrome[word]);
-      output_flags[word].hit      = output_single[word] || output_double[word];
-      output_flags[word].syndrome = SYNDROME_W'(output_syndrome[word]);
-    end
-    for (int lane = 0; lane < GROUP_LANES; lane++) begin
-      check_flags[lane].hit      = check_single[lane] || check_double[lane];
-      check_flags[lane].syndrome = SYNDROME_W'(check_syndrome[lane]);
-    end
-  end
-
-  assign app_first    = first_word(app_flags);
-  assign check_first  = first_lane(check_flags);
-  assign output_first = first_word(output_flags);
-
-  // APP reads first, then check messages, then output reads
   always_comb begin
     event_address  = '0;
     event_syndrome = '0;
-    if (decode_check && app_first.hit) begin
-      event_address  = EVENT_APP;
-      event_syndrome = app_first.syndrome;
-    end else if (check_read1 && check_first.hit) begin
-      event_address  = EVENT_CHECK;
-      event_syndrome = check_first.syndrome;
-    end else if (output_check && output_first.hit) begin
-      event_address  = EVENT_OUTPUT;
-      event_syndrome = output_first.syndrome;
+    for (int word = WORDS - 1; word >= 0; word--) begin
+      if (output_check && (output_single[word] || output_double[word])) begin
+        event_address  = EVENT_OUTPUT;
+        event_syndrome = SYNDROME_W'(output_syndrome[word]);
+      end
+    end
+    for (int lane = GROUP_LANES - 1; lane >= 0; lane--) begin
+      if (check_read1 && (check_single[lane] || check_double[lane])) begin
+        event_address  = EVENT_CHECK;
+        event_syndrome = SYNDROME_W'(check_syndrome[lane]);
+      end
+    end
+    for (int word = WORDS - 1; word >= 0; word--) begin
+      if (decode_check && (decode_single[word] || decode_double[word])) begin
+        event_address  = EVENT_APP;
+        event_syndrome = SYNDROME_W'(decode_syndrome[word]);
+      end
     end
   end
 
