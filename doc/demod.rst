@@ -267,7 +267,9 @@ demapper sums C = sqrt(2) sum Re(y s*) and E = sum abs(y)^2. The estimates are A
 noise power (2NE - C^2) / (2N^2) and Es/N0 = C^2 / (2NE - C^2), formed with two reciprocals at the
 first data symbol. Data symbols are scaled to the unit constellation, and each LLR is the
 difference of the smallest squared distances to the points with the bit at 1 and at 0, times
-Es/N0. The LLR unit is 1/4, so an LLR of 4 is one nat, and values saturate at +-31. Entries above
+Es/N0. The LLR unit is 1/2, so an LLR of 2 is one nat, and values saturate at +-31. A finer unit
+saturates most LLRs above 10 dB, and a wrong-sign LLR at the limit on a degree-1 parity column
+then outweighs the largest message of its one check, so the codeword cannot converge. Entries above
 qm are zero.
 
 The 16APSK radii come from ``desc.ring_ratio`` through a 256-entry table built at elaboration. The

@@ -380,8 +380,12 @@ module rbd_demapper
             ),
             32 + int'(corr_shift) + int'(corr_lead) - (MANT_W - 1) - int'(gain_lead)
         );
+        // One shift more than the unit gain gives two LSB per nat. At four,
+        // most LLRs above 10 dB saturate, and a wrong-sign channel LLR at the
+        // limit on a degree-1 parity column outweighs what its one check can
+        // return, so the codeword never converges
         {fin_state.scale_mant, fin_state.scale_shift} <= clamp_gain(
-            scale_full, 24 + int'(noise_shift) + int'(noise_lead) - (MANT_W - 1) - int'(signal_lead)
+            scale_full, 25 + int'(noise_shift) + int'(noise_lead) - (MANT_W - 1) - int'(signal_lead)
         );
       end
       FIN_REPORT, FIN_DONE: ;

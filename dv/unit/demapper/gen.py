@@ -11,7 +11,7 @@ UNIQUE_WORD = 0x2707_8790_D841_9FFB_11FE_9868_2C47_F16F
 PREAMBLE = 64
 SYMBOL_RMS = 512
 LLR_MAX = 31
-LLR_STEP = 4  # LLR units per nat
+LLR_STEP = 2  # LLR units per nat
 SAMPLE_MAX = 2047
 
 # ============================================================================
