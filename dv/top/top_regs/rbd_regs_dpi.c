@@ -55,7 +55,7 @@ static const map_entry_t map[] = {
    RBD_ITER_SHARE_MASK, 0, RBD_ITER_SHARE_MASK},
   {"NORM",              RBD_REG_NORM,              0x028, ACCESS_RW,  6u,
    RBD_NORM_MASK, 0, 7},
-  {"LOOP",              RBD_REG_LOOP,              0x02C, ACCESS_RW,  0x94u,
+  {"LOOP",              RBD_REG_LOOP,              0x02C, ACCESS_RW,  0xF7u,
    RBD_LOOP_KP_MASK | RBD_LOOP_KI_MASK, 0, RBD_LOOP_KP_MASK | RBD_LOOP_KI_MASK},
   {"NOISE",             RBD_REG_NOISE,             0x030, ACCESS_RW,  8u,
    RBD_NOISE_MASK, 0, RBD_NOISE_MASK},
