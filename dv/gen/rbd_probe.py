@@ -28,7 +28,7 @@ MODEL_FIXED        = 0
 STAGE_TIMED        = 0
 STAGE_TRACKED      = 1
 ISI_SPAN           = 8
-LLR_PER_NAT        = 4.0
+LLR_PER_NAT        = 2.0
 MODEL_LLR_PER_NAT  = 2.0
 LLR_LIMIT          = 31
 LLR_BITS           = 6
@@ -468,8 +468,8 @@ def summary_line(result):
                  f"{model['tracker_phase'][0]:5.1f} worst {model['tracker_phase'][1]:5.1f} deg, "
                  f"{model['hard_errors']} symbol errors | LLR {mllr['sign_errors']}/{mllr['count']} wrong, "
                  f"({mllr['wrong_saturated']} beyond the design's limit), mean {mllr['mean_nats']:.2f} nats"
-                 f"\n    model decoder on model LLRs at 2 per nat: {decoded(model['decoded'])}; at the design's "
-                 f"4 per nat: {decoded(model['decoded_design_scale'])}")
+                 f"\n    model decoder on model LLRs at {MODEL_LLR_PER_NAT:g} per nat: {decoded(model['decoded'])}; "
+                 f"at the design's {LLR_PER_NAT:g} per nat: {decoded(model['decoded_design_scale'])}")
     return line
 
 
