@@ -139,3 +139,22 @@ The findings, their severity, their fix and their coverage are given in the foll
      - A burst's first write to a chunk writes zeros in the positions it does not cover without
        reading. Only chunks the burst has already written are read and merged.
      - Dematcher unit test with a double-bit error left in a free region.
+   * - D5
+     - The plan's LLR unit of 1/4 nat with saturation at ±31 saturates most channel LLRs above
+       10 dB. A wrong-sign LLR at the limit on a degree-1 parity column then outweighs the largest
+       message its one check can return, so the code block never reaches a zero syndrome although
+       its information bits are right.
+     - high
+     - The demapper sends two LSB per nat, as the fixed-point model does. The information and
+       parity LLRs keep the same saturation.
+     - Top-level tests top_r2_qpsk and top_mixed, which lost such bursts, and the accuracy sweeps
+       of make accuracy.
+   * - D6
+     - The SRAM macros take about 6.25 ns from clock to data out at the slow corner, which leaves
+       under 4 ns of the 10.4 ns cycle. A SECDED decode, an event queue or arithmetic on a macro
+       read in the clock it arrives does not fit.
+     - high
+     - A macro read is registered before any logic deeper than a few gates, and the latency of
+       every memory read path counts that register. The phase tracker and the symbol buffer do
+       not follow this yet, which the known issues list.
+     - make synth-units, worst register-to-register slack of each unit at the slow corner.
