@@ -499,6 +499,42 @@ def count_rows(entries, key):
     return [(x, table[x][0], table[x][1]) for x in sorted(table)]
 
 
+def interpolate_point(rows, target=TARGET_PER):
+    """Es/N0 at the target rate by straight-line interpolation of the log
+    rate between the lowest pair of neighbouring points that bracket it. A
+    point with no errors counts half an error, so that its logarithm stays
+    finite."""
+    rates = [(x, max(e, 0.5) / n) for x, e, n in sorted(rows)]
+    for (x0, r0), (x1, r1) in zip(rates, rates[1:]):
+        if r0 > target >= r1:
+            if r0 == r1:
+                return x0
+            return x0 + (x1 - x0) * math.log(r0 / target) / math.log(r0 / r1)
+    return float("nan")
+
+
+def interpolate_with_interval(rows, seed):
+    """Interpolated point and its 95% interval, by resampling the counts."""
+    point = interpolate_point(rows)
+    rng = np.random.default_rng(seed)
+    draws = []
+    for _ in range(BOOTSTRAP_DRAWS):
+        counts = rng.binomial([r[2] for r in rows], [max(r[1], 0.5) / r[2] for r in rows])
+        value = interpolate_point([(r[0], c, r[2]) for r, c in zip(rows, counts)])
+        if np.isfinite(value):
+            draws.append(value)
+    low, high = np.percentile(draws, [2.5, 97.5]) if draws else (float("nan"), float("nan"))
+    return point, float(low), float(high), len(draws)
+
+
+def rate_interval(errors, trials, confidence=0.95):
+    """Two-sided Clopper-Pearson interval of a rate."""
+    tail = (1 - confidence) / 2
+    low = float(beta.ppf(tail, errors, trials - errors + 1)) if errors else 0.0
+    high = float(beta.ppf(1 - tail, errors + 1, trials - errors)) if errors < trials else 1.0
+    return low, high
+
+
 def clopper_upper(hits, trials, confidence=0.95):
     """One-sided upper bound of a rate, Clopper-Pearson."""
     return float(beta.ppf(confidence, hits + 1, trials - hits)) if trials else float("nan")
@@ -518,8 +554,8 @@ def accuracy(args):
     """Model sweeps, top-level sweeps and detection runs, then the figures.
     The figures command reads back the finished rbd_top runs and runs none."""
     os.makedirs(args.out, exist_ok=True)
-    plan = load_cases(args.cases)
-    report = {"cases": args.cases, "modes": {}}
+    plan = load_cases(args.cases[0])
+    report = {"cases": args.cases[0], "modes": {}}
 
     # Double-precision and fixed-point model sweeps
     model_rows = {}
@@ -632,9 +668,17 @@ def print_report(report):
 
 
 def top_only(args):
-    """rbd_top runs of a case file, with error counts per carrier Es/N0."""
-    runs = run_cases(args.out, load_cases(args.cases)["top"], args.processes)
+    """rbd_top runs of case files, with error counts per carrier Es/N0, and
+    the pooled figures of each case. With --finished the runs are only read
+    back, and a run not finished is named and left out of the pool."""
+    cases = []
+    for path in args.cases:
+        cases += [case for case in load_cases(path)["top"] if case not in cases]
+    runs = run_cases(args.out, cases, args.processes, args.finished)
     for run in runs:
+        if run.get("missing"):
+            print(f"{run['folder']}: not finished")
+            continue
         rows = count_rows(run["entries"], "outcome")
         sent = [e for e in run["entries"] if e["present"]]
         empty = [e for e in run["entries"] if not e["present"]]
@@ -643,14 +687,53 @@ def top_only(args):
         print("  " + "  ".join(f"{x:+.2f} dB {e}/{n}" for x, e, n in rows))
         print(f"  missed {sum(e['outcome'] == OUT_NO_BURST for e in sent)} of {len(sent)}, false "
               f"{sum(e['outcome'] != OUT_NO_BURST for e in empty)} of {len(empty)}")
+    for case in cases:
+        print_pooled(case, [run for run in runs if run["passed"] and
+                            os.path.basename(run["folder"]).rsplit("_", 1)[0] == case["name"]])
     return 0 if all(run["passed"] for run in runs) else 1
+
+
+def print_pooled(case, runs):
+    """Counts of one case over its passed runs."""
+    entries = [e for run in runs for e in run["entries"]]
+    seeds = f"{case['seed']} to {case['seed'] + case.get('runs', 1) - 1}"
+    print(f"{case['name']}: {len(runs)} of {case.get('runs', 1)} runs passed, seeds {seeds}")
+    if case["kind"] == "detect":
+        sent = [e for e in entries if e["present"]]
+        empty = [e for e in entries if not e["present"]]
+        missed = sum(e["outcome"] == OUT_NO_BURST for e in sent)
+        false_hits = sum(e["outcome"] != OUT_NO_BURST for e in empty)
+        print(f"  missed {missed} of {len(sent)} (95% upper bound {100 * clopper_upper(missed, len(sent)):.3f}%), "
+              f"false {false_hits} of {len(empty)} (95% upper bound "
+              f"{100 * clopper_upper(false_hits, len(empty)):.3f}%)")
+        return
+
+    # Failures, both model twins on the same bursts, and repaired slips reported
+    rows = count_rows(entries, "outcome")
+    fixed = dict((x, e) for x, e, _ in count_rows(entries, "fixed"))
+    double = dict((x, e) for x, e, _ in count_rows(entries, "double"))
+    print("  Es/N0 dB  failed     rate    95% interval       fixed  double  slips  failed with slips")
+    for x, e, n in rows:
+        low, high = rate_interval(e, n)
+        point = [entry for entry in entries if entry["present"] and entry["esn0_db"] == x]
+        slipped = sum(entry["slips"] > 0 for entry in point)
+        failed_slipped = sum(entry["slips"] > 0 and entry["outcome"] != OUT_DECODED for entry in point)
+        print(f"  {x:+7.2f}  {e:5d}/{n:<5d} {100 * e / n:6.2f}%  {100 * low:5.2f}% to {100 * high:5.2f}%"
+              f"  {fixed[x]:5d}  {double[x]:5d}  {slipped:5d}  {failed_slipped:5d}")
+    if len(rows) < 2:
+        return
+    point, low, high, draws = interpolate_with_interval(rows, 4)
+    print(f"  1% point by interpolation {point:.2f} dB (95% interval {low:.2f} to {high:.2f} dB, "
+          f"{draws} of {BOOTSTRAP_DRAWS} draws bracket 1%)")
+    point, low, high, _ = fit_with_interval(rows, 3)
+    print(f"  1% point by logistic fit {point:.2f} dB (95% interval {low:.2f} to {high:.2f} dB)")
 
 
 def main(argv):
     parser = argparse.ArgumentParser(description="Long runs for the accuracy and load targets.")
     parser.add_argument("command", choices=("accuracy", "figures", "top", "model", "false", "case", "load"))
     parser.add_argument("out", help="build folder")
-    parser.add_argument("--cases", default="dv/tests/cases/accuracy.json")
+    parser.add_argument("--cases", nargs="+", default=["dv/tests/cases/accuracy.json"])
     parser.add_argument("--case", default="dv/tests/cases/accuracy_top.json")
     parser.add_argument("--mode", choices=sorted(MODES), default="qpsk13")
     parser.add_argument("--points", type=float, nargs="+", default=[-1.0, -0.5, 0.0, 0.5, 1.0])
@@ -659,6 +742,7 @@ def main(argv):
     parser.add_argument("--slots", type=int, default=4)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--processes", type=int, default=3)
+    parser.add_argument("--finished", action="store_true", help="read back finished runs only")
     args = parser.parse_args(argv)
 
     if args.command == "load":
