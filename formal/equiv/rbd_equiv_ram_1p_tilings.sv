@@ -39,6 +39,7 @@ module rbd_equiv_ram_1p_tilings #(
         .USE_MACROS(1'b1)
     ) ram (
         .clk  (clk),
+        .rst_n(1'b1),
         .en   (en[k]),
         .we   (we[k]),
         .addr (addr[RAM_ADDR_W-1:0]),

@@ -41,6 +41,7 @@ module rbd_equiv_ram_2p_tilings #(
         .USE_MACROS     (1'b1)
     ) ram (
         .clk    (clk),
+        .rst_n  (1'b1),
         .wr_en  (wr_en[k]),
         .wr_addr(wr_addr[RAM_ADDR_W-1:0]),
         .wr_data(wr_data[WIDTH-1:0]),

@@ -7,6 +7,7 @@ module rbd_sram_1p_cell #(
     parameter int WIDTH = 32
 ) (
     input  logic                     clk,
+    input  logic                     rst_n,
     input  logic                     en,
     input  logic                     we,
     input  logic [$clog2(DEPTH)-1:0] addr,
@@ -20,6 +21,7 @@ module rbd_sram_2p_cell #(
     parameter int WIDTH = 32
 ) (
     input  logic                     clk,
+    input  logic                     rst_n,
     input  logic                     wr_en,
     input  logic [$clog2(DEPTH)-1:0] wr_addr,
     input  logic [        WIDTH-1:0] wr_data,

@@ -13,6 +13,7 @@ module rbd_ram_1p #(
 `endif
 ) (
     input  logic                     clk,
+    input  logic                     rst_n,
     input  logic                     en,
     input  logic                     we,
     input  logic [$clog2(DEPTH)-1:0] addr,
@@ -122,6 +123,7 @@ module rbd_ram_1p #(
             .WIDTH(MACRO_WIDTH)
         ) tile (
             .clk  (clk),
+            .rst_n(rst_n),
             .en   (en && row == ROW_W'(unsigned'(r))),
             .we   (we),
             .addr (macro_addr),
@@ -161,18 +163,11 @@ module rbd_ram_1p #(
 `ifndef SYNTHESIS
   localparam int unsigned DEPTH_LIMIT = unsigned'(DEPTH);
 
-  // The wrapper has no reset, so the checks start after the first clock, by
-  // which time a reset held from time zero has cleared the caller's random
-  // start-up state. A defaulted rst_n port is not used because Verilator
-  // 5.052 lets the default override the connected signal's initial value.
-  /* verilator lint_off PROCASSINIT */
-  bit checks_on = 1'b0;
-  always @(posedge clk) checks_on <= 1'b1;
-  /* verilator lint_on PROCASSINIT */
-
-  assert property (@(posedge clk) disable iff (!checks_on) en |-> 32'(addr) < DEPTH_LIMIT);
-  assert property (@(posedge clk) disable iff (!checks_on) !$isunknown(en));
-  assert property (@(posedge clk) disable iff (!checks_on) en |-> !$isunknown({we, addr}));
+  // rst_n has no default, because Verilator 5.052 lets a port default
+  // override the initial value of the signal connected to it
+  assert property (@(posedge clk) disable iff (!rst_n) en |-> 32'(addr) < DEPTH_LIMIT);
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(en));
+  assert property (@(posedge clk) disable iff (!rst_n) en |-> !$isunknown({we, addr}));
 `endif
 
 endmodule

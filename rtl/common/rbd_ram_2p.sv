@@ -13,6 +13,7 @@ module rbd_ram_2p #(
 `endif
 ) (
     input  logic                     clk,
+    input  logic                     rst_n,
     input  logic                     wr_en,
     input  logic [$clog2(DEPTH)-1:0] wr_addr,
     input  logic [        WIDTH-1:0] wr_data,
@@ -152,6 +153,7 @@ module rbd_ram_2p #(
             .WIDTH(MACRO_WIDTH)
         ) tile (
             .clk    (clk),
+            .rst_n  (rst_n),
             .wr_en  (pending_write && write_row == ROW_W'(unsigned'(r))),
             .wr_addr(write_macro_addr),
             .wr_data(padded_data[c*MACRO_WIDTH+:MACRO_WIDTH]),
@@ -191,20 +193,13 @@ module rbd_ram_2p #(
 `ifndef SYNTHESIS
   localparam int unsigned DEPTH_LIMIT = unsigned'(DEPTH);
 
-  // The wrapper has no reset, so the checks start after the first clock, by
-  // which time a reset held from time zero has cleared the caller's random
-  // start-up state. A defaulted rst_n port is not used because Verilator
-  // 5.052 lets the default override the connected signal's initial value.
-  /* verilator lint_off PROCASSINIT */
-  bit checks_on = 1'b0;
-  always @(posedge clk) checks_on <= 1'b1;
-  /* verilator lint_on PROCASSINIT */
-
-  assert property (@(posedge clk) disable iff (!checks_on) wr_en |-> 32'(wr_addr) < DEPTH_LIMIT);
-  assert property (@(posedge clk) disable iff (!checks_on) rd_en |-> 32'(rd_addr) < DEPTH_LIMIT);
-  assert property (@(posedge clk) disable iff (!checks_on) !$isunknown({wr_en, rd_en}));
-  assert property (@(posedge clk) disable iff (!checks_on) wr_en |-> !$isunknown(wr_addr));
-  assert property (@(posedge clk) disable iff (!checks_on) rd_en |-> !$isunknown(rd_addr));
+  // rst_n has no default, because Verilator 5.052 lets a port default
+  // override the initial value of the signal connected to it
+  assert property (@(posedge clk) disable iff (!rst_n) wr_en |-> 32'(wr_addr) < DEPTH_LIMIT);
+  assert property (@(posedge clk) disable iff (!rst_n) rd_en |-> 32'(rd_addr) < DEPTH_LIMIT);
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({wr_en, rd_en}));
+  assert property (@(posedge clk) disable iff (!rst_n) wr_en |-> !$isunknown(wr_addr));
+  assert property (@(posedge clk) disable iff (!rst_n) rd_en |-> !$isunknown(rd_addr));
 `endif
 
 endmodule

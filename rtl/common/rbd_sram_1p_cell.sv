@@ -7,6 +7,7 @@ module rbd_sram_1p_cell #(
     parameter int WIDTH = 32
 ) (
     input  logic                     clk,
+    input  logic                     rst_n,
     input  logic                     en,
     input  logic                     we,
     input  logic [$clog2(DEPTH)-1:0] addr,
@@ -100,5 +101,14 @@ module rbd_sram_1p_cell #(
   end
 
   `undef RBD_SRAM_1P_BIST
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(en));
+  assert property (@(posedge clk) disable iff (!rst_n) en |-> !$isunknown({we, addr}));
+`endif
 
 endmodule

@@ -7,6 +7,7 @@ module rbd_sram_2p_cell #(
     parameter int WIDTH = 32
 ) (
     input  logic                     clk,
+    input  logic                     rst_n,
     input  logic                     wr_en,
     input  logic [$clog2(DEPTH)-1:0] wr_addr,
     input  logic [        WIDTH-1:0] wr_data,
@@ -114,5 +115,15 @@ module rbd_sram_2p_cell #(
 
   `undef RBD_SRAM_2P_BIST
   `undef RBD_SRAM_2P_PLAIN
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({wr_en, rd_en}));
+  assert property (@(posedge clk) disable iff (!rst_n) wr_en |-> !$isunknown(wr_addr));
+  assert property (@(posedge clk) disable iff (!rst_n) rd_en |-> !$isunknown(rd_addr));
+`endif
 
 endmodule

@@ -296,6 +296,7 @@ module rbd_context_mgr
       .DEPTH(CONTEXTS)
   ) u_desc_ram (
       .clk    (clk),
+      .rst_n  (rst_n),
       .wr_en  (sched_alloc),
       .wr_addr(free_ctx),
       .wr_data(sched_req.desc),

@@ -229,6 +229,7 @@ module rbd_plan_table
         .DEPTH(DEPTH)
     ) u_ram (
         .clk    (clk),
+        .rst_n  (rst_n),
         .wr_en  (wr_en[w]),
         .wr_addr(wr_addr[w]),
         .wr_data(wr_data[w]),

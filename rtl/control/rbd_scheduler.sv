@@ -542,6 +542,7 @@ module rbd_scheduler
       .DEPTH(QUEUE_SLOTS)
   ) u_desc_ram (
       .clk    (clk),
+      .rst_n  (rst_n),
       .wr_en  (queue_push),
       .wr_addr(push_addr),
       .wr_data(result_desc),

@@ -281,6 +281,7 @@ module rbd_dematcher
       .DEPTH(CONTEXTS)
   ) u_desc_ram (
       .clk    (clk),
+      .rst_n  (rst_n),
       .wr_en  (setup3_valid),
       .wr_addr(setup3_ctx),
       .wr_data(setup3_desc),
@@ -299,6 +300,7 @@ module rbd_dematcher
       .DEPTH(CONTEXTS)
   ) u_state_ram (
       .clk    (clk),
+      .rst_n  (rst_n),
       .wr_en  (state_write),
       .wr_addr(state_ctx),
       .wr_data(state_bits_t'(state_wr)),

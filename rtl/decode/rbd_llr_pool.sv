@@ -224,6 +224,7 @@ module rbd_llr_pool
         .DEPTH(DEPTH)
     ) u_ram (
         .clk  (clk),
+        .rst_n(rst_n),
         .en   (ram_en),
         .we   (ram_we),
         .addr (ram_addr),

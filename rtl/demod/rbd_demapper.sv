@@ -151,6 +151,7 @@ module rbd_demapper
       .DEPTH(CONTEXTS)
   ) u_state (
       .clk    (clk),
+      .rst_n  (rst_n),
       .wr_en  (state_wr_en),
       .wr_addr(state_wr_addr),
       .wr_data(state_wr_data),

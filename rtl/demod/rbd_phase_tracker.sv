@@ -198,6 +198,7 @@ module rbd_phase_tracker
       .CONTEXTS(CONTEXTS)
   ) u_state (
       .clk               (clk),
+      .rst_n             (rst_n),
       .read_en           (issue_valid),
       .read_ctx          (issue_ctx),
       .emit_write_en     (s_emit_write),
@@ -288,6 +289,7 @@ module rbd_phase_tracker
       .DEPTH(CONTEXTS * RING)
   ) u_ring_low (
       .clk    (clk),
+      .rst_n  (rst_n),
       .wr_en  (ring_wr_en),
       .wr_addr(ring_wr_addr),
       .wr_data(ring_wr_data),
@@ -301,6 +303,7 @@ module rbd_phase_tracker
       .DEPTH(CONTEXTS * RING)
   ) u_ring_high (
       .clk    (clk),
+      .rst_n  (rst_n),
       .wr_en  (ring_wr_en),
       .wr_addr(ring_wr_addr),
       .wr_data(ring_wr_data),

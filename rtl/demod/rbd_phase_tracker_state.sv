@@ -10,6 +10,7 @@ module rbd_phase_tracker_state
     parameter int CTX_BITS = $clog2(CONTEXTS)
 ) (
     input  logic                             clk,
+    input  logic                             rst_n,
     input  logic                             read_en,
     input  logic          [  CTX_BITS-1:0]   read_ctx,
     input  logic                             emit_write_en,
@@ -43,6 +44,7 @@ module rbd_phase_tracker_state
       .DEPTH(CONTEXTS)
   ) u_emit_state (
       .clk    (clk),
+      .rst_n  (rst_n),
       .wr_en  (emit_write_en),
       .wr_addr(emit_write_ctx),
       .wr_data(emit_write_word),
@@ -56,6 +58,7 @@ module rbd_phase_tracker_state
       .DEPTH(CONTEXTS)
   ) u_measure_state (
       .clk    (clk),
+      .rst_n  (rst_n),
       .wr_en  (measure_write_en),
       .wr_addr(measure_write_ctx),
       .wr_data(measure_write_word),

@@ -233,6 +233,7 @@ module rbd_symbuf
       .DEPTH(DEPTH)
   ) u_ram (
       .clk    (clk),
+      .rst_n  (rst_n),
       .wr_en  (ram_wr_en),
       .wr_addr(ram_wr_addr),
       .wr_data(ram_wr_data),

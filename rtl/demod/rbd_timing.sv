@@ -244,6 +244,7 @@ module rbd_timing
       .DEPTH(CONTEXTS)
   ) u_window (
       .clk    (clk),
+      .rst_n  (rst_n),
       .wr_en  (f_window_write),
       .wr_addr(f_ctx),
       .wr_data(f_window),
@@ -257,6 +258,7 @@ module rbd_timing
       .DEPTH(CONTEXTS)
   ) u_loop (
       .clk    (clk),
+      .rst_n  (rst_n),
       .wr_en  (g_write),
       .wr_addr(g_ctx),
       .wr_data(g_state),

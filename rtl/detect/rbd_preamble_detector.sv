@@ -140,6 +140,7 @@ module rbd_preamble_detector
       .DEPTH(NC)
   ) u_desc_table (
       .clk    (clk),
+      .rst_n  (rst_n),
       .wr_en  (win_accept),
       .wr_addr(win_carrier),
       .wr_data(win_req.desc),
@@ -354,6 +355,7 @@ module rbd_preamble_detector
       .DEPTH(STORE_DEPTH)
   ) u_store (
       .clk    (clk),
+      .rst_n  (rst_n),
       .wr_en  (det_ring_rsp_valid || !sweep_done),
       .wr_addr(sweep_done ? {load_bank, load_received} : sweep_addr),
       .wr_data(sweep_done ? store_wr_code : '0),

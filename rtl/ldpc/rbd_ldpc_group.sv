@@ -184,6 +184,7 @@ module rbd_ldpc_group
         .DEPTH(COLUMNS)
     ) u_ram (
         .clk    (clk),
+        .rst_n  (rst_n),
         .wr_en  (app_wr_en[slot]),
         .wr_addr(app_wr_addr[slot]),
         .wr_data(app_wr_data[slot]),
@@ -210,6 +211,7 @@ module rbd_ldpc_group
       .DEPTH(ROWS)
   ) u_check_ram (
       .clk    (clk),
+      .rst_n  (rst_n),
       .wr_en  (check_wr_en),
       .wr_addr(check_wr_addr),
       .wr_data(check_wr_data),

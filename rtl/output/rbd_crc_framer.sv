@@ -214,6 +214,7 @@ module rbd_crc_framer
       .DEPTH(BUFFER_DEPTH)
   ) u_buffer (
       .clk    (clk),
+      .rst_n  (rst_n),
       .wr_en  (buffer_write),
       .wr_addr(buffer_write_index),
       .wr_data(dec.data),

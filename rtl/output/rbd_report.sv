@@ -134,6 +134,7 @@ module rbd_report
         .DEPTH(CONTEXTS)
     ) u_table (
         .clk    (clk),
+        .rst_n  (rst_n),
         .wr_en  (table_write),
         .wr_addr(table_address),
         .wr_data(ctx_start_valid ? '0 : kind_value[kind]),
@@ -287,6 +288,7 @@ module rbd_report
       .DEPTH(DEPTH)
   ) u_status_fifo (
       .clk    (clk),
+      .rst_n  (rst_n),
       .wr_en  (status_write),
       .wr_addr(write_pointer),
       .wr_data(record),

@@ -23,12 +23,20 @@ module tb_ram;
 
   localparam int CYCLES = 30_000;
   localparam int WATCHDOG_CYCLES = CYCLES + 20_000;
+  localparam int RESET_CYCLES = 8;
 
   logic                     clk = 1'b0;
+  logic                     rst_n = 1'b0;
   logic [NUM_1P+NUM_2P-1:0] done;
   int                       errors = 0;
 
   always #5 clk = ~clk;
+
+  initial begin
+    repeat (RESET_CYCLES) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+  end
 
   task automatic fail(string what);
     errors++;
@@ -60,6 +68,7 @@ module tb_ram;
     logic [ WIDTH-1:0] model    [DEPTH];
     logic [ WIDTH-1:0] expected;
     logic              checking;
+    int                held_off;
 
     rbd_ram_1p #(
         .WIDTH     (WIDTH),
@@ -67,6 +76,7 @@ module tb_ram;
         .USE_MACROS(MACROS)
     ) dut (
         .clk  (clk),
+        .rst_n(rst_n),
         .en   (en),
         .we   (we),
         .addr (addr),
@@ -89,12 +99,19 @@ module tb_ram;
       wdata    = '0;
       checking = 1'b0;
       window   = 0;
+      held_off = 0;
 
-      // Out-of-range start-up state up to the first clock, which the
-      // wrapper must not check
+      // An out-of-range read is held through reset, where the wrapper must
+      // not check it. The count shows that those clocks were really run.
       if (k == 0) begin
         en   = 1'b1;
         addr = '1;
+        repeat (RESET_CYCLES) begin
+          @(posedge clk);
+          if (!rst_n && en && 32'(addr) >= DEPTH) held_off++;
+        end
+        if (held_off < RESET_CYCLES)
+          fail($sformatf("1p %0dx%0d: %0d checks held off in reset", DEPTH, WIDTH, held_off));
       end
 
       // Sweep every word first, as the units do after reset
@@ -150,6 +167,7 @@ module tb_ram;
     logic [ WIDTH-1:0] expected;
     logic              checking;
     int                collisions;
+    int                held_off;
 
     rbd_ram_2p #(
         .WIDTH     (WIDTH),
@@ -157,6 +175,7 @@ module tb_ram;
         .USE_MACROS(MACROS)
     ) dut (
         .clk    (clk),
+        .rst_n  (rst_n),
         .wr_en  (wr_en),
         .wr_addr(wr_addr),
         .wr_data(wr_data),
@@ -182,9 +201,19 @@ module tb_ram;
       checking       = 1'b0;
       collisions     = 0;
       window         = 0;
+      held_off       = 0;
       if (k == 0) begin
         rd_en   = 1'b1;
+        wr_en   = 1'b1;
         rd_addr = '1;
+        wr_addr = '1;
+        repeat (RESET_CYCLES) begin
+          @(posedge clk);
+          if (!rst_n && rd_en && wr_en && 32'(rd_addr) >= DEPTH && 32'(wr_addr) >= DEPTH)
+            held_off++;
+        end
+        if (held_off < RESET_CYCLES)
+          fail($sformatf("2p %0dx%0d: %0d checks held off in reset", DEPTH, WIDTH, held_off));
       end
 
       for (int a = 0; a < DEPTH; a++) begin
