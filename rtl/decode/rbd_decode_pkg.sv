@@ -16,6 +16,9 @@ package rbd_decode_pkg;
 
   typedef logic [CHUNK_LLRS-1:0][CH_LLR_W-1:0] rbd_chunk_t;
 
+  // Events lost in one clock, up to one per bank and one from the owner check
+  localparam int LLR_LOST_W = 3;
+
   // ==========================================================================
   // Dematcher port
   // ==========================================================================

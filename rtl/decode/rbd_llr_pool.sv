@@ -14,25 +14,26 @@ module rbd_llr_pool
     parameter type      mem_event_t    = rbd_pkg::rbd_mem_event_t,
     parameter type      region_event_t = rbd_pkg::rbd_region_event_t
 ) (
-    input  logic          clk,
-    input  logic          rst_n,
-    input  rbd_ctrl_t     ctrl,
-    input  logic          region_event_valid,
-    input  region_event_t region_event,
-    input  logic          chunk_req_valid,
-    output logic          chunk_req_ready,
-    input  chunk_req_t    chunk_req,
-    output logic          chunk_rsp_valid,
-    output chunk_rsp_t    chunk_rsp,
-    input  logic          load_req_valid,
-    output logic          load_req_ready,
-    input  load_req_t     load_req,
-    output logic          load_rsp_valid,
-    output load_rsp_t     load_rsp,
-    output logic          mem_event_valid,
-    input  logic          mem_event_ready,
-    output mem_event_t    mem_event,
-    output logic          sweep_done
+    input  logic                           clk,
+    input  logic                           rst_n,
+    input  rbd_ctrl_t                      ctrl,
+    input  logic                           region_event_valid,
+    input  region_event_t                  region_event,
+    input  logic                           chunk_req_valid,
+    output logic                           chunk_req_ready,
+    input  chunk_req_t                     chunk_req,
+    output logic                           chunk_rsp_valid,
+    output chunk_rsp_t                     chunk_rsp,
+    input  logic                           load_req_valid,
+    output logic                           load_req_ready,
+    input  load_req_t                      load_req,
+    output logic                           load_rsp_valid,
+    output load_rsp_t                      load_rsp,
+    output logic                           mem_event_valid,
+    input  logic                           mem_event_ready,
+    output mem_event_t                     mem_event,
+    output logic          [LLR_LOST_W-1:0] mem_event_lost,
+    output logic                           sweep_done
 );
 
   // ==========================================================================
@@ -398,20 +399,22 @@ module rbd_llr_pool
   // One event per clock enters the queue. Each bank and the ownership check
   // hold their own event until the queue takes it, so events raised in the
   // same clock are all logged. An event from a source whose register is
-  // still full is dropped.
+  // still full is dropped and counted on mem_event_lost.
   localparam int SOURCES = BANKS + 1;
   localparam int SOURCE_W = $clog2(SOURCES);
   localparam int ACCESS_SOURCE = BANKS;
 
-  logic       [ SOURCES-1:0] source_valid;
-  mem_event_t [ SOURCES-1:0] source_event;
-  logic       [ SOURCES-1:0] held_valid;
-  mem_event_t [ SOURCES-1:0] held_event;
-  logic       [ SOURCES-1:0] held_grant;
-  logic       [SOURCE_W-1:0] held_pick;
-  logic                      held_take;
-  logic                      event_ready;
-  logic [EVENT_LEVEL_W-1:0]  event_level;
+  logic       [      SOURCES-1:0] source_valid;
+  mem_event_t [      SOURCES-1:0] source_event;
+  logic       [      SOURCES-1:0] held_valid;
+  mem_event_t [      SOURCES-1:0] held_event;
+  logic       [      SOURCES-1:0] held_grant;
+  logic       [     SOURCE_W-1:0] held_pick;
+  logic                           held_take;
+  logic                           event_ready;
+  logic       [EVENT_LEVEL_W-1:0] event_level;
+  logic       [      SOURCES-1:0] source_blocked;
+  logic       [   LLR_LOST_W-1:0] lost_count;
 
   always_comb begin
     source_valid = '0;
@@ -453,11 +456,23 @@ module rbd_llr_pool
       .grant_index(held_pick)
   );
 
+  // Lost events
+  always_comb begin
+    lost_count = '0;
+    for (int source = 0; source < SOURCES; source++) begin
+      source_blocked[source] = source_valid[source] && held_valid[source] &&
+          !(held_take && held_grant[source]);
+      lost_count += LLR_LOST_W'(source_blocked[source]);
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      held_valid <= '0;
-      held_event <= '0;
+      held_valid     <= '0;
+      held_event     <= '0;
+      mem_event_lost <= '0;
     end else begin
+      mem_event_lost <= lost_count;
       if (held_take) held_valid[held_pick] <= 1'b0;
       for (int source = 0; source < SOURCES; source++) begin
         if (source_valid[source] &&
@@ -497,6 +512,8 @@ module rbd_llr_pool
   assert property (@(posedge clk) disable iff (!rst_n) $fell(sweeping) |-> sweep_addr == '0);
   assert property (@(posedge clk) disable iff (!rst_n) !sweeping |=> !sweeping);
   assert property (@(posedge clk) disable iff (!rst_n) event_level <= EVENT_LEVEL_MAX);
+  assert property (@(posedge clk) disable iff (!rst_n) held_take |-> held_grant[held_pick]);
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(mem_event_lost) <= unsigned'(SOURCES));
 `endif
 
 endmodule

@@ -18,42 +18,43 @@ module rbd_ldpc_decoder
     parameter type mem_event_t = rbd_pkg::rbd_mem_event_t,
     parameter type kill_t = rbd_pkg::rbd_kill_t
 ) (
-    input  logic                    clk,
-    input  logic                    rst_n,
-    input  rbd_ctrl_t               ctrl,
+    input  logic                            clk,
+    input  logic                            rst_n,
+    input  rbd_ctrl_t                       ctrl,
     // jobs
-    input  logic                    dispatch_valid,
-    output logic                    dispatch_ready,
-    input  dispatch_t               dispatch,
-    output logic       [GROUPS-1:0] group_free,
-    output logic                    job_done_valid,
-    output job_done_t               job_done,
+    input  logic                            dispatch_valid,
+    output logic                            dispatch_ready,
+    input  dispatch_t                       dispatch,
+    output logic       [        GROUPS-1:0] group_free,
+    output logic                            job_done_valid,
+    output job_done_t                       job_done,
     // LLR pool
-    output logic                    load_req_valid,
-    input  logic                    load_req_ready,
-    output load_req_t               load_req,
-    input  logic                    load_rsp_valid,
-    input  load_rsp_t               load_rsp,
-    output logic                    region_release_valid,
-    input  logic                    region_release_ready,
-    output region_t                 region_release,
+    output logic                            load_req_valid,
+    input  logic                            load_req_ready,
+    output load_req_t                       load_req,
+    input  logic                            load_rsp_valid,
+    input  load_rsp_t                       load_rsp,
+    output logic                            region_release_valid,
+    input  logic                            region_release_ready,
+    output region_t                         region_release,
     // results
-    output logic                    dec_valid,
-    input  logic                    dec_ready,
-    output dec_t                    dec,
-    output logic                    metric_valid,
-    input  logic                    metric_ready,
-    output metric_t                 metric,
-    output logic                    claim_valid,
-    input  logic                    claim_ready,
-    output claim_t                  claim,
-    output logic                    mem_event_valid,
-    input  logic                    mem_event_ready,
-    output mem_event_t              mem_event,
+    output logic                            dec_valid,
+    input  logic                            dec_ready,
+    output dec_t                            dec,
+    output logic                            metric_valid,
+    input  logic                            metric_ready,
+    output metric_t                         metric,
+    output logic                            claim_valid,
+    input  logic                            claim_ready,
+    output claim_t                          claim,
+    output logic                            mem_event_valid,
+    input  logic                            mem_event_ready,
+    output mem_event_t                      mem_event,
+    output logic       [DECODER_LOST_W-1:0] mem_event_lost,
     // context kill
-    input  logic                    kill_valid,
-    input  kill_t                   kill,
-    output logic                    sweep_done
+    input  logic                            kill_valid,
+    input  kill_t                           kill,
+    output logic                            sweep_done
 );
 
   localparam int RECORDS = GROUPS * SLOTS;
@@ -321,6 +322,7 @@ module rbd_ldpc_decoder
   logic             [  GROUPS-1:0]                             out_error;
   logic             [  GROUPS-1:0]                             event_valid;
   rbd_mem_event_t   [  GROUPS-1:0]                             event_data;
+  logic             [  GROUPS-1:0][            1:0]            event_merged;
 
   always_comb begin
     for (int group = 0; group < GROUPS; group++) begin
@@ -358,7 +360,8 @@ module rbd_ldpc_decoder
         .layer_change     (layer_change[group]),
         .decode_error     (decode_error[group]),
         .event_valid      (event_valid[group]),
-        .event_data       (event_data[group])
+        .event_data       (event_data[group]),
+        .event_merged     (event_merged[group])
     );
   end
 
@@ -610,28 +613,36 @@ module rbd_ldpc_decoder
 
   // Each group's event waits in its own register, so events that several
   // groups raise in one clock all reach the log. An event from a group whose
-  // register is still full is dropped.
-  logic           [ GROUPS-1:0] held_valid;
-  mem_event_t     [ GROUPS-1:0] held_event;
-  logic           [ GROUPS-1:0] held_grant;
-  logic           [GROUP_W-1:0] held_pick;
-  logic                         held_take;
+  // register is still full is dropped and counted on mem_event_lost, as are
+  // the events that a group merged into one.
+  logic       [ GROUPS-1:0] held_valid;
+  mem_event_t [ GROUPS-1:0] held_event;
+  logic       [ GROUPS-1:0] held_grant;
+  logic       [GROUP_W-1:0] held_pick;
+  logic                     held_take;
 
   assign held_take = |held_valid && (!mem_event_valid || mem_event_ready);
 
   // An output read is charged to the job on the output, any other read to
-  // the job that the group decodes
+  // the job that the group decodes. The group registers its error flags
+  // before it forms the event, so both tags are delayed by one clock to
+  // match.
   localparam logic [15:0] EVENT_OUTPUT = 16'd3;
 
+  rbd_tag_t [GROUPS-1:0] run_tag;
+  rbd_tag_t              output_tag;
   rbd_tag_t [GROUPS-1:0] event_tag;
+
+  always_ff @(posedge clk) begin
+    for (int group = 0; group < GROUPS; group++) begin
+      run_tag[group] <= records[run_record[place[group].leader]].dispatch.job.tag;
+    end
+    output_tag <= records[output_record].dispatch.job.tag;
+  end
 
   always_comb begin
     for (int group = 0; group < GROUPS; group++) begin
-      if (event_data[group].address == EVENT_OUTPUT) begin
-        event_tag[group] = records[output_record].dispatch.job.tag;
-      end else begin
-        event_tag[group] = records[run_record[place[group].leader]].dispatch.job.tag;
-      end
+      event_tag[group] = event_data[group].address == EVENT_OUTPUT ? output_tag : run_tag[group];
     end
   end
 
@@ -646,13 +657,28 @@ module rbd_ldpc_decoder
       .grant_index(held_pick)
   );
 
+  // Lost events
+  logic [DECODER_LOST_W-1:0] lost_count;
+
+  always_comb begin
+    lost_count = '0;
+    for (int group = 0; group < GROUPS; group++) begin
+      if (event_valid[group]) begin
+        lost_count += DECODER_LOST_W'(event_merged[group]);
+        if (held_valid[group] && !(held_take && held_grant[group])) lost_count += 1'b1;
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       held_valid      <= '0;
       held_event      <= '0;
       mem_event_valid <= 1'b0;
       mem_event       <= '0;
+      mem_event_lost  <= '0;
     end else begin
+      mem_event_lost <= lost_count;
       if (mem_event_valid && mem_event_ready) mem_event_valid <= 1'b0;
       if (held_take) begin
         mem_event_valid       <= 1'b1;
@@ -698,6 +724,8 @@ module rbd_ldpc_decoder
   assert property (@(posedge clk) disable iff (!rst_n)
       launch |-> !(|(assigned & launch_job.members)));
   assert property (@(posedge clk) disable iff (!rst_n) output_start |-> pick[pick_index]);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      32'(mem_event_lost) <= unsigned'(3 * GROUPS));
 `endif
 
 endmodule

@@ -36,7 +36,8 @@ module rbd_ldpc_group
     output logic                                          layer_change,
     output logic                                          decode_error,
     output logic                                          event_valid,
-    output rbd_mem_event_t                                event_data
+    output rbd_mem_event_t                                event_data,
+    output logic             [            1:0]            event_merged
 );
 
   localparam int WORD_DATA_W = 32;
@@ -572,62 +573,117 @@ module rbd_ldpc_group
   logic app_bad;
   logic check_bad;
   logic output_bad;
-  logic any_single;
-  localparam logic [15:0] EVENT_APP = 16'd1;
-  localparam logic [15:0] EVENT_CHECK = 16'd2;
-  localparam logic [15:0] EVENT_OUTPUT = 16'd3;
-
-  logic [          15:0] event_address;
-  logic [SYNDROME_W-1:0] event_syndrome;
 
   assign decode_check = s1.valid && !forward_w2 && !forward_w3 && !forward_w4;
   assign output_check = out_pending;
-  assign app_bad = decode_check && |decode_double;
-  assign check_bad = check_read1 && |check_double;
-  assign output_bad = output_check && |output_double;
-  assign any_single   = (decode_check && |decode_single) || (check_read1 && |check_single) ||
-      (output_check && |output_single);
-
-  always_comb begin
-    event_address  = '0;
-    event_syndrome = '0;
-    for (int word = WORDS - 1; word >= 0; word--) begin
-      if (output_check && (output_single[word] || output_double[word])) begin
-        event_address  = EVENT_OUTPUT;
-        event_syndrome = SYNDROME_W'(output_syndrome[word]);
-      end
-    end
-    for (int lane = GROUP_LANES - 1; lane >= 0; lane--) begin
-      if (check_read1 && (check_single[lane] || check_double[lane])) begin
-        event_address  = EVENT_CHECK;
-        event_syndrome = SYNDROME_W'(check_syndrome[lane]);
-      end
-    end
-    for (int word = WORDS - 1; word >= 0; word--) begin
-      if (decode_check && (decode_single[word] || decode_double[word])) begin
-        event_address  = EVENT_APP;
-        event_syndrome = SYNDROME_W'(decode_syndrome[word]);
-      end
-    end
-  end
+  assign app_bad      = decode_check && |decode_double;
+  assign check_bad    = check_read1 && |check_double;
+  assign output_bad   = output_check && |output_double;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       decode_error <= 1'b0;
       out_error    <= 1'b0;
-      event_valid  <= 1'b0;
-      event_data   <= '0;
     end else begin
       decode_error <= (app_bad || check_bad) && !bundle.flush;
-      out_error <= output_bad;
-      event_valid <= app_bad || check_bad || output_bad || any_single;
+      out_error    <= output_bad;
+    end
+  end
+
+  // Flags and syndromes are registered straight after the SECDED decode and
+  // the event is formed a clock later, because the macro read leaves no time
+  // for the syndrome selection. The job tag is taken one clock later too.
+  localparam logic [15:0] EVENT_APP = 16'd1;
+  localparam logic [15:0] EVENT_CHECK = 16'd2;
+  localparam logic [15:0] EVENT_OUTPUT = 16'd3;
+
+  logic [      WORDS-1:0]                   app_single_held;
+  logic [      WORDS-1:0]                   app_double_held;
+  logic [      WORDS-1:0][WORD_CHECK_W-1:0] app_syndrome_held;
+  logic [GROUP_LANES-1:0]                   check_single_held;
+  logic [GROUP_LANES-1:0]                   check_double_held;
+  logic [GROUP_LANES-1:0][ MSG_CHECK_W-1:0] check_syndrome_held;
+  logic [      WORDS-1:0]                   output_single_held;
+  logic [      WORDS-1:0]                   output_double_held;
+  logic [      WORDS-1:0][WORD_CHECK_W-1:0] output_syndrome_held;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      app_single_held    <= '0;
+      app_double_held    <= '0;
+      check_single_held  <= '0;
+      check_double_held  <= '0;
+      output_single_held <= '0;
+      output_double_held <= '0;
+    end else begin
+      app_single_held    <= decode_check ? decode_single : '0;
+      app_double_held    <= decode_check ? decode_double : '0;
+      check_single_held  <= check_read1 ? check_single : '0;
+      check_double_held  <= check_read1 ? check_double : '0;
+      output_single_held <= output_check ? output_single : '0;
+      output_double_held <= output_check ? output_double : '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    app_syndrome_held    <= decode_syndrome;
+    check_syndrome_held  <= check_syndrome;
+    output_syndrome_held <= output_syndrome;
+  end
+
+  // Event from the held flags
+  logic                  app_error;
+  logic                  check_error;
+  logic                  output_error;
+  logic                  any_uncorrectable;
+  logic [          15:0] event_address;
+  logic [SYNDROME_W-1:0] event_syndrome;
+
+  assign app_error = |(app_single_held | app_double_held);
+  assign check_error = |(check_single_held | check_double_held);
+  assign output_error = |(output_single_held | output_double_held);
+  assign any_uncorrectable = |app_double_held || |check_double_held || |output_double_held;
+
+  always_comb begin
+    event_address  = '0;
+    event_syndrome = '0;
+    for (int word = WORDS - 1; word >= 0; word--) begin
+      if (output_single_held[word] || output_double_held[word]) begin
+        event_address  = EVENT_OUTPUT;
+        event_syndrome = SYNDROME_W'(output_syndrome_held[word]);
+      end
+    end
+    for (int lane = GROUP_LANES - 1; lane >= 0; lane--) begin
+      if (check_single_held[lane] || check_double_held[lane]) begin
+        event_address  = EVENT_CHECK;
+        event_syndrome = SYNDROME_W'(check_syndrome_held[lane]);
+      end
+    end
+    for (int word = WORDS - 1; word >= 0; word--) begin
+      if (app_single_held[word] || app_double_held[word]) begin
+        event_address  = EVENT_APP;
+        event_syndrome = SYNDROME_W'(app_syndrome_held[word]);
+      end
+    end
+  end
+
+  // Errors of two or three reads in one clock make one event, and the
+  // others are reported as merged so that they can be counted
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      event_valid  <= 1'b0;
+      event_data   <= '0;
+      event_merged <= '0;
+    end else begin
+      event_valid <= app_error || check_error || output_error;
       event_data <= '{
           mem: MEM_DECODER,
-          uncorrectable: app_bad || check_bad || output_bad,
+          uncorrectable: any_uncorrectable,
           address: event_address,
           syndrome: event_syndrome,
           tag: '0
       };
+      event_merged <= 2'(app_error && check_error) + 2'(output_error && (app_error || check_error));
     end
   end
 

@@ -27,6 +27,9 @@ package rbd_ldpc_pkg;
   localparam int NORM_FACTOR_W = 3;
   localparam int DEGREE_MAX = 10;
 
+  // Memory events lost in one clock, up to three for each group
+  localparam int DECODER_LOST_W = 4;
+
   localparam int APP_MAX = 127;
   localparam int NORM_MAX = 31;
 

@@ -228,6 +228,9 @@ def main():
     add(7, 256, 4, 102, 3.0, "after-reset")
     add(7, 1536, 4, 582, 2.4, "after-reset")
 
+    # Phase 8: corrected errors with the event queue stalled
+    add(8, 256, 4, 102, 1.5, "lost-events", group=0)
+
     with open(os.path.join(out, "jobs.txt"), "w", encoding="ascii") as handle:
         for job in jobs:
             handle.write(" ".join(str(job[name]) for name in FIELDS) + "\n")

@@ -11,7 +11,7 @@ module tb_ldpc_decoder;
   localparam int K_MAX = 1552;
   localparam int POOL_LATENCY = 2;
   localparam int WATCHDOG = 150000;
-  localparam int PHASES = 8;
+  localparam int PHASES = 9;
   localparam int RESET_PHASE = 6;
 
   import "DPI-C" function int rbd_model_ldpc_load_table(input string path);
@@ -94,6 +94,7 @@ module tb_ldpc_decoder;
   logic                    mem_event_valid;
   logic                    mem_event_ready;
   rbd_mem_event_t          mem_event;
+  logic              [3:0] mem_event_lost;
   logic                    kill_valid;
   rbd_kill_t               kill;
   logic                    sweep_done;
@@ -128,6 +129,7 @@ module tb_ldpc_decoder;
       .mem_event_valid     (mem_event_valid),
       .mem_event_ready     (mem_event_ready),
       .mem_event           (mem_event),
+      .mem_event_lost      (mem_event_lost),
       .kill_valid          (kill_valid),
       .kill                (kill),
       .sweep_done          (sweep_done)
@@ -171,6 +173,12 @@ module tb_ldpc_decoder;
   bit           decoder_ecc      [MAX_JOBS];
   bit           output_ecc       [MAX_JOBS];
   bit           ecc_injected;
+  bit           single_injected;
+  bit           hold_events;
+  int           events_raised;
+  int           events_logged;
+  int           events_lost;
+  int           corrected_logged;
   bit           ecc_job          [MAX_JOBS];
   bit           pair_injected;
   logic   [3:0] pair_event_groups;
@@ -266,7 +274,7 @@ module tb_ldpc_decoder;
     dec_ready            <= ($urandom_range(0, 99) < 70);
     metric_ready         <= ($urandom_range(0, 99) < 60);
     claim_ready          <= ($urandom_range(0, 99) < 50);
-    mem_event_ready      <= ($urandom_range(0, 99) < 50);
+    mem_event_ready      <= !hold_events && ($urandom_range(0, 99) < 50);
   end
 
   // ==========================================================================
@@ -401,9 +409,12 @@ module tb_ldpc_decoder;
       claimed[job] = 1'b1;
     end
     if (rst_n && mem_event_valid && mem_event_ready) begin
-      if (!ecc_injected || mem_event.mem != MEM_DECODER || !mem_event.uncorrectable) begin
+      if (mem_event.mem != MEM_DECODER ||
+          !(ecc_injected && mem_event.uncorrectable ||
+            single_injected && !mem_event.uncorrectable)) begin
         fail("memory event without an injected error");
       end
+      if (!mem_event.uncorrectable) corrected_logged++;
       // The event names the job whose memory read found the error
       if (job_of(mem_event.tag) >= jobs || !ecc_job[job_of(mem_event.tag)]) begin
         fail($sformatf("memory event with tag %0d:%0d, no error injected in that job",
@@ -421,6 +432,31 @@ module tb_ldpc_decoder;
       check_done(job);
     end
   end
+
+  // Every event a group raises, merged ones included, is logged or counted
+  // as lost. Reset discards what is in flight.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      events_raised = 0;
+      events_logged = 0;
+      events_lost   = 0;
+    end else begin
+      for (int group = 0; group < 4; group++) begin
+        if (dut.event_valid[group]) events_raised += 1 + int'(dut.event_merged[group]);
+      end
+      if (mem_event_valid && mem_event_ready) events_logged++;
+      events_lost += int'(mem_event_lost);
+    end
+  end
+
+  task automatic check_event_count();
+    if (events_raised != events_logged + events_lost) begin
+      fail($sformatf("%0d events raised since reset, %0d logged and %0d lost", events_raised,
+                     events_logged, events_lost));
+    end
+    $display("%0d memory events raised since reset, %0d logged, %0d lost", events_raised,
+             events_logged, events_lost);
+  endtask
 
   task automatic check_done(input int job);
     bit emits;
@@ -547,6 +583,72 @@ module tb_ldpc_decoder;
           dut.g_group[1].u_group.g_app[0].u_ram.g_flops.memory[column][1:0] ^= 2'b11;
         end else begin
           dut.g_group[1].u_group.g_app[1].u_ram.g_flops.memory[column][1:0] ^= 2'b11;
+        end
+      end
+    join_none
+  endtask
+
+  // One bit of an APP word of group 0 is flipped in a clock that reads it from
+  // the RAM, optionally with the check message row that the read opens
+  task automatic flip_group0(input int job, input bit with_check);
+    int column;
+    do @(negedge clk);
+    while (!(dut.g_group[0].u_group.bundle.read.valid &&
+             (!with_check || dut.g_group[0].u_group.bundle.read.first &&
+              !dut.g_group[0].u_group.bundle.read.fresh)) ||
+           dut.g_group[0].u_group.w1.valid &&
+               dut.g_group[0].u_group.w1.column == dut.g_group[0].u_group.bundle.read.column ||
+           dut.g_group[0].u_group.w2.valid &&
+               dut.g_group[0].u_group.w2.column == dut.g_group[0].u_group.bundle.read.column ||
+           dut.g_group[0].u_group.w3.valid &&
+               dut.g_group[0].u_group.w3.column == dut.g_group[0].u_group.bundle.read.column ||
+           job_of(dut.records[dut.run_record[0]].dispatch.job.tag) != job);
+    column = int'(dut.g_group[0].u_group.bundle.read.column);
+    if (dut.place[0].slot == 1'b0) begin
+      dut.g_group[0].u_group.g_app[0].u_ram.g_flops.memory[column][0] ^= 1'b1;
+    end else begin
+      dut.g_group[0].u_group.g_app[1].u_ram.g_flops.memory[column][0] ^= 1'b1;
+    end
+    if (with_check) begin
+      dut.g_group[0].u_group.u_check_ram.g_flops.memory[dut.g_group[0].u_group.bundle.read.row][0]
+          ^= 1'b1;
+    end
+    repeat (8) @(posedge clk);
+  endtask
+
+  // With the event queue stalled, the output register and the group's own
+  // register take two corrected events. A read that finds errors in both
+  // its APP word and its check row then loses two, and one more read one.
+  task automatic lost_events_later(input int job);
+    fork
+      begin
+        int lost;
+        int logged;
+        int corrected;
+        while (!(dut.assigned[0] && job_of(
+            dut.records[dut.run_record[0]].dispatch.job.tag
+        ) == job && dut.records[dut.run_record[0]].phase == 3'd3)) begin
+          @(posedge clk);
+        end
+        hold_events     = 1'b1;
+        single_injected = 1'b1;
+        ecc_job[job]    = 1'b1;
+        repeat (4) @(posedge clk);
+        lost      = events_lost;
+        logged    = events_logged;
+        corrected = corrected_logged;
+        flip_group0(job, 1'b0);
+        flip_group0(job, 1'b0);
+        flip_group0(job, 1'b1);
+        flip_group0(job, 1'b0);
+        if (events_lost - lost != 3) begin
+          fail($sformatf("%0d events counted as lost, expected 3", events_lost - lost));
+        end
+        if (events_logged != logged) fail("event taken while the queue was stalled");
+        hold_events = 1'b0;
+        repeat (40) @(posedge clk);
+        if (corrected_logged - corrected != 2) begin
+          fail($sformatf("%0d corrected events logged, expected 2", corrected_logged - corrected));
         end
       end
     join_none
@@ -703,6 +805,8 @@ module tb_ldpc_decoder;
     dispatch_valid = 1'b0;
     kill_valid     = 1'b0;
     kill           = '0;
+    hold_events    = 1'b0;
+    single_injected = 1'b0;
     for (int region = 0; region < 32; region++) region_job[region] = 0;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
@@ -729,6 +833,7 @@ module tb_ldpc_decoder;
         if (job_label[job] == "kill-output") kill_in_output(job, 1'b0);
         if (job_label[job] == "kill-start") kill_in_output(job, 1'b1);
         if (job_label[job] == "pair-ecc") corrupt_pair_later(job);
+        if (job_label[job] == "lost-events") lost_events_later(job);
       end
       if (phase == RESET_PHASE) begin
         // Reset with jobs loading and decoding, then dispatch in the first
@@ -742,10 +847,13 @@ module tb_ldpc_decoder;
         rst_n <= 1'b1;
       end else begin
         wait_phase(phase);
+        repeat (50) @(posedge clk);
+        check_event_count();
       end
     end
 
     repeat (50) @(posedge clk);
+    check_event_count();
     for (int job = 0; job < jobs; job++) begin
       if (!finished[job] && !abandoned[job]) fail($sformatf("job %0d never finished", job));
       if (finished[job] && !killed[job] && job_error_row[job] < 0 && !released[job]) begin

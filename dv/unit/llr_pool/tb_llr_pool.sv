@@ -45,6 +45,7 @@ module tb_llr_pool;
   logic              mem_event_valid;
   logic              mem_event_ready;
   rbd_mem_event_t    mem_event;
+  logic [LLR_LOST_W-1:0] mem_event_lost;
   logic              sweep_done;
 
   rbd_llr_pool u_pool (
@@ -66,6 +67,7 @@ module tb_llr_pool;
       .mem_event_valid   (mem_event_valid),
       .mem_event_ready   (mem_event_ready),
       .mem_event         (mem_event),
+      .mem_event_lost    (mem_event_lost),
       .sweep_done        (sweep_done)
   );
 
@@ -81,6 +83,7 @@ module tb_llr_pool;
   int          event_count = 0;
   int          uncorrectable_count = 0;
   int          corrected_count = 0;
+  int          lost_count = 0;
   int          last_event_address;
 
   typedef struct {
@@ -234,6 +237,7 @@ module tb_llr_pool;
   // ==========================================================================
 
   bit expect_ecc_error;
+  bit hold_events;
 
   always @(negedge clk) begin
     cycle++;
@@ -270,7 +274,8 @@ module tb_llr_pool;
       if (load_req_valid && chunk_req_valid && chunk_req_ready) fail("dematcher beat the loader");
       // The event register is stable until the coming edge, so the handshake
       // is decided here together with the new ready
-      mem_event_ready = ($urandom_range(3) != 0);
+      mem_event_ready = !hold_events && ($urandom_range(3) != 0);
+      lost_count += int'(mem_event_lost);
       if (mem_event_valid && mem_event_ready) begin
         event_count++;
         last_event_address = int'(mem_event.address);
@@ -464,6 +469,61 @@ module tb_llr_pool;
     end
   endtask
 
+  // With the queue stalled, the event FIFO fills, each source keeps one
+  // event and every later event of that source is counted as lost
+  task automatic lost_event_check();
+    rbd_tag_t tag;
+    rbd_tag_t stale;
+    int       region;
+    int       events;
+    int       lost;
+    int       uncorrectable;
+    int       corrected;
+    region = 20;
+    if (!owned[region]) begin
+      grant(region, random_tag());
+      @(negedge clk);
+      idle_inputs();
+    end
+    tag       = owner[region];
+    stale     = tag;
+    stale.ctx = tag.ctx + 1'b1;
+    for (int row = 50; row < 53; row++) begin
+      chunk_access(region, row * 4, 1'b1, {$urandom, $urandom}, tag);
+    end
+    repeat (3) @(negedge clk);
+    for (int row = 50; row < 53; row++) flip_bits(region, row * 4, 1);
+    repeat (30) @(negedge clk);
+
+    hold_events   = 1'b1;
+    events        = event_count;
+    lost          = lost_count;
+    uncorrectable = uncorrectable_count;
+    corrected     = corrected_count;
+
+    // Eight ownership violations: four fill the FIFO, one is held
+    for (int n = 0; n < 8; n++) chunk_access(region, n, 1'b0, '0, stale);
+
+    // Three corrected reads of bank 0: one is held
+    for (int row = 50; row < 53; row++) chunk_access(region, row * 4, 1'b0, '0, tag);
+    repeat (4) @(negedge clk);
+    if (lost_count - lost != 5) fail($sformatf("lost events %0d, expected 5", lost_count - lost));
+    if (event_count != events) fail("event taken while the queue was stalled");
+
+    hold_events = 1'b0;
+    repeat (30) @(negedge clk);
+    if (event_count - events != 6) begin
+      fail($sformatf("%0d events logged after the stall, expected 6", event_count - events));
+    end
+    if (uncorrectable_count - uncorrectable != 5) fail("ownership events after the stall");
+    if (corrected_count - corrected != 1) fail("corrected events after the stall");
+    if (lost_count != lost + 5) fail("events lost after the stall");
+
+    for (int row = 50; row < 53; row++) begin
+      chunk_access(region, row * 4, 1'b1, {$urandom, $urandom}, tag);
+    end
+  endtask
+
   task automatic scrub_checks();
     rbd_tag_t tag;
     code_t    clean;
@@ -597,6 +657,7 @@ module tb_llr_pool;
   initial begin
     ctrl             = '0;
     expect_ecc_error = 1'b0;
+    hold_events      = 1'b0;
     mem_event_ready  = 1'b1;
     idle_inputs();
     reset_and_sweep(1'b0);
@@ -605,6 +666,7 @@ module tb_llr_pool;
     bandwidth_check();
     ecc_checks();
     bank_pair_check();
+    lost_event_check();
     scrub_off_check();
     scrub_checks();
 
@@ -625,7 +687,7 @@ module tb_llr_pool;
     repeat (10) @(negedge clk);
     if (pending.size() != 0) fail("responses outstanding at the end");
     if (errors == 0) begin
-      $display("%0d memory events seen", event_count);
+      $display("%0d memory events seen, %0d lost", event_count, lost_count);
       $display("TEST PASSED");
     end else begin
       $display("TEST FAILED: %0d errors", errors);
