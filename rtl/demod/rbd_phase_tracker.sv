@@ -90,7 +90,6 @@ module rbd_phase_tracker
   job_e                        w_job;
   logic                        w_last;
   logic                        w_run_last;
-  logic                        s_emit_write;
   pos_t                        w_measure_pos;
   logic                        issue_valid;
   logic        [ CTX_BITS-1:0] issue_ctx;
@@ -130,7 +129,6 @@ module rbd_phase_tracker
       .written         (ctx_written),
       .emit_stage      (emit_stage),
       .emit_block      (emit_block),
-      .data_len        (ctx_data_len),
       .read_ready      (symbuf_rd_ready),
       .out_pop         (out_pop),
       .issue_valid     (issue_valid),
@@ -141,7 +139,7 @@ module rbd_phase_tracker
   );
 
   // ==========================================================================
-  // Stage S: job set-up
+  // Stage L: state read and emission cursor
   // ==========================================================================
 
   typedef struct packed {
@@ -159,40 +157,47 @@ module rbd_phase_tracker
     turn_t                 extra;
     logic [LOOKAHEAD:0]    radius_onehot;
     logic                  low_zero;
-    unwrap_t               s_new;
-    logic [HALF_POS_W-1:0] span;
     acc_t                  rot_x;
     acc_t                  rot_y;
   } side_t;
 
-  logic                               s_valid;
-  side_t                              s_side;
-  logic                               s_fresh_emit;
-  logic                               s_fresh_measure;
-  track_t                             s_state;
-  track_t                             s_next;
-  logic                               s_next_ends_segment;
-
-  emit_word_t                         s_emit_word;
-  measure_word_t                      w_measure_word;
+  logic                l_valid;
+  side_t               l_side;
+  logic                l_fresh_emit;
+  logic                l_fresh_measure;
+  logic                l_live;
+  logic                l_emit_write;
+  emit_word_t          l_emit_word;
+  emit_word_t          l_emit_next;
+  track_t              l_state;
+  track_t              l_next;
+  logic                l_ends_segment;
+  logic   [DLEN_W-1:0] l_data_len;
+  block_t              l_blocks;
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) s_valid <= 1'b0;
-    else s_valid <= issue_valid;
+    if (!rst_n) l_valid <= 1'b0;
+    else l_valid <= issue_valid;
   end
 
   always_ff @(posedge clk) begin
     if (issue_valid) begin
-      s_side          <= '0;
-      s_side.ctx      <= issue_ctx;
-      s_side.tag      <= ctx_tag[issue_ctx];
-      s_side.job      <= issue_job;
-      s_side.continued <= issue_continue;
-      s_side.run_last <= issue_run_last;
-      s_fresh_emit    <= fresh_emit[issue_ctx];
-      s_fresh_measure <= fresh_measure[issue_ctx];
+      l_side           <= '0;
+      l_side.ctx       <= issue_ctx;
+      l_side.tag       <= ctx_tag[issue_ctx];
+      l_side.job       <= issue_job;
+      l_side.continued <= issue_continue;
+      l_side.run_last  <= issue_run_last;
+      l_fresh_emit     <= fresh_emit[issue_ctx];
+      l_fresh_measure  <= fresh_measure[issue_ctx];
     end
   end
+
+  logic                               s_valid;
+  side_t                              s_side;
+  logic                               s_fresh_measure;
+  track_t                             s_state;
+  measure_word_t                      w_measure_word;
 
   rbd_phase_tracker_state #(
       .CONTEXTS(CONTEXTS)
@@ -201,16 +206,18 @@ module rbd_phase_tracker
       .rst_n             (rst_n),
       .read_en           (issue_valid),
       .read_ctx          (issue_ctx),
-      .emit_write_en     (s_emit_write),
-      .emit_write_ctx    (s_side.ctx),
-      .emit_write_word   (s_emit_word),
+      .emit_write_en     (l_emit_write),
+      .emit_write_ctx    (l_side.ctx),
+      .emit_write_word   (l_emit_next),
       .measure_write_en  (w_live && w_job == JOB_MEASURE),
       .measure_write_ctx (w_ctx),
       .measure_write_word(w_measure_word),
+      .load_valid        (l_valid),
+      .load_fresh_emit   (l_fresh_emit),
+      .load_emit_word    (l_emit_word),
       .valid             (s_valid),
       .job               (s_side.job),
       .continued         (s_side.continued),
-      .fresh_emit        (s_fresh_emit),
       .fresh_measure     (s_fresh_measure),
       .seg_ready         (seg_ready[s_side.ctx]),
       .seg_slip          (seg_slip[s_side.ctx]),
@@ -219,14 +226,75 @@ module rbd_phase_tracker
       .state             (s_state)
   );
 
-  assign s_live = s_valid && active[s_side.ctx] && ctx_tag[s_side.ctx] == s_side.tag;
-  assign s_emit_write = s_live && s_side.job == JOB_EMIT;
-  assign s_emit_word = '{
-          e_stage: s_next.e_stage,
-          e_block: s_next.e_block,
-          e_index: s_next.e_index,
-          s_prev: s_next.s_prev
+  // Emission cursor advance
+  always_comb begin
+    l_state           = '0;
+    l_state.e_stage   = l_emit_word.e_stage;
+    l_state.e_block   = l_emit_word.e_block;
+    l_state.e_index   = l_emit_word.e_index;
+    l_state.s_prev    = l_emit_word.s_prev;
+    l_state.seg_ready = seg_ready[l_side.ctx];
+    l_state.s_cur     = seg_phase[l_side.ctx];
+  end
+
+  assign l_data_len = ctx_data_len[l_side.ctx];
+
+  pos_t                           l_unused_pos;
+  rbd_sym_kind_e                  l_unused_kind;
+  logic                           l_unused_last;
+  turn_t                          l_unused_ref;
+  logic          [   LOOKAHEAD:0] l_unused_radius;
+  block_t                         l_unused_ring_low;
+  logic          [ RING_BITS-1:0] l_unused_ring_high;
+  logic                           l_unused_low_zero;
+  logic          [HALF_POS_W-1:0] l_unused_anchor;
+  logic          [HALF_POS_W-1:0] l_unused_target;
+
+  rbd_phase_tracker_cursor u_advance (
+      .job          (l_side.job),
+      .state        (l_state),
+      .data_len     (l_data_len),
+      .blocks       (l_blocks),
+      .position     (l_unused_pos),
+      .kind         (l_unused_kind),
+      .last         (l_unused_last),
+      .reference    (l_unused_ref),
+      .radius_onehot(l_unused_radius),
+      .ring_low     (l_unused_ring_low),
+      .ring_high    (l_unused_ring_high),
+      .low_zero     (l_unused_low_zero),
+      .anchor       (l_unused_anchor),
+      .target       (l_unused_target),
+      .next         (l_next),
+      .ends_segment (l_ends_segment)
+  );
+
+  assign l_live = l_valid && active[l_side.ctx] && ctx_tag[l_side.ctx] == l_side.tag;
+  assign l_emit_write = l_live && l_side.job == JOB_EMIT;
+  assign l_emit_next = '{
+          e_stage: l_next.e_stage,
+          e_block: l_next.e_block,
+          e_index: l_next.e_index,
+          s_prev: l_next.s_prev
       };
+
+  // ==========================================================================
+  // Stage S: symbol choice and reads
+  // ==========================================================================
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) s_valid <= 1'b0;
+    else s_valid <= l_valid;
+  end
+
+  always_ff @(posedge clk) begin
+    if (l_valid) begin
+      s_side          <= l_side;
+      s_fresh_measure <= l_fresh_measure;
+    end
+  end
+
+  assign s_live = s_valid && active[s_side.ctx] && ctx_tag[s_side.ctx] == s_side.tag;
 
   logic          [    DLEN_W-1:0] s_data_len;
   block_t                         s_blocks;
@@ -240,6 +308,8 @@ module rbd_phase_tracker
   block_t                         s_ring_low;
   logic          [ RING_BITS-1:0] s_ring_high;
   logic                           s_low_zero;
+  track_t                         s_unused_next;
+  logic                           s_unused_ends_segment;
 
   assign s_data_len = ctx_data_len[s_side.ctx];
 
@@ -258,10 +328,9 @@ module rbd_phase_tracker
       .low_zero     (s_low_zero),
       .anchor       (s_anchor),
       .target       (s_target),
-      .next         (s_next),
-      .ends_segment (s_next_ends_segment)
+      .next         (s_unused_next),
+      .ends_segment (s_unused_ends_segment)
   );
-
 
   // Ring of block phases and prefix sums, two copies for two reads a clock
   typedef struct packed {
@@ -319,38 +388,22 @@ module rbd_phase_tracker
   assign symbuf_rd.region = ctx_region[s_side.ctx];
   assign symbuf_rd.index  = s_pos;
 
-  // NCO phase and the data phase interpolation products
-  logic signed [SLOPE_W+HALF_POS_W:0] s_interp;
-  logic        [      HALF_POS_W-1:0] s_offset;
-  logic        [      HALF_POS_W-1:0] s_half_pos;
-  turn_t                              s_nco;
-  turn_t                              s_data_phase;
+  // ==========================================================================
+  // Stage A: NCO and interpolation products
+  // ==========================================================================
+
+  logic                        a_valid;
+  side_t                       a_side;
+  logic                        a_pilot_ring;
+  logic                        a_data;
+  logic                        a_slip_early;
+  logic [      HALF_POS_W-1:0] a_offset;
+  logic [      HALF_POS_W-1:0] a_span;
+  logic signed [ FREQ_W-1:0]   a_freq;
+  turn_t                       a_phase0;
+  logic        [HALF_POS_W-1:0] s_half_pos;
 
   assign s_half_pos = HALF_POS_W'(s_pos) << 1;
-  assign s_offset = s_half_pos - s_anchor;
-  assign s_interp   = (SLOPE_W + HALF_POS_W + 1)'(s_state.slope) *
-      (SLOPE_W + HALF_POS_W + 1)'($signed(
-      {1'b0, s_offset}
-  ));
-  assign s_nco      = ctx_phase0[s_side.ctx] +
-      turn_t'(unsigned'(32'(ctx_freq[s_side.ctx]) * signed'(32'(s_pos))));
-
-  always_comb begin
-    if (s_state.seg_slip) begin
-      s_data_phase = (s_half_pos << 1) < (s_anchor + s_target) ? turn_t'(s_state.s_prev) :
-          turn_t'(s_state.s_cur);
-    end else begin
-      s_data_phase = turn_t'(s_state.s_prev) + turn_t'(s_interp >>> 16);
-    end
-  end
-
-  // ==========================================================================
-  // Stage A: rotation angle and smoothed phase
-  // ==========================================================================
-
-  logic  a_valid;
-  side_t a_side;
-  logic  a_pilot_ring;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) a_valid <= 1'b0;
@@ -363,18 +416,25 @@ module rbd_phase_tracker
     a_side.pos           <= s_pos;
     a_side.kind          <= s_kind;
     a_side.last          <= s_last;
-    a_side.nco           <= s_nco;
     a_side.radius_onehot <= s_radius;
     a_side.low_zero      <= s_low_zero;
-    a_side.span          <= s_target - s_anchor;
     a_side.read          <= symbuf_rd_valid;
+    a_offset             <= s_half_pos - s_anchor;
+    a_span               <= s_target - s_anchor;
+    a_slip_early         <= (s_half_pos << 1) < (s_anchor + s_target);
+    a_freq               <= ctx_freq[s_side.ctx];
+    a_phase0             <= ctx_phase0[s_side.ctx];
     a_pilot_ring         <= 1'b0;
+    a_data               <= 1'b0;
     if (s_side.job == JOB_MEASURE) begin
       a_side.extra <= s_ref;
     end else begin
       case (s_state.e_stage)
         EMIT_PREAMBLE: a_side.extra <= turn_t'(s_state.phase_preamble);
-        EMIT_DATA:     a_side.extra <= s_data_phase;
+        EMIT_DATA: begin
+          a_side.extra <= '0;
+          a_data       <= 1'b1;
+        end
         EMIT_FIRST_PILOTS, EMIT_PILOTS, EMIT_DONE: begin
           a_side.extra <= '0;
           a_pilot_ring <= 1'b1;
@@ -387,42 +447,87 @@ module rbd_phase_tracker
     end
   end
 
-  ring_t                       a_low;
-  ring_t                       a_high;
-  prefix_t                     a_window_sum;
-  logic        [         16:0] a_window_inverse;
-  logic signed [PREFIX_W+17:0] a_window_mean;
+  logic signed [SLOPE_W+HALF_POS_W:0] a_interp;
+  turn_t                              a_nco;
+  turn_t                              a_data_phase;
 
-  assign a_low  = ring_t'(ring_low_data);
-  assign a_high = ring_t'(ring_high_data);
+  assign a_nco = a_phase0 + turn_t'(unsigned'(32'(a_freq) * signed'(32'(a_side.pos))));
+  assign a_interp = (SLOPE_W + HALF_POS_W + 1)'(a_side.state.slope) *
+      (SLOPE_W + HALF_POS_W + 1)'($signed({1'b0, a_offset}));
 
   always_comb begin
-    a_window_inverse = WINDOW_INVERSE[0];
-    for (int d = 0; d <= LOOKAHEAD; d++) begin
-      if (a_side.radius_onehot[d]) a_window_inverse = WINDOW_INVERSE[d];
+    if (a_side.state.seg_slip) begin
+      a_data_phase = a_slip_early ? turn_t'(a_side.state.s_prev) : turn_t'(a_side.state.s_cur);
+    end else begin
+      a_data_phase = turn_t'(a_side.state.s_prev) + turn_t'(a_interp >>> 16);
     end
-    a_window_sum = a_high.prefix - (a_side.low_zero ? prefix_t'(0) : a_low.prefix);
-    a_window_mean = (PREFIX_W + 18)'(a_window_sum) *
-        (PREFIX_W + 18)'($signed({1'b0, a_window_inverse}));
   end
 
   // ==========================================================================
-  // Stage R: symbol rotation
+  // Stage B: rotation angle and window sum
   // ==========================================================================
 
-  logic  r_valid;
-  side_t r_side;
-  turn_t r_angle;
+  // The ring macros are read straight into flops, because their access time
+  // leaves too little of the clock for the window arithmetic
+  logic  b_valid;
+  side_t b_side;
+  logic  b_pilot_ring;
+  ring_t b_low;
+  ring_t b_high;
+  logic  [HALF_POS_W-1:0] b_span;
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) r_valid <= 1'b0;
-    else r_valid <= a_valid;
+    if (!rst_n) b_valid <= 1'b0;
+    else b_valid <= a_valid;
   end
 
   always_ff @(posedge clk) begin
-    r_side  <= a_side;
-    r_angle <= -(a_side.nco + (a_pilot_ring ? turn_t'(a_low.phase) : a_side.extra));
-    if (a_side.job == JOB_SETUP) r_side.s_new <= unwrap_t'(a_window_mean >>> 16);
+    b_side       <= a_side;
+    b_side.nco   <= a_nco;
+    b_pilot_ring <= a_pilot_ring;
+    b_span       <= a_span;
+    b_low        <= ring_t'(ring_low_data);
+    b_high       <= ring_t'(ring_high_data);
+    if (a_data) b_side.extra <= a_data_phase;
+  end
+
+  // ==========================================================================
+  // Stage R: smoothed phase and symbol rotation
+  // ==========================================================================
+
+  // The symbol buffer answers in stage B, a clock before the rotation
+  logic                       r_valid;
+  side_t                      r_side;
+  turn_t                      r_angle;
+  prefix_t                    r_window_sum;
+  logic    [HALF_POS_W-1:0]   r_span;
+  logic signed [SAMPLE_W-1:0] r_x;
+  logic signed [SAMPLE_W-1:0] r_y;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) r_valid <= 1'b0;
+    else r_valid <= b_valid;
+  end
+
+  always_ff @(posedge clk) begin
+    r_side       <= b_side;
+    r_angle      <= -(b_side.nco + (b_pilot_ring ? turn_t'(b_low.phase) : b_side.extra));
+    r_window_sum <= b_high.prefix - (b_side.low_zero ? prefix_t'(0) : b_low.prefix);
+    r_span       <= b_span;
+    r_x          <= signed'(symbuf_rsp.data[SAMPLE_W-1:0]);
+    r_y          <= signed'(symbuf_rsp.data[IQ_W-1:SAMPLE_W]);
+  end
+
+  logic        [         16:0] r_window_inverse;
+  logic signed [PREFIX_W+17:0] r_window_mean;
+
+  always_comb begin
+    r_window_inverse = WINDOW_INVERSE[0];
+    for (int d = 0; d <= LOOKAHEAD; d++) begin
+      if (r_side.radius_onehot[d]) r_window_inverse = WINDOW_INVERSE[d];
+    end
+    r_window_mean = (PREFIX_W + 18)'(r_window_sum) *
+        (PREFIX_W + 18)'($signed({1'b0, r_window_inverse}));
   end
 
   logic                       rot_out_valid;
@@ -440,8 +545,8 @@ module rbd_phase_tracker
       .rst_n        (rst_n),
       .in_valid     (r_valid),
       .in_side      (r_side),
-      .in_x         (signed'(symbuf_rsp.data[SAMPLE_W-1:0])),
-      .in_y         (signed'(symbuf_rsp.data[IQ_W-1:SAMPLE_W])),
+      .in_x         (r_x),
+      .in_y         (r_y),
       .in_angle     (r_angle),
       .rot_out_valid(rot_out_valid),
       .rot_side     (rot_side),
@@ -451,6 +556,54 @@ module rbd_phase_tracker
       .vec_side     (vec_side),
       .vec_angle    (vec_angle)
   );
+  // ==========================================================================
+  // Stage Q: segment set-up
+  // ==========================================================================
+
+  // A set-up job writes its segment here and leaves the rest of the pipeline
+  // idle, so that the next segment can be emitted without waiting for the
+  // CORDICs
+  logic                        q_valid;
+  logic                        q_live;
+  logic        [ CTX_BITS-1:0] q_ctx;
+  rbd_tag_t                    q_tag;
+  unwrap_t                     q_phase;
+  unwrap_t                     q_prev;
+  logic        [HALF_POS_W-1:0] q_span;
+  logic                        q_slip;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) q_valid <= 1'b0;
+    else q_valid <= r_valid && r_side.job == JOB_SETUP;
+  end
+
+  always_ff @(posedge clk) begin
+    q_ctx   <= r_side.ctx;
+    q_tag   <= r_side.tag;
+    q_phase <= unwrap_t'(r_window_mean >>> 16);
+    q_prev  <= r_side.state.s_prev;
+    q_span  <= r_span;
+    q_slip  <= r_side.state.slips[RING_BITS'(r_side.state.e_block)];
+  end
+
+  assign q_live = q_valid && active[q_ctx] && ctx_tag[q_ctx] == q_tag;
+
+  // The slope saturates instead of wrapping, because a wrapped slope turns
+  // the segment's phase ramp the wrong way
+  localparam logic signed [2*UNWRAP_W-1:0] SLOPE_MAX = (2 * UNWRAP_W)'((1 <<< (SLOPE_W - 1)) - 1);
+
+  logic signed [      RECIP_W:0] q_inverse;
+  logic signed [2*UNWRAP_W-1:0] q_slope_full;
+  logic signed [   SLOPE_W-1:0] q_slope;
+
+  assign q_inverse = signed'({1'b0, SPAN_INVERSE[q_span]});
+  assign q_slope_full = (2 * UNWRAP_W)'(q_phase - q_prev) * (2 * UNWRAP_W)'(q_inverse);
+
+  always_comb begin
+    if (q_slope_full > SLOPE_MAX) q_slope = SLOPE_W'(SLOPE_MAX);
+    else if (q_slope_full < -SLOPE_MAX) q_slope = SLOPE_W'(-SLOPE_MAX);
+    else q_slope = SLOPE_W'(q_slope_full);
+  end
 
   // ==========================================================================
   // Next state
@@ -468,7 +621,6 @@ module rbd_phase_tracker
       .state      (vec_side.state),
       .acc_x      (vec_side.rot_x),
       .acc_y      (vec_side.rot_y),
-      .smoothed   (vec_side.s_new),
       .angle      (vec_angle),
       .data_len   (v_data_len),
       .modulation (ctx_mod[vec_side.ctx]),
@@ -524,19 +676,19 @@ module rbd_phase_tracker
   // Progress for the timing engine, and the end of the burst
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) sym_freed_valid <= 1'b0;
-    else sym_freed_valid <= s_emit_write;
+    else sym_freed_valid <= l_emit_write;
   end
 
   always_ff @(posedge clk) begin
-    sym_freed.tag <= s_side.tag;
-    case (s_next.e_stage)
-      EMIT_PREAMBLE: sym_freed.count <= pos_t'(s_next.e_index);
+    sym_freed.tag <= l_side.tag;
+    case (l_next.e_stage)
+      EMIT_PREAMBLE: sym_freed.count <= pos_t'(l_next.e_index);
       EMIT_FIRST_PILOTS: sym_freed.count <= pos_t'(PREAMBLE_SYMBOLS);
-      EMIT_DATA: sym_freed.count <= segment_start(s_next.e_block) + pos_t'(s_next.e_index);
-      EMIT_PILOTS: sym_freed.count <= segment_start(s_next.e_block - block_t'(LOOKAHEAD));
+      EMIT_DATA: sym_freed.count <= segment_start(l_next.e_block) + pos_t'(l_next.e_index);
+      EMIT_PILOTS: sym_freed.count <= segment_start(l_next.e_block - block_t'(LOOKAHEAD));
       EMIT_DONE:
-      sym_freed.count <= pos_t'(PREAMBLE_SYMBOLS) + pos_t'(s_data_len) +
-          pos_t'(s_blocks) * pos_t'(PILOT_SYMBOLS);
+      sym_freed.count <= pos_t'(PREAMBLE_SYMBOLS) + pos_t'(l_data_len) +
+          pos_t'(l_blocks) * pos_t'(PILOT_SYMBOLS);
       default: sym_freed.count <= '0;
     endcase
   end
@@ -544,7 +696,28 @@ module rbd_phase_tracker
   logic unused_inputs;
 
   // Fields the tracker does not use; a read error is claimed by the buffer
-  assign unused_inputs = ^{est, symbuf_rsp, a_high.phase, vec_side, w_state, s_next, rot_side};
+  assign unused_inputs = ^{
+      est,
+      symbuf_rsp,
+      b_high.phase,
+      vec_side,
+      w_state,
+      rot_side,
+      s_blocks,
+      s_unused_next,
+      l_next,
+      s_unused_ends_segment,
+      l_unused_pos,
+      l_unused_kind,
+      l_unused_last,
+      l_unused_ref,
+      l_unused_radius,
+      l_unused_ring_low,
+      l_unused_ring_high,
+      l_unused_low_zero,
+      l_unused_anchor,
+      l_unused_target
+  };
 
   // ==========================================================================
   // Outputs
@@ -600,14 +773,14 @@ module rbd_phase_tracker
     end else begin
       if (issue_valid && issue_job == JOB_MEASURE) busy_measure[issue_ctx] <= 1'b1;
       if (issue_valid && issue_job != JOB_MEASURE) busy_emit[issue_ctx] <= 1'b1;
-      if (s_valid && s_side.job == JOB_EMIT) busy_emit[s_side.ctx] <= 1'b0;
-      if (w_valid && w_job == JOB_SETUP) busy_emit[w_ctx] <= 1'b0;
+      if (l_valid && l_side.job == JOB_EMIT) busy_emit[l_side.ctx] <= 1'b0;
+      if (q_valid) busy_emit[q_ctx] <= 1'b0;
       if (w_valid && w_job == JOB_MEASURE && w_run_last) busy_measure[w_ctx] <= 1'b0;
       if (issue_valid && issue_job == JOB_MEASURE) fresh_measure[issue_ctx] <= 1'b0;
       if (issue_valid && issue_job != JOB_MEASURE) fresh_emit[issue_ctx] <= 1'b0;
 
-      if (s_emit_write && s_next_ends_segment) seg_ready[s_side.ctx] <= 1'b0;
-      if (w_live && w_job == JOB_SETUP) seg_ready[w_ctx] <= 1'b1;
+      if (l_emit_write && l_ends_segment) seg_ready[l_side.ctx] <= 1'b0;
+      if (q_live) seg_ready[q_ctx] <= 1'b1;
       if (w_live && w_job == JOB_EMIT && w_last) active[w_ctx] <= 1'b0;
 
       if (region_grant_valid && region_grant.pool == POOL_SYMBOL &&
@@ -675,15 +848,15 @@ module rbd_phase_tracker
       measure_block[w_ctx]    <= w_state.m_block;
     end
 
-    if (w_live && w_job == JOB_SETUP) begin
-      seg_phase[w_ctx] <= w_state.s_cur;
-      seg_slope[w_ctx] <= w_state.slope;
-      seg_slip[w_ctx]  <= w_state.seg_slip;
+    if (q_live) begin
+      seg_phase[q_ctx] <= q_phase;
+      seg_slope[q_ctx] <= q_slope;
+      seg_slip[q_ctx]  <= q_slip;
     end
 
-    if (s_emit_write) begin
-      emit_stage[s_side.ctx] <= s_next.e_stage;
-      emit_block[s_side.ctx] <= s_next.e_block;
+    if (l_emit_write) begin
+      emit_stage[l_side.ctx] <= l_next.e_stage;
+      emit_block[l_side.ctx] <= l_next.e_block;
     end
   end
 
@@ -696,7 +869,7 @@ module rbd_phase_tracker
   assert property (@(posedge clk) disable iff (!rst_n) symbuf_rd_valid |-> symbuf_rd_ready);
   a_response_in_step :
   assert property (@(posedge clk) disable iff (!rst_n)
-      r_valid && r_side.read |-> symbuf_rsp_valid || !active[r_side.ctx]);
+      b_valid && b_side.read |-> symbuf_rsp_valid || !active[b_side.ctx]);
 `endif
 
 endmodule

@@ -30,16 +30,19 @@ module rbd_phase_tracker_cordic
 
   localparam int ROTATE_ITERATIONS = SAMPLE_W;
   localparam int VECTOR_ITERATIONS = PHASE_W;
-  localparam int ITERATIONS_PER_STAGE = 2;
+  localparam int ROTATE_PER_STAGE = 2;
+  // The vector CORDIC works on the wide block sums, where two carry chains
+  // in a row do not fit the clock, so it takes one iteration a stage
+  localparam int VECTOR_PER_STAGE = 1;
 
   // Clocks through the two CORDICs; the side information of a job travels in
   // a shift register of the same length, checked against out_valid below. The
   // shift registers are packed so that synthesis keeps them as flops and does
   // not infer a memory with a read multiplexer
   localparam int ROTATE_LATENCY =
-      (ROTATE_ITERATIONS + ITERATIONS_PER_STAGE - 1) / ITERATIONS_PER_STAGE + 3;
+      (ROTATE_ITERATIONS + ROTATE_PER_STAGE - 1) / ROTATE_PER_STAGE + 3;
   localparam int VECTOR_LATENCY =
-      (VECTOR_ITERATIONS + ITERATIONS_PER_STAGE - 1) / ITERATIONS_PER_STAGE + 2;
+      (VECTOR_ITERATIONS + VECTOR_PER_STAGE - 1) / VECTOR_PER_STAGE + 2;
 
   // ==========================================================================
   // Rotation
@@ -52,7 +55,7 @@ module rbd_phase_tracker_cordic
       .WIDTH               (SAMPLE_W),
       .ANGLE_W             (PHASE_W),
       .ITERATIONS          (ROTATE_ITERATIONS),
-      .ITERATIONS_PER_STAGE(ITERATIONS_PER_STAGE)
+      .ITERATIONS_PER_STAGE(ROTATE_PER_STAGE)
   ) u_rotate (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -78,7 +81,7 @@ module rbd_phase_tracker_cordic
   assign rot_side = rot_delay[ROTATE_LATENCY-1];
 
   // ==========================================================================
-  // Stage P: accumulate, emit, or interpolation slope
+  // Stage P: accumulate or emit
   // ==========================================================================
 
   // A symbol that continues a measurement run adds to the sum of the symbol
@@ -98,17 +101,6 @@ module rbd_phase_tracker_cordic
     else p_valid <= rot_out_valid;
   end
 
-  // The slope saturates instead of wrapping, because a wrapped slope turns
-  // the segment's phase ramp the wrong way
-  localparam logic signed [2*UNWRAP_W-1:0] SLOPE_MAX = (2 * UNWRAP_W)'((1 <<< (SLOPE_W - 1)) - 1);
-
-  logic signed [   RECIP_W:0] p_inverse;
-  logic signed [2*UNWRAP_W-1:0] p_slope_full;
-
-  assign p_inverse = signed'({1'b0, SPAN_INVERSE[rot_side.span]});
-  assign p_slope_full = (2 * UNWRAP_W)'(rot_side.s_new - rot_side.state.s_prev) *
-      (2 * UNWRAP_W)'(p_inverse);
-
   always_ff @(posedge clk) begin
     p_side       <= rot_side;
     p_side.rot_x <= p_acc_x;
@@ -116,11 +108,6 @@ module rbd_phase_tracker_cordic
     if (rot_out_valid) begin
       run_acc_x <= p_acc_x;
       run_acc_y <= p_acc_y;
-    end
-    if (rot_side.job == JOB_SETUP) begin
-      if (p_slope_full > SLOPE_MAX) p_side.state.slope <= SLOPE_W'(SLOPE_MAX);
-      else if (p_slope_full < -SLOPE_MAX) p_side.state.slope <= SLOPE_W'(-SLOPE_MAX);
-      else p_side.state.slope <= SLOPE_W'(p_slope_full);
     end
   end
 
@@ -136,7 +123,7 @@ module rbd_phase_tracker_cordic
       .WIDTH               (ACC_W),
       .ANGLE_W             (PHASE_W),
       .ITERATIONS          (VECTOR_ITERATIONS),
-      .ITERATIONS_PER_STAGE(ITERATIONS_PER_STAGE)
+      .ITERATIONS_PER_STAGE(VECTOR_PER_STAGE)
   ) u_vector (
       .clk          (clk),
       .rst_n        (rst_n),

@@ -114,7 +114,6 @@ module rbd_phase_tracker_cursor
           if (state.e_block == last_block || state.e_block == block_t'(LOOKAHEAD)) begin
             next.e_stage = EMIT_DATA;
             next.e_block = '0;
-            next.s_prev  = state.phase_preamble;
           end
         end
       end

@@ -25,7 +25,6 @@ module rbd_phase_tracker_issue
     input  pos_t                      written      [CONTEXTS],
     input  emit_e                     emit_stage   [CONTEXTS],
     input  block_t                    emit_block   [CONTEXTS],
-    input  logic       [  DLEN_W-1:0] data_len     [CONTEXTS],
     input  logic                      read_ready,
     input  logic                      out_pop,
     output logic                      issue_valid,
@@ -58,14 +57,12 @@ module rbd_phase_tracker_issue
     logic             measured;
     logic             can_emit;
     logic [BLOCK_W:0] needed;
-    logic [BLOCK_W:0] blocks;
 
     assign measured = measure_done[c] || measure_block[c] > emit_block[c];
-    assign blocks = {1'b0, block_count(data_len[c])};
     // A block's slip is settled two blocks later, so a segment's set-up
-    // waits for two blocks past its smoothing window
-    assign needed = {1'b0, emit_block[c]} + SETUP_AHEAD >= blocks ? blocks - 1'b1 :
-        {1'b0, emit_block[c]} + SETUP_AHEAD;
+    // waits for two blocks past its smoothing window. Near the end of the
+    // burst it waits for the last block, whose measurement sets measure_done.
+    assign needed = {1'b0, emit_block[c]} + SETUP_AHEAD;
 
     always_comb begin
       case (emit_stage[c])

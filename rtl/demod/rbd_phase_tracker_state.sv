@@ -19,11 +19,14 @@ module rbd_phase_tracker_state
     input  logic                             measure_write_en,
     input  logic          [  CTX_BITS-1:0]   measure_write_ctx,
     input  measure_word_t                    measure_write_word,
+    // Job in stage L
+    input  logic                             load_valid,
+    input  logic                             load_fresh_emit,
+    output emit_word_t                       load_emit_word,
     // Job in stage S
     input  logic                             valid,
     input  job_e                             job,
     input  logic                             continued,
-    input  logic                             fresh_emit,
     input  logic                             fresh_measure,
     input  logic                             seg_ready,
     input  logic                             seg_slip,
@@ -68,7 +71,27 @@ module rbd_phase_tracker_state
   );
 
   // ==========================================================================
-  // Job state
+  // Stage L: register the reads
+  // ==========================================================================
+
+  // The measure word comes from a macro, so it is taken into flops before
+  // any logic sees it. The emit word is advanced in this stage, a clock
+  // ahead of the measure word, so that one context can emit every other
+  // clock.
+  measure_word_t measure_held;
+  emit_word_t    emit_held;
+
+  assign load_emit_word = load_fresh_emit ? '0 : emit_word_t'(emit_rd_data);
+
+  always_ff @(posedge clk) begin
+    if (load_valid) begin
+      measure_held <= measure_word_t'(measure_rd_data);
+      emit_held    <= load_emit_word;
+    end
+  end
+
+  // ==========================================================================
+  // Stage S: job state
   // ==========================================================================
 
   // A fresh context starts from the all-zero words with the preamble pending.
@@ -76,7 +99,7 @@ module rbd_phase_tracker_state
   // before, because the state RAM is only written at the end of the pipeline.
   measure_word_t measure_word;
   measure_word_t run_word;
-  emit_word_t    emit_word;
+  logic          first_segment;
 
   always_comb begin
     if (continued) begin
@@ -85,9 +108,8 @@ module rbd_phase_tracker_state
       measure_word            = '0;
       measure_word.m_preamble = 1'b1;
     end else begin
-      measure_word = measure_word_t'(measure_rd_data);
+      measure_word = measure_held;
     end
-    emit_word = fresh_emit ? '0 : emit_word_t'(emit_rd_data);
   end
 
   always_ff @(posedge clk) begin
@@ -96,6 +118,11 @@ module rbd_phase_tracker_state
       run_word.m_index <= measure_word.m_index + 1'b1;
     end
   end
+
+  // The first segment starts from the preamble phase. It is taken from the
+  // measure word here rather than stored at the end of the first pilots,
+  // because the emit word is written a clock before the measure word is read.
+  assign first_segment = emit_held.e_stage == EMIT_DATA && emit_held.e_block == '0;
 
   always_comb begin
     state                = '0;
@@ -117,10 +144,10 @@ module rbd_phase_tracker_state
     state.pend_negative  = measure_word.pend_negative;
     state.pend_sum       = measure_word.pend_sum;
     state.spread         = measure_word.spread;
-    state.e_stage        = emit_word.e_stage;
-    state.e_block        = emit_word.e_block;
-    state.e_index        = emit_word.e_index;
-    state.s_prev         = emit_word.s_prev;
+    state.e_stage        = emit_held.e_stage;
+    state.e_block        = emit_held.e_block;
+    state.e_index        = emit_held.e_index;
+    state.s_prev         = first_segment ? measure_word.phase_preamble : emit_held.s_prev;
     state.seg_ready      = seg_ready;
     state.seg_slip       = seg_slip;
     state.s_cur          = seg_phase;

@@ -10,7 +10,6 @@ module rbd_phase_tracker_step
     input  track_t                state,
     input  acc_t                  acc_x,
     input  acc_t                  acc_y,
-    input  unwrap_t               smoothed,
     input  turn_t                 angle,
     input  logic     [DLEN_W-1:0] data_len,
     input  rbd_mod_e              modulation,
@@ -162,13 +161,8 @@ module rbd_phase_tracker_step
           end
         end
       end
-      JOB_SETUP: begin
-        next.s_cur     = smoothed;
-        next.seg_ready = 1'b1;
-        next.seg_slip  = state.slips[RING_BITS'(state.e_block)];
-      end
-      JOB_EMIT: ;
-      default:  ;
+      JOB_SETUP, JOB_EMIT: ;
+      default: ;
     endcase
   end
 
