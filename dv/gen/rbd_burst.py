@@ -276,20 +276,26 @@ def shaped_rms():
     return math.sqrt(np.sum(overall**2) / SAMPLES_PER_SYMBOL)
 
 
-def transmit(symbols, first_sample, total_samples):
+def symbol_spacing(rate_ppm=0.0):
+    """Samples per symbol of a terminal whose symbol clock is rate_ppm fast."""
+    return SAMPLES_PER_SYMBOL / (1 + rate_ppm * 1e-6)
+
+
+def transmit(symbols, first_sample, total_samples, rate_ppm=0.0):
     """Transmit-filtered burst at 2 samples per symbol, first symbol peak at
     the fractional sample position first_sample."""
     out = np.zeros(total_samples, dtype=complex)
     gain = rrc_gain()
+    spacing = symbol_spacing(rate_ppm)
     span = RRC_SPAN_SYMBOLS * SAMPLES_PER_SYMBOL
     for k, symbol in enumerate(symbols):
-        centre = first_sample + SAMPLES_PER_SYMBOL * k
+        centre = first_sample + spacing * k
         low = max(0, int(math.floor(centre)) - span)
         high = min(total_samples, int(math.ceil(centre)) + span + 1)
         if low >= high:
             continue
         n = np.arange(low, high)
-        out[low:high] += symbol * gain * rrc((n - centre) / SAMPLES_PER_SYMBOL)
+        out[low:high] += symbol * gain * rrc((n - centre) / spacing)
     return out
 
 
@@ -302,7 +308,7 @@ class Burst:
     """One scheduled burst and everything needed to check its outcome."""
 
     def __init__(self, rng, slot, offset, payload_bytes, modulation="qpsk", rate_index=2, data_symbols=None,
-                 amplitude=256.0, timing=0.0, freq=0.0, phase=None, present=True, terminal=0):
+                 amplitude=256.0, timing=0.0, freq=0.0, phase=None, present=True, terminal=0, rate_ppm=0.0):
         self.slot = slot
         self.offset = offset
         self.payload_bytes = payload_bytes
@@ -313,6 +319,7 @@ class Burst:
         self.amplitude = amplitude
         self.timing = timing
         self.freq = freq
+        self.rate_ppm = rate_ppm
         self.phase = float(rng.uniform(0, 2 * math.pi)) if phase is None else phase
         self.present = present
         self.terminal = terminal
@@ -331,6 +338,11 @@ class Burst:
     @property
     def length(self):
         return burst_length(self.data_symbols)
+
+    @property
+    def span_symbols(self):
+        """Burst length in nominal symbol periods."""
+        return self.length * symbol_spacing(self.rate_ppm) / SAMPLES_PER_SYMBOL
 
     def plan_words(self, carrier, superframe_slots=None):
         slot_index = self.slot % superframe_slots if superframe_slots else self.slot
@@ -358,6 +370,7 @@ class Burst:
             "amplitude": self.amplitude,
             "timing": self.timing,
             "freq": self.freq,
+            "rate_ppm": self.rate_ppm,
             "phase": self.phase,
             "payload": self.payload,
             "params": self.params,
@@ -378,7 +391,7 @@ def carrier_stream(rng, bursts, slot_symbols, slots, esn0_db, reference_amplitud
         if not burst.present:
             continue
         first = SAMPLES_PER_SYMBOL * (burst.slot * slot_symbols + burst.offset + burst.timing)
-        wave = transmit(burst.symbols, first, total) * burst.amplitude * scale
+        wave = transmit(burst.symbols, first, total, burst.rate_ppm) * burst.amplitude * scale
         n = np.arange(total)
         rotation = 2 * math.pi * burst.freq * (n - first) / SAMPLES_PER_SYMBOL + burst.phase
         if phase_noise > 0:
@@ -439,6 +452,7 @@ def build_scenario(scenario):
             freq=spec.get("freq", 0.0),
             present=spec.get("present", True),
             terminal=spec.get("terminal", terminal + 1),
+            rate_ppm=spec.get("rate_ppm", 0.0),
         )
         burst.plan = spec.get("plan", 0)
         if burst.offset + burst.length + 8 > carrier["slot_symbols"] * (slots - burst.slot):
@@ -480,7 +494,7 @@ def write_scenario(scenario, out):
         handle.write(f"{len(bursts)}\n")
         for entry, (carrier, burst) in enumerate(bursts):
             slot_symbols = carriers[carrier]["slot_symbols"]
-            end = SAMPLES_PER_SYMBOL * (burst.slot * slot_symbols + burst.offset + burst.timing + burst.length)
+            end = SAMPLES_PER_SYMBOL * (burst.slot * slot_symbols + burst.offset + burst.timing + burst.span_symbols)
             nominal = SAMPLES_PER_SYMBOL * (burst.slot * slot_symbols + burst.offset)
             handle.write(
                 f"{entry} {burst.terminal} {carrier} {burst.slot} {int(burst.present)} "

@@ -236,7 +236,7 @@ def fixed_scenario(case):
             "carrier": int(number),
             "period": period_of(rate),
             "amplitude": case.get("amplitude", 256.0),
-            "esn0_db": case["esn0_db"],
+            "esn0_db": case.get("carrier_esn0_db", {}).get(number, case["esn0_db"]),
             "phase_noise": case.get("phase_noise", 0.0),
         })
     bursts = []
@@ -300,7 +300,7 @@ def model_burst(model, twin, burst, i, q, noise_power):
     return outcome.value == 0 and list(payload[: burst.payload_bytes]) == burst.payload
 
 
-def per_curve(model, modulation, rate_index, payload_bytes, points, trials, seed, freq_limit=0.05):
+def per_curve(model, modulation, rate_index, payload_bytes, points, trials, seed, freq_limit=0.05, rate_ppm=0.0):
     """Packet error rate of the double-precision model, with random frequency
     offsets and phases, detection included. The noise reference is the
     sample power of an idle stream at the same noise level."""
@@ -319,7 +319,7 @@ def per_curve(model, modulation, rate_index, payload_bytes, points, trials, seed
         for _ in range(trials):
             burst = rbd_burst.Burst(rng, 0, OFFSET_SYMBOLS, payload_bytes, modulation, rate_index,
                                     data_symbols=data_symbols, amplitude=amplitude,
-                                    freq=float(rng.uniform(-freq_limit, freq_limit)))
+                                    freq=float(rng.uniform(-freq_limit, freq_limit)), rate_ppm=rate_ppm)
             i, q = rbd_burst.carrier_stream(rng, [burst], slot_symbols, 1, esn0_db, amplitude)
             errors += not model_burst(model, MODEL_DOUBLE, burst, i, q, noise_power)
         rows.append({"esn0_db": esn0_db, "per": errors / trials, "errors": errors, "trials": trials})
@@ -355,16 +355,18 @@ def main(argv):
     parser.add_argument("--points", type=float, nargs="+", default=[7.0, 7.5, 8.0, 8.5, 9.0])
     parser.add_argument("--trials", type=int, default=2000)
     parser.add_argument("--seed", type=int, default=11)
+    parser.add_argument("--rate-ppm", type=float, default=0.0, help="symbol rate offset of every burst")
     args = parser.parse_args(argv)
 
     if args.command == "case":
         write_case(args.source, args.out)
         return 0
     model = load_model(args.source)
-    rows = per_curve(model, args.modulation, args.rate, args.bytes, args.points, args.trials, args.seed)
+    rows = per_curve(model, args.modulation, args.rate, args.bytes, args.points, args.trials, args.seed,
+                     rate_ppm=args.rate_ppm)
     point = one_percent_point(rows)
     result = {"modulation": args.modulation, "rate_index": args.rate, "payload_bytes": args.bytes,
-              "rows": rows, "one_percent_db": point}
+              "rate_ppm": args.rate_ppm, "rows": rows, "one_percent_db": point}
     with open(os.path.join(args.source, "per.json"), "w") as handle:
         json.dump(result, handle, indent=1)
     print(json.dumps({"one_percent_db": point}))
