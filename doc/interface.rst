@@ -509,7 +509,8 @@ given in the following table, with their codes.
      - memory error
      - 18 to 21
      - ring, symbol, LLR, decoder
-     - An uncorrectable error in that memory, or an access by a stale owner
+     - An uncorrectable error in that memory, or an access by a stale owner. The ring reason also
+       covers the preamble detector's window store and descriptor table.
 
 An input stall ends only entries whose slot has begun, so a short gap on the input ends the bursts
 that overlap it and no later ones. The watchdog of a burst is armed at most 20 clocks after the

@@ -11,9 +11,10 @@ One detector engine and one estimator serve all 16 carriers.
 
 A window runs from 8 symbols before the nominal start to 72 symbols after it. The detector waits
 until the ring holds the whole window, reads it as 41 ring words at no more than one word every two
-clocks and writes it into a double-buffered window store with SECDED(104,96). The differential
-correlation is formed while the words arrive, so a window is evaluated about 90 clocks after its
-first read and the next window loads into the other bank. The estimator reads the window back from
+clocks and writes it into a double-buffered window store with SECDED(104,96). The window's
+descriptor waits in a 16-entry table, one entry per carrier, held as three 90-bit segments with
+SECDED(98,90) each. The differential correlation is formed while the words arrive, so a window is
+evaluated about 90 clocks after its first read and the next window loads into the other bank. The estimator reads the window back from
 the store and releases the bank once it holds the samples.
 
 2. Detection
@@ -162,12 +163,51 @@ The results, their format and their destination are given in the following table
 
 An uncorrectable word in the window store claims memory error (RSN_RING_ECC).
 
-4. Ports
+4. Memory errors
+================
+
+Both detector stores are read through a SECDED decoder. A single-bit error is corrected and
+logged. In the descriptor table an uncorrectable segment refuses the descriptor: its window is not
+loaded, its bank is freed and the detector claims memory error (RSN_RING_ECC) for the slot, whose
+tag is held apart from the table. An uncorrectable window store word is flagged to the estimator,
+which claims the same outcome.
+
+Every corrected or uncorrectable word is sent as one event (rbd_mem_event_t) on the mem_event port,
+with the fields given in the following table. A descriptor read can give up to three events, and
+the next window is not dispatched until they have been queued, so none is lost. A window store event
+finds the four-entry queue full only when mem_event_ready has been low for several clocks, and it is
+then dropped with a pulse on mem_event_lost.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - Field
+     - Window store
+     - Descriptor table
+   * - mem
+     - 5 (detector)
+     - 5 (detector)
+   * - address
+     - 0x00 to 0x7F, bank in bit 6 and word below
+     - 0x80 + 4 · carrier + segment
+   * - syndrome
+     - Parity in bit 7, Hamming syndrome below
+     - Parity in bit 7, Hamming syndrome below
+   * - uncorrectable
+     - Set for a double-bit error
+     - Set for a double-bit error
+   * - tag
+     - Burst that owns the bank
+     - Slot whose descriptor was read
+
+5. Ports
 ========
 
 Both units follow the common port conventions for win_req, the ring read port, claims, kill,
 detected, est and metric. The detector also outputs sweep_done, which is set when its window
-store has been swept after reset. The two units connect to each other through the ports in the
+store has been swept after reset, and the memory event port of section 4 (mem_event_valid,
+mem_event_ready, mem_event and mem_event_lost). The two units connect to each other through the ports in the
 following table.
 
 .. list-table::
@@ -186,7 +226,7 @@ following table.
    * - store_rd_en, store_rd_addr
      - est → det
      - 1, 7
-     - Window store read, bank in the top address bit, data one clock later
+     - Window store read, bank in the top address bit, data two clocks later
    * - store_rd_data, store_rd_error
      - det → est
      - 96, 1
@@ -196,7 +236,7 @@ following table.
      - 1, 1
      - The estimator no longer needs the bank
 
-5. Timing
+6. Timing
 =========
 
 The detector loads one window in about 90 clocks and evaluates it while the next one loads. The
@@ -214,7 +254,7 @@ A kill marks the burst in whichever stage holds it. The fetch stops reading and 
 once the reads in flight have returned. In the later stages the burst finishes the stage's work
 and is then dropped, so no result of a killed burst leaves the estimator.
 
-6. Verification
+7. Verification
 ===============
 
 Two unit tests run with fixed seeds from Python vectors (RRC roll-off 0.25, two samples per
@@ -231,20 +271,24 @@ are given in the following table.
    * - Measurement
      - Result
      - Limit
-   * - False detection, 5,991 empty windows (1,199 noise only, 2,393 after a 10 dB 16APSK burst
+   * - False detection, 5,937 empty windows (1,198 noise only, 2,340 after a 10 dB 16APSK burst
        with a one-symbol guard, 2,399 noise only with the floor and noise_ref drawn apart)
-     - 5, 0.083 %
+     - 5, 0.084 %
      - 0.1 %
    * - The 6,000 empty windows generated, under the previous rule (noise_ref replacing the
        floor, no phasor limit), floating-point model
      - 40, 0.67 %
      - none
-   * - Missed detection or start more than two hypotheses off at −0.15 dB, 3,196 windows
+   * - Missed detection or start more than two hypotheses off at −0.15 dB, 3,190 windows
      - 15, 0.47 %
      - 1 %
-   * - The same at −0.5 dB, 1,598 windows
+   * - The same at −0.5 dB, 1,600 windows
      - 16, 1.0 %
      - none
+   * - Errors injected into 10 dB bursts: descriptor table 49 single and 57 double, window
+       store 51 single and 72 double in 299,751 words read back
+     - every word corrected or flagged, 229 events as expected, 57 refusals
+     - all
    * - Back-to-back bursts, the first one symbol late and the second on time, 48 pairs
      - all at the true start
      - all
@@ -256,9 +300,11 @@ are given in the following table.
      - 2 × MCRB
    * - Estimator rate, 16 hits offered at once to a second estimator, estimates equal to the
        main run
-     - 84.0 clocks per burst, last estimate 1,477 clocks after the first hit
+     - 84.0 clocks per burst, last estimate 1,478 clocks after the first hit
      - 90 clocks per burst
 
 The detector test also checks every decision against the floating-point model outside a band of
-±10 % around the threshold. Estimates whose timing error exceeds one sample come from a misplaced
-detection and are counted apart from the variance (5 of 1,476).
+±10 % around the threshold. A refused burst broadcasts no end, so the empty window after it can
+find its tail, and those 57 windows are left out of the false detection count. Estimates whose
+timing error exceeds one sample come from a misplaced detection and are counted apart from the
+variance (5 of 1,476).

@@ -20,6 +20,16 @@ package rbd_detect_pkg;
   localparam int WINDOW_EARLY_SAMPLES = 2 * WINDOW_EARLY_SYMBOLS;
 
   // ==========================================================================
+  // Memory events
+  // ==========================================================================
+
+  // Both detector stores log under one memory code. Window store words take
+  // addresses from 0, and descriptor segments start at DESC_EVENT_BASE.
+  localparam rbd_mem_e MEM_DETECTOR = rbd_mem_e'(3'd5);
+  localparam int DESC_SEGMENTS = 3;
+  localparam logic [15:0] DESC_EVENT_BASE = 16'h0080;
+
+  // ==========================================================================
   // Correlation widths
   // ==========================================================================
 

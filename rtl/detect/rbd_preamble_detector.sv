@@ -6,52 +6,58 @@ module rbd_preamble_detector
   import rbd_pkg::*;
   import rbd_detect_pkg::*;
 #(
-    parameter rbd_cfg_t CFG        = RBD_CFG_DEFAULT,
-    parameter type      win_t      = rbd_pkg::rbd_win_req_t,
-    parameter type      ring_req_t = rbd_pkg::rbd_ring_req_t,
-    parameter type      ring_rsp_t = rbd_pkg::rbd_ring_rsp_t,
-    parameter type      claim_t    = rbd_pkg::rbd_claim_t,
-    parameter type      detected_t = rbd_pkg::rbd_detected_t,
-    parameter type      hit_t      = rbd_detect_pkg::rbd_det_hit_t
+    parameter rbd_cfg_t CFG         = RBD_CFG_DEFAULT,
+    parameter type      win_t       = rbd_pkg::rbd_win_req_t,
+    parameter type      ring_req_t  = rbd_pkg::rbd_ring_req_t,
+    parameter type      ring_rsp_t  = rbd_pkg::rbd_ring_rsp_t,
+    parameter type      claim_t     = rbd_pkg::rbd_claim_t,
+    parameter type      detected_t  = rbd_pkg::rbd_detected_t,
+    parameter type      hit_t       = rbd_detect_pkg::rbd_det_hit_t,
+    parameter type      mem_event_t = rbd_pkg::rbd_mem_event_t
 ) (
-    input  logic                             clk,
-    input  logic                             rst_n,
-    input  rbd_ctrl_t                        ctrl,
+    input  logic                              clk,
+    input  logic                              rst_n,
+    input  rbd_ctrl_t                         ctrl,
     // Windows from the context manager
-    input  logic                             win_req_valid,
-    output logic                             win_req_ready,
-    input  win_t                             win_req,
+    input  logic                              win_req_valid,
+    output logic                              win_req_ready,
+    input  win_t                              win_req,
     // Ingress and report
-    input  logic      [        SCOUNT_W-1:0] sample_count      [CFG.NUM_CARRIERS],
-    input  logic      [         NOISE_W-1:0] noise_floor       [CFG.NUM_CARRIERS],
-    input  logic      [CFG.NUM_CARRIERS-1:0] noise_ref_valid,
-    input  logic      [         NOISE_W-1:0] noise_ref         [CFG.NUM_CARRIERS],
+    input  logic       [        SCOUNT_W-1:0] sample_count      [CFG.NUM_CARRIERS],
+    input  logic       [         NOISE_W-1:0] noise_floor       [CFG.NUM_CARRIERS],
+    input  logic       [CFG.NUM_CARRIERS-1:0] noise_ref_valid,
+    input  logic       [         NOISE_W-1:0] noise_ref         [CFG.NUM_CARRIERS],
     // Ring read port
-    output logic                             det_ring_req_valid,
-    input  logic                             det_ring_req_ready,
-    output ring_req_t                        det_ring_req,
-    input  logic                             det_ring_rsp_valid,
-    input  ring_rsp_t                        det_ring_rsp,
+    output logic                              det_ring_req_valid,
+    input  logic                              det_ring_req_ready,
+    output ring_req_t                         det_ring_req,
+    input  logic                              det_ring_rsp_valid,
+    input  ring_rsp_t                         det_ring_rsp,
     // Detected ends and kills
-    input  logic                             detected_valid,
-    input  detected_t                        detected,
-    input  logic                             kill_valid,
-    input  rbd_kill_t                        kill,
+    input  logic                              detected_valid,
+    input  detected_t                         detected,
+    input  logic                              kill_valid,
+    input  rbd_kill_t                         kill,
     // Outcome claims
-    output logic                             claim_valid,
-    input  logic                             claim_ready,
-    output claim_t                           claim,
+    output logic                              claim_valid,
+    input  logic                              claim_ready,
+    output claim_t                            claim,
     // Estimator
-    output logic                             hit_valid,
-    input  logic                             hit_ready,
-    output hit_t                             hit,
-    input  logic                             store_rd_en,
-    input  logic      [    STORE_ADDR_W-1:0] store_rd_addr,
-    output logic      [     RING_WORD_W-1:0] store_rd_data,
-    output logic                             store_rd_error,
-    input  logic                             release_valid,
-    input  logic                             release_bank,
-    output logic                             sweep_done
+    output logic                              hit_valid,
+    input  logic                              hit_ready,
+    output hit_t                              hit,
+    input  logic                              store_rd_en,
+    input  logic       [    STORE_ADDR_W-1:0] store_rd_addr,
+    output logic       [     RING_WORD_W-1:0] store_rd_data,
+    output logic                              store_rd_error,
+    input  logic                              release_valid,
+    input  logic                              release_bank,
+    output logic                              sweep_done,
+    // Error log
+    output logic                              mem_event_valid,
+    input  logic                              mem_event_ready,
+    output mem_event_t                        mem_event,
+    output logic                              mem_event_lost
 );
 
   localparam int NC = int'(CFG.NUM_CARRIERS);
@@ -60,6 +66,12 @@ module rbd_preamble_detector
   localparam int CLAIM_DEPTH = 4;
   localparam int CLAIM_LEVEL_W = $clog2(CLAIM_DEPTH + 1);
   localparam int DESC_W = $bits(rbd_desc_t);
+  localparam int SEGMENT_W = (DESC_W + DESC_SEGMENTS - 1) / DESC_SEGMENTS;
+  localparam int SEGMENT_CODE_W = SEGMENT_W + $clog2(SEGMENT_W + $clog2(SEGMENT_W) + 1) + 1;
+  localparam int SEGMENT_CHECK_W = SEGMENT_CODE_W - SEGMENT_W;
+  localparam int DESC_CODE_W = DESC_SEGMENTS * SEGMENT_CODE_W;
+  localparam int EVENT_DEPTH = 4;
+  localparam int EVENT_LEVEL_W = $clog2(EVENT_DEPTH + 1);
   localparam int STORE_CODE_W = RING_WORD_W + $clog2(RING_WORD_W + $clog2(RING_WORD_W) + 1) + 1;
   localparam int SQUARE_STEPS = NOISE_W;
   localparam int FACTOR_STEPS = FACTOR_W;
@@ -132,18 +144,37 @@ module rbd_preamble_detector
     end
   end
 
-  // Descriptors wait in a small table until their window is loaded
-  logic [DESC_W-1:0] desc_rd_data;
+  // ==========================================================================
+  // Descriptor table
+  // ==========================================================================
+
+  // Descriptors wait here until their window is loaded. Each of the three
+  // segments carries its own code, so that a syndrome fits the 8-bit field
+  // of the error log.
+  logic [DESC_SEGMENTS*SEGMENT_W-1:0] desc_wr_padded;
+  logic [            DESC_CODE_W-1:0] desc_wr_code;
+  logic [            DESC_CODE_W-1:0] desc_rd_data;
+
+  assign desc_wr_padded = (DESC_SEGMENTS * SEGMENT_W)'(win_req.desc);
+
+  for (genvar s = 0; s < DESC_SEGMENTS; s++) begin : g_desc_enc
+    rbd_secded_enc #(
+        .DATA_W(SEGMENT_W)
+    ) u_enc (
+        .data(desc_wr_padded[s*SEGMENT_W+:SEGMENT_W]),
+        .code(desc_wr_code[s*SEGMENT_CODE_W+:SEGMENT_CODE_W])
+    );
+  end
 
   rbd_ram_2p #(
-      .WIDTH(DESC_W),
+      .WIDTH(DESC_CODE_W),
       .DEPTH(NC)
   ) u_desc_table (
       .clk    (clk),
       .rst_n  (rst_n),
       .wr_en  (win_accept),
       .wr_addr(win_carrier),
-      .wr_data(win_req.desc),
+      .wr_data(desc_wr_code),
       .rd_en  (dispatch),
       .rd_addr(dispatch_index),
       .rd_data(desc_rd_data)
@@ -153,9 +184,10 @@ module rbd_preamble_detector
   // Dispatch
   // ==========================================================================
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     LD_IDLE,
     LD_DESC,
+    LD_CHECK,
     LD_WORD,
     LD_LOAD
   } load_state_e;
@@ -164,11 +196,14 @@ module rbd_preamble_detector
   logic        [              1:0] bank_busy;
   logic                            free_bank;
   logic        [CLAIM_LEVEL_W-1:0] claim_level;
+  logic                            refuse_valid;
+  logic        [DESC_SEGMENTS-1:0] desc_event_pending;
 
   assign free_bank = bank_busy[0];
   assign dispatch_request = slot_valid & slot_ready;
   assign dispatch         = sweep_done && load_state == LD_IDLE && bank_busy != 2'b11
-      && claim_level <= CLAIM_LEVEL_W'(unsigned'(CLAIM_DEPTH - 2)) && dispatch_request != '0;
+      && claim_level <= CLAIM_LEVEL_W'(unsigned'(CLAIM_DEPTH - 2)) && !refuse_valid
+      && desc_event_pending == '0 && dispatch_request != '0;
 
   rbd_rr_arbiter #(
       .N(NC)
@@ -200,10 +235,34 @@ module rbd_preamble_detector
   logic                         load_ecc;
   logic                         load_done;
 
-  rbd_desc_t                    desc_read;
   count_t                       load_early;
-  assign desc_read = rbd_desc_t'(desc_rd_data);
   assign load_early = load_desc.nominal_start - count_t'(WINDOW_EARLY_SAMPLES + 1);
+
+  // The macro read is registered as it stands and checked a clock later
+  logic [            DESC_CODE_W-1:0] desc_code;
+  logic [DESC_SEGMENTS*SEGMENT_W-1:0] desc_fixed;
+  logic [        SEGMENT_CHECK_W-1:0] desc_syndrome[DESC_SEGMENTS];
+  logic [          DESC_SEGMENTS-1:0] desc_single;
+  logic [          DESC_SEGMENTS-1:0] desc_double;
+  logic                               desc_refused;
+
+  always_ff @(posedge clk) begin
+    if (load_state == LD_DESC) desc_code <= desc_rd_data;
+  end
+
+  for (genvar s = 0; s < DESC_SEGMENTS; s++) begin : g_desc_dec
+    rbd_secded_dec #(
+        .DATA_W(SEGMENT_W)
+    ) u_dec (
+        .code        (desc_code[s*SEGMENT_CODE_W+:SEGMENT_CODE_W]),
+        .data        (desc_fixed[s*SEGMENT_W+:SEGMENT_W]),
+        .syndrome    (desc_syndrome[s]),
+        .single_error(desc_single[s]),
+        .double_error(desc_double[s])
+    );
+  end
+
+  assign desc_refused = load_state == LD_CHECK && desc_double != '0;
 
   assign det_ring_req_valid   = load_state == LD_LOAD && !load_gap
       && load_requested != WORD_INDEX_W'(unsigned'(WINDOW_WORDS));
@@ -222,10 +281,11 @@ module rbd_preamble_detector
     end else begin
       load_gap <= det_ring_req_valid && det_ring_req_ready;
       unique case (load_state)
-        LD_IDLE: if (dispatch) load_state <= LD_DESC;
-        LD_DESC: load_state <= LD_WORD;
-        LD_WORD: load_state <= LD_LOAD;
-        LD_LOAD: if (load_done) load_state <= LD_IDLE;
+        LD_IDLE:  if (dispatch) load_state <= LD_DESC;
+        LD_DESC:  load_state <= LD_CHECK;
+        LD_CHECK: load_state <= desc_refused ? LD_IDLE : LD_WORD;
+        LD_WORD:  load_state <= LD_LOAD;
+        LD_LOAD:  if (load_done) load_state <= LD_IDLE;
       endcase
       if (dispatch) begin
         load_requested <= '0;
@@ -260,9 +320,7 @@ module rbd_preamble_detector
     end else if (kill_valid && same_tag(kill.tag, load_tag)) begin
       load_killed <= 1'b1;
     end
-    // The first word is formed a clock after the descriptor read, because
-    // the RAM output and the 32-bit subtraction do not fit one clock
-    if (load_state == LD_DESC) load_desc <= desc_read;
+    if (load_state == LD_CHECK) load_desc <= rbd_desc_t'(desc_fixed[DESC_W-1:0]);
     if (load_state == LD_WORD) begin
       load_word  <= word_t'(load_early >> 2);
       load_align <= load_early[1:0];
@@ -364,10 +422,36 @@ module rbd_preamble_detector
       .rd_data(store_rd_code)
   );
 
+  // The macro read is registered before its decode, so read data reaches
+  // the estimator two clocks after the address
+  logic                    store_fetched;
+  logic                    store_checked;
+  logic [STORE_CODE_W-1:0] store_code;
+  logic [STORE_ADDR_W-1:0] store_fetched_addr;
+  logic [STORE_ADDR_W-1:0] store_checked_addr;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      store_fetched <= 1'b0;
+      store_checked <= 1'b0;
+    end else begin
+      store_fetched <= store_rd_en;
+      store_checked <= store_fetched;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (store_rd_en) store_fetched_addr <= store_rd_addr;
+    if (store_fetched) begin
+      store_code         <= store_rd_code;
+      store_checked_addr <= store_fetched_addr;
+    end
+  end
+
   rbd_secded_dec #(
       .DATA_W(RING_WORD_W)
   ) u_store_dec (
-      .code        (store_rd_code),
+      .code        (store_code),
       .data        (store_rd_data),
       .syndrome    (store_syndrome),
       .single_error(store_single),
@@ -636,15 +720,48 @@ module rbd_preamble_detector
     end
   end
 
+  // Refused descriptors
+  rbd_tag_t refuse_tag;
+  logic     refuse_killed;
+  logic     refuse_push;
+  claim_t   refuse_claim;
+  claim_t   claim_in;
+
+  assign refuse_killed = kill_valid && same_tag(kill.tag, refuse_tag);
+  assign refuse_push   = refuse_valid && !refuse_killed && !eval_claim && claim_push_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      refuse_valid <= 1'b0;
+    end else begin
+      if (refuse_push || refuse_killed) refuse_valid <= 1'b0;
+      if (desc_refused && !load_killed && !(kill_valid && same_tag(kill.tag, load_tag)))
+        refuse_valid <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (desc_refused) refuse_tag <= load_tag;
+  end
+
+  always_comb begin
+    refuse_claim         = '0;
+    refuse_claim.tag     = refuse_tag;
+    refuse_claim.outcome = OUT_MEM_ERROR;
+    refuse_claim.reason  = RSN_RING_ECC;
+  end
+
+  assign claim_in = eval_claim ? claim_push : refuse_claim;
+
   rbd_fifo #(
       .T    (claim_t),
       .DEPTH(CLAIM_DEPTH)
   ) u_claim_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (eval_claim),
+      .in_valid (eval_claim || refuse_push),
       .in_ready (claim_push_ready),
-      .in_data  (claim_push),
+      .in_data  (claim_in),
       .out_valid(claim_valid),
       .out_ready(claim_ready),
       .out_data (claim),
@@ -691,18 +808,119 @@ module rbd_preamble_detector
       bank_busy <= '0;
     end else begin
       if (eval_drop) bank_busy[eval_bank] <= 1'b0;
+      if (desc_refused) bank_busy[load_bank] <= 1'b0;
       if (hit_killed) bank_busy[hit.bank] <= 1'b0;
       if (release_valid) bank_busy[release_bank] <= 1'b0;
       if (dispatch) bank_busy[free_bank] <= 1'b1;
     end
   end
 
+  // ==========================================================================
+  // Memory events
+  // ==========================================================================
+
+  rbd_tag_t                               bank_tag           [            2];
+  logic       [                 NC_W-1:0] desc_event_carrier;
+  rbd_tag_t                               desc_event_tag;
+  logic       [      SEGMENT_CHECK_W-1:0] desc_event_syndrome[DESC_SEGMENTS];
+  logic       [        DESC_SEGMENTS-1:0] desc_event_double;
+  logic       [$clog2(DESC_SEGMENTS)-1:0] desc_event_segment;
+  logic                                   desc_event_push;
+  logic                                   store_event_push;
+  mem_event_t                             store_event;
+  mem_event_t                             event_in;
+  logic                                   event_ready;
+  logic       [        EVENT_LEVEL_W-1:0] event_level;
+
+  always_ff @(posedge clk) begin
+    if (dispatch) bank_tag[free_bank] <= slot_tag[dispatch_index];
+  end
+
+  // Window store errors, registered after the decode
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) store_event_push <= 1'b0;
+    else store_event_push <= store_checked && (store_single || store_rd_error);
+  end
+
+  always_ff @(posedge clk) begin
+    store_event               <= '0;
+    store_event.mem           <= MEM_DETECTOR;
+    store_event.uncorrectable <= store_rd_error;
+    store_event.address       <= 16'(store_checked_addr);
+    store_event.syndrome      <= store_syndrome;
+    store_event.tag           <= bank_tag[store_checked_addr[STORE_ADDR_W-1]];
+  end
+
+  // Descriptor errors leave one segment at a time. Dispatch waits for them,
+  // so none is lost.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      desc_event_pending <= '0;
+    end else if (load_state == LD_CHECK) begin
+      desc_event_pending <= desc_single | desc_double;
+    end else if (desc_event_push) begin
+      desc_event_pending[desc_event_segment] <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (load_state == LD_CHECK) begin
+      desc_event_carrier  <= load_carrier;
+      desc_event_tag      <= load_tag;
+      desc_event_syndrome <= desc_syndrome;
+      desc_event_double   <= desc_double;
+    end
+  end
+
+  always_comb begin
+    desc_event_segment = '0;
+    for (int n = DESC_SEGMENTS - 1; n >= 0; n--) begin
+      if (desc_event_pending[n]) desc_event_segment = ($clog2(DESC_SEGMENTS))'(unsigned'(n));
+    end
+  end
+
+  // A store event always goes first. A descriptor event leaves room for one.
+  assign desc_event_push = desc_event_pending != '0 && !store_event_push
+      && event_level <= EVENT_LEVEL_W'(unsigned'(EVENT_DEPTH - 2));
+
+  always_comb begin
+    event_in = store_event;
+    if (!store_event_push) begin
+      event_in               = '0;
+      event_in.mem           = MEM_DETECTOR;
+      event_in.uncorrectable = desc_event_double[desc_event_segment];
+      event_in.address       = DESC_EVENT_BASE + 16'({desc_event_carrier, desc_event_segment});
+      event_in.syndrome      = desc_event_syndrome[desc_event_segment];
+      event_in.tag           = desc_event_tag;
+    end
+  end
+
+  rbd_fifo #(
+      .T    (mem_event_t),
+      .DEPTH(EVENT_DEPTH)
+  ) u_event_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (store_event_push || desc_event_push),
+      .in_ready (event_ready),
+      .in_data  (event_in),
+      .out_valid(mem_event_valid),
+      .out_ready(mem_event_ready),
+      .out_data (mem_event),
+      .level    (event_level)
+  );
+
+  // Only a store event can find the queue full, and only while the error log
+  // has refused events for several clocks
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) mem_event_lost <= 1'b0;
+    else mem_event_lost <= store_event_push && !event_ready;
+  end
+
   // Fields of the shared structs that this unit does not need
   logic unused_fields;
 
-  assign unused_fields = ^{
-    ctrl, det_ring_rsp.tag, detected.tag, dispatch_grant, store_syndrome, store_single
-  };
+  assign unused_fields = ^{ctrl, det_ring_rsp.tag, detected.tag, dispatch_grant};
 
   // ==========================================================================
   // Assertions
@@ -727,6 +945,12 @@ module rbd_preamble_detector
   assert property (@(posedge clk) disable iff (!rst_n) eval_claim |-> claim_push_ready);
   assert property (@(posedge clk) disable iff (!rst_n) snap_valid |-> eval_state == EV_WAIT);
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(store_rd_en));
+  assert property (@(posedge clk) disable iff (!rst_n) desc_event_push |-> event_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) refuse_valid |-> load_state != LD_CHECK);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mem_event_valid && !mem_event_ready |=> mem_event_valid && $stable(
+      mem_event
+  ));
 `endif
 
 endmodule

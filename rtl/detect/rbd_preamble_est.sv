@@ -182,6 +182,8 @@ module rbd_preamble_est
   logic        [WORD_INDEX_W-1:0] fetch_last;
   logic        [WORD_INDEX_W-1:0] fetch_data_word;
   logic                           fetch_issue;
+  logic                           fetch_wait;
+  logic        [WORD_INDEX_W-1:0] fetch_wait_word;
   logic                           fetch_data;
   logic                           fetch_done;
   logic                           fetch_ecc;
@@ -195,9 +197,11 @@ module rbd_preamble_est
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      fetch_wait <= 1'b0;
       fetch_data <= 1'b0;
     end else begin
-      fetch_data <= fetch_issue;
+      fetch_wait <= fetch_issue;
+      fetch_data <= fetch_wait;
     end
   end
 
@@ -240,7 +244,8 @@ module rbd_preamble_est
         end
       end
     end
-    if (fetch_issue) fetch_data_word <= fetch_word;
+    if (fetch_issue) fetch_wait_word <= fetch_word;
+    if (fetch_wait) fetch_data_word <= fetch_wait_word;
     if (fetch_state == FETCH_CLAIM && !claim_valid) begin
       claim         <= '0;
       claim.tag     <= fetch_job.tag;
@@ -277,7 +282,7 @@ module rbd_preamble_est
           if (fetch_killed || fetch_kill_now) fetch_state <= FETCH_IDLE;
           else if (fetch_ecc || store_rd_error) fetch_state <= FETCH_CLAIM;
           else fetch_state <= FETCH_FULL;
-        end else if (fetch_killed && !fetch_data) begin
+        end else if (fetch_killed && !fetch_wait && !fetch_data) begin
           release_valid <= 1'b1;
           fetch_state   <= FETCH_IDLE;
         end

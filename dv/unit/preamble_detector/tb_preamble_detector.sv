@@ -40,42 +40,64 @@ module tb_preamble_detector;
   localparam int MODEL_LOW = 230;
   localparam int MODEL_HIGH = 282;
 
+  // Strong bursts chosen by job index get a flipped bit or two
+  localparam int INJECT_EVERY = 40;
+  localparam int INJ_NONE = 0;
+  localparam int INJ_DESC_SINGLE = 1;
+  localparam int INJ_DESC_DOUBLE = 2;
+  localparam int INJ_STORE_SINGLE = 3;
+  localparam int INJ_STORE_DOUBLE = 4;
+  localparam int INJECT_KINDS = 5;
+  localparam int INJECT_AT = 3;
+  localparam int STORE_READ_CLOCKS = WINDOW_WORDS + 4;
+  localparam int DESC_SEGMENT_W = ($bits(rbd_desc_t) + DESC_SEGMENTS - 1) / DESC_SEGMENTS;
+  localparam int DESC_SEGMENT_CODE_W = DESC_SEGMENT_W + $clog2(
+      DESC_SEGMENT_W + $clog2(DESC_SEGMENT_W) + 1
+  ) + 1;
+  localparam int STORE_WORD_CODE_W = RING_WORD_W + $clog2(
+      RING_WORD_W + $clog2(RING_WORD_W) + 1
+  ) + 1;
+
   // ==========================================================================
   // Device under test
   // ==========================================================================
 
-  logic                             clk;
-  logic                             rst_n;
-  rbd_ctrl_t                        ctrl;
-  logic                             win_req_valid;
-  logic                             win_req_ready;
-  rbd_win_req_t                     win_req;
-  logic          [    SCOUNT_W-1:0] sample_count       [NC];
-  logic          [     NOISE_W-1:0] noise_floor        [NC];
-  logic          [          NC-1:0] noise_ref_valid;
-  logic          [     NOISE_W-1:0] noise_ref          [NC];
-  logic                             det_ring_req_valid;
-  logic                             det_ring_req_ready;
-  rbd_ring_req_t                    det_ring_req;
-  logic                             det_ring_rsp_valid;
-  rbd_ring_rsp_t                    det_ring_rsp;
-  logic                             detected_valid;
-  rbd_detected_t                    detected;
-  logic                             kill_valid;
-  rbd_kill_t                        kill;
-  logic                             claim_valid;
-  logic                             claim_ready;
-  rbd_claim_t                       claim;
-  logic                             hit_valid;
-  logic                             hit_ready;
-  rbd_det_hit_t                     hit;
-  logic                             store_rd_en;
-  logic          [STORE_ADDR_W-1:0] store_rd_addr;
-  logic          [ RING_WORD_W-1:0] store_rd_data;
-  logic                             store_rd_error;
-  logic                             release_valid;
-  logic                             release_bank;
-  logic                             sweep_done;
+  logic                              clk;
+  logic                              rst_n;
+  rbd_ctrl_t                         ctrl;
+  logic                              win_req_valid;
+  logic                              win_req_ready;
+  rbd_win_req_t                      win_req;
+  logic           [    SCOUNT_W-1:0] sample_count       [NC];
+  logic           [     NOISE_W-1:0] noise_floor        [NC];
+  logic           [          NC-1:0] noise_ref_valid;
+  logic           [     NOISE_W-1:0] noise_ref          [NC];
+  logic                              det_ring_req_valid;
+  logic                              det_ring_req_ready;
+  rbd_ring_req_t                     det_ring_req;
+  logic                              det_ring_rsp_valid;
+  rbd_ring_rsp_t                     det_ring_rsp;
+  logic                              detected_valid;
+  rbd_detected_t                     detected;
+  logic                              kill_valid;
+  rbd_kill_t                         kill;
+  logic                              claim_valid;
+  logic                              claim_ready;
+  rbd_claim_t                        claim;
+  logic                              hit_valid;
+  logic                              hit_ready;
+  rbd_det_hit_t                      hit;
+  logic                              store_rd_en;
+  logic           [STORE_ADDR_W-1:0] store_rd_addr;
+  logic           [ RING_WORD_W-1:0] store_rd_data;
+  logic                              store_rd_error;
+  logic                              release_valid;
+  logic                              release_bank;
+  logic                              sweep_done;
+  logic                              mem_event_valid;
+  logic                              mem_event_ready;
+  rbd_mem_event_t                    mem_event;
+  logic                              mem_event_lost;
 
   rbd_preamble_detector dut (
       .clk               (clk),
@@ -109,7 +131,11 @@ module tb_preamble_detector;
       .store_rd_error    (store_rd_error),
       .release_valid     (release_valid),
       .release_bank      (release_bank),
-      .sweep_done        (sweep_done)
+      .sweep_done        (sweep_done),
+      .mem_event_valid   (mem_event_valid),
+      .mem_event_ready   (mem_event_ready),
+      .mem_event         (mem_event),
+      .mem_event_lost    (mem_event_lost)
   );
 
   initial clk = 1'b0;
@@ -172,15 +198,20 @@ module tb_preamble_detector;
   // Results
   // ==========================================================================
 
-  int issued        [CATEGORIES];
-  int hits          [CATEGORIES];
-  int near_hits     [CATEGORIES];
-  int exact_hits    [CATEGORIES];
-  int misses        [CATEGORIES];
+  int issued           [  CATEGORIES];
+  int hits             [  CATEGORIES];
+  int near_hits        [  CATEGORIES];
+  int exact_hits       [  CATEGORIES];
+  int misses           [  CATEGORIES];
   int errors;
   int disagreements;
   int completed;
   int lost;
+  int injected         [INJECT_KINDS];
+  int refused;
+  int shadowed;
+  int events_seen;
+  int store_words_read;
 
   function automatic int abs_int(input int v);
     return v < 0 ? -v : v;
@@ -217,36 +248,53 @@ module tb_preamble_detector;
     CAR_SETTLE
   } car_state_e;
 
-  car_state_e           car_state     [          NC];
-  int                   car_job       [          NC];
-  int                   car_timer     [          NC];
-  int                   car_kill_at   [          NC];
-  int                   car_hold_left [          NC];
-  logic          [31:0] car_hold_at   [          NC];
-  int                   ctx_job       [          64];
-  logic          [ 3:0] ctx_gen       [          64];
-  logic          [63:0] ctx_busy;
-  int                   offer_carrier;
-  int                   job_ctx       [    MAX_JOBS];
-  logic                 job_done      [    MAX_JOBS];
-  logic                 job_killed    [    MAX_JOBS];
+  car_state_e        car_state     [      NC];
+  int                car_job       [      NC];
+  int                car_timer     [      NC];
+  int                car_kill_at   [      NC];
+  int                car_hold_left [      NC];
+  logic       [31:0] car_hold_at   [      NC];
+  int                ctx_job       [      64];
+  logic       [ 3:0] ctx_gen       [      64];
+  logic       [63:0] ctx_busy;
+  int                offer_carrier;
+  int                job_ctx       [MAX_JOBS];
+  logic              job_done      [MAX_JOBS];
+  logic              job_killed    [MAX_JOBS];
+  rbd_desc_t         job_desc_sent [MAX_JOBS];
+  logic              job_shadowed  [MAX_JOBS];
+
+  // Expected memory events
+  typedef struct {
+    logic [15:0] address;
+    logic        uncorrectable;
+    rbd_tag_t    tag;
+  } expected_event_t;
+
+  expected_event_t expected_events  [           $];
+
+  // Window store reads of the estimator model
+  int              read_word;
+  int              bad_word;
+  logic            read_pending     [           3];
+  int              read_pending_word[           3];
 
   // Ring pipeline
-  logic                 ring_valid    [RING_LATENCY];
-  rbd_ring_rsp_t        ring_data     [RING_LATENCY];
+  logic            ring_valid       [RING_LATENCY];
+  rbd_ring_rsp_t   ring_data        [RING_LATENCY];
 
   // Estimator model
-  logic                 est_busy;
-  int                   est_job;
-  int                   est_timer;
-  int                   est_hyp;
-  logic                 est_bank;
+  logic            est_busy;
+  int              est_job;
+  int              est_timer;
+  int              est_hyp;
+  logic            est_bank;
 
-  int                   ring_quiet;
-  int                   clock_count;
-  int                   idle_clocks;
-  logic                 reset_done;
-  int                   reset_clock;
+  int              ring_quiet;
+  int              clock_count;
+  int              idle_clocks;
+  logic            reset_done;
+  int              reset_clock;
 
   function automatic logic [23:0] sample_of(input int job, input int index);
     return samples[job*WINDOW_SAMPLES+index];
@@ -318,6 +366,46 @@ module tb_preamble_detector;
     end
   endtask
 
+  function automatic int inject_kind(input int job);
+    if (job_category[job] != CAT_STRONG) return INJ_NONE;
+    if (job % INJECT_EVERY >= INJECT_KINDS) return INJ_NONE;
+    return job % INJECT_EVERY;
+  endfunction
+
+  // Flip one bit, or two bits of one segment, of a descriptor table word
+  task automatic inject_desc(input int job, input int carrier);
+    int          segment;
+    int          first;
+    int          second;
+    logic [15:0] address;
+    segment = $urandom_range(0, DESC_SEGMENTS - 1);
+    first   = $urandom_range(0, DESC_SEGMENT_CODE_W - 1);
+    dut.u_desc_table.g_flops.memory[carrier][segment*DESC_SEGMENT_CODE_W+first] ^= 1'b1;
+    if (inject_kind(job) == INJ_DESC_DOUBLE) begin
+      second = (first + $urandom_range(1, DESC_SEGMENT_CODE_W - 1)) % DESC_SEGMENT_CODE_W;
+      dut.u_desc_table.g_flops.memory[carrier][segment*DESC_SEGMENT_CODE_W+second] ^= 1'b1;
+    end
+    address = DESC_EVENT_BASE + 16'(carrier * 4 + segment);
+    expected_events.push_back('{address, inject_kind(job) == INJ_DESC_DOUBLE,
+                              '{ctx: CTX_W'(job_ctx[job]), gen: ctx_gen[job_ctx[job]]}});
+    injected[inject_kind(job)]++;
+  endtask
+
+  task automatic inject_store(input int job, input logic bank, input rbd_tag_t tag);
+    int first;
+    int second;
+    bad_word = $urandom_range(0, WINDOW_WORDS - 1);
+    first    = $urandom_range(0, STORE_WORD_CODE_W - 1);
+    dut.u_store.g_flops.memory[{bank, 6'(bad_word)}][first] ^= 1'b1;
+    if (inject_kind(job) == INJ_STORE_DOUBLE) begin
+      second = (first + $urandom_range(1, STORE_WORD_CODE_W - 1)) % STORE_WORD_CODE_W;
+      dut.u_store.g_flops.memory[{bank, 6'(bad_word)}][second] ^= 1'b1;
+    end
+    expected_events.push_back('{16'({bank, 6'(bad_word)}), inject_kind(job) == INJ_STORE_DOUBLE, tag
+                              });
+    injected[inject_kind(job)]++;
+  endtask
+
   task automatic record_claim(input int job, input rbd_claim_t value);
     int cat;
     cat = job_category[job];
@@ -337,6 +425,45 @@ module tb_preamble_detector;
       if (wants_burst(cat) && !sensitivity(cat) && cat != CAT_KILL)
         fail($sformatf("job %0d category %0d missed", job, cat));
     end
+  endtask
+
+  task automatic check_store_word(input int word);
+    logic [RING_WORD_W-1:0] expected;
+    for (int n = 0; n < RING_WORD_SAMPLES; n++)
+      expected[n*IQ_W+:IQ_W] = sample_of(est_job, word * RING_WORD_SAMPLES + n);
+    store_words_read++;
+    if (word == bad_word && inject_kind(est_job) == INJ_STORE_DOUBLE) begin
+      if (!store_rd_error)
+        fail($sformatf("job %0d word %0d double error not flagged", est_job, word));
+    end else begin
+      if (store_rd_error) fail($sformatf("job %0d word %0d flagged", est_job, word));
+      if (store_rd_data != expected) fail($sformatf("job %0d word %0d data", est_job, word));
+    end
+  endtask
+
+  task automatic check_event(input rbd_mem_event_t value);
+    int found;
+    events_seen++;
+    found = -1;
+    for (int k = 0; k < expected_events.size(); k++) begin
+      if (expected_events[k].address == value.address
+          && expected_events[k].uncorrectable == value.uncorrectable
+          && expected_events[k].tag == value.tag) begin
+        found = k;
+        break;
+      end
+    end
+    if (value.mem != MEM_DETECTOR) fail($sformatf("event memory code %0d", value.mem));
+    if (value.uncorrectable ? value.syndrome[7] || value.syndrome == '0 : !value.syndrome[7])
+      fail($sformatf("event syndrome %02x", value.syndrome));
+    if (found < 0)
+      fail($sformatf(
+           "unexpected event at %04x, uncorrectable %0d, context %0d",
+           value.address,
+           value.uncorrectable,
+           value.tag.ctx
+           ));
+    else expected_events.delete(found);
   endtask
 
   function automatic int job_of_tag(input rbd_tag_t tag);
@@ -369,6 +496,8 @@ module tb_preamble_detector;
     end
     est_busy = 1'b0;
     for (int s = 0; s < RING_LATENCY; s++) ring_valid[s] = 1'b0;
+    for (int s = 0; s < 3; s++) read_pending[s] = 1'b0;
+    expected_events.delete();
   endtask
 
   always @(posedge clk) begin
@@ -383,13 +512,28 @@ module tb_preamble_detector;
       release_valid  <= 1'b0;
       hit_ready      <= 1'b0;
       claim_ready    <= 1'b0;
+      store_rd_en    <= 1'b0;
     end else begin
       // Outputs seen at this edge
       if (claim_valid && claim_ready) begin
         job = job_of_tag(claim.tag);
         if (job < 0 || job_done[job]) fail("claim for no live window");
         else if (job_killed[job]) fail($sformatf("claim after kill for job %0d", job));
-        else begin
+        else if (inject_kind(job) == INJ_DESC_DOUBLE) begin
+          if (claim.outcome != OUT_MEM_ERROR || claim.reason != RSN_RING_ECC)
+            fail($sformatf("job %0d refused claim %0d/%0d", job, claim.outcome, claim.reason));
+          refused++;
+          // The refused burst sends no end, so the next window of its
+          // carrier can find its tail and is left out of the statistics
+          c = job_carrier[job];
+          if (queue[c].size() != 0 && job_category[queue[c][0]] == CAT_AFTER_STRONG)
+            job_shadowed[queue[c][0]] = 1'b1;
+          finish_job(job);
+        end else if (job_shadowed[job]) begin
+          issued[job_category[job]]--;
+          shadowed++;
+          finish_job(job);
+        end else begin
           record_claim(job, claim);
           finish_job(job);
         end
@@ -399,13 +543,24 @@ module tb_preamble_detector;
         if (job < 0 || job_done[job]) fail("hit for no live window");
         else if (job_killed[job]) fail($sformatf("hit after kill for job %0d", job));
         else begin
-          if (hit.desc.nominal_start != job_ns[job]) fail("hit descriptor mismatch");
-          record_hit(job, int'(hit.hypothesis));
+          if (hit.desc != job_desc_sent[job]) fail($sformatf("job %0d hit descriptor", job));
+          if (inject_kind(job) == INJ_DESC_DOUBLE)
+            fail($sformatf("job %0d hit with a bad descriptor", job));
+          if (job_shadowed[job]) begin
+            issued[job_category[job]]--;
+            shadowed++;
+          end else begin
+            record_hit(job, int'(hit.hypothesis));
+          end
           est_busy  = 1'b1;
           est_job   = job;
           est_bank  = hit.bank;
-          est_timer = $urandom_range(0, 120);
+          est_timer = $urandom_range(STORE_READ_CLOCKS, 120);
           est_hyp   = int'(hit.hypothesis);
+          read_word = 0;
+          bad_word  = -1;
+          if (inject_kind(job) == INJ_STORE_SINGLE || inject_kind(job) == INJ_STORE_DOUBLE)
+            inject_store(job, hit.bank, hit.tag);
         end
       end
 
@@ -429,6 +584,23 @@ module tb_preamble_detector;
       end
       hit_ready   <= !est_busy && ($urandom_range(0, 99) < 60);
       claim_ready <= $urandom_range(0, 99) < 50;
+
+      // Window store reads, data two clocks after the address
+      if (read_pending[2]) check_store_word(read_pending_word[2]);
+      read_pending[2]      = read_pending[1];
+      read_pending_word[2] = read_pending_word[1];
+      read_pending[1]      = read_pending[0];
+      read_pending_word[1] = read_pending_word[0];
+      read_pending[0]      = est_busy && read_word < WINDOW_WORDS;
+      read_pending_word[0] = read_word;
+      store_rd_en   <= read_pending[0];
+      store_rd_addr <= {est_bank, 6'(read_word)};
+      if (read_pending[0]) read_word++;
+
+      // Memory events
+      if (mem_event_lost) fail("memory event lost");
+      if (mem_event_valid && mem_event_ready) check_event(mem_event);
+      mem_event_ready <= $urandom_range(0, 99) < 75;
 
     end
   end
@@ -525,6 +697,10 @@ module tb_preamble_detector;
             win_req.desc.carrier       <= CARRIER_W'(c);
             win_req.desc.nominal_start <= job_ns[job];
             win_req.desc.burst_len     <= SYMLEN_W'(job_length[job]);
+            job_desc_sent[job]               = '0;
+            job_desc_sent[job].carrier       = CARRIER_W'(c);
+            job_desc_sent[job].nominal_start = job_ns[job];
+            job_desc_sent[job].burst_len     = SYMLEN_W'(job_length[job]);
             if (rst_n) reset_done = 1'b1;
             break;
           end
@@ -545,6 +721,12 @@ module tb_preamble_detector;
           end
           sample_count[k] <= next_count;
           car_timer[k] = car_timer[k] + 1;
+          if (car_state[k] == CAR_WAIT && car_timer[k] == INJECT_AT && (inject_kind(
+                  car_job[k]
+              ) == INJ_DESC_SINGLE || inject_kind(
+                  car_job[k]
+              ) == INJ_DESC_DOUBLE))
+            inject_desc(car_job[k], k);
           if (car_state[k] == CAR_WAIT && car_timer[k] == car_kill_at[k]
               && !job_done[car_job[k]]) begin
             kill_valid   <= 1'b1;
@@ -598,8 +780,17 @@ module tb_preamble_detector;
     noise_ref_valid = '0;
     ctx_busy        = '0;
     for (int x = 0; x < 64; x++) ctx_gen[x] = '0;
-    store_rd_en   = 1'b0;
+    store_rd_en = 1'b0;
     store_rd_addr = '0;
+    mem_event_ready = 1'b0;
+    for (int s = 0; s < 3; s++) read_pending[s] = 1'b0;
+    read_word = 0;
+    bad_word = -1;
+    refused = 0;
+    shadowed = 0;
+    events_seen = 0;
+    store_words_read = 0;
+    for (int k = 0; k < INJECT_KINDS; k++) injected[k] = 0;
     offer_carrier = 0;
     reset_done    = 1'b1;
     est_busy      = 1'b0;
@@ -620,8 +811,9 @@ module tb_preamble_detector;
     idle_clocks   = 0;
     load_vectors();
     for (int j = 0; j < job_count; j++) begin
-      job_done[j]   = 1'b0;
-      job_killed[j] = 1'b0;
+      job_done[j]     = 1'b0;
+      job_killed[j]   = 1'b0;
+      job_shadowed[j] = 1'b0;
     end
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
@@ -695,9 +887,18 @@ module tb_preamble_detector;
              issued[CAT_LOW]);
     $display("decisions against the model       : %0d", disagreements);
     $display("windows lost to the reset         : %0d", lost);
+    $display("descriptor errors injected        : %0d single, %0d double (%0d refused)",
+             injected[INJ_DESC_SINGLE], injected[INJ_DESC_DOUBLE], refused);
+    $display("  windows after a refused burst, not counted : %0d", shadowed);
+    $display("window store errors injected      : %0d single, %0d double in %0d words read",
+             injected[INJ_STORE_SINGLE], injected[INJ_STORE_DOUBLE], store_words_read);
+    $display("memory events                     : %0d, %0d expected and not seen", events_seen,
+             expected_events.size());
     $display("clocks                            : %0d", clock_count);
     if (false_rate >= 0.1) fail("false detection rate");
     if (miss_rate >= 1.0) fail("missed detection rate");
+    if (expected_events.size() != 0) fail("memory events missing");
+    for (int k = 1; k < INJECT_KINDS; k++) if (injected[k] == 0) fail("error kind not injected");
     for (int k = 0; k < CATEGORIES; k++)
       if (issued[k] == 0 && !sensitivity(k) && !empty_window(k) && k != CAT_KILL)
         fail($sformatf("category %0d not exercised", k));

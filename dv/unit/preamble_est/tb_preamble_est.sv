@@ -77,6 +77,10 @@ module tb_preamble_est;
   logic                             est_ready;
   rbd_est_t                         est;
   logic                             inject_error;
+  logic                             inject_wait;
+  logic                             det_event_valid;
+  rbd_mem_event_t                   det_event;
+  logic                             det_event_lost;
   int                               fetch_job;
   logic                             metric_valid;
   logic                             metric_ready;
@@ -114,7 +118,11 @@ module tb_preamble_est;
       .store_rd_error    (store_rd_error),
       .release_valid     (release_valid),
       .release_bank      (release_bank),
-      .sweep_done        (sweep_done)
+      .sweep_done        (sweep_done),
+      .mem_event_valid   (det_event_valid),
+      .mem_event_ready   (1'b1),
+      .mem_event         (det_event),
+      .mem_event_lost    (det_event_lost)
   );
 
   rbd_preamble_est dut (
@@ -397,8 +405,8 @@ module tb_preamble_est;
           hit_saved[fetch_job] = 1'b1;
         end
       end
-      inject_error <= store_rd_en && fetch_job >= 0 && job_category[fetch_job] == CAT_ECC
-          && !inject_error;
+      inject_wait  <= store_rd_en && fetch_job >= 0 && job_category[fetch_job] == CAT_ECC;
+      inject_error <= inject_wait && !inject_error;
 
       // Estimates, with their detected broadcast and metrics
       if (detected_valid) begin
@@ -586,6 +594,7 @@ module tb_preamble_est;
   logic                            burst_rd_en;
   logic         [STORE_ADDR_W-1:0] burst_rd_addr;
   logic         [ RING_WORD_W-1:0] burst_rd_data;
+  logic         [ RING_WORD_W-1:0] burst_rd_wait;
   logic                            burst_release_valid;
   logic                            burst_release_bank;
   logic                            burst_est_valid;
@@ -628,10 +637,11 @@ module tb_preamble_est;
     if (!rst_n || !burst_run) begin
       burst_hit_valid <= 1'b0;
     end else begin
-      // Window store model, data one clock after the read
+      // Window store model, data two clocks after the read
+      burst_rd_data <= burst_rd_wait;
       if (burst_rd_en)
         for (int n = 0; n < RING_WORD_SAMPLES; n++)
-        burst_rd_data[n*IQ_W+:IQ_W] <= samples[burst_job[burst_fetch]*WINDOW_SAMPLES
+        burst_rd_wait[n*IQ_W+:IQ_W] <= samples[burst_job[burst_fetch]*WINDOW_SAMPLES
             + int'(burst_rd_addr[WORD_INDEX_W-1:0])*RING_WORD_SAMPLES+n];
 
       if (burst_hit_valid && burst_hit_ready) begin
@@ -709,6 +719,7 @@ module tb_preamble_est;
     for (int x = 0; x < 64; x++) ctx_gen[x] = '0;
     for (int s = 0; s < RING_LATENCY; s++) ring_valid[s] = 1'b0;
     inject_error = 1'b0;
+    inject_wait  = 1'b0;
     fetch_job    = -1;
     for (int k = 0; k < CATEGORIES; k++) begin
       estimates[k] = 0;
