@@ -194,6 +194,12 @@ contents, and later writes to the chunk read, merge and write back. After the la
 of the last column is written with zeros, and the job is queued only after that write has been
 committed.
 
+The dematcher holds up to four LLR region requests in order. A chunk whose context has no region
+yet is moved to an eight-entry park, and the writer takes the oldest parked chunk whose context is
+ready before the head of its queue, so the chunks of contexts that hold their regions pass it. The
+writes of one context keep their order, and its tail fill starts only once it holds a region. A
+waiting context with more than eight chunks fills the park, and the queue then waits at its head.
+
 The job queue keeps jobs in arrival order and skips killed jobs at its head. A kill that comes
 before its job is held for the context until the context's next job or arm, so the late job of a
 killed instance is marked on arrival and a later instance is never dropped by an old mark. The
@@ -223,8 +229,10 @@ Every RAM sits behind a wrapper and carries SECDED. A correctable error is corre
 counted and logged, and the scrubber writes the corrected word back in an idle cycle. The scrubber
 abandons a write-back when a functional or APB write reached the word after its read. The plan
 table and the sample ring hold their reads while their event queue could not take one more event,
-so none of their events is lost before the error log. The memories are listed in the following
-table.
+so none of their events is lost before the error log. The LLR pool and the decoder hold one event
+for each bank or lane group. An event that finds its register still full is dropped and counted
+on the unit's mem_event_lost output, as is every further error that one lane group finds in the
+same clock. The memories are listed in the following table.
 
 .. list-table::
    :header-rows: 1

@@ -51,6 +51,8 @@ module rbd_dematcher
   localparam int FLUSH_FIFO_DEPTH = 8;
   localparam int TAIL_FIFO_DEPTH = 4;
   localparam int CLAIM_FIFO_DEPTH = 4;
+  localparam int REQUEST_FIFO_DEPTH = 4;
+  localparam int PARK_DEPTH = 8;
   localparam int LOAD_CHUNKS_LOG2 = $clog2(LOAD_LLRS / CHUNK_LLRS);
   localparam int LOAD_LLRS_LOG2 = $clog2(LOAD_LLRS);
   localparam int LLR_MAX = 31;
@@ -64,6 +66,11 @@ module rbd_dematcher
   localparam logic [FLUSH_LEVEL_W-1:0] FLUSH_LEVEL_MAX = FLUSH_LEVEL_W'(FLUSH_FIFO_DEPTH);
   localparam int TAIL_LEVEL_W = $clog2(TAIL_FIFO_DEPTH + 1);
   localparam logic [TAIL_LEVEL_W-1:0] TAIL_LEVEL_MAX = TAIL_LEVEL_W'(TAIL_FIFO_DEPTH);
+  localparam int REQUEST_LEVEL_W = $clog2(REQUEST_FIFO_DEPTH + 1);
+  localparam logic [REQUEST_LEVEL_W-1:0] REQUEST_LEVEL_MAX = REQUEST_LEVEL_W'(REQUEST_FIFO_DEPTH);
+  localparam int PARK_W = $clog2(PARK_DEPTH);
+  localparam int PARK_LEVEL_W = $clog2(PARK_DEPTH + 1);
+  localparam logic [PARK_LEVEL_W-1:0] PARK_LEVEL_MAX = PARK_LEVEL_W'(PARK_DEPTH);
   localparam logic signed [CH_LLR_W:0] SUM_MAX = (CH_LLR_W + 1)'(LLR_MAX);
   localparam logic signed [CH_LLR_W:0] SUM_MIN = -SUM_MAX;
 
@@ -380,9 +387,11 @@ module rbd_dematcher
     return difference[CHUNK_INDEX_W-1:0];
   endfunction
 
-  logic         [STREAMS-1:0] stage2_merge;
-  logic                       request_busy;
-  chunk_index_t               stage2_pool_chunk[STREAMS];
+  logic         [        STREAMS-1:0] stage2_merge;
+  logic                               request_busy;
+  logic                               request_push;
+  logic         [REQUEST_LEVEL_W-1:0] request_level;
+  chunk_index_t                       stage2_pool_chunk[STREAMS];
 
   always_comb begin
     for (int s = 0; s < STREAMS; s++) begin
@@ -405,10 +414,10 @@ module rbd_dematcher
 
   assign state_wr = stage2_state;
   assign stage2_advance = stage2_valid && (!stage3_valid || stage3_done);
-  // One region request is held at a time, so a first beat waits while the
-  // previous one is still pending or being raised
-  assign request_busy = region_req_valid ||
-      (stage2_valid && stage2_fresh && stage2_alive && stage2_first);
+  // A first beat waits only while the request queue could not take its
+  // request, counting the one that stage 2 raises in this clock
+  assign request_push = stage2_valid && stage2_fresh && stage2_alive && stage2_first;
+  assign request_busy = request_level + REQUEST_LEVEL_W'(request_push) >= REQUEST_LEVEL_MAX;
   assign stage1_advance = stage1_valid && (!stage2_valid || stage2_advance) &&
       !(stage1_first && stage1_alive && request_busy);
 
@@ -447,23 +456,27 @@ module rbd_dematcher
   assign state_write = stage2_valid && stage2_fresh && stage2_alive;
   assign state_ctx   = stage2_tag.ctx;
 
-  // Region request at the first beat
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      region_req_valid <= 1'b0;
-    end else if (stage2_valid && stage2_fresh && stage2_alive && stage2_first) begin
-      region_req_valid <= 1'b1;
-    end else if (region_req_ready) begin
-      region_req_valid <= 1'b0;
-    end
-  end
+  // Region requests
+  rbd_region_req_t request_in;
+  logic            request_in_ready;
 
-  always_ff @(posedge clk) begin
-    if (stage2_valid && stage2_fresh && stage2_alive && stage2_first) begin
-      region_req.tag  <= stage2_tag;
-      region_req.pool <= POOL_LLR;
-    end
-  end
+  assign request_in.tag  = stage2_tag;
+  assign request_in.pool = POOL_LLR;
+
+  rbd_fifo #(
+      .T    (rbd_region_req_t),
+      .DEPTH(REQUEST_FIFO_DEPTH)
+  ) u_request_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (request_push),
+      .in_ready (request_in_ready),
+      .in_data  (request_in),
+      .out_valid(region_req_valid),
+      .out_ready(region_req_ready),
+      .out_data (region_req),
+      .level    (request_level)
+  );
 
   // --------------------------------------------------------------------------
   // Stage 3: hand the chunks over one per clock, then the tail
@@ -553,16 +566,24 @@ module rbd_dematcher
   chunk_index_t                                 tail_filler_left;
   logic                                         tail_push;
   flush_t                                       tail_entry;
-  logic                                         job_fifo_ready;
-  logic                                         job_fifo_valid;
-  logic                                         marker_pop;
-  tail_t                                        job_fifo_out;
+  logic                                         job_store_ready;
   logic         [$clog2(TAIL_FIFO_DEPTH+1)-1:0] tail_level;
-  logic         [$clog2(TAIL_FIFO_DEPTH+1)-1:0] job_level;
   position_t                                    last_index;
 
-  assign tail_in.tag  = stage3_tag;
+  logic                                         tail_defer;
+  logic                                         tail_rotate;
+
+  assign tail_in.tag = stage3_tag;
   assign tail_in.desc = stage3_desc;
+
+  // The tail of a context that still waits for its region goes to the back
+  // of the queue, so that its fill cannot hold the writer for the others. A
+  // new tail from stage 3 takes the queue input first.
+  assign tail_defer = tail_out_valid && !ctx_has_region[tail_out.tag.ctx] && alive(
+      tail_out.tag, ctx_active, ctx_gen[tail_out.tag.ctx], ctx_failed[tail_out.tag.ctx]
+  );
+  assign tail_rotate = tail_state == TAIL_IDLE && tail_defer && tail_in_ready &&
+      !(stage3_valid && stage3_last);
 
   rbd_fifo #(
       .T    (tail_t),
@@ -570,16 +591,16 @@ module rbd_dematcher
   ) u_tail_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (stage3_done && stage3_last),
+      .in_valid ((stage3_done && stage3_last) || tail_rotate),
       .in_ready (tail_in_ready),
-      .in_data  (tail_in),
+      .in_data  (tail_rotate ? tail_out : tail_in),
       .out_valid(tail_out_valid),
       .out_ready(tail_out_ready),
       .out_data (tail_out),
       .level    (tail_level)
   );
 
-  assign tail_out_ready = tail_state == TAIL_IDLE;
+  assign tail_out_ready = tail_state == TAIL_IDLE && (!tail_defer || tail_rotate);
   assign last_index     = POSITION_W'(tail_out.desc.code.e) - 1'b1;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -587,7 +608,7 @@ module rbd_dematcher
       tail_state <= TAIL_IDLE;
     end else begin
       case (tail_state)
-        TAIL_IDLE:   if (tail_out_valid) tail_state <= TAIL_COLUMN;
+        TAIL_IDLE:   if (tail_out_valid && !tail_defer) tail_state <= TAIL_COLUMN;
         TAIL_COLUMN: if (tail_column > tail_last) tail_state <= TAIL_END;
         TAIL_END:    tail_state <= TAIL_FILL;
         TAIL_FILL:   if (tail_chunk >= tail_end) tail_state <= TAIL_FILLER;
@@ -647,22 +668,7 @@ module rbd_dematcher
   assign tail_push = !stage3_push_chunk && flush_push_ready &&
       ((tail_state == TAIL_FILL && tail_chunk < tail_end) ||
        (tail_state == TAIL_FILLER && tail_filler_left != '0) ||
-       (tail_state == TAIL_MARK && job_fifo_ready));
-
-  rbd_fifo #(
-      .T    (tail_t),
-      .DEPTH(TAIL_FIFO_DEPTH)
-  ) u_job_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (tail_push && tail_state == TAIL_MARK),
-      .in_ready (job_fifo_ready),
-      .in_data  (tail_job),
-      .out_valid(job_fifo_valid),
-      .out_ready(marker_pop),
-      .out_data (job_fifo_out),
-      .level    (job_level)
-  );
+       (tail_state == TAIL_MARK && job_store_ready));
 
   // ==========================================================================
   // Chunk queue
@@ -689,6 +695,147 @@ module rbd_dematcher
   );
 
   // ==========================================================================
+  // Parked entries
+  // ==========================================================================
+
+  // An entry whose context still waits for its region, or has older entries
+  // parked, moves here so that the entries of other contexts can pass it. The
+  // oldest entry whose context is ready is taken first, which keeps the order
+  // within each context. With the park full, the queue waits at its head.
+  logic   [  PARK_DEPTH-1:0] park_valid;
+  flush_t                    park_entry      [PARK_DEPTH];
+  logic   [  PARK_DEPTH-1:0] park_valid_next;
+  flush_t                    park_entry_next [PARK_DEPTH];
+  logic   [PARK_LEVEL_W-1:0] park_level;
+  logic   [  PARK_DEPTH-1:0] park_alive;
+  logic   [  PARK_DEPTH-1:0] park_ready;
+  logic   [  PARK_DEPTH-1:0] park_same;
+  logic                      park_any;
+  logic   [      PARK_W-1:0] park_pick;
+  logic   [      PARK_W-1:0] park_slot;
+  logic                      park_remove;
+  logic                      park_append;
+  logic                      head_alive;
+  logic                      head_hold;
+
+  assign head_alive = alive(
+      flush_head.tag, ctx_active, ctx_gen[flush_head.tag.ctx], ctx_failed[flush_head.tag.ctx]
+  );
+
+  always_comb begin
+    park_any  = 1'b0;
+    park_pick = '0;
+    for (int slot = PARK_DEPTH - 1; slot >= 0; slot--) begin
+      park_alive[slot] = alive(
+        park_entry[slot].tag,
+        ctx_active,
+        ctx_gen[park_entry[slot].tag.ctx],
+        ctx_failed[park_entry[slot].tag.ctx]
+      );
+      park_ready[slot] = park_valid[slot] &&
+          (!park_alive[slot] || ctx_has_region[park_entry[slot].tag.ctx]);
+      park_same[slot] = park_valid[slot] && park_entry[slot].tag == flush_head.tag;
+      if (park_ready[slot]) begin
+        park_any  = 1'b1;
+        park_pick = PARK_W'(unsigned'(slot));
+      end
+    end
+  end
+
+  assign head_hold = flush_valid && head_alive &&
+      (!ctx_has_region[flush_head.tag.ctx] || park_same != '0);
+  assign park_append = head_hold && park_level != PARK_LEVEL_MAX;
+
+  // Take out the picked entry, close the gap, append the queue head
+  always_comb begin
+    park_slot = PARK_W'(park_level - PARK_LEVEL_W'(park_remove));
+    for (int slot = 0; slot < PARK_DEPTH; slot++) begin
+      park_valid_next[slot] = park_valid[slot];
+      park_entry_next[slot] = park_entry[slot];
+      if (park_remove && PARK_W'(unsigned'(slot)) >= park_pick) begin
+        if (slot < PARK_DEPTH - 1) begin
+          park_valid_next[slot] = park_valid[slot+1];
+          park_entry_next[slot] = park_entry[slot+1];
+        end else begin
+          park_valid_next[slot] = 1'b0;
+        end
+      end
+      if (park_append && PARK_W'(unsigned'(slot)) == park_slot) begin
+        park_valid_next[slot] = 1'b1;
+        park_entry_next[slot] = flush_head;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      park_valid <= '0;
+      park_level <= '0;
+    end else begin
+      park_valid <= park_valid_next;
+      park_level <= park_level + PARK_LEVEL_W'(park_append) - PARK_LEVEL_W'(park_remove);
+    end
+  end
+
+  always_ff @(posedge clk) park_entry <= park_entry_next;
+
+  // ==========================================================================
+  // Job store
+  // ==========================================================================
+
+  // Markers can pass each other in the park, so a marker finds its job by tag
+  localparam int JOB_SLOTS = TAIL_FIFO_DEPTH;
+
+  flush_t                 current;
+  logic                   current_valid;
+  logic                   current_alive;
+  logic                   current_take;
+  logic                   marker_take;
+  logic                   job_store_push;
+  logic                   job_found;
+  tail_t                  job_found_entry;
+  logic   [JOB_SLOTS-1:0] job_slot_valid;
+  tail_t                  job_slot        [JOB_SLOTS];
+  logic   [JOB_SLOTS-1:0] job_slot_free;
+  logic   [JOB_SLOTS-1:0] job_slot_match;
+
+  assign job_store_ready = job_slot_valid != '1;
+  assign job_store_push  = tail_push && tail_state == TAIL_MARK;
+
+  always_comb begin
+    job_slot_free   = '0;
+    job_slot_match  = '0;
+    job_found       = 1'b0;
+    job_found_entry = job_slot[0];
+    for (int slot = JOB_SLOTS - 1; slot >= 0; slot--) begin
+      if (!job_slot_valid[slot]) begin
+        job_slot_free       = '0;
+        job_slot_free[slot] = 1'b1;
+      end
+      if (job_slot_valid[slot] && job_slot[slot].tag == current.tag) begin
+        job_slot_match[slot] = 1'b1;
+        job_found            = 1'b1;
+        job_found_entry      = job_slot[slot];
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      job_slot_valid <= '0;
+    end else begin
+      job_slot_valid <= (job_slot_valid & ~(marker_take ? job_slot_match : '0)) |
+          (job_store_push ? job_slot_free : '0);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int slot = 0; slot < JOB_SLOTS; slot++) begin
+      if (job_store_push && job_slot_free[slot]) job_slot[slot] <= tail_job;
+    end
+  end
+
+  // ==========================================================================
   // Chunk writer
   // ==========================================================================
 
@@ -700,20 +847,23 @@ module rbd_dematcher
 
   writer_state_e                                  writer_state;
   logic          [                           1:0] outstanding;
-  logic                                           head_alive;
-  logic                                           head_ready;
   logic                                           chunk_fire;
   logic                                           claim_fifo_ready;
   logic          [$clog2(CLAIM_FIFO_DEPTH+1)-1:0] claim_level;
   logic                                           issue_ok;
+  rbd_tag_t                                       work_tag;
+  chunk_index_t                                   work_chunk;
+  rbd_chunk_t                                     work_data;
+  logic          [                CHUNK_LLRS-1:0] work_mask;
+  logic                                           work_alive;
   rbd_chunk_t                                     merged;
   rbd_chunk_t                                     read_data;
   logic                                           rsp_error;
 
-  assign head_alive = alive(
-      flush_head.tag, ctx_active, ctx_gen[flush_head.tag.ctx], ctx_failed[flush_head.tag.ctx]
-  );
-  assign head_ready = ctx_has_region[flush_head.tag.ctx];
+  assign current_valid = park_any || (flush_valid && !head_hold);
+  assign current = park_any ? park_entry[park_pick] : flush_head;
+  assign current_alive = park_any ? park_alive[park_pick] : head_alive;
+  assign work_alive = alive(work_tag, ctx_active, ctx_gen[work_tag.ctx], ctx_failed[work_tag.ctx]);
   assign chunk_fire = chunk_req_valid && chunk_req_ready;
 
   // Room for the claims of every access still in flight
@@ -724,8 +874,8 @@ module rbd_dematcher
     for (int slot = 0; slot < CHUNK_LLRS; slot++) begin
       logic signed [CH_LLR_W:0] sum;
       sum = $signed({read_data[slot][CH_LLR_W-1], read_data[slot]}) +
-          $signed({flush_head.data[slot][CH_LLR_W-1], flush_head.data[slot]});
-      if (!flush_head.mask[slot]) merged[slot] = read_data[slot];
+          $signed({work_data[slot][CH_LLR_W-1], work_data[slot]});
+      if (!work_mask[slot]) merged[slot] = read_data[slot];
       else if (sum > SUM_MAX) merged[slot] = SUM_MAX[CH_LLR_W-1:0];
       else if (sum < SUM_MIN) merged[slot] = SUM_MIN[CH_LLR_W-1:0];
       else merged[slot] = sum[CH_LLR_W-1:0];
@@ -735,39 +885,46 @@ module rbd_dematcher
   always_comb begin
     chunk_req_valid  = 1'b0;
     chunk_req        = '0;
-    chunk_req.tag    = flush_head.tag;
-    chunk_req.chunk  = flush_head.chunk;
-    chunk_req.region = ctx_region[flush_head.tag.ctx];
-    flush_pop        = 1'b0;
-    marker_pop       = 1'b0;
+    chunk_req.tag    = current.tag;
+    chunk_req.chunk  = current.chunk;
+    chunk_req.region = ctx_region[current.tag.ctx];
+    current_take     = 1'b0;
+    marker_take      = 1'b0;
     case (writer_state)
       WRITER_NEXT: begin
-        if (flush_valid && !head_alive) begin
-          flush_pop  = !flush_head.marker || job_fifo_valid;
-          marker_pop = flush_head.marker && job_fifo_valid;
-        end else if (flush_valid && flush_head.marker) begin
+        if (current_valid && !current_alive) begin
+          current_take = !current.marker || job_found;
+          marker_take  = current.marker && job_found;
+        end else if (current_valid && current.marker) begin
           if (outstanding == '0 && (!job_valid || job_ready)) begin
-            flush_pop  = job_fifo_valid;
-            marker_pop = job_fifo_valid;
+            current_take = job_found;
+            marker_take  = job_found;
           end
-        end else if (flush_valid && head_ready && issue_ok) begin
+        end else if (current_valid && issue_ok) begin
           chunk_req_valid = 1'b1;
-          chunk_req.write = !flush_head.merge;
-          chunk_req.data  = flush_head.data;
-          flush_pop       = chunk_req_ready && !flush_head.merge;
+          chunk_req.write = !current.merge;
+          chunk_req.data  = current.data;
+          current_take    = chunk_req_ready;
         end
       end
       WRITER_MERGE: begin
-        chunk_req_valid = 1'b1;
-        chunk_req.write = 1'b1;
-        chunk_req.data  = merged;
-        flush_pop       = chunk_req_ready;
+        chunk_req_valid  = 1'b1;
+        chunk_req.tag    = work_tag;
+        chunk_req.chunk  = work_chunk;
+        chunk_req.region = ctx_region[work_tag.ctx];
+        chunk_req.write  = 1'b1;
+        chunk_req.data   = merged;
       end
       WRITER_READ_WAIT: ;
       default: ;
     endcase
   end
 
+  assign park_remove = current_take && park_any;
+  assign flush_pop   = (current_take && !park_any) || park_append;
+
+  // A merge leaves its source when the read is issued and waits in the work
+  // register. A failed read drops it, and the context is marked failed.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       writer_state <= WRITER_NEXT;
@@ -778,7 +935,7 @@ module rbd_dematcher
         WRITER_NEXT: if (chunk_fire && !chunk_req.write) writer_state <= WRITER_READ_WAIT;
         WRITER_READ_WAIT:
         if (chunk_rsp_valid && !chunk_rsp.write) begin
-          writer_state <= (chunk_rsp.error || !head_alive) ? WRITER_NEXT : WRITER_MERGE;
+          writer_state <= (chunk_rsp.error || !work_alive) ? WRITER_NEXT : WRITER_MERGE;
         end
         WRITER_MERGE: if (chunk_fire) writer_state <= WRITER_NEXT;
         default: writer_state <= WRITER_NEXT;
@@ -786,9 +943,13 @@ module rbd_dematcher
     end
   end
 
-  // A failed merge read leaves the entry at the head, and the context is
-  // marked failed, so the next look drops it.
   always_ff @(posedge clk) begin
+    if (writer_state == WRITER_NEXT && chunk_fire && !chunk_req.write) begin
+      work_tag   <= current.tag;
+      work_chunk <= current.chunk;
+      work_data  <= current.data;
+      work_mask  <= current.mask;
+    end
     if (chunk_rsp_valid && !chunk_rsp.write) read_data <= chunk_rsp.data;
   end
 
@@ -833,12 +994,7 @@ module rbd_dematcher
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       job_valid <= 1'b0;
-    end else if (marker_pop && flush_valid && flush_head.marker && alive(
-            job_fifo_out.tag,
-            ctx_active,
-            ctx_gen[job_fifo_out.tag.ctx],
-            ctx_failed[job_fifo_out.tag.ctx]
-        )) begin
+    end else if (marker_take && current_alive) begin
       job_valid <= 1'b1;
     end else if (job_ready) begin
       job_valid <= 1'b0;
@@ -846,12 +1002,12 @@ module rbd_dematcher
   end
 
   always_ff @(posedge clk) begin
-    if (marker_pop) begin
+    if (marker_take) begin
       job         <= '0;
-      job.tag     <= job_fifo_out.tag;
-      job.carrier <= job_fifo_out.desc.carrier;
-      job.region  <= ctx_region[job_fifo_out.tag.ctx];
-      job.code    <= job_fifo_out.desc.code;
+      job.tag     <= job_found_entry.tag;
+      job.carrier <= job_found_entry.desc.carrier;
+      job.region  <= ctx_region[job_found_entry.tag.ctx];
+      job.code    <= job_found_entry.desc.code;
     end
   end
 
@@ -875,14 +1031,20 @@ module rbd_dematcher
   assert property (@(posedge clk) disable iff (!rst_n) rsp_error |-> claim_fifo_ready);
   assert property (@(posedge clk) disable iff (!rst_n) chunk_rsp_valid |-> outstanding != '0);
   assert property (@(posedge clk) disable iff (!rst_n)
-      marker_pop |-> flush_head.tag == job_fifo_out.tag);
+      writer_state == WRITER_NEXT && current_valid && current.marker |-> job_found);
+  assert property (@(posedge clk) disable iff (!rst_n) job_store_push |-> job_slot_free != '0);
+  assert property (@(posedge clk) disable iff (!rst_n) request_push |-> request_in_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) request_level <= REQUEST_LEVEL_MAX);
+  assert property (@(posedge clk) disable iff (!rst_n) park_level <= PARK_LEVEL_MAX && $countones(
+      park_valid
+  ) == int'(park_level));
   assert property (@(posedge clk) disable iff (!rst_n)
       job_stalled |-> job_valid && job == job_before);
   assert property (@(posedge clk) disable iff (!rst_n)
       region_req_valid && !region_req_ready |=> region_req_valid);
   assert property (@(posedge clk) disable iff (!rst_n) flush_level <= FLUSH_LEVEL_MAX);
-  assert property (@(posedge clk) disable iff (!rst_n)
-      tail_level <= TAIL_LEVEL_MAX && job_level <= TAIL_LEVEL_MAX);
+  assert property (@(posedge clk) disable iff (!rst_n) tail_level <= TAIL_LEVEL_MAX);
+  assert property (@(posedge clk) disable iff (!rst_n) tail_rotate |-> !(stage3_done && stage3_last));
   assert property (@(posedge clk) disable iff (!rst_n)
       setup3_valid |-> setup3_desc.start[1] + CHUNK_STEP < setup3_desc.pass_length);
 `endif

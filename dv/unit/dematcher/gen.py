@@ -76,10 +76,11 @@ def loaded_rows(zc, k_prime, qm, data_len):
 
 class Burst:
     def __init__(self, rng, ctx, gen, qm, data_len, zc, k_prime, region,
-                 kill_at=-1, inject=False, blocked=False):
+                 kill_at=-1, inject=False, blocked=False, waits=False):
         self.ctx, self.gen, self.qm, self.data_len = ctx, gen, qm, data_len
         self.zc, self.k_prime, self.region = zc, k_prime, region
         self.kill_at, self.inject, self.blocked = kill_at, inject, blocked
+        self.waits = waits
         k, filler, ncb, e = code_params(zc, k_prime, qm, data_len)
         assert data_len + CHUNK_LLRS < ncb - filler
         where = positions(zc, k_prime, qm, data_len)
@@ -109,7 +110,7 @@ class Burst:
         k, filler, ncb, e = code_params(self.zc, self.k_prime, self.qm, self.data_len)
         out = [f'{self.ctx} {self.gen} {self.qm} {self.data_len} {self.zc} {self.k_prime} '
                f'{self.region} {self.kill_at} {len(self.inject_chunks)} {self.rows} '
-               f'{int(self.blocked)}']
+               f'{int(self.blocked)} {int(self.waits)}']
         out.append(' '.join(str(c) for c in self.inject_chunks) or '-1')
         out.append(' '.join(str(v) for v in self.llr))
         out.append(' '.join(str(v) for v in self.expect))
@@ -148,6 +149,15 @@ def main():
     phases.append((1, [
         Burst(rng, 20, 1, 2, 800, 64, 496, 20),
         Burst(rng, 21, 2, 4, 300, 80, 800, 21),
+    ]))
+
+    # A short burst whose region is granted only after the others have
+    # finished, so its chunks and its tail must let theirs pass
+    phases.append((0, [
+        Burst(rng, 30, 2, 2, 5, 36, 272, 16, waits=True),
+        Burst(rng, 31, 1, 4, 300, 44, 336, 17),
+        Burst(rng, 32, 3, 2, 600, 52, 400, 18),
+        Burst(rng, 33, 5, 3, 200, 36, 272, 19),
     ]))
 
     with open(f'{out_dir}/cases.txt', 'w') as handle:

@@ -101,6 +101,7 @@ module tb_dematcher;
       .mem_event_valid   (mem_event_valid),
       .mem_event_ready   (1'b1),
       .mem_event         (mem_event),
+      .mem_event_lost    (),
       .sweep_done        (sweep_done)
   );
 
@@ -119,6 +120,8 @@ module tb_dematcher;
     int kill_at;
     int rows;
     int blocked;
+    int waits;
+    int phase;
     int inject[$];
     int llr_values[$];
     int expected[$];
@@ -157,7 +160,7 @@ module tb_dematcher;
         burst_c burst = new();
         void'($fscanf(
             handle,
-            "%d %d %d %d %d %d %d %d %d %d %d",
+            "%d %d %d %d %d %d %d %d %d %d %d %d",
             burst.ctx,
             burst.gen,
             burst.qm,
@@ -168,8 +171,10 @@ module tb_dematcher;
             burst.kill_at,
             injects,
             burst.rows,
-            burst.blocked
+            burst.blocked,
+            burst.waits
         ));
+        burst.phase = phase;
         if (injects == 0) void'($fscanf(handle, "%d", value));
         for (int n = 0; n < injects; n++) begin
           void'($fscanf(handle, "%d", value));
@@ -236,6 +241,18 @@ module tb_dematcher;
     region_req_ready <= ($urandom_range(3) != 0);
   end
 
+  // A waiting burst is granted only once every other burst of its phase has
+  // been checked, so they must all get past its chunks and its tail
+  function automatic bit others_finished(int index);
+    foreach (bursts[other]) begin
+      if (other != index && bursts[other].phase == bursts[index].phase &&
+          !bursts[other].finished) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
   always @(posedge clk) begin
     region_grant_valid <= 1'b0;
     region_event_valid <= 1'b0;
@@ -261,7 +278,9 @@ module tb_dematcher;
           int       index;
           tag   = grant_queue.pop_front();
           index = find_burst(tag);
-          if (index < 0) begin
+          if (index >= 0 && bursts[index].waits != 0 && !others_finished(index)) begin
+            grant_queue.push_back(tag);
+          end else if (index < 0) begin
             $display("ERROR region request for unknown context %0d gen %0d", tag.ctx, tag.gen);
             errors++;
           end else begin
@@ -275,6 +294,14 @@ module tb_dematcher;
             region_event.region.pool   <= POOL_LLR;
             region_event.region.region <= LREGION_W'(bursts[index].region);
             bursts[index].granted = 1'b1;
+            if (bursts[index].waits != 0) begin
+              $display("waiting context %0d granted at clock %0d after %0d of %0d beats",
+                       bursts[index].ctx, cycle, bursts[index].sent, bursts[index].data_len);
+              if (bursts[index].sent == 0) begin
+                $display("ERROR waiting context %0d had no beat in flight", bursts[index].ctx);
+                errors++;
+              end
+            end
           end
           grant_delay = $urandom_range(12);
         end else begin
