@@ -22,6 +22,10 @@ package rbd_env_pkg;
   localparam logic [31:0] ITERATION_MAX = 32'd20;
   localparam logic [31:0] NORM_EIGHTHS = 32'd6;
 
+  // Plan entry word holding the terminal and its amplitude (UQ12.4)
+  localparam int PLAN_AMPLITUDE_WORD = 2;
+  localparam real PLAN_AMPLITUDE_SCALE = 16.0;
+
   // ==========================================================================
   // Report tolerances against the fixed-point model
   // ==========================================================================
@@ -40,6 +44,15 @@ package rbd_env_pkg;
   localparam real TIMING_XI = 0.0863;  // 1/12 + b^2 (1/4 - 2/pi^2) at roll-off 0.25
   localparam real PI = 3.14159265358979;
 
+  // The specification gives no limit for the fields below, so these are
+  // loose placeholders. Above 20 dB both Es/N0 estimates are set by the
+  // implementation, so only a gross difference is caught. The model's tracker
+  // never repairs a slip, so its count is zero and one repair is let through.
+  localparam real ESN0_HIGH_DB = 8.0;
+  localparam real POWER_SIGMAS = 4.0;
+  localparam real POWER_EXTRA_DB = 0.25;
+  localparam int  SLIP_EXTRA = 1;
+
   // ==========================================================================
   // Reference model
   // ==========================================================================
@@ -53,6 +66,7 @@ package rbd_env_pkg;
   localparam int MODEL_FREQ = 0;
   localparam int MODEL_TIMING = 1;
   localparam int MODEL_ESN0 = 3;
+  localparam int MODEL_AMPLITUDE = 4;
   localparam int MODEL_NOISE = 7;
   localparam int MODEL_DECODED = 0;
 
@@ -183,6 +197,9 @@ package rbd_env_pkg;
     real freq;
     real timing;
     real esn0_db;
+    real power_db;
+    bit  power_known;
+    int  slips;
   } model_t;
 
   // Standard deviations at the model's Es/N0 over the 64 preamble symbols,
@@ -203,6 +220,11 @@ package rbd_env_pkg;
   function automatic real esn0_sigma_db(real esn0_db);
     real rho = linear_esn0(esn0_db);
     return 10.0 / $ln(10.0) * $sqrt((2.0 + 1.0 / rho) / PREAMBLE_LENGTH);
+  endfunction
+
+  // Amplitude from the preamble correlation, in dB of power
+  function automatic real power_sigma_db(real esn0_db);
+    return 20.0 / $ln(10.0) * $sqrt(1.0 / (2.0 * PREAMBLE_LENGTH * linear_esn0(esn0_db)));
   endfunction
 
   function automatic real abs_real(real value);
@@ -230,6 +252,9 @@ package rbd_env_pkg;
     int      model_allowance;
     int      model_mismatches;
     int      fields_checked;
+    int      power_checked;
+    int      slip_differences;
+    real     worst_share[string];
     string   name;
 
     function new(string name);
@@ -241,12 +266,20 @@ package rbd_env_pkg;
       model_allowance  = 0;
       model_mismatches = 0;
       fields_checked   = 0;
+      power_checked    = 0;
+      slip_differences = 0;
       foreach (outcome_count[i]) outcome_count[i] = 0;
     endfunction
 
     function void error(string message);
       $display("%s ERROR: %s", name, message);
       errors++;
+    endfunction
+
+    // Largest difference seen for a report field, as a share of its limit
+    function void note_share(string field, real difference, real limit);
+      real share = abs_real(difference) / limit;
+      if (!worst_share.exists(field) || share > worst_share[field]) worst_share[field] = share;
     endfunction
 
     // Error about the entry of one terminal
@@ -427,21 +460,44 @@ package rbd_env_pkg;
       // Es/N0
       limit = ESN0_SIGMAS * esn0_sigma_db(model.esn0_db);
       if (model.esn0_db <= ESN0_CHECK_LIMIT_DB) begin
+        note_share("esn0", report.esn0_db - model.esn0_db, limit);
         if (abs_real(report.esn0_db - model.esn0_db) > limit)
           entry_error(index, $sformatf("Es/N0 %.2f dB, model %.2f dB, limit %.2f dB", report.esn0_db,
                                        model.esn0_db, limit));
-      end else if (report.esn0_db < ESN0_FLOOR_DB) begin
-        entry_error(index, $sformatf("Es/N0 %.2f dB, model %.2f dB", report.esn0_db, model.esn0_db));
+      end else begin
+        note_share("esn0 above 20 dB", report.esn0_db - model.esn0_db, ESN0_HIGH_DB);
+        if (report.esn0_db < ESN0_FLOOR_DB ||
+            abs_real(report.esn0_db - model.esn0_db) > ESN0_HIGH_DB)
+          entry_error(index, $sformatf("Es/N0 %.2f dB, model %.2f dB, floor %.1f dB, limit %.1f dB",
+                                       report.esn0_db, model.esn0_db, ESN0_FLOOR_DB,
+                                       ESN0_HIGH_DB));
       end
+
+      // Power, when the entry's plan amplitude is known
+      if (model.power_known) begin
+        power_checked++;
+        limit = POWER_SIGMAS * power_sigma_db(model.esn0_db) + POWER_EXTRA_DB;
+        note_share("power", report.power_db - model.power_db, limit);
+        if (abs_real(report.power_db - model.power_db) > limit)
+          entry_error(index, $sformatf("power %.2f dB, model %.2f dB, limit %.2f dB",
+                                       report.power_db, model.power_db, limit));
+      end
+
+      // Slips
+      if (int'(report.slips) != model.slips) slip_differences++;
+      if (int'(report.slips) > model.slips + SLIP_EXTRA)
+        entry_error(index, $sformatf("%0d slips, model %0d", report.slips, model.slips));
 
       // Frequency
       limit = FREQ_SIGMAS * freq_sigma(model.esn0_db) + FREQ_EXTRA_LSB / 65536.0;
+      note_share("frequency", report.freq - model.freq, limit);
       if (abs_real(report.freq - model.freq) > limit)
         entry_error(index, $sformatf("frequency %.5f, model %.5f, limit %.5f turns per symbol",
                                      report.freq, model.freq, limit));
 
       // Timing
       limit = TIMING_SIGMAS * timing_sigma(model.esn0_db) + TIMING_EXTRA_SAMPLES;
+      note_share("timing", report.timing - model.timing, limit);
       if (abs_real(report.timing - model.timing) > limit)
         entry_error(index, $sformatf("timing %.3f, model %.3f, limit %.3f samples",
                                      report.timing, model.timing, limit));
@@ -485,8 +541,12 @@ package rbd_env_pkg;
                outcome_count[OUT_NOT_CONVERGED], outcome_count[OUT_NO_BURST]);
       $display("%s: late %0d, memory error %0d, wrong payloads %0d, errors %0d", name,
                outcome_count[OUT_LATE], outcome_count[OUT_MEM_ERROR], decoded_wrong, errors);
-      $display("%s: model disagreements %0d, reports checked %0d", name, model_mismatches,
-               fields_checked);
+      $display("%s: model disagreements %0d, reports checked %0d, power checked %0d", name,
+               model_mismatches, fields_checked, power_checked);
+      if (fields_checked != 0)
+        $display("%s: slip counts differing from the model %0d", name, slip_differences);
+      foreach (worst_share[field])
+        $display("%s: largest %s difference %.2f of its limit", name, field, worst_share[field]);
       $display("largest outcome latency %0d clocks", largest_latency);
     endfunction
   endclass

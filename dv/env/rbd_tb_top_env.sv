@@ -231,6 +231,9 @@ module rbd_tb_top_env
     write_register(REG_CTRL, CTRL_ENABLE | CTRL_SCRUB);
   endtask
 
+  // Amplitude of each terminal's plan entry, for the power report
+  real plan_amplitude[int];
+
   // Writes a plan file into the shadow bank and requests the swap
   task automatic load_plan(string path);
     int          fd;
@@ -244,6 +247,8 @@ module rbd_tb_top_env
       for (int index = 0; index < PLAN_WORDS; index++) begin
         if ($fscanf(fd, "%h", word) != 1) $fatal(1, "%s: short entry %0d", path, entry);
         write_register(PLAN_SHADOW_BASE + 16'(entry * 16 + index * 4), word);
+        if (index == PLAN_AMPLITUDE_WORD)
+          plan_amplitude[int'(word[15:0])] = real'(word[31:16]) / PLAN_AMPLITUDE_SCALE;
       end
     end
     $fclose(fd);
@@ -371,9 +376,14 @@ module rbd_tb_top_env
       last_end[entry.carrier] = entry.nominal_sample + int'(metrics[MODEL_TIMING]) +
           2 * entry.burst_length;
     if (result.outcome == MODEL_DECODED) last_noise[entry.carrier] = int'(metrics[MODEL_NOISE]);
-    result.freq    = metrics[MODEL_FREQ];
-    result.timing  = metrics[MODEL_TIMING];
-    result.esn0_db = metrics[MODEL_ESN0];
+    result.freq        = metrics[MODEL_FREQ];
+    result.timing      = metrics[MODEL_TIMING];
+    result.esn0_db     = metrics[MODEL_ESN0];
+    result.slips       = 0;
+    result.power_known = plan_amplitude.exists(entry.terminal) && metrics[MODEL_AMPLITUDE] > 0.0 &&
+        plan_amplitude[entry.terminal] > 0.0;
+    result.power_db    = result.power_known ?
+        20.0 * $log10(metrics[MODEL_AMPLITUDE] / plan_amplitude[entry.terminal]) : 0.0;
     return result;
   endfunction
 
@@ -430,6 +440,68 @@ module rbd_tb_top_env
     end
   end
 
+  // ==========================================================================
+  // Beats of contexts in flight
+  // ==========================================================================
+
+  // A context is in flight from its start broadcast to its commit. Beats
+  // that were already inside a unit's pipeline at the kill may still reach
+  // the next unit, so a beat of the context that ended last on that number
+  // is let through for DRAIN_CLOCKS after the commit, and every other beat is
+  // stray.
+  localparam int DRAIN_CLOCKS = 64;
+  localparam int CONTEXTS = 2 ** CTX_W;
+
+  bit               context_live        [CONTEXTS];
+  logic [GEN_W-1:0] context_gen         [CONTEXTS];
+  bit               context_ended       [CONTEXTS];
+  logic [GEN_W-1:0] context_ended_gen   [CONTEXTS];
+  longint           context_ended_clock [CONTEXTS];
+  int               stray_beats = 0;
+  int               drained_beats = 0;
+  longint           longest_drain = 0;
+
+  function automatic void check_beat(string stream, rbd_tag_t tag);
+    int ctx = int'(tag.ctx);
+    if (context_live[ctx] && context_gen[ctx] == tag.gen) return;
+    if (context_ended[ctx] && context_ended_gen[ctx] == tag.gen &&
+        clock - context_ended_clock[ctx] <= DRAIN_CLOCKS) begin
+      drained_beats++;
+      if (clock - context_ended_clock[ctx] > longest_drain)
+        longest_drain = clock - context_ended_clock[ctx];
+      return;
+    end
+    stray_beats++;
+    sb.error($sformatf("%s beat of context %0d generation %0d, which is not in flight", stream,
+                       tag.ctx, tag.gen));
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      foreach (context_live[c]) begin
+        context_live[c]  = 1'b0;
+        context_ended[c] = 1'b0;
+      end
+    end else begin
+      // Beats into the dematcher and the decoder
+      if (dut.llr_valid && dut.llr_ready) check_beat("LLR", dut.llr.tag);
+      if (dut.dispatch_valid && dut.dispatch_ready) check_beat("dispatch", dut.dispatch.job.tag);
+      if (dut.load_rsp_valid) check_beat("LLR load", dut.load_rsp.tag);
+
+      // Commits end a context, starts open one
+      if (dut.commit_valid && dut.commit_ready && dut.commit.has_context) begin
+        context_live[dut.commit.tag.ctx]        = 1'b0;
+        context_ended[dut.commit.tag.ctx]       = 1'b1;
+        context_ended_gen[dut.commit.tag.ctx]   = dut.commit.tag.gen;
+        context_ended_clock[dut.commit.tag.ctx] = clock;
+      end
+      if (dut.ctx_start_valid) begin
+        context_live[dut.ctx_start.tag.ctx] = 1'b1;
+        context_gen[dut.ctx_start.tag.ctx]  = dut.ctx_start.tag.gen;
+      end
+    end
+  end
+
   // Input stalls are legal only in reset and during the sweep
   bit allow_input_stall = 1'b0;
 
@@ -442,6 +514,8 @@ module rbd_tb_top_env
              sb.stream_outcomes.num());
     $display("deepest job queue %0d jobs, deepest input queue %0d samples", deepest_job_queue,
              channelizer.deepest_queue);
+    $display("stray beats %0d, beats drained after their commit %0d, the last %0d clocks after it",
+             stray_beats, drained_beats, longest_drain);
     sb.summary();
     if (sb.errors == 0) $display("TEST PASSED");
     else $fatal(1, "TEST FAILED with %0d errors", sb.errors);
