@@ -860,6 +860,11 @@ registers are listed in the following table.
      - WO
      - 0
      - Bit 0 written as one empties the error log, reads as zero
+   * - 0x090
+     - MEM_LOST
+     - RO
+     - 0
+     - Memory errors not held in the error log, saturating (section 12.3)
    * - 0x100 to 0x17C
      - ERRLOG
      - RO
@@ -924,7 +929,14 @@ errors of one clock are entered in memory code order. An error that finds the lo
 in ERRLOG_COUNT bits 31:16. CORRECTED and UNCORRECTED count every error that reaches the log,
 whether it is held or not.
 
-Writing one to ERRLOG_CLEAR bit 0 empties the log and zeroes both fields of ERRLOG_COUNT.
+MEM_LOST counts the memory errors that are not held in the log. These are the errors that find
+the log full and the errors that a memory drops on their way to the log. A memory drops an error
+when its event register still holds an earlier one, and a plan table read or a decoder lane group
+reports only one error a clock, so the other bad words of that read are dropped. An error dropped
+before the log is not counted in CORRECTED or UNCORRECTED.
+
+Writing one to ERRLOG_CLEAR bit 0 empties the log and zeroes both fields of ERRLOG_COUNT and
+MEM_LOST. Errors lost in the first clock of the clear's access phase are counted after the clear.
 CORRECTED and UNCORRECTED are cleared only by reset. The fields of an entry are given in the
 following table.
 
@@ -947,7 +959,7 @@ following table.
    * - 0
      - 26:24
      - memory
-     - 0 plan, 1 ring, 2 symbol buffer, 3 LLR pool, 4 decoder
+     - 0 plan, 1 ring, 2 symbol buffer, 3 LLR pool, 4 decoder, 5 preamble detector
    * - 0
      - 27
      - uncorrectable

@@ -42,6 +42,7 @@
 #define RBD_REG_ERRLOG_COUNT       0x0080u
 #define RBD_REG_UNCORRECTED        0x0084u
 #define RBD_REG_ERRLOG_CLEAR       0x0088u
+#define RBD_REG_MEM_LOST           0x0090u
 #define RBD_REG_ERRLOG_BASE        0x0100u
 #define RBD_REG_STATS_BASE         0x0400u
 #define RBD_PLAN_SHADOW_BASE       0x4000u
@@ -168,6 +169,7 @@
 #define RBD_MEM_SYMBUF             2u
 #define RBD_MEM_LLR                3u
 #define RBD_MEM_DECODER            4u
+#define RBD_MEM_DETECT             5u
 
 /* ============================================================================
  * Status FIFO report, words 0 to 3 (reading word 3 pops the entry)

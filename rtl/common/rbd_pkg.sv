@@ -481,7 +481,8 @@ package rbd_pkg;
     MEM_RING    = 3'd1,
     MEM_SYMBUF  = 3'd2,
     MEM_LLR     = 3'd3,
-    MEM_DECODER = 3'd4
+    MEM_DECODER = 3'd4,
+    MEM_DETECT  = 3'd5
   } rbd_mem_e;
 
   typedef struct packed {
@@ -556,6 +557,7 @@ package rbd_pkg;
 
   localparam logic [15:0] REG_UNCORRECTED = 16'h0084;
   localparam logic [15:0] REG_ERRLOG_CLEAR = 16'h0088;
+  localparam logic [15:0] REG_MEM_LOST = 16'h0090;
   localparam logic [15:0] REG_ERRLOG_LAST = 16'h017C;
   localparam logic [15:0] REG_STATS_LAST = 16'h05FC;
   localparam logic [15:0] PLAN_SHADOW_LAST = 16'h5FFC;
@@ -647,6 +649,9 @@ package rbd_pkg;
 
   // Measurement and memory error sources at the top level
   localparam int NUM_METRIC_PORTS = 5;
-  localparam int NUM_MEM_PORTS = 5;
+  localparam int NUM_MEM_PORTS = 6;
+
+  // Memory events a source can lose in one clock
+  localparam int MEM_LOST_W = 4;
 
 endpackage

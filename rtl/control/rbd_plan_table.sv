@@ -42,9 +42,10 @@ module rbd_plan_table
     output logic               swap_done,
 
     // Memory errors
-    output logic           mem_event_valid,
-    input  logic           mem_event_ready,
-    output rbd_mem_event_t mem_event,
+    output logic                  mem_event_valid,
+    input  logic                  mem_event_ready,
+    output rbd_mem_event_t        mem_event,
+    output logic [MEM_LOST_W-1:0] mem_event_lost,
 
     output logic sweep_done
 );
@@ -370,12 +371,25 @@ module rbd_plan_table
   // that the walk corrects is logged as well
   assign event_found = (scrub_state == SCRUB_CHECK || walk_rsp_valid) && |(single_error | double_error);
 
+  // A read logs its lowest bad word only, so the other bad words of the
+  // entry are counted as lost
+  logic [MEM_LOST_W-1:0] bad_words;
+
+  always_comb begin
+    bad_words = '0;
+    for (int w = 0; w < PLAN_WORDS; w++) begin
+      bad_words = bad_words + MEM_LOST_W'(single_error[w] || double_error[w]);
+    end
+  end
+
   // Events are registered before the queue to keep the decoder off its input
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      event_push <= 1'b0;
+      event_push     <= 1'b0;
+      mem_event_lost <= '0;
     end else begin
-      event_push <= event_found;
+      event_push     <= event_found;
+      mem_event_lost <= event_found ? bad_words - 1'b1 : '0;
     end
   end
 
@@ -404,6 +418,8 @@ module rbd_plan_table
 
 `ifndef SYNTHESIS
   assert property (@(posedge clk) disable iff (!rst_n) event_push |-> event_ready);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      int'(mem_event_lost) < PLAN_WORDS && (mem_event_lost == '0 || event_push));
   assert property (@(posedge clk) disable iff (!rst_n) !(walk_rsp_valid && scrub_state == SCRUB_CHECK));
   assert property (@(posedge clk) disable iff (!rst_n) event_level <= ($clog2(
       EVENT_DEPTH + 1

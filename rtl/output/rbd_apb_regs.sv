@@ -57,6 +57,7 @@ module rbd_apb_regs
     input  logic       [    MEM_PORTS-1:0] mem_event_valid,
     output logic       [    MEM_PORTS-1:0] mem_event_ready,
     input  mem_event_t                     mem_event          [MEM_PORTS],
+    input  logic       [   MEM_LOST_W-1:0] mem_event_lost     [MEM_PORTS],
     output logic                           irq
 );
 
@@ -178,6 +179,7 @@ module rbd_apb_regs
   logic       [LOG_MISSED_W-1:0] log_missed;
   logic       [      WORD_W-1:0] corrected_count;
   logic       [      WORD_W-1:0] uncorrected_count;
+  logic       [      WORD_W-1:0] mem_lost_count;
   mem_event_t                    log_entry         [ERRLOG_ENTRIES];
   logic       [ LOG_INDEX_W-1:0] log_read_index;
 
@@ -263,6 +265,10 @@ module rbd_apb_regs
         local_write_error                           = 1'b1;
       end
       REG_ERRLOG_CLEAR: local_data = '0;
+      REG_MEM_LOST: begin
+        local_data        = mem_lost_count;
+        local_write_error = 1'b1;
+      end
       default: begin
         local_hit         = in_errlog;
         local_write_error = 1'b1;
@@ -399,6 +405,7 @@ module rbd_apb_regs
 
   localparam int FIRED_W = $clog2(MEM_PORTS + 1);
   localparam int POSITION_W = LOG_HELD_W + 1;
+  localparam int LOST_SUM_W = MEM_LOST_W + $clog2(MEM_PORTS + 1) + 1;
 
   // Every port is taken in every clock, so a unit's event queue drains at its
   // own push rate and never fills behind another memory's errors. Events of
@@ -414,6 +421,7 @@ module rbd_apb_regs
   logic       [    POSITION_W-1:0] log_room;
   logic       [    POSITION_W-1:0] stored_count;
   logic       [       FIRED_W-1:0] missed_count;
+  logic       [    LOST_SUM_W-1:0] lost_sum;
   logic       [ERRLOG_ENTRIES-1:0] entry_write;
   mem_event_t                      entry_data          [ERRLOG_ENTRIES];
 
@@ -425,7 +433,7 @@ module rbd_apb_regs
   endfunction
 
   function automatic logic [WORD_W-1:0] count_add(logic [WORD_W-1:0] value,
-                                                  logic [FIRED_W-1:0] step);
+                                                  logic [LOST_SUM_W-1:0] step);
     logic [WORD_W:0] sum;
     sum = {1'b0, value} + (WORD_W + 1)'(step);
     return sum[WORD_W] ? '1 : sum[WORD_W-1:0];
@@ -453,6 +461,14 @@ module rbd_apb_regs
   assign log_room = POSITION_W'(LOG_FULL) - POSITION_W'(held_base);
   assign stored_count = (POSITION_W'(fired_count) < log_room) ? POSITION_W'(fired_count) : log_room;
   assign missed_count = fired_count - FIRED_W'(stored_count);
+
+  // Lost events
+  always_comb begin
+    lost_sum = LOST_SUM_W'(missed_count);
+    for (int port = 0; port < MEM_PORTS; port++) begin
+      lost_sum = lost_sum + LOST_SUM_W'(mem_event_lost[port]);
+    end
+  end
 
   // Entry writes
   always_comb begin
@@ -482,12 +498,14 @@ module rbd_apb_regs
       log_missed        <= '0;
       corrected_count   <= '0;
       uncorrected_count <= '0;
+      mem_lost_count    <= '0;
     end else begin
-      events_open <= 1'b1;
-      log_held    <= held_base + LOG_HELD_W'(stored_count);
-      log_missed  <= missed_add(log_clear ? '0 : log_missed, missed_count);
-      corrected_count   <= count_add(corrected_count, fired_corrected);
-      uncorrected_count <= count_add(uncorrected_count, fired_uncorrectable);
+      events_open       <= 1'b1;
+      log_held          <= held_base + LOG_HELD_W'(stored_count);
+      log_missed        <= missed_add(log_clear ? '0 : log_missed, missed_count);
+      corrected_count   <= count_add(corrected_count, LOST_SUM_W'(fired_corrected));
+      uncorrected_count <= count_add(uncorrected_count, LOST_SUM_W'(fired_uncorrectable));
+      mem_lost_count    <= count_add(log_clear ? '0 : mem_lost_count, lost_sum);
     end
   end
 

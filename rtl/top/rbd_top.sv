@@ -76,7 +76,8 @@ module rbd_top
   localparam int MEMPORT_SYMBUF = 2;
   localparam int MEMPORT_LLR = 3;
   localparam int MEMPORT_DECODER = 4;
-  localparam int MEM_PORTS = 5;
+  localparam int MEMPORT_DETECT = 5;
+  localparam int MEM_PORTS = 6;
 
   // ==========================================================================
   // Reset
@@ -220,6 +221,9 @@ module rbd_top
   logic [MEM_PORTS-1:0] mem_event_valid;
   logic [MEM_PORTS-1:0] mem_event_ready;
   rbd_mem_event_t mem_event[MEM_PORTS];
+  logic [MEM_LOST_W-1:0] mem_event_lost[MEM_PORTS];
+  logic detect_lost;
+  logic [rbd_decode_pkg::LLR_LOST_W-1:0] llr_lost;
 
   // Detection
   rbd_detect_pkg::rbd_det_hit_t hit;
@@ -345,6 +349,7 @@ module rbd_top
       .mem_event_valid    (mem_event_valid),
       .mem_event_ready    (mem_event_ready),
       .mem_event          (mem_event),
+      .mem_event_lost     (mem_event_lost),
       .irq                (irq)
   );
 
@@ -379,6 +384,7 @@ module rbd_top
       .mem_event_valid (mem_event_valid[MEMPORT_PLAN]),
       .mem_event_ready (mem_event_ready[MEMPORT_PLAN]),
       .mem_event       (mem_event[MEMPORT_PLAN]),
+      .mem_event_lost  (mem_event_lost[MEMPORT_PLAN]),
       .sweep_done      (plan_sweep_done)
   );
 
@@ -434,6 +440,14 @@ module rbd_top
       .mem_event         (mem_event[MEMPORT_RING]),
       .sweep_done        (ring_sweep_done)
   );
+
+  // Lost memory events. The ring holds its reads until its event queue has
+  // room, so it never loses one, and the symbol buffer does not count the
+  // events it drops.
+  assign mem_event_lost[MEMPORT_RING] = '0;
+  assign mem_event_lost[MEMPORT_SYMBUF] = '0;
+  assign mem_event_lost[MEMPORT_LLR] = MEM_LOST_W'(llr_lost);
+  assign mem_event_lost[MEMPORT_DETECT] = MEM_LOST_W'(detect_lost);
 
   rbd_scheduler #(
       .CFG(CFG)
@@ -547,6 +561,10 @@ module rbd_top
       .store_rd_error    (store_rd_error),
       .release_valid     (store_release_valid),
       .release_bank      (store_release_bank),
+      .mem_event_valid   (mem_event_valid[MEMPORT_DETECT]),
+      .mem_event_ready   (mem_event_ready[MEMPORT_DETECT]),
+      .mem_event         (mem_event[MEMPORT_DETECT]),
+      .mem_event_lost    (detect_lost),
       .sweep_done        (detector_sweep_done)
   );
 
@@ -753,6 +771,7 @@ module rbd_top
       .mem_event_valid   (mem_event_valid[MEMPORT_LLR]),
       .mem_event_ready   (mem_event_ready[MEMPORT_LLR]),
       .mem_event         (mem_event[MEMPORT_LLR]),
+      .mem_event_lost    (llr_lost),
       .sweep_done        (llr_sweep_done)
   );
 
@@ -813,6 +832,7 @@ module rbd_top
       .mem_event_valid     (mem_event_valid[MEMPORT_DECODER]),
       .mem_event_ready     (mem_event_ready[MEMPORT_DECODER]),
       .mem_event           (mem_event[MEMPORT_DECODER]),
+      .mem_event_lost      (mem_event_lost[MEMPORT_DECODER]),
       .kill_valid          (kill_valid),
       .kill                (kill),
       .sweep_done          (decoder_sweep_done)

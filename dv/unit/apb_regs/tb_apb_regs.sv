@@ -63,6 +63,7 @@ module tb_apb_regs;
   logic           [  PORTS-1:0] mem_event_valid;
   logic           [  PORTS-1:0] mem_event_ready;
   rbd_mem_event_t               mem_event           [PORTS];
+  logic           [ MEM_LOST_W-1:0] mem_event_lost      [PORTS];
   logic                         irq;
 
   rbd_apb_regs u_dut (
@@ -109,6 +110,7 @@ module tb_apb_regs;
       .mem_event_valid    (mem_event_valid),
       .mem_event_ready    (mem_event_ready),
       .mem_event          (mem_event),
+      .mem_event_lost     (mem_event_lost),
       .irq                (irq)
   );
 
@@ -177,7 +179,8 @@ module tb_apb_regs;
       REG_SAMPLES_DROPPED,
       REG_CORRECTED,
       REG_ERRLOG_COUNT,
-      REG_UNCORRECTED
+      REG_UNCORRECTED,
+      REG_MEM_LOST
   };
 
   // ==========================================================================
@@ -562,6 +565,7 @@ module tb_apb_regs;
       else corrected++;
     end
     read_expect(REG_ERRLOG_COUNT, 32'(16 | ((total - 16) << 16)), 1'b0);
+    read_expect(REG_MEM_LOST, 32'(total - 16), 1'b0);
     read_expect(REG_CORRECTED, 32'(corrected), 1'b0);
     read_expect(REG_UNCORRECTED, 32'(uncorrected), 1'b0);
     for (int index = 0; index < 16; index++) begin
@@ -691,6 +695,71 @@ module tb_apb_regs;
   endtask
 
   // ==========================================================================
+  // Lost event count
+  // ==========================================================================
+
+  // Lost counts on every port for the given clocks, returning their sum
+  task automatic drive_lost(int clocks, int most, output int total);
+    total = 0;
+    repeat (clocks) begin
+      @(negedge clk);
+      for (int port = 0; port < PORTS; port++) begin
+        mem_event_lost[port] = MEM_LOST_W'($urandom_range(0, most));
+        total += int'(mem_event_lost[port]);
+      end
+    end
+    @(negedge clk);
+    for (int port = 0; port < PORTS; port++) mem_event_lost[port] = '0;
+  endtask
+
+  task automatic check_lost_count();
+    int total;
+    int more;
+
+    // Counts from every source add up, and the log's own misses with them
+    read_expect(REG_MEM_LOST, 32'h0, 1'b0);
+    drive_lost(50, (1 << MEM_LOST_W) - 1, total);
+    read_expect(REG_MEM_LOST, 32'(total), 1'b0);
+    inject_events('1);
+    inject_events('1);
+    inject_events('1);
+    read_expect(REG_ERRLOG_COUNT, 32'(16 | ((3 * PORTS - 16) << 16)), 1'b0);
+    read_expect(REG_MEM_LOST, 32'(total + 3 * PORTS - 16), 1'b0);
+    drive_lost(20, 2, more);
+    read_expect(REG_MEM_LOST, 32'(total + more + 3 * PORTS - 16), 1'b0);
+
+    // A clear empties it, and a count in the access clock of the clear is kept
+    clear_with_events('0);
+    read_expect(REG_MEM_LOST, 32'h0, 1'b0);
+    @(negedge clk);
+    psel    <= 1'b1;
+    penable <= 1'b0;
+    pwrite  <= 1'b1;
+    paddr   <= REG_ERRLOG_CLEAR;
+    pwdata  <= 32'h1;
+    pstrb   <= 4'hF;
+    @(negedge clk);
+    penable <= 1'b1;
+    mem_event_lost[PORTS-1] = MEM_LOST_W'(5);
+    @(negedge clk);
+    mem_event_lost[PORTS-1] = '0;
+    do @(posedge clk); while (!pready);
+    @(negedge clk);
+    psel    <= 1'b0;
+    penable <= 1'b0;
+    sent_events.delete();
+    read_expect(REG_MEM_LOST, 32'd5, 1'b0);
+
+    // Saturation, from a preloaded value close to it
+    @(negedge clk);
+    u_dut.mem_lost_count = 32'hFFFF_FFF0;
+    drive_lost(4, (1 << MEM_LOST_W) - 1, total);
+    read_expect(REG_MEM_LOST, (total >= 15) ? 32'hFFFF_FFFF : 32'hFFFF_FFF0 + 32'(total), 1'b0);
+    write_expect(REG_ERRLOG_CLEAR, 32'h1, 1'b0);
+    read_expect(REG_MEM_LOST, 32'h0, 1'b0);
+  endtask
+
+  // ==========================================================================
   // Sequence
   // ==========================================================================
 
@@ -764,6 +833,7 @@ module tb_apb_regs;
     input_error       = 1'b0;
     swap_requests     = 0;
     for (int port = 0; port < PORTS; port++) event_budget[port] = 0;
+    for (int port = 0; port < PORTS; port++) mem_event_lost[port] = '0;
     inject_mask = '0;
 
     reset_with_sweep(1'b1);
@@ -792,6 +862,7 @@ module tb_apb_regs;
     check_reset_values();
     check_error_log();
     check_error_log_clear();
+    check_lost_count();
 
     $display("checks done, %0d swap requests", swap_requests);
     if (errors == 0) $display("TEST PASSED");

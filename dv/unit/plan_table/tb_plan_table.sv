@@ -50,6 +50,7 @@ module tb_plan_table;
   logic                                             mem_event_valid;
   logic                                             mem_event_ready;
   rbd_mem_event_t                                   mem_event;
+  logic           [MEM_LOST_W-1:0]                  mem_event_lost;
   logic                                             sweep_done;
 
   rbd_plan_table u_dut (
@@ -81,6 +82,7 @@ module tb_plan_table;
       .mem_event_valid (mem_event_valid),
       .mem_event_ready (mem_event_ready),
       .mem_event       (mem_event),
+      .mem_event_lost  (mem_event_lost),
       .sweep_done      (sweep_done)
   );
 
@@ -97,6 +99,7 @@ module tb_plan_table;
   int                               swap_pulses;
   rbd_mem_event_t                   last_event;
   rbd_mem_event_t                   event_log            [$];
+  int                               lost_events = 0;
   bit                               hold_events = 1'b0;
 
   task automatic fail(input string message);
@@ -139,6 +142,7 @@ module tb_plan_table;
       else corrected_events++;
     end
     if (rst_n && swap_done) swap_pulses++;
+    if (rst_n) lost_events += int'(mem_event_lost);
 
     // Coverage of the abandoned write-back, read from inside the scrubber
     if (rst_n && u_dut.scrub_state != u_dut.SCRUB_READ
@@ -471,6 +475,25 @@ module tb_plan_table;
       end
     end
     for (int e = 16; e < 22; e++) poke(e % 4, e, encode(stored[0][e][e%4]));
+    if (lost_events != 0) fail($sformatf("%0d events lost with one bad word an entry", lost_events));
+
+    // Three bad words of one entry give one event, for the lowest, and two
+    // lost events
+    for (int w = 1; w < PLAN_WORDS; w++) begin
+      poke(w, 24, encode(stored[0][24][w]) ^ (39'd1 << (w + 7)));
+    end
+    event_log.delete();
+    walk_req_valid <= 1'b1;
+    walk_req       <= ENTRY_W'(24);
+    do @(posedge clk); while (!walk_req_ready);
+    walk_req_valid <= 1'b0;
+    repeat (40) @(posedge clk);
+    if (event_log.size() != 1 || int'(event_log[0].address) != 24 * 4 + 1) begin
+      fail($sformatf("%0d events for three bad words of one entry", event_log.size()));
+    end
+    if (lost_events != PLAN_WORDS - 2) fail($sformatf("%0d events counted lost, expected %0d",
+                                                      lost_events, PLAN_WORDS - 2));
+    for (int w = 1; w < PLAN_WORDS; w++) poke(w, 24, encode(stored[0][24][w]));
 
     // A request in the clock before the pulse is taken at it. One in the
     // clock of the pulse, which comes from an APB write one clock after it,
