@@ -139,7 +139,9 @@ After reset the buffer writes the all-zero code word to all 8,192 words, which t
 and holds both ready signals low until ``sweep_done``. With ``ctrl.scrub_enable`` set, the scrubber
 reads one word in each clock without a functional read, writes a corrected word back in a clock
 without a functional write, and abandons the write-back if a functional write reached the word
-after its read.
+after its read. Read events and claims are registered before their queues, because the decode
+follows a macro read, so they reach their queues one clock after the check. An event that finds
+its queue full is dropped and counted on ``mem_event_lost``.
 
 5. Phase tracker
 ================
@@ -309,7 +311,8 @@ traffic and an access in the first clock after reset. The results of
      - Result
    * - symbuf
      - Read back, owner and generation blocks, release, single and double errors, scrub
-       write-back and its abandonment, kill of a read in flight, sweep after reset
+       write-back and its abandonment, events dropped and counted while the log holds them off,
+       kill of a read in flight, sweep after reset
      - pass
    * - demapper
      - Every label of the three constellations at 40 dB, LLRs of 1,664 symbols within 1 LSB plus

@@ -10,28 +10,29 @@ module rbd_symbuf
     parameter type      rd_t  = rbd_pkg::rbd_symbuf_rd_t,
     parameter type      rsp_t = rbd_pkg::rbd_symbuf_rsp_t
 ) (
-    input  logic              clk,
-    input  logic              rst_n,
-    input  rbd_ctrl_t         ctrl,
-    input  logic              symbuf_wr_valid,
-    output logic              symbuf_wr_ready,
-    input  wr_t               symbuf_wr,
-    input  logic              symbuf_rd_valid,
-    output logic              symbuf_rd_ready,
-    input  rd_t               symbuf_rd,
-    output logic              symbuf_rsp_valid,
-    output rsp_t              symbuf_rsp,
-    input  logic              region_event_valid,
-    input  rbd_region_event_t region_event,
-    input  logic              kill_valid,
-    input  rbd_kill_t         kill,
-    output logic              claim_valid,
-    input  logic              claim_ready,
-    output rbd_claim_t        claim,
-    output logic              mem_event_valid,
-    input  logic              mem_event_ready,
-    output rbd_mem_event_t    mem_event,
-    output logic              sweep_done
+    input  logic                    clk,
+    input  logic                    rst_n,
+    input  rbd_ctrl_t               ctrl,
+    input  logic                    symbuf_wr_valid,
+    output logic                    symbuf_wr_ready,
+    input  wr_t                     symbuf_wr,
+    input  logic                    symbuf_rd_valid,
+    output logic                    symbuf_rd_ready,
+    input  rd_t                     symbuf_rd,
+    output logic                    symbuf_rsp_valid,
+    output rsp_t                    symbuf_rsp,
+    input  logic                    region_event_valid,
+    input  rbd_region_event_t       region_event,
+    input  logic                    kill_valid,
+    input  rbd_kill_t               kill,
+    output logic                    claim_valid,
+    input  logic                    claim_ready,
+    output rbd_claim_t              claim,
+    output logic                    mem_event_valid,
+    input  logic                    mem_event_ready,
+    output rbd_mem_event_t          mem_event,
+    output logic              [1:0] mem_event_lost,
+    output logic                    sweep_done
 );
 
   // ==========================================================================
@@ -306,8 +307,10 @@ module rbd_symbuf
   // Error events and claims
   // ==========================================================================
 
+  logic                                       read_event_found;
   logic                                       read_event_valid;
   logic                                       read_event_ready;
+  rbd_mem_event_t                             read_event_next;
   rbd_mem_event_t                             read_event;
   logic                                       write_event_valid;
   logic                                       write_event_ready;
@@ -318,8 +321,10 @@ module rbd_symbuf
   logic                                       write_out_valid;
   logic                                       write_out_ready;
   rbd_mem_event_t                             write_out;
+  logic                                       claim_found;
   logic                                       claim_in_valid;
   logic                                       claim_in_ready;
+  rbd_claim_t                                 claim_next;
   rbd_claim_t                                 claim_in;
   logic                                       scrub_check;
   logic           [$clog2(EVENT_DEPTH+1)-1:0] unused_read_level;
@@ -333,23 +338,38 @@ module rbd_symbuf
   assign functional_check = p1_valid && p1_allowed;
 
   // Events are dropped while their queue is full, so a burst of errors
-  // never stalls the memory ports
+  // never stalls the memory ports. Read events and claims are registered
+  // before their queues, because the decode follows a macro read.
   always_comb begin
-    read_event               = '0;
-    read_event.mem           = MEM_SYMBUF;
-    read_event.address       = 16'(p1_addr);
-    read_event.syndrome      = 8'(check_syndrome);
-    read_event.uncorrectable = check_double;
-    read_event.tag           = scrub_check ? check_owner : p1_tag;
+    read_event_next               = '0;
+    read_event_next.mem           = MEM_SYMBUF;
+    read_event_next.address       = 16'(p1_addr);
+    read_event_next.syndrome      = 8'(check_syndrome);
+    read_event_next.uncorrectable = check_double;
+    read_event_next.tag           = scrub_check ? check_owner : p1_tag;
     if (p1_valid && !p1_allowed) begin
-      read_event.uncorrectable = 1'b1;
-      read_event.syndrome      = OWNER_SYNDROME;
+      read_event_next.uncorrectable = 1'b1;
+      read_event_next.syndrome      = OWNER_SYNDROME;
     end
   end
 
-  assign read_event_valid = read_event_ready &&
-      (((functional_check || scrub_check) && (check_single || check_double)) ||
-       (p1_valid && !p1_allowed));
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_event_found <= 1'b0;
+      claim_found      <= 1'b0;
+    end else begin
+      read_event_found <= ((functional_check || scrub_check) && (check_single || check_double))
+          || (p1_valid && !p1_allowed);
+      claim_found <= check_double && (functional_check || (scrub_check && check_owned));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    read_event <= read_event_next;
+    claim_in   <= claim_next;
+  end
+
+  assign read_event_valid = read_event_ready && read_event_found;
 
   always_comb begin
     write_event               = '0;
@@ -362,15 +382,24 @@ module rbd_symbuf
 
   assign write_event_valid = write_event_ready && wr_fire && !wr_allowed;
 
-  always_comb begin
-    claim_in         = '0;
-    claim_in.tag     = scrub_check ? check_owner : p1_tag;
-    claim_in.outcome = OUT_MEM_ERROR;
-    claim_in.reason  = RSN_SYMBUF_ECC;
+  // Dropped events, counted for the error log
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mem_event_lost <= '0;
+    end else begin
+      mem_event_lost <= 2'(read_event_found && !read_event_ready)
+          + 2'(wr_fire && !wr_allowed && !write_event_ready);
+    end
   end
 
-  assign claim_in_valid = claim_in_ready && check_double &&
-      (functional_check || (scrub_check && check_owned));
+  always_comb begin
+    claim_next         = '0;
+    claim_next.tag     = scrub_check ? check_owner : p1_tag;
+    claim_next.outcome = OUT_MEM_ERROR;
+    claim_next.reason  = RSN_SYMBUF_ECC;
+  end
+
+  assign claim_in_valid = claim_in_ready && claim_found;
 
   rbd_fifo #(
       .T    (rbd_mem_event_t),

@@ -22,26 +22,29 @@ module tb_symbuf;
   // Device under test
   // ==========================================================================
 
-  rbd_ctrl_t         ctrl;
-  logic              symbuf_wr_valid;
-  logic              symbuf_wr_ready;
-  rbd_symbuf_wr_t    symbuf_wr;
-  logic              symbuf_rd_valid;
-  logic              symbuf_rd_ready;
-  rbd_symbuf_rd_t    symbuf_rd;
-  logic              symbuf_rsp_valid;
-  rbd_symbuf_rsp_t   symbuf_rsp;
-  logic              region_event_valid;
-  rbd_region_event_t region_event;
-  logic              kill_valid;
-  rbd_kill_t         kill;
-  logic              claim_valid;
-  logic              claim_ready;
-  rbd_claim_t        claim;
-  logic              mem_event_valid;
-  logic              mem_event_ready;
-  rbd_mem_event_t    mem_event;
-  logic              sweep_done;
+  rbd_ctrl_t               ctrl;
+  logic                    symbuf_wr_valid;
+  logic                    symbuf_wr_ready;
+  rbd_symbuf_wr_t          symbuf_wr;
+  logic                    symbuf_rd_valid;
+  logic                    symbuf_rd_ready;
+  rbd_symbuf_rd_t          symbuf_rd;
+  logic                    symbuf_rsp_valid;
+  rbd_symbuf_rsp_t         symbuf_rsp;
+  logic                    region_event_valid;
+  rbd_region_event_t       region_event;
+  logic                    kill_valid;
+  rbd_kill_t               kill;
+  logic                    claim_valid;
+  logic                    claim_ready;
+  rbd_claim_t              claim;
+  logic                    mem_event_valid;
+  logic                    mem_event_ready;
+  rbd_mem_event_t          mem_event;
+  logic                    sweep_done;
+  logic              [1:0] mem_event_lost;
+  logic                    hold_events = 1'b0;
+  int                      lost_total = 0;
 
   rbd_symbuf dut (
       .clk               (clk),
@@ -65,6 +68,7 @@ module tb_symbuf;
       .mem_event_valid   (mem_event_valid),
       .mem_event_ready   (mem_event_ready),
       .mem_event         (mem_event),
+      .mem_event_lost    (mem_event_lost),
       .sweep_done        (sweep_done)
   );
 
@@ -89,13 +93,14 @@ module tb_symbuf;
     cycles++;
     if (cycles > WATCHDOG) $fatal(1, "watchdog expired");
     if (rst_n && mem_event_valid && mem_event_ready) events.push_back(mem_event);
+    if (rst_n) lost_total += int'(mem_event_lost);
     if (rst_n && claim_valid && claim_ready) claims.push_back(claim);
     if (rst_n && symbuf_rsp_valid) responses.push_back(symbuf_rsp);
   end
 
   // Backpressure on the event and claim streams
   always @(negedge clk) begin
-    mem_event_ready <= ($urandom % 4) != 0;
+    mem_event_ready <= !hold_events && ($urandom % 4) != 0;
     claim_ready     <= ($urandom % 3) != 0;
   end
 
@@ -304,6 +309,19 @@ module tb_symbuf;
     check(response.data == 24'h222222 && !response.error, "scrub write-back not abandoned");
     drain_events();
     check(events.size() == 0, "new word not clean");
+    events.delete();
+
+    // Events dropped while the log holds them off are counted
+    hold_events = 1'b1;
+    repeat (3) @(negedge clk);
+    events.delete();
+    lost_total = 0;
+    for (int n = 0; n < 5; n++) write(tag_a, 3, n, 24'h0);
+    repeat (3) @(negedge clk);
+    hold_events = 1'b0;
+    drain_events();
+    check(events.size() == 2 && lost_total == 3, $sformatf(
+          "%0d events kept and %0d counted as lost", events.size(), lost_total));
     events.delete();
 
     // Kill drops a read in flight
