@@ -676,6 +676,12 @@ estimates, floored at −3 dB. The limits are given in the following table.
    * - iterations
      - Decoded bursts only, nonzero and within 2 plus half the model's count
      - None
+   * - power
+     - ±(4σ + 0.25 dB)
+     - σ = 8.686 · sqrt(1 / (2Nρ)) dB
+   * - slips
+     - Equal to the number of cycle slips that the testbench applied to the burst
+     - None
 
 For frequency and timing, σ is the modified Cramér-Rao bound (MCRB). Each estimator must stay
 within 2 × MCRB in variance (preamble detector and estimator specification, section 6), so the
@@ -685,9 +691,18 @@ cover the bias of the parabolic timing interpolation. For Es/N0, σ is the sprea
 data-aided estimate over the preamble. Both estimates share the preamble noise but not the timing
 and phase that they are formed with, so their difference is held to four times the spread of one,
 as in the demapper test. Above 20 dB both estimates are set by implementation noise rather than
-by the channel, so only a floor is checked. The decoder is bit-exact with the model for equal
-channel LLRs, but the LLRs differ slightly, so the iteration count is compared loosely. The slips
-and power fields are not compared with the model.
+by the channel, so only a floor is checked and no upper limit applies. The decoder is bit-exact
+with the model for equal channel LLRs, but the LLRs differ slightly, so the iteration count is
+compared loosely.
+
+The power field is 10 log10(A² / 512²). A is the symbol amplitude estimated over the preamble and
+the pilots ahead of the first data symbol, after the interpolator's gain of 512 over the plan
+amplitude in LSB. A burst whose symbols at the strobe instants have the plan amplitude therefore
+reports 0 dB, and the model's figure is 20 log10 of its own amplitude estimate over the plan
+amplitude. σ is the spread of an amplitude estimate over N symbols, and the extra 0.25 dB covers
+the log table. The slips field is compared with the slips that were sent, not with the model,
+because the model's tracker does not repair slips. A slip reported on a burst that had none is a
+wrong report.
 
 A burst that the model decodes, fails or does not detect must end with the same outcome and the
 reason of section 9 (none, iteration maximum or detection). Each test states how many bursts near
