@@ -149,15 +149,14 @@ its queue full is dropped and counted on ``mem_event_lost``.
 The tracker derotates symbol n by the NCO phase ``phase0 + freq x n``, where ``phase0`` moves the
 estimator's phase from the preamble centre (symbol 31.5) to symbol 0. It measures the preamble
 phase over the unique word and the phase of each pilot block, and it unwraps each block phase
-against the previous one. Slips are tested against a prediction, the track phase plus the
-drift times the number of blocks since the track was last updated. A block whose phase lies
-further from the prediction than the modulation's threshold is a slip candidate. The slip is
-taken at the candidate only when the next two blocks lie beyond the threshold on the same side
-and the mean deviation of the three blocks exceeds the threshold by the slip margin. Otherwise
-the candidate is dropped as an outlier. Near the end of a burst a candidate is confirmed by the
-blocks that remain, with the same rule on their mean. A block tested alone (the last block, or a
-block on the other side of two pending ones) must exceed the threshold by twice the margin. The
-thresholds are listed in the following table.
+against the previous one. Slips are tested against two tracks, each predicted as its phase plus
+the drift times the number of blocks since it was last updated. A block further from the fast
+track's prediction than the modulation's threshold is a slip candidate, from block 3 on. The
+candidate and the next two blocks are then averaged against the slow track's prediction, and the
+slip is taken at the candidate when the mean exceeds the threshold by the slip margin. A
+following block on the other side of the fast prediction drops the candidate as an outlier, and
+so does a mean below the margin. Near the end of a burst the candidate is tested on the blocks
+that remain. The thresholds are listed in the following table.
 
 .. list-table::
    :header-rows: 1
@@ -178,18 +177,20 @@ thresholds are listed in the following table.
 
 A block phase comes from two pilot symbols, so at Es/N0 = 6 dB its error is about 0.04 turns
 rms, and a test of single steps against the QPSK threshold of 1/8 turn fires on several percent
-of blocks. The margin is therefore scaled to the measured spread of the block phases. The spread
-is an average with weight 1/8 of the deviation magnitude, clipped at twice the threshold, and is
-about 0.8 of the deviation's standard deviation. It is set to a quarter of the threshold by the
-preamble and updated by every accepted block after block 0. The margin is 2.5 spreads. When the
-threshold plus the margin comes within one spread of the nominal slip of twice the threshold
-(a spread of 2/7 of the threshold or more), the margin cannot be met, so no block is a
-candidate and every block is accepted.
+of blocks. The margin is therefore scaled to the measured spread, an average of the slow track's
+deviation magnitude clipped at twice the threshold. The spread is about 0.93 of the block phase's
+standard deviation, against 0.99 when it was taken on the fast track, whose own error adds a
+third of the block variance. It is set to a quarter of the threshold by the preamble and updated
+by every accepted block after block 0, with weight 1/2 at block 1, 1/4 at blocks 2 and 3 and 1/8
+after that, so that a short burst learns it in a few blocks. The margin is 2 spreads. While 3
+spreads reach the threshold no block is a candidate and every block is accepted. In the slip
+model at 16APSK and 15 dB this gate is open for about 63% of blocks after block 30, against 25%
+for the previous rule of 3.5 spreads on the fast track.
 
-An accepted block moves the track half way from the prediction to its phase and the drift by 1/8
-of the difference. A slip moves the track to the block's phase. Because a slip is settled two
-blocks after its candidate, a segment is set up only once the blocks up to six ahead of it are
-measured.
+An accepted block moves the fast track half way from its prediction to its phase, the slow track
+a quarter of the way and the drift by 1/8 of the fast track's difference. A slip moves both
+tracks to the block's phase. Because a slip is settled two blocks after its candidate, a segment
+is set up only once the blocks up to six ahead of it are measured.
 
 Note that a true slip is missed where the spread closes the test. Its segment is then smoothed
 across the step, and the burst will usually fail to decode. This is accepted because a false
@@ -197,7 +198,7 @@ repair rotates the rest of a burst that would otherwise decode. The slip test is
 floating point by ``dv/unit/phase_tracker/slip_model.py``, with 73-block bursts and no slip for
 the false slips and a step of twice the threshold at block 6 of 12 for the true ones. Its
 figures for 4,000 bursts per point are given in the following table, with the test of the
-previous release (no margin) for comparison.
+previous release (3-block mean on the fast track, margin of 2.5 spreads) for comparison.
 
 .. list-table::
    :header-rows: 1
@@ -209,32 +210,34 @@ previous release (no margin) for comparison.
      - True slips found, previous / this release
    * - QPSK
      - 0 dB
-     - 2.9% / 0.016%
-     - 62% / 12%
+     - 0.014% / 0.015%
+     - 12% / 10%
    * - QPSK
      - 6 dB
-     - 0.057% / 0
-     - 96% / 47%
+     - 0 / 0
+     - 47% / 63%
    * - QPSK
      - 10 dB
      - 0 / 0
-     - 100% / 90%
+     - 90% / 97%
    * - 8PSK
      - 15 dB
-     - 0.002% / 0
-     - 100% / 83%
+     - 0 / 0
+     - 82% / 92%
    * - 16APSK
      - 12.8 dB
-     - 0.61% / 0.001%
-     - 83% / 25%
+     - 0.002% / 0.001%
+     - 25% / 31%
    * - 16APSK
      - 15 dB
-     - 0.096% / 0
-     - 94% / 42%
+     - 0 / 0
+     - 42% / 55%
    * - 16APSK
      - 20 dB
      - 0 / 0
-     - 100% / 93%
+     - 92% / 98%
+
+The two tests are equal within the model's spread at QPSK 0 dB, where neither finds many slips.
 
 The smoothed phase of block j is the mean of the unwrapped phases over j - r to j + r, where r is
 the largest radius up to 4 that stays inside the burst and does not cross a slip. A data symbol
@@ -248,12 +251,42 @@ carries ``last``. After it the tracker releases the region and reports MET_SLIPS
 
 The tracker is one pipeline shared by all contexts. It issues one job per clock: an emit job for
 one symbol, a measure job, or a set-up job that forms a segment's smoothed phase and slope. A
-context has at most one emit or set-up job and one measure job in flight, and an emit job frees
-its context after one clock. A measure job is a run of up to 16 written symbols of one block,
-read in consecutive clocks while the job holds the issue slot. The later symbols of a run take
-the state word and the running sum of the symbol before from the pipeline instead of the state
-RAM, so a run costs one pass of about 24 clocks plus its length. A pilot block is one run, and
-the preamble takes at least four.
+context has at most one emit or set-up job and one measure job in flight. An emit job advances
+its context's emission cursor in the clock after issue and frees the context then, so one context
+can emit every other clock. A set-up job writes its segment seven clocks after issue and does not
+wait for the CORDICs. A measure job is a run of up to 16 written symbols of one block, read in
+consecutive clocks while the job holds the issue slot. The later symbols of a run take the state
+word and the running sum of the symbol before from the pipeline instead of the state RAM, so a run
+costs one pass of 34 clocks plus its length. A pilot block is one run, and the preamble takes at
+least four.
+
+The pipeline stages are listed in the following table. The state word and block ring are macros,
+and each read is taken into flops before any logic sees it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Stage
+     - Work
+   * - I
+     - Job choice, state word read
+   * - L
+     - Emission cursor advance and write-back, symbol position, state word registered
+   * - S
+     - Symbol buffer read, smoothing radius, block ring read
+   * - A
+     - NCO phase, interpolation product, block ring words registered
+   * - B
+     - Rotation angle, window sum, symbol buffer answer registered
+   * - R
+     - Window mean, CORDIC input
+   * - Q
+     - Segment slope, written a clock later (set-up jobs)
+   * - Rotation
+     - 9 clocks, then the block sum (stage P)
+   * - Vector
+     - 18 clocks at one iteration a stage, then the slip test and state write-back (stage W)
 
 Each 34-symbol segment needs 34 emit jobs, one measure run of two reads and one set-up job, so
 the tracker passes at most 34/37 = 0.92 symbols per clock over all contexts. That is below the
@@ -332,9 +365,8 @@ traffic and an access in the first clock after reset. The results of
 The phase tracker test repeats its six bursts (1,714 symbols) twice more with no backpressure.
 The writes come at up to one symbol per clock over the bursts and one every eight clocks for each
 burst, first as they fall and then timed so that every burst ends in the same clock. Its
-figures are given in the following table, with the previous release (one measure job per symbol
-and a single-block slip test) for comparison. The later set-up that the slip confirmation needs
-shows in the last burst's finish.
+figures are given in the following table, with the previous release (set-up jobs written back
+after both CORDICs) for comparison.
 
 .. list-table::
    :header-rows: 1
@@ -347,10 +379,10 @@ shows in the last burst's finish.
      - 0
      - 0
    * - Last symbol out after the last write, full rate
+     - 656 clocks
      - 739 clocks
-     - 620 clocks
    * - First and last burst done after the last write, ending together
+     - 290 and 1,013 clocks
      - 289 and 1,079 clocks
-     - 685 and 1,067 clocks
 
 The ring ECC claim of the timing engine is not covered by these tests.

@@ -196,6 +196,7 @@ module rbd_phase_tracker
   logic                               s_valid;
   side_t                              s_side;
   logic                               s_fresh_measure;
+  pos_t                               s_position;
   track_t                             s_state;
   measure_word_t                      w_measure_word;
 
@@ -239,7 +240,8 @@ module rbd_phase_tracker
 
   assign l_data_len = ctx_data_len[l_side.ctx];
 
-  pos_t                           l_unused_pos;
+  pos_t                           l_emit_pos;
+  pos_t                           l_pos;
   rbd_sym_kind_e                  l_unused_kind;
   logic                           l_unused_last;
   turn_t                          l_unused_ref;
@@ -255,7 +257,7 @@ module rbd_phase_tracker
       .state        (l_state),
       .data_len     (l_data_len),
       .blocks       (l_blocks),
-      .position     (l_unused_pos),
+      .position     (l_emit_pos),
       .kind         (l_unused_kind),
       .last         (l_unused_last),
       .reference    (l_unused_ref),
@@ -268,6 +270,15 @@ module rbd_phase_tracker
       .next         (l_next),
       .ends_segment (l_ends_segment)
   );
+
+  // Symbol position, registered for the symbol buffer read. A measure job
+  // takes the position left by the last write-back, and the later symbols
+  // of a run count on from the symbol ahead of them in stage S.
+  always_comb begin
+    if (l_side.job != JOB_MEASURE) l_pos = l_emit_pos;
+    else if (l_side.continued) l_pos = s_position + 1'b1;
+    else l_pos = ctx_measure_pos[l_side.ctx];
+  end
 
   assign l_live = l_valid && active[l_side.ctx] && ctx_tag[l_side.ctx] == l_side.tag;
   assign l_emit_write = l_live && l_side.job == JOB_EMIT;
@@ -291,6 +302,7 @@ module rbd_phase_tracker
     if (l_valid) begin
       s_side          <= l_side;
       s_fresh_measure <= l_fresh_measure;
+      s_position      <= l_pos;
     end
   end
 
@@ -386,7 +398,7 @@ module rbd_phase_tracker
   assign symbuf_rd_valid  = s_valid && s_side.job != JOB_SETUP && (!s_side.continued || s_live);
   assign symbuf_rd.tag    = s_side.tag;
   assign symbuf_rd.region = ctx_region[s_side.ctx];
-  assign symbuf_rd.index  = s_pos;
+  assign symbuf_rd.index  = s_position;
 
   // ==========================================================================
   // Stage A: NCO and interpolation products
@@ -403,7 +415,7 @@ module rbd_phase_tracker
   turn_t                       a_phase0;
   logic        [HALF_POS_W-1:0] s_half_pos;
 
-  assign s_half_pos = HALF_POS_W'(s_pos) << 1;
+  assign s_half_pos = HALF_POS_W'(s_position) << 1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) a_valid <= 1'b0;
@@ -413,7 +425,7 @@ module rbd_phase_tracker
   always_ff @(posedge clk) begin
     a_side               <= s_side;
     a_side.state         <= s_state;
-    a_side.pos           <= s_pos;
+    a_side.pos           <= s_position;
     a_side.kind          <= s_kind;
     a_side.last          <= s_last;
     a_side.radius_onehot <= s_radius;
@@ -564,7 +576,6 @@ module rbd_phase_tracker
   // idle, so that the next segment can be emitted without waiting for the
   // CORDICs
   logic                        q_valid;
-  logic                        q_live;
   logic        [ CTX_BITS-1:0] q_ctx;
   rbd_tag_t                    q_tag;
   unwrap_t                     q_phase;
@@ -586,8 +597,6 @@ module rbd_phase_tracker
     q_slip  <= r_side.state.slips[RING_BITS'(r_side.state.e_block)];
   end
 
-  assign q_live = q_valid && active[q_ctx] && ctx_tag[q_ctx] == q_tag;
-
   // The slope saturates instead of wrapping, because a wrapped slope turns
   // the segment's phase ramp the wrong way
   localparam logic signed [2*UNWRAP_W-1:0] SLOPE_MAX = (2 * UNWRAP_W)'((1 <<< (SLOPE_W - 1)) - 1);
@@ -604,6 +613,31 @@ module rbd_phase_tracker
     else if (q_slope_full < -SLOPE_MAX) q_slope = SLOPE_W'(-SLOPE_MAX);
     else q_slope = SLOPE_W'(q_slope_full);
   end
+
+  // The slope is registered before it is written, because the write fans out
+  // to every context's entry
+  logic                        setup_valid;
+  logic                        setup_live;
+  logic        [ CTX_BITS-1:0] setup_ctx;
+  rbd_tag_t                    setup_tag;
+  unwrap_t                     setup_phase;
+  logic signed [  SLOPE_W-1:0] setup_slope;
+  logic                        setup_slip;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) setup_valid <= 1'b0;
+    else setup_valid <= q_valid;
+  end
+
+  always_ff @(posedge clk) begin
+    setup_ctx   <= q_ctx;
+    setup_tag   <= q_tag;
+    setup_phase <= q_phase;
+    setup_slope <= q_slope;
+    setup_slip  <= q_slip;
+  end
+
+  assign setup_live = setup_valid && active[setup_ctx] && ctx_tag[setup_ctx] == setup_tag;
 
   // ==========================================================================
   // Next state
@@ -659,6 +693,7 @@ module rbd_phase_tracker
         slips: next.slips,
         slip_count: next.slip_count,
         track: next.track,
+        slow_track: next.slow_track,
         gap: next.gap,
         pend: next.pend,
         pend_negative: next.pend_negative,
@@ -707,7 +742,6 @@ module rbd_phase_tracker
       s_unused_next,
       l_next,
       s_unused_ends_segment,
-      l_unused_pos,
       l_unused_kind,
       l_unused_last,
       l_unused_ref,
@@ -774,13 +808,13 @@ module rbd_phase_tracker
       if (issue_valid && issue_job == JOB_MEASURE) busy_measure[issue_ctx] <= 1'b1;
       if (issue_valid && issue_job != JOB_MEASURE) busy_emit[issue_ctx] <= 1'b1;
       if (l_valid && l_side.job == JOB_EMIT) busy_emit[l_side.ctx] <= 1'b0;
-      if (q_valid) busy_emit[q_ctx] <= 1'b0;
+      if (setup_valid) busy_emit[setup_ctx] <= 1'b0;
       if (w_valid && w_job == JOB_MEASURE && w_run_last) busy_measure[w_ctx] <= 1'b0;
       if (issue_valid && issue_job == JOB_MEASURE) fresh_measure[issue_ctx] <= 1'b0;
       if (issue_valid && issue_job != JOB_MEASURE) fresh_emit[issue_ctx] <= 1'b0;
 
       if (l_emit_write && l_ends_segment) seg_ready[l_side.ctx] <= 1'b0;
-      if (q_live) seg_ready[q_ctx] <= 1'b1;
+      if (setup_live) seg_ready[setup_ctx] <= 1'b1;
       if (w_live && w_job == JOB_EMIT && w_last) active[w_ctx] <= 1'b0;
 
       if (region_grant_valid && region_grant.pool == POOL_SYMBOL &&
@@ -848,10 +882,10 @@ module rbd_phase_tracker
       measure_block[w_ctx]    <= w_state.m_block;
     end
 
-    if (q_live) begin
-      seg_phase[q_ctx] <= q_phase;
-      seg_slope[q_ctx] <= q_slope;
-      seg_slip[q_ctx]  <= q_slip;
+    if (setup_live) begin
+      seg_phase[setup_ctx] <= setup_phase;
+      seg_slope[setup_ctx] <= setup_slope;
+      seg_slip[setup_ctx]  <= setup_slip;
     end
 
     if (l_emit_write) begin
@@ -867,6 +901,8 @@ module rbd_phase_tracker
 `ifndef SYNTHESIS
   a_read_accepted :
   assert property (@(posedge clk) disable iff (!rst_n) symbuf_rd_valid |-> symbuf_rd_ready);
+  a_position :
+  assert property (@(posedge clk) disable iff (!rst_n) symbuf_rd_valid |-> s_position == s_pos);
   a_response_in_step :
   assert property (@(posedge clk) disable iff (!rst_n)
       b_valid && b_side.read |-> symbuf_rsp_valid || !active[b_side.ctx]);

@@ -139,6 +139,7 @@ module rbd_phase_tracker_state
     state.slips          = measure_word.slips;
     state.slip_count     = measure_word.slip_count;
     state.track          = measure_word.track;
+    state.slow_track     = measure_word.slow_track;
     state.gap            = measure_word.gap;
     state.pend           = measure_word.pend;
     state.pend_negative  = measure_word.pend_negative;

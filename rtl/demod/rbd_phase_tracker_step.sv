@@ -31,20 +31,20 @@ module rbd_phase_tracker_step
 
   logic signed [PHASE_W-1:0] step;
   logic signed [PHASE_W-1:0] deviation;
+  logic signed [PHASE_W-1:0] slow_deviation;
+  unwrap_t                   drift_ahead;
   unwrap_t                   predicted;
+  unwrap_t                   slow_predicted;
   logic                      pending;
   logic                      over;
   logic                      agree;
+  logic                      settle;
   logic                      confirm;
   logic                      extend;
   logic                      start;
-  logic                      slip_here;
   logic                      last;
   block_t                    blocks;
-  logic                      settle;
   logic                      decisive;
-  logic                      marginal;
-  logic                      alone;
   logic                      accept;
   logic                      trusted;
   turn_t                     magnitude;
@@ -54,11 +54,11 @@ module rbd_phase_tracker_step
   logic        [PHASE_W+1:0] threshold_wide;
   logic        [PHASE_W+1:0] margin;
   logic        [PHASE_W+1:0] level;
-  logic        [PHASE_W+1:0] single_level;
   logic        [PHASE_W+2:0] total_level;
   pend_sum_t                 total;
   logic signed [PHASE_W+3:0] total_wide;
   logic signed [PHASE_W+3:0] total_limit;
+  logic        [        1:0] spread_shift;
 
   assign blocks = block_count(data_len);
   assign slip_step = threshold << 1;
@@ -69,50 +69,47 @@ module rbd_phase_tracker_step
   assign block_phase = state.phase_last + unwrap_t'(step);
   assign last = state.m_block == blocks - 1'b1;
 
-  // Slip test. Two pilots give a noisy block phase, so a block is tested
-  // against a prediction from the smoothed track and the drift, not against
-  // the block before. A block beyond the threshold is a candidate. The slip
-  // is taken only when the next two blocks lie beyond the threshold on the
-  // same side and the mean deviation of the three clears the threshold by
-  // the margin below. Otherwise the candidate is dropped as an outlier. The
-  // last blocks of a burst confirm with what is left, and a block tested
-  // alone needs twice the margin.
-  assign predicted = state.track + (state.gap[0] ? unwrap_t'(state.drift) : unwrap_t'(0))
-      + (state.gap[1] ? unwrap_t'(state.drift) <<< 1 : unwrap_t'(0));
+  // Fast and slow predictions
+  assign drift_ahead = (state.gap[0] ? unwrap_t'(state.drift) : unwrap_t'(0)) +
+      (state.gap[1] ? unwrap_t'(state.drift) <<< 1 : unwrap_t'(0));
+  assign predicted = state.track + drift_ahead;
+  assign slow_predicted = state.slow_track + drift_ahead;
   assign deviation = signed'(angle - turn_t'(predicted));
+  assign slow_deviation = signed'(angle - turn_t'(slow_predicted));
   assign pending = state.pend != '0;
 
-  // Spread gate. The spread is an average of the clipped deviation magnitude,
-  // about 0.8 of the block phase's standard deviation. A slip must clear the
-  // threshold by 2.5 spreads. The test is switched off once 3.5 spreads reach
-  // the threshold, where that level would lie within one spread of the
-  // nominal slip, because two-pilot blocks then give false slips far more
-  // often than true ones.
-  assign magnitude = deviation < 0 ? turn_t'(-deviation) : turn_t'(deviation);
+  // Spread and slip level
+  // The spread is taken on the slow track, whose own error adds less to the
+  // block noise than the fast track's. It settles with weights 1/2 and 1/4
+  // over the first blocks, because a short burst has few blocks to learn it
+  // from.
+  assign magnitude = slow_deviation < 0 ? turn_t'(-slow_deviation) :
+      turn_t'(slow_deviation);
   assign clipped = magnitude > slip_step ? slip_step : magnitude;
   assign spread_wide = {2'b0, state.spread};
   assign threshold_wide = {2'b0, threshold};
-  assign margin = (spread_wide << 1) + (spread_wide >> 1);
+  assign margin = spread_wide << 1;
   assign level = threshold_wide + margin;
-  assign single_level = level + margin;
   assign total_level = state.pend == 2'd2 ? {1'b0, level} + {level, 1'b0} : {level, 1'b0};
   assign trusted = margin + spread_wide < threshold_wide;
+  assign spread_shift = state.m_block <= block_t'(1) ? 2'd1 :
+      state.m_block <= block_t'(3) ? 2'd2 : 2'd3;
 
-  // Candidate and confirmation
-  assign total = state.pend_sum + pend_sum_t'(deviation);
+  // Candidate and step test
+  // The candidate is found on the fast track. Its block and the next two are
+  // then averaged against the slow track, and the slip is taken when the
+  // mean clears the threshold by two spreads.
+  assign total = state.pend_sum + pend_sum_t'(slow_deviation);
   assign over = trusted && (deviation > signed'(threshold) || deviation < -signed'(threshold));
-  assign agree = pending && over && (deviation < 0) == state.pend_negative;
+  assign agree = pending && (deviation < 0) == state.pend_negative;
   assign settle = agree && (state.pend == 2'd2 || last);
   assign total_wide = signed'({{2{total[PHASE_W+1]}}, total});
   assign total_limit = signed'({1'b0, total_level});
   assign decisive = total_wide > total_limit || total_wide < -total_limit;
   assign confirm = settle && decisive;
-  assign marginal = settle && !decisive;
   assign extend = agree && !settle;
-  assign start = over && !agree && !last && state.gap != 2'd3;
-  assign slip_here = over && !agree && !start && {2'b0, magnitude} > single_level;
-  assign alone = over && !agree && !start && !slip_here;
-  assign accept = !over || marginal || alone;
+  assign start = over && !pending && !last && state.gap != 2'd3 && state.m_block >= block_t'(3);
+  assign accept = !(start || extend || confirm);
 
   always_comb begin
     block_t last_block;
@@ -132,29 +129,32 @@ module rbd_phase_tracker_step
             next.phase_preamble = unwrap_t'(signed'(angle));
             next.phase_last     = unwrap_t'(signed'(angle));
             next.track          = unwrap_t'(signed'(angle));
+            next.slow_track     = unwrap_t'(signed'(angle));
             next.gap            = 2'd1;
             next.spread         = threshold >> 2;
           end else begin
             next.phase_last                       = block_phase;
             next.prefix                           = state.prefix + prefix_t'(block_phase);
-            next.slips[RING_BITS'(state.m_block)] = slip_here;
+            next.slips[RING_BITS'(state.m_block)] = 1'b0;
             if (confirm) next.slips[RING_BITS'(state.m_block-block_t'(state.pend))] = 1'b1;
-            next.slip_count = state.slip_count + 8'(slip_here) + 8'(confirm);
+            next.slip_count = state.slip_count + 8'(confirm);
             next.pend = start ? 2'd1 : extend ? state.pend + 1'b1 : 2'd0;
             if (start) next.pend_negative = deviation < 0;
-            if (start) next.pend_sum = pend_sum_t'(deviation);
+            if (start) next.pend_sum = pend_sum_t'(slow_deviation);
             if (extend) next.pend_sum = total;
             if (start || extend) begin
               next.gap = state.gap + 1'b1;
             end else begin
-              next.gap   = 2'd1;
-              next.track = block_phase;
+              next.gap        = 2'd1;
+              next.track      = block_phase;
+              next.slow_track = block_phase;
             end
             if (accept && state.m_block != '0) begin
-              next.track = predicted + (unwrap_t'(deviation) >>> 1);
-              next.drift = state.drift + (deviation >>> 3);
-              next.spread = turn_t'(signed'({1'b0, state.spread}) +
-                                    ((signed'({1'b0, clipped}) - signed'({1'b0, state.spread})) >>> 3));
+              next.track      = predicted + (unwrap_t'(deviation) >>> 1);
+              next.slow_track = slow_predicted + (unwrap_t'(slow_deviation) >>> 2);
+              next.drift      = state.drift + (deviation >>> 3);
+              next.spread     = turn_t'(signed'({1'b0, state.spread}) +
+                  ((signed'({1'b0, clipped}) - signed'({1'b0, state.spread})) >>> spread_shift));
             end
             next.m_block = state.m_block + 1'b1;
             if (state.m_block == last_block) next.m_done = 1'b1;
