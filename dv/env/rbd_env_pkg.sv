@@ -44,10 +44,10 @@ package rbd_env_pkg;
   localparam real TIMING_XI = 0.0863;  // 1/12 + b^2 (1/4 - 2/pi^2) at roll-off 0.25
   localparam real PI = 3.14159265358979;
 
-  // The specification gives no limit for the fields below, so these are
-  // loose placeholders. Above 20 dB both Es/N0 estimates are set by the
-  // implementation, so only a gross difference is caught. The model's tracker
-  // never repairs a slip, so its count is zero and one repair is let through.
+  // No limit is specified for the fields below, and these loose placeholders
+  // stand in. Above 20 dB both Es/N0 estimates are set by the implementation,
+  // so only a gross difference is caught. The model's tracker never repairs a
+  // slip, so its count is zero and one repair is let through.
   localparam real ESN0_HIGH_DB = 8.0;
   localparam real POWER_SIGMAS = 4.0;
   localparam real POWER_EXTRA_DB = 0.25;
