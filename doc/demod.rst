@@ -307,8 +307,18 @@ saturates most LLRs above 10 dB, and a wrong-sign LLR at the limit on a degree-1
 then outweighs the largest message of its one check, so the codeword cannot converge. Entries above
 qm are zero.
 
-The 16APSK radii come from ``desc.ring_ratio`` through a 256-entry table built at elaboration. The
-metrics are sent once per burst, in the order listed in the following table.
+The 16APSK radii come from ``desc.ring_ratio`` through a 256-entry table built at elaboration.
+
+The estimator state of each context sits in a RAM, which is read a clock before the update.
+The read is registered before the accumulation, and writes to the same context that land after
+the read are forwarded into that register. The LLRs then leave a pipeline of nine stages that
+takes one symbol per clock. The symbol and its gains are registered, normalized, multiplied by the
+point cosines, projected on every point and turned into distance metrics. Each metric is placed at
+its label shifted up to four bits, so the minima for label bit b are always taken over the eight
+indices with bit 3 − b clear and the eight with it set, in trees of two levels and one level. The
+last two stages multiply the difference by Es/N0 and then round and saturate it.
+
+The metrics are sent once per burst, in the order listed in the following table.
 
 .. list-table::
    :header-rows: 1
@@ -350,7 +360,8 @@ traffic and an access in the first clock after reset. The results of
    * - demapper
      - Every label of the three constellations at 40 dB, LLRs of 1,664 symbols within 1 LSB plus
        6 %, Es/N0 within 0.15 dB of the model and within four standard deviations of the true
-       value from -2 to 40 dB, power and noise reports, kill
+       value from -2 to 40 dB, power and noise reports, kill, no output after a reset that
+       leaves a data symbol of a ready context in the input stage
      - pass
    * - phase_tracker
      - Frequency and phase residuals removed, a slip of pi/2 (QPSK) and of pi/4 (8PSK) midway

@@ -80,6 +80,7 @@ module rbd_demapper
   logic advance;
   logic b_hold;
   logic a_valid;
+  logic r_valid;
   logic b_valid;
 
   function automatic logic killed(logic valid, rbd_tag_t tag);
@@ -114,7 +115,7 @@ module rbd_demapper
   end
 
   // ==========================================================================
-  // Stage B: estimator state read-modify-write
+  // Stage R: estimator state read
   // ==========================================================================
 
   logic                state_rd_en;
@@ -123,28 +124,21 @@ module rbd_demapper
   logic                state_wr_en;
   logic [CTX_BITS-1:0] state_wr_addr;
   est_t                state_wr_data;
-
-  sym_t                b_sym;
-  logic [ENERGY_W-1:0] b_power;
-  logic                b_first;
-  est_t                b_hold_state;
-  est_t                b_state;
-  est_t                b_next;
-  logic [CTX_BITS-1:0] b_ctx;
-  logic                b_data;
-  logic                b_commit;
   logic                last_wr_valid;
   logic [CTX_BITS-1:0] last_wr_ctx;
   est_t                last_wr_state;
-  logic                fin_start;
-  logic                fin_busy;
-  logic                fin_done;
-  est_t                fin_state;
+
+  sym_t                r_sym;
+  logic [ENERGY_W-1:0] r_power;
+  logic                r_first;
+  logic [CTX_BITS-1:0] r_ctx;
+  est_t                r_held;
+  est_t                r_current;
+  est_t                r_state;
 
   assign state_rd_en   = sym_ready && a_valid;
   assign state_rd_addr = a_sym.tag.ctx;
-  assign b_ctx         = b_sym.tag.ctx;
-  assign b_data        = b_sym.kind == SYM_DATA;
+  assign r_ctx         = r_sym.tag.ctx;
 
   rbd_ram_2p #(
       .WIDTH(EST_W),
@@ -160,14 +154,68 @@ module rbd_demapper
       .rd_data(state_rd_data)
   );
 
-  // The RAM returns the old word when it is read in the clock of a write to
-  // the same context, so the last write is forwarded
+  // The macro read goes only through two multiplexers to a register. A read
+  // returns the old word in the clock of a write to the same context, so
+  // that write is forwarded, and so is every write while the symbol waits.
+  always_comb begin
+    if (!r_first) r_current = r_held;
+    else if (last_wr_valid && last_wr_ctx == r_ctx) r_current = last_wr_state;
+    else r_current = est_t'(state_rd_data);
+    r_state = r_current;
+    if (state_wr_en && state_wr_addr == r_ctx) r_state = state_wr_data;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      r_valid       <= 1'b0;
+      r_first       <= 1'b0;
+      last_wr_valid <= 1'b0;
+    end else begin
+      if (sym_ready) begin
+        r_valid <= a_valid && !killed(1'b1, a_sym.tag);
+        r_first <= a_valid;
+      end else begin
+        r_first <= 1'b0;
+        if (killed(r_valid, r_sym.tag)) r_valid <= 1'b0;
+      end
+      last_wr_valid <= state_wr_en;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (sym_ready) begin
+      r_sym   <= a_sym;
+      r_power <= a_power;
+    end
+    r_held        <= r_state;
+    last_wr_ctx   <= state_wr_addr;
+    last_wr_state <= state_wr_data;
+  end
+
+  // ==========================================================================
+  // Stage B: estimator state update
+  // ==========================================================================
+
+  sym_t                b_sym;
+  logic [ENERGY_W-1:0] b_power;
+  est_t                b_read;
+  est_t                b_state;
+  est_t                b_next;
+  logic [CTX_BITS-1:0] b_ctx;
+  logic                b_data;
+  logic                b_commit;
+  logic                fin_start;
+  logic                fin_busy;
+  logic                fin_done;
+  est_t                fin_state;
+
+  assign b_ctx  = b_sym.tag.ctx;
+  assign b_data = b_sym.kind == SYM_DATA;
+
   always_comb begin
     if (fin_done) b_state = fin_state;
     else if (fresh[b_ctx]) b_state = '0;
-    else if (!b_first) b_state = b_hold_state;
-    else if (last_wr_valid && last_wr_ctx == b_ctx) b_state = last_wr_state;
-    else b_state = est_t'(state_rd_data);
+    else b_state = b_read;
   end
 
   // Accumulate the preamble and pilots seen before the first data symbol
@@ -198,32 +246,23 @@ module rbd_demapper
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      b_valid       <= 1'b0;
-      b_first       <= 1'b0;
-      last_wr_valid <= 1'b0;
-      fresh         <= '0;
+      b_valid <= 1'b0;
+      fresh   <= '0;
     end else begin
-      if (sym_ready) begin
-        b_valid <= a_valid && !killed(1'b1, a_sym.tag);
-        b_first <= a_valid;
-      end else begin
-        b_first <= 1'b0;
-        if (killed(b_valid, b_sym.tag)) b_valid <= 1'b0;
-      end
-      last_wr_valid <= state_wr_en;
+      if (sym_ready) b_valid <= r_valid && !killed(1'b1, r_sym.tag);
+      else if (killed(b_valid, b_sym.tag)) b_valid <= 1'b0;
       if (b_commit) fresh[b_ctx] <= 1'b0;
       if (ctx_start_valid) fresh[ctx_start.tag.ctx] <= 1'b1;
     end
   end
 
+  // A held symbol keeps its state, because only its own commit writes it
   always_ff @(posedge clk) begin
     if (sym_ready) begin
-      b_sym   <= a_sym;
-      b_power <= a_power;
+      b_sym   <= r_sym;
+      b_power <= r_power;
+      b_read  <= r_state;
     end
-    b_hold_state  <= b_state;
-    last_wr_ctx   <= state_wr_addr;
-    last_wr_state <= state_wr_data;
   end
 
   assign state_wr_en   = b_commit && (b_next != b_state || fresh[b_ctx] || fin_done);

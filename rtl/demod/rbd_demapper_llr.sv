@@ -79,7 +79,6 @@ module rbd_demapper_llr
   typedef logic signed [METRIC_SUM_W-1:0] msum_t;
 
   localparam msum_t UNIT_METRIC = msum_t'(UNIT);
-  localparam msum_t ZERO_METRIC = msum_t'(0);
 
   // ==========================================================================
   // Constant tables
@@ -161,14 +160,15 @@ module rbd_demapper_llr
   assign advance = !out_valid || llr_ready;
 
   // ==========================================================================
-  // Stage C: normalization to the unit constellation
+  // Stage C: inputs
   // ==========================================================================
 
+  // The symbol and its gains come straight from the estimator state macro,
+  // so they are registered before any arithmetic
   typedef struct packed {
     rbd_tag_t           tag;
     logic               last;
     rbd_mod_e           modulation;
-    logic [RATIO_W-1:0] ratio;
     logic [MANT_W-1:0]  scale_mant;
     logic [SHIFT_W-1:0] scale_shift;
   } side_t;
@@ -180,21 +180,13 @@ module rbd_demapper_llr
     logic [SHIFT_W-1:0] scale_shift;
   } tail_t;
 
-  logic  c_valid;
-  side_t c_side;
-  z_t    c_zi;
-  z_t    c_zq;
-
-  function automatic z_t normalize(logic signed [SAMPLE_W-1:0] value, logic [MANT_W-1:0] mant,
-                                   logic [SHIFT_W-1:0] shift);
-    logic signed [SAMPLE_W+MANT_W:0] product;
-    logic signed [SAMPLE_W+MANT_W:0] shifted;
-    product = (SAMPLE_W + MANT_W + 1)'(value) * (SAMPLE_W + MANT_W + 1)'($signed({1'b0, mant}));
-    shifted = product >>> shift;
-    if (shifted > (SAMPLE_W + MANT_W + 1)'(2 ** (Z_W - 1) - 1)) return z_t'(2 ** (Z_W - 1) - 1);
-    if (shifted < -(SAMPLE_W + MANT_W + 1)'(2 ** (Z_W - 1))) return z_t'(-(2 ** (Z_W - 1)));
-    return z_t'(shifted);
-  endfunction
+  logic                       c_valid;
+  side_t                      c_side;
+  logic        [ RATIO_W-1:0] c_ratio;
+  logic signed [SAMPLE_W-1:0] c_i;
+  logic signed [SAMPLE_W-1:0] c_q;
+  logic        [  MANT_W-1:0] c_gain_mant;
+  logic        [ SHIFT_W-1:0] c_gain_shift;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -211,22 +203,36 @@ module rbd_demapper_llr
       c_side.tag         <= in_tag;
       c_side.last        <= in_last;
       c_side.modulation  <= in_modulation;
-      c_side.ratio       <= in_ratio;
       c_side.scale_mant  <= in_scale_mant;
       c_side.scale_shift <= in_scale_shift;
-      c_zi               <= normalize(in_i, in_gain_mant, in_gain_shift);
-      c_zq               <= normalize(in_q, in_gain_mant, in_gain_shift);
+      c_ratio            <= in_ratio;
+      c_i                <= in_i;
+      c_q                <= in_q;
+      c_gain_mant        <= in_gain_mant;
+      c_gain_shift       <= in_gain_shift;
     end
   end
 
   // ==========================================================================
-  // Stage D: products with the point cosines
+  // Stage D: normalization to the unit constellation
   // ==========================================================================
 
-  logic  d_valid;
-  side_t d_side;
-  prod_t d_prod_i[ANGLES];
-  prod_t d_prod_q[ANGLES];
+  logic   d_valid;
+  side_t  d_side;
+  radii_t d_radii;
+  z_t     d_zi;
+  z_t     d_zq;
+
+  function automatic z_t normalize(logic signed [SAMPLE_W-1:0] value, logic [MANT_W-1:0] mant,
+                                   logic [SHIFT_W-1:0] shift);
+    logic signed [SAMPLE_W+MANT_W:0] product;
+    logic signed [SAMPLE_W+MANT_W:0] shifted;
+    product = (SAMPLE_W + MANT_W + 1)'(value) * (SAMPLE_W + MANT_W + 1)'($signed({1'b0, mant}));
+    shifted = product >>> shift;
+    if (shifted > (SAMPLE_W + MANT_W + 1)'(2 ** (Z_W - 1) - 1)) return z_t'(2 ** (Z_W - 1) - 1);
+    if (shifted < -(SAMPLE_W + MANT_W + 1)'(2 ** (Z_W - 1))) return z_t'(-(2 ** (Z_W - 1)));
+    return z_t'(shifted);
+  endfunction
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -240,16 +246,46 @@ module rbd_demapper_llr
 
   always_ff @(posedge clk) begin
     if (advance) begin
-      d_side <= c_side;
+      d_side  <= c_side;
+      d_radii <= RADII[c_ratio];
+      d_zi    <= normalize(c_i, c_gain_mant, c_gain_shift);
+      d_zq    <= normalize(c_q, c_gain_mant, c_gain_shift);
+    end
+  end
+
+  // ==========================================================================
+  // Stage E: products with the point cosines
+  // ==========================================================================
+
+  logic   e_valid;
+  side_t  e_side;
+  radii_t e_radii;
+  prod_t  e_prod_i[ANGLES];
+  prod_t  e_prod_q[ANGLES];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      e_valid <= 1'b0;
+    end else if (advance) begin
+      e_valid <= d_valid && !killed(1'b1, d_side.tag);
+    end else if (killed(e_valid, e_side.tag)) begin
+      e_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (advance) begin
+      e_side  <= d_side;
+      e_radii <= d_radii;
       for (int n = 0; n < ANGLES; n++) begin
-        d_prod_i[n] <= prod_t'((32'(c_zi) * $signed({16'd0, COS_Q14[n]})) >>> 14);
-        d_prod_q[n] <= prod_t'((32'(c_zq) * $signed({16'd0, COS_Q14[n]})) >>> 14);
+        e_prod_i[n] <= prod_t'((32'(d_zi) * $signed({16'd0, COS_Q14[n]})) >>> 14);
+        e_prod_q[n] <= prod_t'((32'(d_zq) * $signed({16'd0, COS_Q14[n]})) >>> 14);
       end
     end
   end
 
   // ==========================================================================
-  // Stage E: projections on every point direction
+  // Stage F: projections on every point direction
   // ==========================================================================
 
   function automatic prod_t projection(int angle, prod_t prod_i[ANGLES], prod_t prod_q[ANGLES]);
@@ -264,44 +300,12 @@ module rbd_demapper_llr
     return (cos_part[3] ? -term_i : term_i) + (sin_part[3] ? -term_q : term_q);
   endfunction
 
-  logic  e_valid;
-  side_t e_side;
-  prod_t e_qpsk  [     4];
-  prod_t e_psk8  [     8];
-  prod_t e_apsk  [POINTS];
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      e_valid <= 1'b0;
-    end else if (advance) begin
-      e_valid <= d_valid && !killed(1'b1, d_side.tag);
-    end else if (killed(e_valid, e_side.tag)) begin
-      e_valid <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (advance) begin
-      e_side <= d_side;
-      for (int k = 0; k < 4; k++) e_qpsk[k] <= projection(int'(QPSK_ANGLE[k]), d_prod_i, d_prod_q);
-      for (int k = 0; k < 8; k++) e_psk8[k] <= projection(int'(PSK8_ANGLE[k]), d_prod_i, d_prod_q);
-      for (int k = 0; k < POINTS; k++) begin
-        e_apsk[k] <= projection(int'(APSK_ANGLE[k]), d_prod_i, d_prod_q);
-      end
-    end
-  end
-
-  // ==========================================================================
-  // Stage F: distance metrics, r^2 - 2 r p
-  // ==========================================================================
-
-  logic     f_valid;
-  tail_t    f_side;
-  rbd_mod_e f_modulation;
-  msum_t    f_metric     [POINTS];
-  radii_t   e_radii;
-
-  assign e_radii = RADII[e_side.ratio];
+  logic   f_valid;
+  side_t  f_side;
+  radii_t f_radii;
+  prod_t  f_qpsk  [     4];
+  prod_t  f_psk8  [     8];
+  prod_t  f_apsk  [POINTS];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -315,52 +319,29 @@ module rbd_demapper_llr
 
   always_ff @(posedge clk) begin
     if (advance) begin
-      f_side.tag         <= e_side.tag;
-      f_side.last        <= e_side.last;
-      f_side.scale_mant  <= e_side.scale_mant;
-      f_side.scale_shift <= e_side.scale_shift;
-      f_modulation       <= e_side.modulation;
+      f_side  <= e_side;
+      f_radii <= e_radii;
+      for (int k = 0; k < 4; k++) f_qpsk[k] <= projection(int'(QPSK_ANGLE[k]), e_prod_i, e_prod_q);
+      for (int k = 0; k < 8; k++) f_psk8[k] <= projection(int'(PSK8_ANGLE[k]), e_prod_i, e_prod_q);
       for (int k = 0; k < POINTS; k++) begin
-        logic  [15:0] radius;
-        logic  [15:0] square;
-        msum_t        scaled;
-        radius = k >= APSK_INNER_FIRST ? e_radii.inner : e_radii.outer;
-        square = k >= APSK_INNER_FIRST ? e_radii.inner_square : e_radii.outer_square;
-        scaled = msum_t'((40'(e_apsk[k]) * $signed({24'd0, radius})) >>> 14);
-        case (e_side.modulation)
-          MOD_QPSK: f_metric[k] <= k < 4 ? UNIT_METRIC - (msum_t'(e_qpsk[k%4]) <<< 1) : ZERO_METRIC;
-          MOD_8PSK: f_metric[k] <= k < 8 ? UNIT_METRIC - (msum_t'(e_psk8[k%8]) <<< 1) : ZERO_METRIC;
-          MOD_16APSK: f_metric[k] <= msum_t'(square) - (scaled <<< 1);
-          default: f_metric[k] <= ZERO_METRIC;
-        endcase
+        f_apsk[k] <= projection(int'(APSK_ANGLE[k]), e_prod_i, e_prod_q);
       end
     end
   end
 
   // ==========================================================================
-  // Stage G: per-bit minima
+  // Stage G: distance metrics, r^2 - 2 r p
   // ==========================================================================
 
-  logic               g_valid;
-  tail_t              g_side;
-  msum_t [QM_MAX-1:0] g_delta;
+  // Metrics are placed by label shifted up to four bits, so that label bit b
+  // of every modulation sits in index bit 3 - b. Indices that carry no point
+  // hold the largest metric and never win a minimum.
+  localparam msum_t NO_POINT = {1'b0, {(METRIC_SUM_W - 1) {1'b1}}};
 
-  function automatic msum_t bit_delta(msum_t metrics[POINTS], int points, int position);
-    msum_t zero_min;
-    msum_t one_min;
-    zero_min = {1'b0, {(METRIC_SUM_W - 1) {1'b1}}};
-    one_min  = zero_min;
-    for (int k = 0; k < POINTS; k++) begin
-      if (k < points) begin
-        if (((k >>> position) & 1) == 0) begin
-          if (metrics[k] < zero_min) zero_min = metrics[k];
-        end else begin
-          if (metrics[k] < one_min) one_min = metrics[k];
-        end
-      end
-    end
-    return one_min - zero_min;
-  endfunction
+  logic     g_valid;
+  tail_t    g_side;
+  rbd_mod_e g_modulation;
+  msum_t    g_metric     [POINTS];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -374,38 +355,181 @@ module rbd_demapper_llr
 
   always_ff @(posedge clk) begin
     if (advance) begin
-      g_side  <= f_side;
-      g_delta <= '0;
-      case (f_modulation)
-        MOD_QPSK: begin
-          for (int b = 0; b < 2; b++) g_delta[b] <= bit_delta(f_metric, 4, 1 - b);
-        end
-        MOD_8PSK: begin
-          for (int b = 0; b < 3; b++) g_delta[b] <= bit_delta(f_metric, 8, 2 - b);
-        end
-        MOD_16APSK: begin
-          for (int b = 0; b < 4; b++) g_delta[b] <= bit_delta(f_metric, POINTS, 3 - b);
-        end
-        default: ;
-      endcase
+      g_side.tag         <= f_side.tag;
+      g_side.last        <= f_side.last;
+      g_side.scale_mant  <= f_side.scale_mant;
+      g_side.scale_shift <= f_side.scale_shift;
+      g_modulation       <= f_side.modulation;
+      for (int k = 0; k < POINTS; k++) begin
+        logic  [15:0] radius;
+        logic  [15:0] square;
+        msum_t        scaled;
+        radius = k >= APSK_INNER_FIRST ? f_radii.inner : f_radii.outer;
+        square = k >= APSK_INNER_FIRST ? f_radii.inner_square : f_radii.outer_square;
+        scaled = msum_t'((40'(f_apsk[k]) * $signed({24'd0, radius})) >>> 14);
+        case (f_side.modulation)
+          MOD_QPSK: begin
+            g_metric[k] <= k % 4 == 0 ? UNIT_METRIC - (msum_t'(f_qpsk[k/4]) <<< 1) : NO_POINT;
+          end
+          MOD_8PSK: begin
+            g_metric[k] <= k % 2 == 0 ? UNIT_METRIC - (msum_t'(f_psk8[k/2]) <<< 1) : NO_POINT;
+          end
+          MOD_16APSK: g_metric[k] <= msum_t'(square) - (scaled <<< 1);
+          default: g_metric[k] <= NO_POINT;
+        endcase
+      end
     end
   end
 
   // ==========================================================================
-  // Stage H: noise scaling and saturation
+  // Stage H: per-bit minima, first two levels
   // ==========================================================================
 
-  function automatic logic [LLR_BITS-1:0] scale_llr(msum_t delta, logic [MANT_W-1:0] mant,
-                                                    logic [SHIFT_W-1:0] shift);
-    logic signed [METRIC_SUM_W+MANT_W:0] product;
-    logic signed [METRIC_SUM_W+MANT_W:0] rounded;
-    localparam logic signed [METRIC_SUM_W+MANT_W:0] ROUND_ONE = 1;
-    product = (METRIC_SUM_W + MANT_W + 1)'(delta) *
-        (METRIC_SUM_W + MANT_W + 1)'($signed({1'b0, mant}));
-    if (shift == '0) rounded = product;
-    else rounded = ((product >>> (shift - 1'b1)) + ROUND_ONE) >>> 1;
-    if (rounded > (METRIC_SUM_W + MANT_W + 1)'(LLR_MAX)) return LLR_BITS'(LLR_MAX);
-    if (rounded < -(METRIC_SUM_W + MANT_W + 1)'(LLR_MAX)) return LLR_BITS'(-LLR_MAX);
+  // Each bit compares eight metrics with the bit clear and eight with it
+  // set, as trees of three levels over stages H and I
+  localparam int SETS = 2 * QM_MAX;
+  localparam int SET_POINTS = POINTS / 2;
+  localparam int SET_PAIRS = SET_POINTS / 4;
+
+  function automatic msum_t lower(msum_t a, msum_t b);
+    return a < b ? a : b;
+  endfunction
+
+  // Metric index of point n of the set for label bit b with value v
+  function automatic int set_member(int b, int v, int n);
+    int position;
+    int low;
+    position = 3 - b;
+    low      = n & ((1 << position) - 1);
+    return ((n >>> position) << (position + 1)) | (v << position) | low;
+  endfunction
+
+  logic     h_valid;
+  tail_t    h_side;
+  rbd_mod_e h_modulation;
+  msum_t    h_partial    [SETS][SET_PAIRS];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      h_valid <= 1'b0;
+    end else if (advance) begin
+      h_valid <= g_valid && !killed(1'b1, g_side.tag);
+    end else if (killed(h_valid, h_side.tag)) begin
+      h_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (advance) begin
+      h_side       <= g_side;
+      h_modulation <= g_modulation;
+      for (int b = 0; b < QM_MAX; b++) begin
+        for (int v = 0; v < 2; v++) begin
+          for (int p = 0; p < SET_PAIRS; p++) begin
+            h_partial[2*b+v][p] <= lower(
+                lower(
+                    g_metric[set_member(b, v, 4*p)], g_metric[set_member(b, v, 4*p+1)]
+                ),
+                lower(
+                    g_metric[set_member(b, v, 4*p+2)], g_metric[set_member(b, v, 4*p+3)])
+            );
+          end
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Stage I: per-bit minima, last level and difference
+  // ==========================================================================
+
+  logic  i_valid;
+  tail_t i_side;
+  msum_t i_delta [QM_MAX];
+
+  function automatic int bits_of(rbd_mod_e modulation);
+    case (modulation)
+      MOD_QPSK:   return 2;
+      MOD_8PSK:   return 3;
+      MOD_16APSK: return 4;
+      default:    return 0;
+    endcase
+  endfunction
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      i_valid <= 1'b0;
+    end else if (advance) begin
+      i_valid <= h_valid && !killed(1'b1, h_side.tag);
+    end else if (killed(i_valid, i_side.tag)) begin
+      i_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (advance) begin
+      i_side <= h_side;
+      for (int b = 0; b < QM_MAX; b++) begin
+        if (b < bits_of(h_modulation)) begin
+          i_delta[b] <= lower(h_partial[2*b+1][0], h_partial[2*b+1][1]) -
+              lower(h_partial[2*b][0], h_partial[2*b][1]);
+        end else begin
+          i_delta[b] <= '0;
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Stage J: noise scaling product
+  // ==========================================================================
+
+  localparam int SCALED_W = METRIC_SUM_W + MANT_W + 1;
+
+  typedef logic signed [SCALED_W-1:0] scaled_t;
+
+  logic                   j_valid;
+  rbd_tag_t               j_tag;
+  logic                   j_last;
+  logic                   j_unshifted;
+  logic     [SHIFT_W-1:0] j_shift_less;
+  scaled_t                j_product    [QM_MAX];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      j_valid <= 1'b0;
+    end else if (advance) begin
+      j_valid <= i_valid && !killed(1'b1, i_side.tag);
+    end else if (killed(j_valid, j_tag)) begin
+      j_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (advance) begin
+      j_tag <= i_side.tag;
+      j_last <= i_side.last;
+      j_unshifted <= i_side.scale_shift == '0;
+      j_shift_less <= i_side.scale_shift - 1'b1;
+      for (int b = 0; b < QM_MAX; b++) begin
+        j_product[b] <= SCALED_W'(i_delta[b]) * SCALED_W'($signed({1'b0, i_side.scale_mant}));
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Stage K: rounding and saturation
+  // ==========================================================================
+
+  // The shift less one is formed in stage J to keep it off this path
+  function automatic logic [LLR_BITS-1:0] scale_llr(scaled_t product, logic unshifted,
+                                                    logic [SHIFT_W-1:0] shift_less);
+    scaled_t rounded;
+    localparam scaled_t ROUND_ONE = 1;
+    if (unshifted) rounded = product;
+    else rounded = ((product >>> shift_less) + ROUND_ONE) >>> 1;
+    if (rounded > SCALED_W'(LLR_MAX)) return LLR_BITS'(LLR_MAX);
+    if (rounded < -SCALED_W'(LLR_MAX)) return LLR_BITS'(-LLR_MAX);
     return LLR_BITS'(unsigned'(rounded));
   endfunction
 
@@ -413,7 +537,7 @@ module rbd_demapper_llr
     if (!rst_n) begin
       out_valid <= 1'b0;
     end else if (advance) begin
-      out_valid <= g_valid && !killed(1'b1, g_side.tag);
+      out_valid <= j_valid && !killed(1'b1, j_tag);
     end else if (killed(out_valid, llr.tag)) begin
       out_valid <= 1'b0;
     end
@@ -422,10 +546,10 @@ module rbd_demapper_llr
   always_ff @(posedge clk) begin
     if (advance) begin
       llr      <= '0;
-      llr.tag  <= g_side.tag;
-      llr.last <= g_side.last;
+      llr.tag  <= j_tag;
+      llr.last <= j_last;
       for (int b = 0; b < QM_MAX; b++) begin
-        llr.llr[b] <= scale_llr(g_delta[b], g_side.scale_mant, g_side.scale_shift);
+        llr.llr[b] <= scale_llr(j_product[b], j_unshifted, j_shift_less);
       end
     end
   end

@@ -18,6 +18,7 @@ module tb_demapper;
   localparam real TRUTH_SIGMAS = 4.0;
   localparam real NOISE_RELATIVE = 0.05;
   localparam int RESET_LINES = 400;
+  localparam int QUIET_CLOCKS = 60;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -91,6 +92,7 @@ module tb_demapper;
   bit          checking = 1'b0;
   bit          kill_sent = 1'b0;
   rbd_tag_t    killed_tag;
+  rbd_tag_t    last_llr_tag;
 
   task automatic check(input bit condition, input string message);
     if (!condition) begin
@@ -185,6 +187,7 @@ module tb_demapper;
             end
           end
           llr_seen++;
+          last_llr_tag = llr.tag;
         end
       end
     end
@@ -346,6 +349,20 @@ module tb_demapper;
 
     check(llr_rows.size() == 0, $sformatf("%0d LLR beats missing", llr_rows.size()));
     check_metrics();
+
+    // Reset with a data symbol of a context whose estimate is ready held in
+    // the input stage. Nothing may come out after the reset.
+    sym      = '0;
+    sym.tag  = last_llr_tag;
+    sym.kind = SYM_DATA;
+    repeat (4) @(negedge clk);
+    rst_n = 1'b0;
+    repeat (2) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (QUIET_CLOCKS) begin
+      @(negedge clk);
+      check(!llr_valid && !metric_valid, "output after reset without input");
+    end
     $display("%0d LLR beats and %0d metrics checked", llr_seen, metric_beats.size());
     if (errors == 0) $display("TEST PASSED");
     else $fatal(1, "TEST FAILED with %0d errors", errors);
