@@ -112,9 +112,8 @@ module rbd_sample_ring
   // Read arbitration
   // ==========================================================================
 
-  // The timing engine raises its request only in a clock where its port is
-  // ready, so neither ready may wait for that port's own request. The turn
-  // alternates when both ports ask.
+  // Neither ready waits for its own port's request. The turn alternates when
+  // both ports ask.
   port_e     read_turn;
   logic      event_room;
   logic      det_accept;

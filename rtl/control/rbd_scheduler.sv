@@ -503,11 +503,22 @@ module rbd_scheduler
   logic   [ CARRIERS-1:0] event_grant;
   logic   [CARRIER_W-1:0] event_carrier;
   logic   [ SCOUNT_W-1:0] last_end      [CARRIERS];
+  logic   [ SCOUNT_W-1:0] samples_seen  [CARRIERS];
   event_e                 event_kind;
+
+  // The sample counts are registered at the port to keep the input off the
+  // event arbiter, so a start is seen one clock after its first sample
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int c = 0; c < CARRIERS; c++) samples_seen[c] <= '0;
+    end else begin
+      for (int c = 0; c < CARRIERS; c++) samples_seen[c] <= sample_count[c];
+    end
+  end
 
   always_comb begin
     for (int c = 0; c < CARRIERS; c++) begin
-      head_due[c] = head_nonempty[c] && head_known[c] && sample_count[c] > head_start[c];
+      head_due[c] = head_nonempty[c] && head_known[c] && samples_seen[c] > head_start[c];
       event_request[c] = head_nonempty[c] && !recent[c] && (flushing || head_due[c]
           || head_passed[c] || (head_reached[c] && (stall[c] || !ctrl.carrier_enable[c])));
     end

@@ -152,7 +152,10 @@ module rbd_timing
   // ==========================================================================
 
   logic [           CONTEXTS-1:0] request;
-  logic [           CONTEXTS-1:0] unused_grant;
+  logic [           CONTEXTS-1:0] room_ready;
+  logic [           CONTEXTS-1:0] word_ready;
+  logic [           CONTEXTS-1:0] issue_grant;
+  logic [           CONTEXTS-1:0] issue_take;
   logic [           CTX_BITS-1:0] issue_ctx;
   logic                           issue_valid;
   logic                           issue_fetch;
@@ -162,21 +165,24 @@ module rbd_timing
 
   assign credit_ok = out_reserved < OUT_LIMIT;
 
-  // A word may be read once the ring holds the samples the burst will take
-  // from it, which is all four except near the burst end
   for (genvar c = 0; c < CONTEXTS; c++) begin : g_request
-    logic                word_ready;
-    logic                room;
-    logic [SCOUNT_W-1:0] word_end;
-    logic [SCOUNT_W-1:0] margin;
-
-    assign word_end = {ctx_next_word[c], 2'b00} + SCOUNT_W'(ctx_next_fill[c]);
-    assign margin = sample_count[ctx_carrier[c]] - word_end;
-    assign word_ready = !margin[SCOUNT_W-1] && tim_ring_req_ready;
-    assign room       = region_valid[c] && credit_ok &&
-        ctx_produced[c] - ctx_freed[c] < count_t'(REGION_SYMBOLS);
     assign request[c] = active[c] && !busy[c] && gain_ready[c] &&
-        (!need_fetch[c] || word_ready) && (!primed[c] || room);
+        (!need_fetch[c] || word_ready[c]) && (!primed[c] || (room_ready[c] && credit_ok));
+  end
+
+  // Region room is registered to keep the count compare off the arbiter. The
+  // produced count moves only when its context issues, which keeps the
+  // context busy for several clocks, so the flag is current whenever it is
+  // read. A grant or freed count seen a clock late only delays an issue.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      room_ready <= '0;
+    end else begin
+      for (int c = 0; c < CONTEXTS; c++) begin
+        room_ready[c] <= region_valid[c] &&
+            ctx_produced[c] - ctx_freed[c] < count_t'(REGION_SYMBOLS);
+      end
+    end
   end
 
   rbd_rr_arbiter #(
@@ -186,14 +192,18 @@ module rbd_timing
       .rst_n      (rst_n),
       .request    (request),
       .advance    (issue_valid),
-      .grant      (unused_grant),
+      .grant      (issue_grant),
       .grant_index(issue_ctx)
   );
 
-  assign issue_valid          = |request;
-  assign issue_fetch          = need_fetch[issue_ctx];
+  // The ring's ready only holds back a chosen job that fetches, so it stays
+  // off the arbiter and the request fields. Nothing issues in that clock, and
+  // the ring gives the engine the next turn.
+  assign issue_fetch          = (issue_grant & need_fetch) != '0;
+  assign issue_valid          = request != '0 && (!issue_fetch || tim_ring_req_ready);
+  assign issue_take           = issue_valid ? issue_grant : '0;
 
-  assign tim_ring_req_valid   = issue_valid && issue_fetch;
+  assign tim_ring_req_valid   = request != '0 && issue_fetch;
   assign tim_ring_req.tag     = ctx_tag[issue_ctx];
   assign tim_ring_req.carrier = ctx_carrier[issue_ctx];
   assign tim_ring_req.word    = ctx_next_word[issue_ctx];
@@ -202,7 +212,7 @@ module rbd_timing
     if (!rst_n) begin
       out_reserved <= '0;
     end else begin
-      out_reserved <= out_reserved + ($clog2(OUT_DEPTH + 1))'(issue_valid && primed[issue_ctx]) -
+      out_reserved <= out_reserved + ($clog2(OUT_DEPTH + 1))'((issue_take & primed) != '0) -
           ($clog2(OUT_DEPTH + 1))'(out_pop);
     end
   end
@@ -481,14 +491,28 @@ module rbd_timing
   logic e_valid;
   rbd_tag_t e_tag;
   loop_t e_loop;
+  logic [3:0] loop_kp_shift;
+  logic [3:0] loop_ki_shift;
+
+  // The loop gains are registered at the port to keep the settings input
+  // off the loop filter's shift and add
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      loop_kp_shift <= '1;
+      loop_ki_shift <= '1;
+    end else begin
+      loop_kp_shift <= ctrl.loop_kp_shift;
+      loop_ki_shift <= ctrl.loop_ki_shift;
+    end
+  end
 
   rbd_timing_loop #(
       .side_t(side_t)
   ) u_loop_filter (
       .clk      (clk),
       .rst_n    (rst_n),
-      .kp_shift (ctrl.loop_kp_shift),
-      .ki_shift (ctrl.loop_ki_shift),
+      .kp_shift (loop_kp_shift),
+      .ki_shift (loop_ki_shift),
       .in_valid (z_valid),
       .in_side  (z_side),
       .in_on_i  (z_on_i),
@@ -545,6 +569,38 @@ module rbd_timing
   assign next_word = ctx_loaded[g_ctx] == 2'd2 ? ctx_first_word[g_ctx] + word_t'(2) :
       ctx_first_word[g_ctx] + word_t'(ctx_loaded[g_ctx]);
 
+  // A word may be read once the ring holds the samples the burst will take
+  // from it, which is all four except near the burst end
+  function automatic logic word_in_ring(word_t word, logic [2:0] fill,
+                                        logic [SCOUNT_W-1:0] count);
+    logic [SCOUNT_W-1:0] margin;
+    margin = count - ({word, 2'b00} + SCOUNT_W'(fill));
+    return !margin[SCOUNT_W-1];
+  endfunction
+
+  // Word readiness is registered to keep the sample count compare off the
+  // arbiter. The write-back forms the flag from the new word, so it is
+  // current when the context is free again. A new burst waits for its gain.
+  logic [2:0] next_word_fill;
+
+  assign next_word_fill = next_fill(g_loop.position, ctx_length[g_ctx] - g_loop.count, next_word);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      word_ready <= '0;
+    end else begin
+      for (int c = 0; c < CONTEXTS; c++) begin
+        if (g_write && g_ctx == CTX_BITS'(unsigned'(c))) begin
+          word_ready[c] <= word_in_ring(next_word, next_word_fill, sample_count[ctx_carrier[c]]);
+        end else begin
+          word_ready[c] <= word_in_ring(
+              ctx_next_word[c], ctx_next_fill[c], sample_count[ctx_carrier[c]]
+          );
+        end
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       active       <= '0;
@@ -556,10 +612,8 @@ module rbd_timing
       need_fetch   <= '0;
       primed       <= '0;
     end else begin
-      if (issue_valid) begin
-        busy[issue_ctx]  <= 1'b1;
-        fresh[issue_ctx] <= 1'b0;
-      end
+      busy  <= busy | issue_take;
+      fresh <= fresh & ~issue_take;
       if (g_write) begin
         busy[g_ctx] <= 1'b0;
         primed[g_ctx] <= ctx_loaded[g_ctx] == 2'd2;
@@ -629,7 +683,9 @@ module rbd_timing
       ctx_freed[sym_freed.tag.ctx] <= sym_freed.count;
     end
 
-    if (issue_valid && primed[issue_ctx]) ctx_produced[issue_ctx] <= ctx_produced[issue_ctx] + 1'b1;
+    for (int c = 0; c < CONTEXTS; c++) begin
+      if (issue_take[c] && primed[c]) ctx_produced[c] <= ctx_produced[c] + 1'b1;
+    end
 
     if (f_window_write) begin
       ctx_first_word[f_ctx] <= f_window.first_word;
@@ -638,9 +694,7 @@ module rbd_timing
 
     if (g_write) begin
       ctx_next_word[g_ctx] <= next_word;
-      ctx_next_fill[g_ctx] <= next_fill(
-          g_loop.position, ctx_length[g_ctx] - g_loop.count, next_word
-      );
+      ctx_next_fill[g_ctx] <= next_word_fill;
     end
   end
 
@@ -687,8 +741,9 @@ module rbd_timing
   assert property (@(posedge clk) disable iff (!rst_n) f_valid && f_fetch |-> tim_ring_rsp_valid);
   a_output_credit :
   assert property (@(posedge clk) disable iff (!rst_n) z_valid && z_side.symbol |-> out_in_ready);
-  a_request_accepted :
-  assert property (@(posedge clk) disable iff (!rst_n) tim_ring_req_valid |-> tim_ring_req_ready);
+  a_fetch_is_handshake :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (tim_ring_req_valid && tim_ring_req_ready) == (issue_valid && issue_fetch));
   a_gain_in_order :
   assert property (@(posedge clk) disable iff (!rst_n) recip_out_valid |-> gain_out_valid);
 `endif
