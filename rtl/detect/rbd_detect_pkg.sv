@@ -23,9 +23,8 @@ package rbd_detect_pkg;
   // Memory events
   // ==========================================================================
 
-  // Both detector stores log under one memory code. Window store words take
+  // Both detector stores log under MEM_DETECT. Window store words take
   // addresses from 0, and descriptor segments start at DESC_EVENT_BASE.
-  localparam rbd_mem_e MEM_DETECTOR = rbd_mem_e'(3'd5);
   localparam int DESC_SEGMENTS = 3;
   localparam logic [15:0] DESC_EVENT_BASE = 16'h0080;
 

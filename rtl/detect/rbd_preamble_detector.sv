@@ -844,7 +844,7 @@ module rbd_preamble_detector
 
   always_ff @(posedge clk) begin
     store_event               <= '0;
-    store_event.mem           <= MEM_DETECTOR;
+    store_event.mem           <= MEM_DETECT;
     store_event.uncorrectable <= store_rd_error;
     store_event.address       <= 16'(store_checked_addr);
     store_event.syndrome      <= store_syndrome;
@@ -887,7 +887,7 @@ module rbd_preamble_detector
     event_in = store_event;
     if (!store_event_push) begin
       event_in               = '0;
-      event_in.mem           = MEM_DETECTOR;
+      event_in.mem           = MEM_DETECT;
       event_in.uncorrectable = desc_event_double[desc_event_segment];
       event_in.address       = DESC_EVENT_BASE + 16'({desc_event_carrier, desc_event_segment});
       event_in.syndrome      = desc_event_syndrome[desc_event_segment];

@@ -453,7 +453,7 @@ module tb_preamble_detector;
         break;
       end
     end
-    if (value.mem != MEM_DETECTOR) fail($sformatf("event memory code %0d", value.mem));
+    if (value.mem != MEM_DETECT) fail($sformatf("event memory code %0d", value.mem));
     if (value.uncorrectable ? value.syndrome[7] || value.syndrome == '0 : !value.syndrome[7])
       fail($sformatf("event syndrome %02x", value.syndrome));
     if (found < 0)
