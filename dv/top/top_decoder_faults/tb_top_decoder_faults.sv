@@ -39,9 +39,6 @@ module tb_top_decoder_faults;
   // Burst events at the unit ports of rbd_top
   // ==========================================================================
 
-  int     index_of_tag[int];
-  int     context_of[int];
-  int     generation_of[int];
   longint arm_clock[int];
   longint dispatch_clock[int];
   int     dispatch_group[int];
@@ -50,43 +47,10 @@ module tb_top_decoder_faults;
   longint output_first[int];
   longint output_last[int];
   longint kill_clock[int];
-  int     contexts_open[int];
-  int     regions_held[int];
-  int     starts = 0;
-  int     commits = 0;
-
-  function automatic int index_from_tag(rbd_tag_t tag);
-    return index_of_tag.exists(int'(tag)) ? index_of_tag[int'(tag)] : -1;
-  endfunction
 
   always @(posedge env.clk) begin
     int index;
-    int key;
     if (env.rst_n) begin
-
-      // Allocation and commit
-      if (env.dut.ctx_start_valid) begin
-        index = env.sb.find(int'(env.dut.ctx_start.desc.terminal));
-        index_of_tag[int'(env.dut.ctx_start.tag)] = index;
-        context_of[index] = int'(env.dut.ctx_start.tag.ctx);
-        generation_of[index] = int'(env.dut.ctx_start.tag.gen);
-        contexts_open[int'(env.dut.ctx_start.tag.ctx)] = index;
-        starts++;
-      end
-      if (env.dut.commit_valid && env.dut.commit_ready && env.dut.commit.has_context) begin
-        contexts_open.delete(int'(env.dut.commit.tag.ctx));
-        commits++;
-      end
-
-      // Regions, keyed by pool and region number
-      if (env.dut.region_event_valid) begin
-        key = 256 * int'(env.dut.region_event.region.pool) + int'(env.dut.region_event.region.region);
-        if (env.dut.region_event.grant)
-          regions_held[key] = index_from_tag(env.dut.region_event.region.tag);
-        else regions_held.delete(key);
-      end
-
-      // Decoder stages
       if (env.dut.armed_valid) begin
         index = index_from_tag(env.dut.armed);
         if (index >= 0 && !arm_clock.exists(index)) arm_clock[index] = env.clock;
@@ -207,38 +171,6 @@ module tb_top_decoder_faults;
                env.dut.mem_event[DECODER_MEMORY_PORT].tag.gen);
   end
 
-  task automatic print_log();
-    logic [31:0] count;
-    logic [31:0] word0;
-    logic [31:0] word1;
-    env.read_register(REG_ERRLOG_COUNT, count);
-    for (int n = 0; n < int'(count[ERRLOG_HELD_LSB+:5]); n++) begin
-      env.read_register(REG_ERRLOG_BASE + 16'(8 * n), word0);
-      env.read_register(REG_ERRLOG_BASE + 16'(8 * n + 4), word1);
-      $display("error log %0d: memory %0d, uncorrectable %0d, address %0d, syndrome %h, context %0d, generation %0d",
-               n, word0[ELW0_MEM_LSB+:3], word0[ELW0_UNCORR_BIT], word0[ELW0_ADDRESS_LSB+:16],
-               word0[ELW0_SYNDROME_LSB+:8], word1[ELW1_CTX_LSB+:CTX_W], word1[ELW1_GEN_LSB+:GEN_W]);
-    end
-  endtask
-
-  // Whether a held entry is an uncorrectable decoder error of the context
-  // instance
-  task automatic find_decoder_log(int context_number, int generation, output bit found);
-    logic [31:0] count;
-    logic [31:0] word0;
-    logic [31:0] word1;
-    found = 1'b0;
-    env.read_register(REG_ERRLOG_COUNT, count);
-    for (int n = 0; n < int'(count[ERRLOG_HELD_LSB+:5]); n++) begin
-      env.read_register(REG_ERRLOG_BASE + 16'(8 * n), word0);
-      env.read_register(REG_ERRLOG_BASE + 16'(8 * n + 4), word1);
-      if (word0[ELW0_MEM_LSB+:3] == MEM_DECODER && word0[ELW0_UNCORR_BIT] &&
-          int'(word1[ELW1_CTX_LSB+:CTX_W]) == context_number &&
-          int'(word1[ELW1_GEN_LSB+:GEN_W]) == generation)
-        found = 1'b1;
-    end
-  endtask
-
   // ==========================================================================
   // Timed kills
   // ==========================================================================
@@ -293,19 +225,10 @@ module tb_top_decoder_faults;
     int          load_hits = 0;
     int          output_hits = 0;
     logic [31:0] uncorrected;
-    bit          found;
+    rbd_tag_t    tag;
 
-    if (!$value$plusargs("CASE_DIR=%s", case_dir)) $fatal(1, "CASE_DIR not given");
-    env.watchdog_clocks = SLOTS * SLOT_CLOCKS + 4 * TAIL_CLOCKS;
-
-    // Bring-up and plan
-    env.reset_for(10);
-    env.wait_sweep();
-    env.configure(CARRIERS);
-    env.load_plan({case_dir, "/plan.txt"});
-
-    env.start(case_dir);
-    use_plan_slots();
+    bring_up(case_dir, CARRIERS, 100, SLOTS * SLOT_CLOCKS + 4 * TAIL_CLOCKS);
+    start_case(case_dir);
     fault_index[FAULT_APP]   = index_of(APP_TERMINAL);
     fault_index[FAULT_CHECK] = index_of(CHECK_TERMINAL);
     fault_index[FAULT_PAIR]  = index_of(PAIR_TERMINAL);
@@ -385,29 +308,17 @@ module tb_top_decoder_faults;
     env.read_register(REG_UNCORRECTED, uncorrected);
     $display("UNCORRECTED %0d", uncorrected);
     if (uncorrected < 32'(NUM_FAULTS)) env.sb.error("fewer uncorrectable errors than faults placed");
-    print_log();
+    read_error_log();
     for (int fault = 0; fault < NUM_FAULTS; fault++) begin
+      tag = start_tag[fault_index[fault]];
       $display("%s fault: terminal %0d, context %0d, generation %0d", fault_name[fault],
-               env.sb.expected[fault_index[fault]].terminal, context_of[fault_index[fault]],
-               generation_of[fault_index[fault]]);
-      find_decoder_log(context_of[fault_index[fault]], generation_of[fault_index[fault]], found);
-      if (!found) env.sb.error($sformatf("no decoder error of the %s fault's context in the log", fault_name[fault]));
+               env.sb.expected[fault_index[fault]].terminal, tag.ctx, tag.gen);
+      if (log_matches(MEM_DECODER, 1'b1, int'(tag.ctx), int'(tag.gen)) == 0)
+        env.sb.error($sformatf("no decoder error of the %s fault's context in the log", fault_name[fault]));
     end
 
-    // Every context committed and every region released
-    $display("contexts started %0d, committed %0d, still open %0d, regions held %0d", starts,
-             commits, contexts_open.num(), regions_held.num());
-    if (contexts_open.num() != 0) env.sb.error("contexts left open");
-    foreach (regions_held[key]) begin
-      env.sb.error($sformatf("pool %0d region %0d still held by terminal %0d", key >> 8, key & 255,
-                             regions_held[key] >= 0 ? env.sb.expected[regions_held[key]].terminal : -1));
-    end
-
-    check_statistics(CARRIERS);
-    report_latency();
-    env.sb.check_complete(1'b1);
-    env.finish();
-    $finish;
+    check_resources_returned();
+    close_test(CARRIERS);
   end
 
 endmodule

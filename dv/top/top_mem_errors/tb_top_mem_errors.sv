@@ -219,12 +219,9 @@ module tb_top_mem_errors;
 
   int symbol_event_tags[int];
   int llr_event_tags[int];
-  int tag_of[int];
 
   always @(posedge env.clk) begin
     if (env.rst_n) begin
-      if (env.dut.ctx_start_valid)
-        tag_of[env.sb.find(int'(env.dut.ctx_start.desc.terminal))] = int'(env.dut.ctx_start.tag);
       if (env.dut.mem_event_valid[SYMBOL_MEMORY_PORT] && env.dut.mem_event_ready[SYMBOL_MEMORY_PORT] &&
           env.dut.mem_event[SYMBOL_MEMORY_PORT].uncorrectable)
         symbol_event_tags[int'(env.dut.mem_event[SYMBOL_MEMORY_PORT].tag)]++;
@@ -242,21 +239,9 @@ module tb_top_mem_errors;
       $display("%s events naming context %0d generation %0d: %0d", memory, tag >> GEN_W,
                tag % (1 << GEN_W), tags[tag]);
     end
-    if (!tag_of.exists(index) || !tags.exists(tag_of[index]))
+    if (!start_tag.exists(index) || !tags.exists(int'(start_tag[index])))
       env.sb.error($sformatf("no uncorrectable %s event names terminal %0d", memory, terminal));
   endfunction
-
-  // Whether a held log entry names the memory with the given kind of error
-  task automatic find_log(rbd_mem_e memory, bit uncorrectable, output bit found);
-    logic [31:0] count;
-    logic [31:0] word;
-    found = 1'b0;
-    env.read_register(REG_ERRLOG_COUNT, count);
-    for (int n = 0; n < int'(count[ERRLOG_HELD_LSB+:5]); n++) begin
-      env.read_register(REG_ERRLOG_BASE + 16'(8 * n), word);
-      if (word[ELW0_MEM_LSB+:3] == memory && word[ELW0_UNCORR_BIT] == uncorrectable) found = 1'b1;
-    end
-  endtask
 
   // ==========================================================================
   // Test
@@ -266,18 +251,12 @@ module tb_top_mem_errors;
     string       case_dir;
     logic [31:0] corrected;
     logic [31:0] uncorrected;
-    bit          found;
     int          waited;
     int          terminal;
 
-    if (!$value$plusargs("CASE_DIR=%s", case_dir)) $fatal(1, "CASE_DIR not given");
-    env.watchdog_clocks = SLOTS * SLOT_CLOCKS + 4 * TAIL_CLOCKS + SCRUB_WAIT_CLOCKS;
-    env.ready_percent   = READY_PERCENT;
-
     // Bring-up and plan, with the RAM address of every entry word
-    env.reset_for(10);
-    env.wait_sweep();
-    env.configure(CARRIERS);
+    bring_up(case_dir, CARRIERS, READY_PERCENT,
+             SLOTS * SLOT_CLOCKS + 4 * TAIL_CLOCKS + SCRUB_WAIT_CLOCKS);
     plan_loading = 1'b1;
     env.load_plan({case_dir, "/plan.txt"});
     plan_loading = 1'b0;
@@ -302,9 +281,7 @@ module tb_top_mem_errors;
     $display("double-bit errors: %0d symbol words, %0d LLR words", symbol_flips, llr_flips);
     if (symbol_flips == 0 || llr_flips == 0) env.sb.error("a window saw no writes");
 
-    env.wait_outcomes(SLOTS * SLOT_CLOCKS + TAIL_CLOCKS);
-    drain_reports();
-    print_outcomes();
+    collect_outcomes(SLOTS * SLOT_CLOCKS + TAIL_CLOCKS);
 
     // Only the burst that owns the bad word fails
     foreach (env.sb.expected[i]) begin
@@ -323,18 +300,12 @@ module tb_top_mem_errors;
     if (corrected < 32'(1 + SCRUB_WORDS * (1 + LLR_BANKS)))
       env.sb.error("fewer corrected errors than single-bit errors placed");
     if (uncorrected < 32'd3) env.sb.error("fewer uncorrectable errors than faults placed");
-    find_log(MEM_PLAN, 1'b0, found);
-    if (!found) env.sb.error("no corrected plan error in the log");
-    find_log(MEM_PLAN, 1'b1, found);
-    if (!found) env.sb.error("no uncorrectable plan error in the log");
+    read_error_log();
+    if (log_matches(MEM_PLAN, 1'b0) == 0) env.sb.error("no corrected plan error in the log");
+    if (log_matches(MEM_PLAN, 1'b1) == 0) env.sb.error("no uncorrectable plan error in the log");
     check_event_tags("symbol buffer", SYMBOL_TERMINAL, symbol_event_tags);
     check_event_tags("LLR pool", LLR_TERMINAL, llr_event_tags);
-
-    check_statistics(CARRIERS);
-    report_latency();
-    env.sb.check_complete(1'b1);
-    env.finish();
-    $finish;
+    close_test(CARRIERS);
   end
 
 endmodule

@@ -75,7 +75,6 @@ module tb_top_region_reuse;
 
   typedef logic signed [CH_LLR_W-1:0] llr_t;
 
-  int   index_of_tag[int];
   int   last_owner[int];
   int   llr_region[int];
   int   previous_owner[int];
@@ -83,17 +82,10 @@ module tb_top_region_reuse;
   int   load_rows[int][$];
   llr_t loaded[int][int];
 
-  function automatic int index_from_tag(rbd_tag_t tag);
-    return index_of_tag.exists(int'(tag)) ? index_of_tag[int'(tag)] : -1;
-  endfunction
-
   always @(posedge env.clk) begin
     int index;
     int row;
     if (env.rst_n) begin
-      if (env.dut.ctx_start_valid)
-        index_of_tag[int'(env.dut.ctx_start.tag)] = env.sb.find(int'(env.dut.ctx_start.desc.terminal));
-
       if (env.dut.region_event_valid && env.dut.region_event.grant &&
           env.dut.region_event.region.pool == POOL_LLR) begin
         index = index_from_tag(env.dut.region_event.region.tag);
@@ -192,18 +184,10 @@ module tb_top_region_reuse;
     int    own_end[$];
     int    owner_end[$];
 
-    if (!$value$plusargs("CASE_DIR=%s", case_dir)) $fatal(1, "CASE_DIR not given");
-    env.watchdog_clocks = SLOTS * SLOT_CLOCKS + 4 * TAIL_CLOCKS;
-
-    // Bring-up and plan
-    env.reset_for(10);
-    env.wait_sweep();
-    env.configure(CARRIERS);
-    env.load_plan({case_dir, "/plan.txt"});
+    bring_up(case_dir, CARRIERS, 100, SLOTS * SLOT_CLOCKS + 4 * TAIL_CLOCKS);
 
     // Traffic, with the status FIFO drained as it fills
-    env.start(case_dir);
-    use_plan_slots();
+    start_case(case_dir);
     env.start_status_service();
     env.wait_outcomes(SLOTS * SLOT_CLOCKS + TAIL_CLOCKS);
     env.stop_status_service();
@@ -225,12 +209,8 @@ module tb_top_region_reuse;
     $display("%0d short bursts reused a long burst's region", reuses);
     if (reuses < LEAST_REUSES) env.sb.error("too few regions reused from a long burst");
 
-    check_statistics(CARRIERS);
     env.check_against_model(MODEL_FIXED);
-    report_latency();
-    env.sb.check_complete(1'b1);
-    env.finish();
-    $finish;
+    close_test(CARRIERS);
   end
 
 endmodule

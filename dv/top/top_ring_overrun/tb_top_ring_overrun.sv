@@ -31,47 +31,22 @@ module tb_top_ring_overrun;
   `include "rbd_recovery_tasks.svh"
 
   // ==========================================================================
-  // Contexts, regions and symbol progress
+  // LLR grants and symbol progress
   // ==========================================================================
 
-  int     index_of_tag[int];
-  int     contexts_open[int];
-  int     regions_held[int];
-  longint start_clock[int];
   longint llr_grant_clock[int];
   longint overrun_clock[int];
   int     symbols_written[int];
   int     deepest_backlog[int];
 
-  function automatic int index_from_tag(rbd_tag_t tag);
-    return index_of_tag.exists(int'(tag)) ? index_of_tag[int'(tag)] : -1;
-  endfunction
-
   always @(posedge env.clk) begin
     int index;
-    int key;
     if (env.rst_n) begin
-      if (env.dut.ctx_start_valid) begin
-        index = env.sb.find(int'(env.dut.ctx_start.desc.terminal));
-        index_of_tag[int'(env.dut.ctx_start.tag)] = index;
-        contexts_open[int'(env.dut.ctx_start.tag.ctx)] = index;
-        start_clock[index] = env.clock;
-      end
-      if (env.dut.commit_valid && env.dut.commit_ready && env.dut.commit.has_context)
-        contexts_open.delete(int'(env.dut.commit.tag.ctx));
-
-      if (env.dut.region_event_valid) begin
-        key = 256 * int'(env.dut.region_event.region.pool) + int'(env.dut.region_event.region.region);
+      if (env.dut.region_event_valid && env.dut.region_event.grant &&
+          env.dut.region_event.region.pool == POOL_LLR) begin
         index = index_from_tag(env.dut.region_event.region.tag);
-        if (env.dut.region_event.grant) begin
-          regions_held[key] = index;
-          if (env.dut.region_event.region.pool == POOL_LLR && index >= 0)
-            llr_grant_clock[index] = env.clock;
-        end else begin
-          regions_held.delete(key);
-        end
+        if (index >= 0) llr_grant_clock[index] = env.clock;
       end
-
       if (env.dut.tim_ring_rsp_valid && env.dut.tim_ring_rsp.status == RING_OVERRUN) begin
         index = index_from_tag(env.dut.tim_ring_rsp.tag);
         if (index >= 0 && !overrun_clock.exists(index)) overrun_clock[index] = env.clock;
@@ -106,76 +81,23 @@ module tb_top_ring_overrun;
   end
 
   // ==========================================================================
-  // Status FIFO, emptied as reports come so that none is lost
-  // ==========================================================================
-
-  bit     polling = 1'b1;
-  int     fifo_reports = 0;
-  longint burst_end[int];
-  longint commit_clock[int];
-
-  task automatic poll_reports();
-    logic [        31:0] level;
-    logic [REPORT_W-1:0] report;
-    int                  index;
-    while (polling) begin
-      env.read_register(REG_STATUS_LEVEL, level);
-      repeat (level) begin
-        for (int word = 0; word < REPORT_WORDS; word++) begin
-          env.read_register(REG_STATUS_DATA0 + 16'(word * 4), report[32*word+:32]);
-        end
-        env.sb.add_fifo(report);
-        fifo_reports++;
-        index = env.sb.find(int'(report[RW0_TERMINAL_LSB+:TERMINAL_W]));
-        if (index >= 0 && !commit_clock.exists(index)) commit_clock[index] = env.clock;
-      end
-    end
-  endtask
-
-  // ==========================================================================
   // Test
   // ==========================================================================
 
   initial begin
-    string       case_dir;
-    int          count[NUM_OUTCOMES][32];
-    int          outcome;
-    int          reason;
-    int          index;
-    logic [31:0] stream_lost;
-    logic [31:0] status_lost;
-    longint      largest = 0;
+    string case_dir;
+    int    index;
 
-    if (!$value$plusargs("CASE_DIR=%s", case_dir)) $fatal(1, "CASE_DIR not given");
-    env.watchdog_clocks = SLOTS * SLOT_CLOCKS + 6 * TAIL_CLOCKS;
-    env.ready_percent   = 0;
-
-    // Bring-up and plan
-    env.reset_for(10);
-    env.wait_sweep();
-    env.configure(CARRIERS);
+    bring_up(case_dir, CARRIERS, 0, SLOTS * SLOT_CLOCKS + 6 * TAIL_CLOCKS);
     env.write_register(REG_DEADLINE, LONG_DEADLINE);
-    env.load_plan({case_dir, "/plan.txt"});
+    start_case(case_dir);
 
-    // Traffic with the output stalled into slot 2. The bound is checked at
-    // the commit to the status FIFO, as the stall is the test's own.
-    env.start(case_dir);
-    use_plan_slots();
-    foreach (env.sb.expected[i]) begin
-      burst_end[i] = env.sb.expected[i].end_clock;
-      env.sb.expected[i].end_clock = -1;
-    end
-    fork
-      poll_reports();
-    join_none
+    // Output stalled into slot 2
+    start_polling();
     wait_slot(RELEASE_SLOT);
     repeat (RELEASE_CLOCKS) @(posedge env.clk);
     env.ready_percent = 100;
-    while (fifo_reports < env.sb.expected.size() && env.slot_number < SLOTS + 1)
-      @(posedge env.clk);
-    repeat (TAIL_CLOCKS) @(posedge env.clk);
-    polling = 1'b0;
-    repeat (200) @(posedge env.clk);
+    stop_polling(SLOTS, TAIL_CLOCKS);
 
     // Long bursts end late with ring overrun
     foreach (LONG_TERMINALS[n]) begin
@@ -193,48 +115,10 @@ module tb_top_ring_overrun;
     end
 
     // Every other burst is decoded, late or cut short by its deadline
-    foreach (count[o, r]) count[o][r] = 0;
-    foreach (env.sb.expected[i]) begin
-      if (!env.sb.fifo_outcomes.exists(i)) begin
-        env.sb.entry_error(i, "no FIFO outcome");
-        continue;
-      end
-      outcome = env.sb.fifo_outcomes[i];
-      reason  = env.sb.fifo_reasons[i];
-      count[outcome][reason]++;
-      if (outcome != int'(OUT_DECODED) && outcome != int'(OUT_LATE) &&
-          !(outcome == int'(OUT_NOT_CONVERGED) && reason == int'(RSN_ITER_DEADLINE)))
-        env.sb.entry_error(i, $sformatf("outcome %0d reason %0d", outcome, reason));
-      if (env.sb.stream_outcomes.exists(i) && env.sb.stream_outcomes[i] != outcome)
-        env.sb.entry_error(i, "FIFO and stream outcomes differ");
-    end
-    foreach (count[o, r]) begin
-      if (count[o][r] != 0) $display("outcome %0d reason %0d: %0d entries", o, r, count[o][r]);
-    end
-
-    // Commit latency from the burst end
-    foreach (commit_clock[i]) begin
-      if (commit_clock[i] - burst_end[i] > largest) largest = commit_clock[i] - burst_end[i];
-    end
-    $display("largest commit latency %0d clocks from the burst end (bound %0d)", largest,
-             OUTCOME_BOUND_CLOCKS);
-    if (largest > OUTCOME_BOUND_CLOCKS) env.sb.error("commit latency past the bound");
-
-    // Status words for other outcomes may be dropped from the stream, never
-    // from the FIFO
-    env.read_register(REG_STREAM_LOST, stream_lost);
-    env.read_register(REG_STATUS_LOST, status_lost);
-    $display("stream outcomes %0d, STREAM_LOST %0d, STATUS_LOST %0d", env.sb.stream_outcomes.num(),
-             stream_lost, status_lost);
-    if (status_lost != 0) env.sb.error("reports lost from the status FIFO");
-    if (env.sb.stream_outcomes.num() + int'(stream_lost) != env.sb.expected.size())
-      env.sb.error("stream outcomes and STREAM_LOST do not add up to the entries");
-
-    // Contexts and regions all returned
-    $display("contexts still open %0d, regions still held %0d", contexts_open.num(),
-             regions_held.num());
-    if (contexts_open.num() != 0) env.sb.error("contexts left open");
-    if (regions_held.num() != 0) env.sb.error("regions left held");
+    tally_fifo_outcomes(1'b1);
+    check_commit_latency();
+    check_lost_reports();
+    check_resources_returned();
 
     check_statistics(CARRIERS, 1'b1);
     env.finish();

@@ -21,27 +21,6 @@ module tb_top_slow_edges;
 
   `include "rbd_recovery_tasks.svh"
 
-  longint commit_clock[int];
-  bit     polling = 1'b1;
-
-  // Pops reports as soon as they are written, so that the clock of each
-  // commit is known to within one poll
-  task automatic poll_reports();
-    logic [        31:0] level;
-    logic [REPORT_W-1:0] report;
-    int                  index;
-    while (polling) begin
-      env.read_register(REG_STATUS_LEVEL, level);
-      if (level == 0) continue;
-      for (int word = 0; word < REPORT_WORDS; word++) begin
-        env.read_register(REG_STATUS_DATA0 + 16'(word * 4), report[32*word+:32]);
-      end
-      env.sb.add_fifo(report);
-      index = env.sb.find(int'(report[RW0_TERMINAL_LSB+:TERMINAL_W]));
-      if (index >= 0) commit_clock[index] = env.clock;
-    end
-  endtask
-
   task automatic hold_output();
     foreach (env.sb.expected[i]) begin
       while (env.clock < env.sb.expected[i].end_clock - HOLD_BEFORE_END) @(posedge env.clk);
@@ -56,19 +35,12 @@ module tb_top_slow_edges;
     longint latency;
     longint largest = 0;
 
-    if (!$value$plusargs("CASE_DIR=%s", case_dir)) $fatal(1, "CASE_DIR not given");
-    env.watchdog_clocks = SLOTS * SLOT_CLOCKS + 4 * TAIL_CLOCKS;
-    env.ready_percent   = 100;
+    bring_up(case_dir, CARRIERS, 100, SLOTS * SLOT_CLOCKS + 4 * TAIL_CLOCKS);
 
-    // Bring-up and plan
-    env.reset_for(10);
-    env.wait_sweep();
-    env.configure(CARRIERS);
-    env.load_plan({case_dir, "/plan.txt"});
-
-    // Traffic 8 symbols early and late, with the output held at each end
-    env.start(case_dir);
-    use_plan_slots();
+    // Traffic 8 symbols early and late, with the output held at each end.
+    // Reports are popped as they are written, so that the clock of each
+    // commit is known to within one poll.
+    start_case(case_dir);
     fork
       poll_reports();
       hold_output();
@@ -90,12 +62,7 @@ module tb_top_slow_edges;
       if (latency > OUTCOME_BOUND_CLOCKS) env.sb.entry_error(i, "commit past the outcome bound");
     end
     $display("largest commit latency %0d clocks", largest);
-
-    check_statistics(CARRIERS);
-    report_latency();
-    env.sb.check_complete(1'b1);
-    env.finish();
-    $finish;
+    close_test(CARRIERS);
   end
 
 endmodule
