@@ -22,9 +22,11 @@ module tb_top_counters;
   localparam int          TARGET_RAM        = 1;
   localparam int          TARGET_WORD       = 700;
   localparam int          TARGET_BIT        = 11;
+  localparam int          SECOND_RAM        = 2;
+  localparam int          SECOND_BIT        = 23;
   localparam int          FILLER_WORD       = 300;
   localparam int          FILLERS           = 17;
-  localparam int          MEET_OFFSETS      = 2;
+  localparam int          MEET_OFFSETS      = 3;
   localparam int          DROPPED_SAMPLES   = 4;
   localparam logic [31:0] COUNT_MAX         = 32'hFFFF_FFFF;
   localparam logic [31:0] MISSED_MAX        = 32'h0000_FFFF;
@@ -50,6 +52,12 @@ module tb_top_counters;
 
   typedef struct {
     longint clock;
+    int     port;
+    int     count;
+  } lost_seen_t;
+
+  typedef struct {
+    longint clock;
     int     terminal;
   } push_seen_t;
 
@@ -59,6 +67,7 @@ module tb_top_counters;
   } read_seen_t;
 
   mem_seen_t  mem_seen[$];
+  lost_seen_t lost_seen[$];
   push_seen_t pushes[$];
   read_seen_t status_reads[$];
   int         level_trace[$];
@@ -78,6 +87,9 @@ module tb_top_counters;
         if (env.dut.mem_event_valid[port] === 1'b1 && env.dut.mem_event_ready[port] === 1'b1)
           mem_seen.push_back('{env.clock + 1, port, int'(env.dut.mem_event[port].address),
                                env.dut.mem_event[port].uncorrectable});
+        if (env.dut.u_apb_regs.mem_event_lost[port] != 0)
+          lost_seen.push_back('{env.clock + 1, port,
+                                int'(env.dut.u_apb_regs.mem_event_lost[port])});
       end
 
       if (env.dut.u_report.commit_valid === 1'b1 && env.dut.u_report.commit_ready === 1'b1) begin
@@ -129,6 +141,7 @@ module tb_top_counters;
       "CORRECTED":       env.dut.u_apb_regs.corrected_count = value;
       "UNCORRECTED":     env.dut.u_apb_regs.uncorrected_count = value;
       "ERRLOG_MISSED":   env.dut.u_apb_regs.log_missed = 16'(value);
+      "MEM_LOST":        env.dut.u_apb_regs.mem_lost_count = value;
       "STATUS_LOST":     env.dut.u_report.status_lost_count = value;
       "STREAM_LOST":     env.dut.u_report.stream_lost_count = value;
       "SAMPLES_DROPPED": env.dut.u_ingress.dropped_count = value;
@@ -202,32 +215,63 @@ module tb_top_counters;
     for (int n = 0; n < count; n++) flip(n % 4, FILLER_WORD + n, (7 * n) % 39);
   endtask
 
+  // With `both` set a second word of the target entry is bad as well, and
+  // the entry read logs one event and loses the other
+  logic [38:0] target_original;
+  logic [38:0] second_original;
+
+  task automatic flip_target(bit both);
+    flip(TARGET_RAM, TARGET_WORD, TARGET_BIT);
+    if (both) flip(SECOND_RAM, TARGET_WORD, SECOND_BIT);
+  endtask
+
+  task automatic wait_target_restored(string what);
+    wait_restored(TARGET_RAM, TARGET_WORD, target_original, what);
+    wait_restored(SECOND_RAM, TARGET_WORD, second_original, what);
+  endtask
+
+  // Log counts from the events and losses seen at the log's ports since the
+  // first access clock of the last clear
+  longint clear_clock = 0;
+
+  task automatic expect_log_counts(string what);
+    int events = 0;
+    int lost = 0;
+    int held;
+    foreach (mem_seen[i]) if (mem_seen[i].clock >= clear_clock) events++;
+    foreach (lost_seen[i]) if (lost_seen[i].clock >= clear_clock) lost += lost_seen[i].count;
+    held = events > LOG_ENTRIES ? LOG_ENTRIES : events;
+    expect_value(address_of("ERRLOG_COUNT"), errlog_count(held, events - held),
+                 {"ERRLOG_COUNT ", what});
+    expect_value(address_of("MEM_LOST"), events - held + lost, {"MEM_LOST ", what});
+  endtask
+
   // ==========================================================================
   // Error log clear against a new error
   // ==========================================================================
 
-  // The scrubber passes the target word at a fixed period while the plan is
+  // The scrubber passes the target entry at a fixed period while the plan is
   // idle, and each corrected word it writes back delays it, so the period
   // is timed both bare and with the fillers that fill the log. The rule is
-  // then checked at the offset measured at the error log's event input.
-  longint      scrub_period;
-  longint      fill_period;
-  longint      target_clock;
-  logic [38:0] target_original;
+  // then checked at the offsets measured at the error log's ports.
+  longint scrub_period;
+  longint fill_period;
+  longint target_clock;
 
   task automatic calibrate_scrub();
     longint clocks[4];
     int     first;
 
     target_original = plan_word(TARGET_RAM, TARGET_WORD);
+    second_original = plan_word(SECOND_RAM, TARGET_WORD);
     for (int n = 0; n < 4; n++) begin
       first = mem_seen.size();
-      flip(TARGET_RAM, TARGET_WORD, TARGET_BIT);
+      flip_target(1'b1);
       if (n == 3) flip_fillers(FILLERS);
       wait_plan_events(first, n == 3 ? FILLERS + 1 : 1, "scrub calibration", clocks[n]);
       if (mem_seen[$].address != log_address(TARGET_RAM, TARGET_WORD))
         env.sb.error($sformatf("calibration event at address %0d", mem_seen[$].address));
-      wait_restored(TARGET_RAM, TARGET_WORD, target_original, "scrub calibration");
+      wait_target_restored("scrub calibration");
     end
     scrub_period = clocks[1] - clocks[0];
     fill_period  = clocks[3] - clocks[2];
@@ -242,13 +286,15 @@ module tb_top_counters;
   task automatic check_clear_meets_error();
     logic [31:0] word0;
     logic [31:0] unused;
-    logic [31:0] count;
     logic        error;
     longint      aim;
     longint      clock;
-    int          measured;
+    int          event_offset;
+    int          lost_offset;
     int          first;
-    bit          boundary[int];
+    int          first_lost;
+    bit          event_offsets[int];
+    bit          lost_offsets[int];
 
     write_name("IRQ_STATUS", 32'(constant("RBD_IRQ_ALL")));
     calibrate_scrub();
@@ -257,49 +303,50 @@ module tb_top_counters;
 
       // Log full with misses, target armed for the next pass
       first = mem_seen.size();
-      flip(TARGET_RAM, TARGET_WORD, TARGET_BIT);
+      flip_target(1'b1);
       flip_fillers(FILLERS);
       wait_plan_events(first, FILLERS, "log fill", clock);
-      read_name("ERRLOG_COUNT", count);
-      if (field(count, "RBD_ERRLOG_HELD") != LOG_ENTRIES || field(count, "RBD_ERRLOG_MISSED") == 0)
-        env.sb.error($sformatf("ERRLOG_COUNT %h before the clear", count));
+      expect_log_counts("before the clear");
 
       // Clear whose access phase starts `offset` clocks before the error
       aim = target_clock + fill_period - offset;
       if (env.clock > aim - 8) $fatal(1, "log fill ran into the aimed clear");
+      first      = mem_seen.size();
+      first_lost = lost_seen.size();
       wait_clock(aim - 3);
-      first = mem_seen.size();
       access(1'b1, address_of("ERRLOG_CLEAR"), 32'(constant("RBD_ERRLOG_CLEAR")), 4'hF, 3'h0,
              unused, error);
       if (error !== 1'b0) env.sb.error("ERRLOG_CLEAR refused");
+      clear_clock = access_phase_clock;
       wait_plan_events(first, 1, "aimed error", target_clock);
-      measured = int'(target_clock - access_phase_clock);
-      wait_restored(TARGET_RAM, TARGET_WORD, target_original, "aimed error");
-
-      // Kept from entry 0 when it met or followed the first access clock
+      wait_target_restored("aimed error");
       repeat (40) @(negedge env.clk);
-      read_name("ERRLOG_COUNT", count);
-      $display("error %0d clocks after the first access clock of the clear: ERRLOG_COUNT %h",
-               measured, count);
-      boundary[measured] = 1'b1;
-      if (measured >= 0) begin
-        if (count !== errlog_count(1, 0))
-          env.sb.error($sformatf("error %0d clocks into the clear: ERRLOG_COUNT %h", measured,
-                                 count));
+
+      // Both are counted after the clear when they met its first access clock
+      event_offset = int'(target_clock - clear_clock);
+      lost_offset  = lost_seen.size() > first_lost ? int'(lost_seen[$].clock - clear_clock) : -99;
+      if (lost_seen.size() != first_lost + 1)
+        env.sb.error($sformatf("%0d losses seen for one entry read",
+                               lost_seen.size() - first_lost));
+      $display("error %0d and loss %0d clocks after the first access clock of the clear",
+               event_offset, lost_offset);
+      event_offsets[event_offset] = 1'b1;
+      lost_offsets[lost_offset]   = 1'b1;
+      expect_log_counts($sformatf("after an error %0d clocks from the clear", event_offset));
+      if (event_offset >= 0) begin
         read_checked(16'(rbd_regs_errlog(0, 0)), word0, "error log");
         if (field(word0, "RBD_ELW0_ADDRESS") != log_address(TARGET_RAM, TARGET_WORD) ||
             field(word0, "RBD_ELW0_MEM") != int'(MEM_PLAN) ||
             (word0 & 32'(constant("RBD_ELW0_UNCORRECTABLE"))) != 0)
           env.sb.error($sformatf("entry 0 after an error %0d clocks into the clear: %h",
-                                 measured, word0));
-      end else if (count !== errlog_count(0, 0)) begin
-        env.sb.error($sformatf("error %0d clocks before the clear: ERRLOG_COUNT %h", -measured,
-                               count));
+                                 event_offset, word0));
       end
     end
 
-    if (!boundary.exists(0) || !boundary.exists(-1))
+    if (!event_offsets.exists(0) || !event_offsets.exists(-1))
       env.sb.error("the clear never met the error in its first access clock and the one before");
+    if (!lost_offsets.exists(0) || !lost_offsets.exists(-1))
+      env.sb.error("the clear never met the loss in its first access clock and the one before");
     write_name("IRQ_STATUS", 32'(constant("RBD_IRQ_ALL")));
   endtask
 
@@ -308,19 +355,20 @@ module tb_top_counters;
   // ==========================================================================
 
   task automatic expect_error_counts(logic [31:0] corrected, logic [31:0] uncorrected, int held,
-                                     int missed, string what);
+                                     int missed, logic [31:0] lost, string what);
     expect_value(address_of("CORRECTED"), corrected, {"CORRECTED ", what});
     expect_value(address_of("UNCORRECTED"), uncorrected, {"UNCORRECTED ", what});
     expect_value(address_of("ERRLOG_COUNT"), errlog_count(held, missed), {"ERRLOG_COUNT ", what});
+    expect_value(address_of("MEM_LOST"), lost, {"MEM_LOST ", what});
   endtask
 
   task automatic single_errors(int count, string what);
     longint clock;
     int     first = mem_seen.size();
-    flip(TARGET_RAM, TARGET_WORD, TARGET_BIT);
+    flip_target(1'b0);
     if (count > 1) flip_fillers(count - 1);
     wait_plan_events(first, count, what, clock);
-    wait_restored(TARGET_RAM, TARGET_WORD, target_original, what);
+    wait_target_restored(what);
     repeat (40) @(negedge env.clk);
   endtask
 
@@ -335,16 +383,20 @@ module tb_top_counters;
     preload("CORRECTED", COUNT_MAX - 2);
     preload("UNCORRECTED", COUNT_MAX - 1);
     preload("ERRLOG_MISSED", MISSED_MAX - 2);
-    expect_error_counts(COUNT_MAX - 2, COUNT_MAX - 1, LOG_ENTRIES, MISSED_MAX - 2, "preloaded");
+    preload("MEM_LOST", COUNT_MAX - 2);
+    expect_error_counts(COUNT_MAX - 2, COUNT_MAX - 1, LOG_ENTRIES, MISSED_MAX - 2, COUNT_MAX - 2,
+                        "preloaded");
 
     // Corrected errors up to and past the limit
     single_errors(1, "first corrected");
-    expect_error_counts(COUNT_MAX - 1, COUNT_MAX - 1, LOG_ENTRIES, MISSED_MAX - 1,
+    expect_error_counts(COUNT_MAX - 1, COUNT_MAX - 1, LOG_ENTRIES, MISSED_MAX - 1, COUNT_MAX - 1,
                         "one below the limit");
     single_errors(1, "second corrected");
-    expect_error_counts(COUNT_MAX, COUNT_MAX - 1, LOG_ENTRIES, MISSED_MAX, "at the limit");
+    expect_error_counts(COUNT_MAX, COUNT_MAX - 1, LOG_ENTRIES, MISSED_MAX, COUNT_MAX,
+                        "at the limit");
     single_errors(3, "corrected past the limit");
-    expect_error_counts(COUNT_MAX, COUNT_MAX - 1, LOG_ENTRIES, MISSED_MAX, "past the limit");
+    expect_error_counts(COUNT_MAX, COUNT_MAX - 1, LOG_ENTRIES, MISSED_MAX, COUNT_MAX,
+                        "past the limit");
 
     // Two uncorrectable words in one pass
     write_name("IRQ_STATUS", 32'(constant("RBD_IRQ_ALL")));
@@ -364,16 +416,25 @@ module tb_top_counters;
         plan_word(1, FILLER_WORD + 1) !== filler_original)
       env.sb.error("uncorrectable words changed while they were bad");
     repeat (40) @(negedge env.clk);
-    expect_error_counts(COUNT_MAX, COUNT_MAX, LOG_ENTRIES, MISSED_MAX, "after uncorrectable errors");
+    expect_error_counts(COUNT_MAX, COUNT_MAX, LOG_ENTRIES, MISSED_MAX, COUNT_MAX,
+                        "after uncorrectable errors");
     read_name("IRQ_STATUS", status);
     if ((status & irq_bit("UNCORRECTABLE")) == 0)
       env.sb.error($sformatf("IRQ_STATUS %h after uncorrectable errors with the log full", status));
 
-    // The clear zeroes the log count and leaves both error counts
+    // The clear zeroes the log and loss counts and leaves both error counts
     write_name("ERRLOG_CLEAR", 32'(constant("RBD_ERRLOG_CLEAR")));
-    expect_error_counts(COUNT_MAX, COUNT_MAX, 0, 0, "after the log clear");
+    expect_error_counts(COUNT_MAX, COUNT_MAX, 0, 0, 0, "after the log clear");
     single_errors(1, "first error after the clear");
-    expect_error_counts(COUNT_MAX, COUNT_MAX, 1, 0, "after the first error past the clear");
+    expect_error_counts(COUNT_MAX, COUNT_MAX, 1, 0, 0, "after the first error past the clear");
+
+    // Two bad words of one entry log one error and lose the other
+    first = mem_seen.size();
+    flip_target(1'b1);
+    wait_plan_events(first, 1, "two bad words", clock);
+    wait_target_restored("two bad words");
+    repeat (40) @(negedge env.clk);
+    expect_error_counts(COUNT_MAX, COUNT_MAX, 2, 0, 1, "after two bad words of one entry");
     write_name("IRQ_STATUS", 32'(constant("RBD_IRQ_ALL")));
   endtask
 
@@ -602,7 +663,7 @@ module tb_top_counters;
         env.sb.error($sformatf("pop %0d read terminal %0d, expected %0d", i, apb_pops[i],
                                popped[i]));
     end
-    $display("%0d reports pushed, %0d popped, %0d lost, %0d pops met a push (%0d with the FIFO full)",
+    $display("%0d reports pushed, %0d popped, %0d lost, %0d pops met a push, %0d of them full",
              pushes.size(), popped.size(), lost, meets, meets_full);
     if (meets_full == 0 || meets == meets_full)
       env.sb.error("no pop met a push both with the FIFO full and below it");
@@ -649,7 +710,8 @@ module tb_top_counters;
              env.sb.expected.size(), status_beats, missing);
     if (total != env.sb.expected.size() || status_beats + missing != total)
       env.sb.error("committed outcomes, status words and plan entries disagree");
-    expect_value(address_of("STREAM_LOST"), saturated(longint'(stream_preload) + missing, COUNT_MAX),
+    expect_value(address_of("STREAM_LOST"),
+                 saturated(longint'(stream_preload) + missing, COUNT_MAX),
                  "STREAM_LOST against the words missing from the stream");
   endtask
 
@@ -668,8 +730,8 @@ module tb_top_counters;
   // ==========================================================================
 
   task automatic check_reset_clears();
-    string names[$] = '{"CORRECTED", "UNCORRECTED", "ERRLOG_COUNT", "STATUS_LOST", "STREAM_LOST",
-                        "SAMPLES_DROPPED"};
+    string names[$] = '{"CORRECTED", "UNCORRECTED", "ERRLOG_COUNT", "MEM_LOST", "STATUS_LOST",
+                        "STREAM_LOST", "SAMPLES_DROPPED"};
     env.time_run <= 1'b0;
     repeat (10) @(negedge env.clk);
     env.reset_for(10);

@@ -91,6 +91,10 @@ module tb_top_regs;
         rbd_regs_plan(0, 511, 3) != 'h5FFC || rbd_regs_plan(1, 511, 3) != 'h7FFC)
       env.sb.error("header window macros disagree with the map");
     if (constant("RBD_ID_VALUE") != 64'h5242_4401) env.sb.error("header ID value");
+    if (constant("RBD_MEM_PLAN") != 0 || constant("RBD_MEM_RING") != 1 ||
+        constant("RBD_MEM_SYMBUF") != 2 || constant("RBD_MEM_LLR") != 3 ||
+        constant("RBD_MEM_DECODER") != 4 || constant("RBD_MEM_DETECT") != 5)
+      env.sb.error("header memory codes disagree with the error log entry");
   endtask
 
   // ==========================================================================

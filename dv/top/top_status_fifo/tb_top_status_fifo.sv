@@ -23,6 +23,9 @@ module tb_top_status_fifo;
   localparam int LATE_TERMINAL      = 3000;
   localparam int LATE_SLOT          = 5;
   localparam int CAPPED_SLOT        = 2;
+  localparam int BURST_CARRIER      = 0;
+  localparam int DESCRIPTOR_BITS    = 3 * 98;
+  localparam int DESCRIPTOR_BIT     = 17;
 
   rbd_tb_top_env env ();
 
@@ -239,6 +242,47 @@ module tb_top_status_fifo;
   endtask
 
   // ==========================================================================
+  // Detector descriptor error
+  // ==========================================================================
+
+  // One data bit of the first descriptor written for the burst carrier is
+  // inverted while the descriptor waits for its window, so that the
+  // detector's read corrects it and logs a detector event
+  bit detector_flipped = 1'b0;
+
+  task automatic flip_first_descriptor();
+    logic [DESCRIPTOR_BITS-1:0] swept;
+    longint deadline = env.clock + SUPERFRAME_CLOCKS;
+    swept = env.dut.u_preamble_detector.u_desc_table.g_flops.memory[BURST_CARRIER];
+    while (env.dut.u_preamble_detector.u_desc_table.g_flops.memory[BURST_CARRIER] === swept &&
+           env.clock < deadline)
+      @(negedge env.clk);
+    if (env.clock >= deadline) return;
+    env.dut.u_preamble_detector.u_desc_table.g_flops.memory[BURST_CARRIER][DESCRIPTOR_BIT] ^= 1'b1;
+    detector_flipped = 1'b1;
+  endtask
+
+  task automatic check_detector_error();
+    logic [31:0] word0;
+    int          address = 'h80 + 4 * BURST_CARRIER;
+
+    if (!detector_flipped) env.sb.error("no descriptor written for the burst carrier");
+    expect_value(address_of("CORRECTED"), 1, "CORRECTED after the descriptor error");
+    expect_value(address_of("ERRLOG_COUNT"), 32'(place(1, "RBD_ERRLOG_HELD")),
+                 "ERRLOG_COUNT after the descriptor error");
+    expect_value(address_of("MEM_LOST"), 0, "MEM_LOST after the descriptor error");
+    read_checked(16'(rbd_regs_errlog(0, 0)), word0, "error log");
+    if (field(word0, "RBD_ELW0_ADDRESS") != address ||
+        field(word0, "RBD_ELW0_MEM") != int'(constant("RBD_MEM_DETECT")) ||
+        (word0 & 32'(constant("RBD_ELW0_UNCORRECTABLE"))) != 0 ||
+        field(word0, "RBD_ELW0_SYNDROME") == 0 || field(word0, "RBD_ELW0_SYNDROME") == 8'hFF)
+      env.sb.error($sformatf("descriptor error logged as %h", word0));
+    write_name("ERRLOG_CLEAR", 32'(constant("RBD_ERRLOG_CLEAR")));
+    expect_value(address_of("ERRLOG_COUNT"), 32'h0, "ERRLOG_COUNT after the clear");
+    expect_value(address_of("CORRECTED"), 1, "CORRECTED after the clear");
+  endtask
+
+  // ==========================================================================
   // Error log
   // ==========================================================================
 
@@ -274,14 +318,15 @@ module tb_top_status_fifo;
       flip(n % 4, FLIP_BASE + n, n % 39);
       flipped[(FLIP_BASE + n) * 4 + n % 4] = n;
     end
-    wait_count("CORRECTED", SINGLE_FLIPS);
+    wait_count("CORRECTED", SINGLE_FLIPS + 1);
     repeat (2_000) @(negedge env.clk);
     $display("plan RAM depth %0d, %0d single-bit errors corrected", depth, SINGLE_FLIPS);
-    expect_value(address_of("CORRECTED"), SINGLE_FLIPS, "CORRECTED");
+    expect_value(address_of("CORRECTED"), SINGLE_FLIPS + 1, "CORRECTED");
     expect_value(address_of("UNCORRECTED"), 0, "UNCORRECTED after single-bit errors");
     expect_value(address_of("ERRLOG_COUNT"),
                  32'(place(16, "RBD_ERRLOG_HELD") | place(SINGLE_FLIPS - 16, "RBD_ERRLOG_MISSED")),
                  "ERRLOG_COUNT with the log full");
+    expect_value(address_of("MEM_LOST"), SINGLE_FLIPS - 16, "MEM_LOST with the log full");
     expect_irq_status(irq_bit("ERRLOG") | irq_bit("UNCORRECTABLE"), irq_bit("ERRLOG"),
                       "after corrected errors");
     if (env.irq !== 1'b1) env.sb.error("irq low with the error log enabled and set");
@@ -313,6 +358,8 @@ module tb_top_status_fifo;
     if (field(value, "RBD_ERRLOG_HELD") != 16 ||
         field(value, "RBD_ERRLOG_MISSED") != SINGLE_FLIPS - 16 + 1)
       env.sb.error($sformatf("ERRLOG_COUNT %h after the uncorrectable error", value));
+    expect_value(address_of("MEM_LOST"), SINGLE_FLIPS - 16 + 1,
+                 "MEM_LOST after the uncorrectable error");
 
     // Software clear, then the first error after it lands in entry 0
     if (rbd_regs_find("ERRLOG_CLEAR") < 0) begin
@@ -320,11 +367,12 @@ module tb_top_status_fifo;
     end else begin
       write_name("ERRLOG_CLEAR", 32'(constant("RBD_ERRLOG_CLEAR")));
       expect_value(address_of("ERRLOG_COUNT"), 32'h0, "ERRLOG_COUNT after the clear");
-      expect_value(address_of("CORRECTED"), SINGLE_FLIPS, "CORRECTED after the log clear");
+      expect_value(address_of("MEM_LOST"), 32'h0, "MEM_LOST after the clear");
+      expect_value(address_of("CORRECTED"), SINGLE_FLIPS + 1, "CORRECTED after the log clear");
       expect_value(address_of("UNCORRECTED"), 1, "UNCORRECTED after the log clear");
       write_name("IRQ_STATUS", 32'(constant("RBD_IRQ_ALL")));
       flip(2, FLIP_BASE + 60, 7);
-      wait_count("CORRECTED", SINGLE_FLIPS + 1);
+      wait_count("CORRECTED", SINGLE_FLIPS + 2);
       repeat (200) @(negedge env.clk);
       expect_value(address_of("ERRLOG_COUNT"), 32'(place(1, "RBD_ERRLOG_HELD")),
                    "ERRLOG_COUNT after the first error past the clear");
@@ -366,6 +414,9 @@ module tb_top_status_fifo;
     env.ready_percent = FILL_READY_PERCENT;
     env.load_plan({case_dir, "/plan.txt"});
     env.start(case_dir);
+    fork
+      flip_first_descriptor();
+    join_none
     foreach (env.sb.expected[i]) begin
       if (fill_entry.exists(env.sb.expected[i].terminal)) env.sb.expected[i].end_clock = -1;
       if (env.sb.expected[i].terminal == LATE_TERMINAL) env.sb.expected[i].slot_index = LATE_SLOT;
@@ -414,6 +465,7 @@ module tb_top_status_fifo;
       else env.sb.expect_outcome(i, OUT_DECODED);
     end
     check_statistics();
+    check_detector_error();
     check_error_log();
 
     report_latency();
