@@ -512,7 +512,7 @@ module rbd_phase_tracker
   side_t                      r_side;
   turn_t                      r_angle;
   prefix_t                    r_window_sum;
-  logic    [HALF_POS_W-1:0]   r_span;
+  logic signed [RECIP_W:0]    r_inverse;
   logic signed [SAMPLE_W-1:0] r_x;
   logic signed [SAMPLE_W-1:0] r_y;
 
@@ -525,7 +525,7 @@ module rbd_phase_tracker
     r_side       <= b_side;
     r_angle      <= -(b_side.nco + (b_pilot_ring ? turn_t'(b_low.phase) : b_side.extra));
     r_window_sum <= b_high.prefix - (b_side.low_zero ? prefix_t'(0) : b_low.prefix);
-    r_span       <= b_span;
+    r_inverse    <= signed'({1'b0, SPAN_INVERSE[b_span]});
     r_x          <= signed'(symbuf_rsp.data[SAMPLE_W-1:0]);
     r_y          <= signed'(symbuf_rsp.data[IQ_W-1:SAMPLE_W]);
   end
@@ -549,24 +549,26 @@ module rbd_phase_tracker
   logic                       vec_out_valid;
   turn_t                      vec_angle;
   side_t                      vec_side;
+  side_t                      vec_side_ahead;
 
   rbd_phase_tracker_cordic #(
       .side_t(side_t)
   ) u_cordic (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .in_valid     (r_valid),
-      .in_side      (r_side),
-      .in_x         (r_x),
-      .in_y         (r_y),
-      .in_angle     (r_angle),
-      .rot_out_valid(rot_out_valid),
-      .rot_side     (rot_side),
-      .rot_x        (rot_x),
-      .rot_y        (rot_y),
-      .vec_out_valid(vec_out_valid),
-      .vec_side     (vec_side),
-      .vec_angle    (vec_angle)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .in_valid      (r_valid),
+      .in_side       (r_side),
+      .in_x          (r_x),
+      .in_y          (r_y),
+      .in_angle      (r_angle),
+      .rot_out_valid (rot_out_valid),
+      .rot_side      (rot_side),
+      .rot_x         (rot_x),
+      .rot_y         (rot_y),
+      .vec_out_valid (vec_out_valid),
+      .vec_side      (vec_side),
+      .vec_side_ahead(vec_side_ahead),
+      .vec_angle     (vec_angle)
   );
   // ==========================================================================
   // Stage Q: segment set-up
@@ -580,7 +582,7 @@ module rbd_phase_tracker
   rbd_tag_t                    q_tag;
   unwrap_t                     q_phase;
   unwrap_t                     q_prev;
-  logic        [HALF_POS_W-1:0] q_span;
+  logic signed [    RECIP_W:0] q_inverse;
   logic                        q_slip;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -589,38 +591,26 @@ module rbd_phase_tracker
   end
 
   always_ff @(posedge clk) begin
-    q_ctx   <= r_side.ctx;
-    q_tag   <= r_side.tag;
-    q_phase <= unwrap_t'(r_window_mean >>> 16);
-    q_prev  <= r_side.state.s_prev;
-    q_span  <= r_span;
-    q_slip  <= r_side.state.slips[RING_BITS'(r_side.state.e_block)];
+    q_ctx     <= r_side.ctx;
+    q_tag     <= r_side.tag;
+    q_phase   <= unwrap_t'(r_window_mean >>> 16);
+    q_prev    <= r_side.state.s_prev;
+    q_inverse <= r_inverse;
+    q_slip    <= r_side.state.slips[RING_BITS'(r_side.state.e_block)];
   end
 
-  // The slope saturates instead of wrapping, because a wrapped slope turns
-  // the segment's phase ramp the wrong way
-  localparam logic signed [2*UNWRAP_W-1:0] SLOPE_MAX = (2 * UNWRAP_W)'((1 <<< (SLOPE_W - 1)) - 1);
-
-  logic signed [      RECIP_W:0] q_inverse;
   logic signed [2*UNWRAP_W-1:0] q_slope_full;
-  logic signed [   SLOPE_W-1:0] q_slope;
 
-  assign q_inverse = signed'({1'b0, SPAN_INVERSE[q_span]});
   assign q_slope_full = (2 * UNWRAP_W)'(q_phase - q_prev) * (2 * UNWRAP_W)'(q_inverse);
 
-  always_comb begin
-    if (q_slope_full > SLOPE_MAX) q_slope = SLOPE_W'(SLOPE_MAX);
-    else if (q_slope_full < -SLOPE_MAX) q_slope = SLOPE_W'(-SLOPE_MAX);
-    else q_slope = SLOPE_W'(q_slope_full);
-  end
-
-  // The slope is registered before it is written, because the write fans out
-  // to every context's entry
+  // The product is registered before it is saturated and written, because
+  // the write fans out to every context's entry
   logic                        setup_valid;
   logic                        setup_live;
   logic        [ CTX_BITS-1:0] setup_ctx;
   rbd_tag_t                    setup_tag;
   unwrap_t                     setup_phase;
+  logic signed [2*UNWRAP_W-1:0] setup_slope_full;
   logic signed [  SLOPE_W-1:0] setup_slope;
   logic                        setup_slip;
 
@@ -630,14 +620,24 @@ module rbd_phase_tracker
   end
 
   always_ff @(posedge clk) begin
-    setup_ctx   <= q_ctx;
-    setup_tag   <= q_tag;
-    setup_phase <= q_phase;
-    setup_slope <= q_slope;
-    setup_slip  <= q_slip;
+    setup_ctx        <= q_ctx;
+    setup_tag        <= q_tag;
+    setup_phase      <= q_phase;
+    setup_slope_full <= q_slope_full;
+    setup_slip       <= q_slip;
   end
 
   assign setup_live = setup_valid && active[setup_ctx] && ctx_tag[setup_ctx] == setup_tag;
+
+  // The slope saturates instead of wrapping, because a wrapped slope turns
+  // the segment's phase ramp the wrong way
+  localparam logic signed [2*UNWRAP_W-1:0] SLOPE_MAX = (2 * UNWRAP_W)'((1 <<< (SLOPE_W - 1)) - 1);
+
+  always_comb begin
+    if (setup_slope_full > SLOPE_MAX) setup_slope = SLOPE_W'(SLOPE_MAX);
+    else if (setup_slope_full < -SLOPE_MAX) setup_slope = SLOPE_W'(-SLOPE_MAX);
+    else setup_slope = SLOPE_W'(setup_slope_full);
+  end
 
   // ==========================================================================
   // Next state
@@ -647,20 +647,35 @@ module rbd_phase_tracker
   logic                 block_end;
   unwrap_t              block_phase;
   logic    [DLEN_W-1:0] v_data_len;
+  block_t               v_blocks;
 
-  assign v_data_len = ctx_data_len[vec_side.ctx];
+  // The burst length and track predictions are formed a clock early, from
+  // the job about to leave the vector CORDIC, to shorten the slip test
+  unwrap_t v_predicted;
+  unwrap_t v_slow_predicted;
+
+  always_ff @(posedge clk) begin
+    v_data_len <= ctx_data_len[vec_side_ahead.ctx];
+    v_blocks   <= block_count(ctx_data_len[vec_side_ahead.ctx]);
+    v_predicted <= predict(vec_side_ahead.state.track, vec_side_ahead.state.drift,
+                           vec_side_ahead.state.gap);
+    v_slow_predicted <= predict(vec_side_ahead.state.slow_track, vec_side_ahead.state.drift,
+                                vec_side_ahead.state.gap);
+  end
 
   rbd_phase_tracker_step u_step (
-      .job        (vec_side.job),
-      .state      (vec_side.state),
-      .acc_x      (vec_side.rot_x),
-      .acc_y      (vec_side.rot_y),
-      .angle      (vec_angle),
-      .data_len   (v_data_len),
-      .modulation (ctx_mod[vec_side.ctx]),
-      .next       (next),
-      .block_end  (block_end),
-      .block_phase(block_phase)
+      .job           (vec_side.job),
+      .state         (vec_side.state),
+      .acc_x         (vec_side.rot_x),
+      .acc_y         (vec_side.rot_y),
+      .predicted     (v_predicted),
+      .slow_predicted(v_slow_predicted),
+      .angle         (vec_angle),
+      .blocks        (v_blocks),
+      .modulation    (ctx_mod[vec_side.ctx]),
+      .next          (next),
+      .block_end     (block_end),
+      .block_phase   (block_phase)
   );
 
   // ==========================================================================
@@ -736,6 +751,7 @@ module rbd_phase_tracker
       symbuf_rsp,
       b_high.phase,
       vec_side,
+      vec_side_ahead,
       w_state,
       rot_side,
       s_blocks,

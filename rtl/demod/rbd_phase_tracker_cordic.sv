@@ -21,6 +21,7 @@ module rbd_phase_tracker_cordic
     output logic signed [SAMPLE_W-1:0] rot_y,
     output logic                       vec_out_valid,
     output side_t                      vec_side,
+    output side_t                      vec_side_ahead,
     output turn_t                      vec_angle
 );
 
@@ -146,6 +147,7 @@ module rbd_phase_tracker_cordic
   end
 
   assign vec_side = vec_delay[VECTOR_LATENCY-1];
+  assign vec_side_ahead = vec_delay[VECTOR_LATENCY-2];
 
   // ==========================================================================
   // Assertions

@@ -37,19 +37,22 @@ module rbd_phase_tracker_issue
   localparam int LEVEL_W = $clog2(OUT_DEPTH + 1);
   localparam logic [LEVEL_W-1:0] OUT_LIMIT = LEVEL_W'(OUT_DEPTH);
   localparam logic [BLOCK_W:0] SETUP_AHEAD = (BLOCK_W + 1)'(LOOKAHEAD + 2);
+  localparam int RUN_MAX = 16;
+  localparam int RUN_W = $clog2(RUN_MAX + 1);
 
   // ==========================================================================
   // Job choice
   // ==========================================================================
 
   logic [CONTEXTS-1:0] request;
-  logic [CONTEXTS-1:0] unused_grant;
+  logic [CONTEXTS-1:0] grant;
   logic [CTX_BITS-1:0] grant_index;
   logic [CONTEXTS-1:0] emit_ok;
   logic [CONTEXTS-1:0] setup_ok;
   logic [CONTEXTS-1:0] measure_ok;
   logic [ LEVEL_W-1:0] out_reserved;
   logic                credit_ok;
+  logic [   RUN_W-1:0] available   [CONTEXTS];
 
   assign credit_ok = out_reserved < OUT_LIMIT;
 
@@ -78,7 +81,17 @@ module rbd_phase_tracker_issue
     assign emit_ok[c] = !busy_emit[c] && can_emit && credit_ok;
     assign setup_ok[c] = !busy_emit[c] && emit_stage[c] == EMIT_DATA && !seg_ready[c] &&
         !measure_preamble[c] && (measure_done[c] || {1'b0, measure_block[c]} > needed);
-    assign measure_ok[c] = !busy_measure[c] && !measure_done[c] && written[c] > measure_pos[c];
+    assign measure_ok[c] = !busy_measure[c] && !measure_done[c] && available[c] != '0;
+
+    // Written symbols not yet measured, up to a run, formed before the
+    // arbiter so that the run length does not wait for a subtraction
+    always_comb begin
+      pos_t waiting;
+      waiting = written[c] - measure_pos[c];
+      if (written[c] <= measure_pos[c]) available[c] = '0;
+      else if (waiting > pos_t'(RUN_MAX)) available[c] = RUN_W'(RUN_MAX);
+      else available[c] = RUN_W'(waiting);
+    end
     assign request[c] = active[c] && region_valid[c] &&
         (emit_ok[c] || setup_ok[c] || measure_ok[c]);
   end
@@ -91,8 +104,6 @@ module rbd_phase_tracker_issue
   // consecutive clocks and holds the issue slot meanwhile. The run's later
   // symbols take the state of the one before from the pipeline, not from
   // the state RAM, so the whole run costs one pass through the pipeline.
-  localparam int RUN_MAX = 16;
-  localparam int RUN_W = $clog2(RUN_MAX + 1);
   localparam logic [6:0] PREAMBLE_COUNT = 7'(PREAMBLE_SYMBOLS);
   localparam logic [6:0] PILOT_COUNT = 7'(PILOT_SYMBOLS);
 
@@ -105,13 +116,10 @@ module rbd_phase_tracker_issue
 
   always_comb begin
     logic [6:0] block_left;
-    pos_t       available;
     block_left = (measure_preamble[grant_index] ? PREAMBLE_COUNT : PILOT_COUNT)
         - 7'(measure_index[grant_index]);
-    available = written[grant_index] - measure_pos[grant_index];
-    run_length = RUN_W'(RUN_MAX);
+    run_length = available[grant_index];
     if (block_left < 7'(run_length)) run_length = RUN_W'(block_left);
-    if (available < pos_t'(run_length)) run_length = RUN_W'(available);
   end
 
   // ==========================================================================
@@ -126,8 +134,8 @@ module rbd_phase_tracker_issue
 
   always_comb begin
     if (run_on) issue_job = JOB_MEASURE;
-    else if (emit_ok[grant_index]) issue_job = JOB_EMIT;
-    else if (setup_ok[grant_index]) issue_job = JOB_SETUP;
+    else if ((emit_ok & grant) != '0) issue_job = JOB_EMIT;
+    else if ((setup_ok & grant) != '0) issue_job = JOB_SETUP;
     else issue_job = JOB_MEASURE;
   end
 
@@ -141,7 +149,7 @@ module rbd_phase_tracker_issue
       .rst_n      (rst_n),
       .request    (request),
       .advance    (issue_valid && !run_on),
-      .grant      (unused_grant),
+      .grant      (grant),
       .grant_index(grant_index)
   );
 

@@ -184,4 +184,11 @@ package rbd_phase_tracker_pkg;
 
   localparam logic [HALF_POS_W-1:0] PREAMBLE_CENTRE = HALF_POS_W'(PREAMBLE_SYMBOLS - 1);
 
+  // Track phase carried over gap blocks by the drift
+  function automatic unwrap_t predict(unwrap_t phase, logic signed [PHASE_W-1:0] drift,
+                                      logic [1:0] gap);
+    return phase + (gap[0] ? unwrap_t'(drift) : unwrap_t'(0)) +
+        (gap[1] ? unwrap_t'(drift) <<< 1 : unwrap_t'(0));
+  endfunction
+
 endpackage

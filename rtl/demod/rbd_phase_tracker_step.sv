@@ -10,8 +10,10 @@ module rbd_phase_tracker_step
     input  track_t                state,
     input  acc_t                  acc_x,
     input  acc_t                  acc_y,
+    input  unwrap_t               predicted,
+    input  unwrap_t               slow_predicted,
     input  turn_t                 angle,
-    input  logic     [DLEN_W-1:0] data_len,
+    input  block_t                blocks,
     input  rbd_mod_e              modulation,
     output track_t                next,
     output logic                  block_end,
@@ -32,9 +34,6 @@ module rbd_phase_tracker_step
   logic signed [PHASE_W-1:0] step;
   logic signed [PHASE_W-1:0] deviation;
   logic signed [PHASE_W-1:0] slow_deviation;
-  unwrap_t                   drift_ahead;
-  unwrap_t                   predicted;
-  unwrap_t                   slow_predicted;
   logic                      pending;
   logic                      over;
   logic                      agree;
@@ -43,7 +42,6 @@ module rbd_phase_tracker_step
   logic                      extend;
   logic                      start;
   logic                      last;
-  block_t                    blocks;
   logic                      decisive;
   logic                      accept;
   logic                      trusted;
@@ -60,7 +58,6 @@ module rbd_phase_tracker_step
   logic signed [PHASE_W+3:0] total_limit;
   logic        [        1:0] spread_shift;
 
-  assign blocks = block_count(data_len);
   assign slip_step = threshold << 1;
   assign block_end   = job == JOB_MEASURE &&
       (state.m_preamble ? state.m_index == PREAMBLE_LAST :
@@ -69,11 +66,7 @@ module rbd_phase_tracker_step
   assign block_phase = state.phase_last + unwrap_t'(step);
   assign last = state.m_block == blocks - 1'b1;
 
-  // Fast and slow predictions
-  assign drift_ahead = (state.gap[0] ? unwrap_t'(state.drift) : unwrap_t'(0)) +
-      (state.gap[1] ? unwrap_t'(state.drift) <<< 1 : unwrap_t'(0));
-  assign predicted = state.track + drift_ahead;
-  assign slow_predicted = state.slow_track + drift_ahead;
+  // Deviations from the fast and slow predictions
   assign deviation = signed'(angle - turn_t'(predicted));
   assign slow_deviation = signed'(angle - turn_t'(slow_predicted));
   assign pending = state.pend != '0;
