@@ -90,11 +90,10 @@ module rbd_demapper
   assign sym_ready = advance && !b_hold;
 
   // ==========================================================================
-  // Stage A: input and symbol power
+  // Stage A: input
   // ==========================================================================
 
-  sym_t                a_sym;
-  logic [ENERGY_W-1:0] a_power;
+  sym_t a_sym;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -109,8 +108,6 @@ module rbd_demapper
   always_ff @(posedge clk) begin
     if (sym_ready) begin
       a_sym <= sym;
-      a_power <= ENERGY_W'(unsigned'(square_t'(sym.i) * square_t'(sym.i))) +
-          ENERGY_W'(unsigned'(square_t'(sym.q) * square_t'(sym.q)));
     end
   end
 
@@ -184,8 +181,9 @@ module rbd_demapper
 
   always_ff @(posedge clk) begin
     if (sym_ready) begin
-      r_sym   <= a_sym;
-      r_power <= a_power;
+      r_sym <= a_sym;
+      r_power <= ENERGY_W'(unsigned'(square_t'(a_sym.i) * square_t'(a_sym.i))) +
+          ENERGY_W'(unsigned'(square_t'(a_sym.q) * square_t'(a_sym.q)));
     end
     r_held        <= r_state;
     last_wr_ctx   <= state_wr_addr;
