@@ -946,7 +946,7 @@ whether it is held or not.
 
 MEM_LOST counts the memory errors that are not held in the log. These are the errors that find
 the log full and the errors that a memory drops on their way to the log. A memory drops an error
-when its event register still holds an earlier one, and a plan table read or a decoder lane group
+when its event register or queue is still full, and a plan table read or a decoder lane group
 reports only one error a clock, so the other bad words of that read are dropped. An error dropped
 before the log is not counted in CORRECTED or UNCORRECTED.
 

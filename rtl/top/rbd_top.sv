@@ -223,6 +223,7 @@ module rbd_top
   rbd_mem_event_t mem_event[MEM_PORTS];
   logic [MEM_LOST_W-1:0] mem_event_lost[MEM_PORTS];
   logic detect_lost;
+  logic [1:0] symbuf_lost;
   logic [rbd_decode_pkg::LLR_LOST_W-1:0] llr_lost;
 
   // Detection
@@ -442,10 +443,9 @@ module rbd_top
   );
 
   // Lost memory events. The ring holds its reads until its event queue has
-  // room, so it never loses one, and the symbol buffer does not count the
-  // events it drops.
+  // room, so it never loses one.
   assign mem_event_lost[MEMPORT_RING] = '0;
-  assign mem_event_lost[MEMPORT_SYMBUF] = '0;
+  assign mem_event_lost[MEMPORT_SYMBUF] = MEM_LOST_W'(symbuf_lost);
   assign mem_event_lost[MEMPORT_LLR] = MEM_LOST_W'(llr_lost);
   assign mem_event_lost[MEMPORT_DETECT] = MEM_LOST_W'(detect_lost);
 
@@ -659,6 +659,7 @@ module rbd_top
       .mem_event_valid   (mem_event_valid[MEMPORT_SYMBUF]),
       .mem_event_ready   (mem_event_ready[MEMPORT_SYMBUF]),
       .mem_event         (mem_event[MEMPORT_SYMBUF]),
+      .mem_event_lost    (symbuf_lost),
       .sweep_done        (symbuf_sweep_done)
   );
 
