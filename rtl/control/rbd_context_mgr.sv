@@ -166,11 +166,26 @@ module rbd_context_mgr
 
   // A claim for the same instance as the winner loses and is dropped, and so
   // is a claim for an instance that is no longer live. Only the winner is
-  // marked committed in the clock of its handshake.
+  // marked committed in the clock of its handshake. The ports' tags are
+  // compared pairwise from the inputs and the winner picks its row, which
+  // keeps the winner's tag multiplexer off claim_ready.
+  logic [NUM_CLAIM_PORTS-1:0] claim_first;
+  logic [NUM_CLAIM_PORTS-1:0] claim_same [NUM_CLAIM_PORTS];
+
+  assign claim_first = claim_hit & ~(claim_hit - 1'b1);
+
+  always_comb begin
+    for (int p = 0; p < NUM_CLAIM_PORTS; p++) begin
+      for (int q = 0; q < NUM_CLAIM_PORTS; q++) begin
+        claim_same[p][q] = claim[p].tag == claim[q].tag;
+      end
+    end
+  end
+
   always_comb begin
     for (int p = 0; p < NUM_CLAIM_PORTS; p++) begin
       claim_ready[p] = running
-          && (!claim_hit[p] || (claim_win && claim[p].tag == claim[claim_index].tag));
+          && (!claim_hit[p] || (commit_room && (claim_first & claim_same[p]) != '0));
       claim_committed[p] = claim_win && claim_index == CLAIM_INDEX_W'(unsigned'(p));
     end
   end
@@ -663,6 +678,8 @@ module rbd_context_mgr
   assert property (@(posedge clk) disable iff (!rst_n)
       (claim_committed & ~(claim_valid & claim_ready)) == '0);
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(claim_committed));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      claim_hit != '0 |-> claim_first == NUM_CLAIM_PORTS'(unsigned'(1)) << claim_index);
 
   // Nothing taken before the ports open
   assert property (@(posedge clk) disable iff (!rst_n)
