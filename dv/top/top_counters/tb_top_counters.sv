@@ -231,19 +231,26 @@ module tb_top_counters;
   endtask
 
   // Log counts from the events and losses seen at the log's ports since the
-  // first access clock of the last clear
+  // first access clock of the last clear, and error counts since reset,
+  // which leave out the errors lost before the log
   longint clear_clock = 0;
 
   task automatic expect_log_counts(string what);
     int events = 0;
     int lost = 0;
+    int uncorrectable = 0;
     int held;
-    foreach (mem_seen[i]) if (mem_seen[i].clock >= clear_clock) events++;
+    foreach (mem_seen[i]) begin
+      if (mem_seen[i].clock >= clear_clock) events++;
+      if (mem_seen[i].uncorrectable) uncorrectable++;
+    end
     foreach (lost_seen[i]) if (lost_seen[i].clock >= clear_clock) lost += lost_seen[i].count;
     held = events > LOG_ENTRIES ? LOG_ENTRIES : events;
     expect_value(address_of("ERRLOG_COUNT"), errlog_count(held, events - held),
                  {"ERRLOG_COUNT ", what});
     expect_value(address_of("MEM_LOST"), events - held + lost, {"MEM_LOST ", what});
+    expect_value(address_of("CORRECTED"), mem_seen.size() - uncorrectable, {"CORRECTED ", what});
+    expect_value(address_of("UNCORRECTED"), uncorrectable, {"UNCORRECTED ", what});
   endtask
 
   // ==========================================================================
