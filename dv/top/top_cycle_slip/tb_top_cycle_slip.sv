@@ -20,23 +20,12 @@ module tb_top_cycle_slip;
   initial begin
     string case_dir;
 
-    if (!$value$plusargs("CASE_DIR=%s", case_dir)) $fatal(1, "CASE_DIR not given");
-    env.watchdog_clocks = SLOTS * SLOT_CLOCKS + 4 * TAIL_CLOCKS;
-    env.ready_percent   = READY_PERCENT;
-
-    // Bring-up and plan
-    env.reset_for(10);
-    env.wait_sweep();
-    env.configure(CARRIERS);
-    env.load_plan({case_dir, "/plan.txt"});
+    bring_up(case_dir, CARRIERS, READY_PERCENT, SLOTS * SLOT_CLOCKS + 4 * TAIL_CLOCKS);
 
     // Carrier 0 QPSK by 90 degrees, carrier 1 8PSK by 45 and carrier 2
     // 16APSK by 30, forward in slot 1 and back in slot 2
-    env.start(case_dir);
-    use_plan_slots();
-    env.wait_outcomes(SLOTS * SLOT_CLOCKS + TAIL_CLOCKS);
-    drain_reports();
-    print_outcomes();
+    start_case(case_dir);
+    collect_outcomes(SLOTS * SLOT_CLOCKS + TAIL_CLOCKS);
 
     // Each burst decodes with its one slip counted
     foreach (env.sb.expected[i]) begin
@@ -46,11 +35,7 @@ module tb_top_cycle_slip;
       if (report_slips[i] != 1)
         env.sb.entry_error(i, $sformatf("%0d slips reported, expected 1", report_slips[i]));
     end
-    check_statistics(CARRIERS);
-    report_latency();
-    env.sb.check_complete(1'b1);
-    env.finish();
-    $finish;
+    close_test(CARRIERS);
   end
 
 endmodule
