@@ -79,25 +79,14 @@ module tb_top_ring_error;
   initial begin
     string case_dir;
 
-    if (!$value$plusargs("CASE_DIR=%s", case_dir)) $fatal(1, "CASE_DIR not given");
-    env.watchdog_clocks = SLOTS * SLOT_CLOCKS + 4 * TAIL_CLOCKS;
-    env.ready_percent   = READY_PERCENT;
-
-    // Bring-up and plan
-    env.reset_for(10);
-    env.wait_sweep();
-    env.configure(CARRIERS);
-    env.load_plan({case_dir, "/plan.txt"});
+    bring_up(case_dir, CARRIERS, READY_PERCENT, SLOTS * SLOT_CLOCKS + 4 * TAIL_CLOCKS);
 
     // Traffic, with the target's preamble words hit
-    env.start(case_dir);
-    use_plan_slots();
+    start_case(case_dir);
     open_window();
     $display("double-bit errors in %0d ring words", flips);
     if (flips == 0) env.sb.error("the window saw no ring writes of the target carrier");
-    env.wait_outcomes(SLOTS * SLOT_CLOCKS + TAIL_CLOCKS);
-    drain_reports();
-    print_outcomes();
+    collect_outcomes(SLOTS * SLOT_CLOCKS + TAIL_CLOCKS);
     if (order_errors != 0) env.sb.error($sformatf("%0d ring RAM writes without an ingress write", order_errors));
 
     // Only the burst that owns the words fails
@@ -106,12 +95,7 @@ module tb_top_ring_error;
         env.sb.expect_outcome(i, OUT_MEM_ERROR, int'(RSN_RING_ECC));
       else env.sb.expect_outcome(i, OUT_DECODED);
     end
-
-    check_statistics(CARRIERS);
-    report_latency();
-    env.sb.check_complete(1'b1);
-    env.finish();
-    $finish;
+    close_test(CARRIERS);
   end
 
 endmodule

@@ -28,55 +28,14 @@ module tb_top_watchdog_early_kill;
 
   initial begin
     string case_dir;
-    int    decoded = 0;
-    int    killed = 0;
 
-    if (!$value$plusargs("CASE_DIR=%s", case_dir)) $fatal(1, "CASE_DIR not given");
-    env.watchdog_clocks = SLOTS * SLOT_CLOCKS + 4 * TAIL_CLOCKS;
-    env.ready_percent   = READY_PERCENT;
+    bring_up(case_dir, CARRIERS, READY_PERCENT, SLOTS * SLOT_CLOCKS + 4 * TAIL_CLOCKS);
+    start_case(case_dir);
+    sweep_watchdog(WATCHDOG_FIRST, +WATCHDOG_STEP, SWEEP_SLOTS, CHECK_SLOT);
+    collect_outcomes(SLOTS * SLOT_CLOCKS + TAIL_CLOCKS);
 
-    // Bring-up and plan
-    env.reset_for(10);
-    env.wait_sweep();
-    env.configure(CARRIERS);
-    env.load_plan({case_dir, "/plan.txt"});
-
-    // One watchdog bound per slot
-    env.start(case_dir);
-    use_plan_slots();
-    for (int slot = 1; slot <= SWEEP_SLOTS; slot++) begin
-      wait_slot(slot);
-      env.write_register(REG_WATCHDOG, 32'(WATCHDOG_FIRST + WATCHDOG_STEP * (slot - 1)));
-    end
-    wait_slot(CHECK_SLOT);
-    env.write_register(REG_WATCHDOG, WATCHDOG_CLOCKS);
-
-    env.wait_outcomes(SLOTS * SLOT_CLOCKS + TAIL_CLOCKS);
-    drain_reports();
-    print_outcomes();
-
-    // Each burst is decoded or killed by the watchdog, never both, and the
-    // switch checks that no packet was cut off or merged
-    foreach (env.sb.expected[i]) begin
-      if (env.sb.expected[i].slot == CHECK_SLOT) begin
-        env.sb.expect_outcome(i, OUT_DECODED);
-        continue;
-      end
-      if (env.sb.outcome_of(i) == int'(OUT_DECODED)) decoded++;
-      else if (env.sb.outcome_of(i) == int'(OUT_LATE) && env.sb.reason_of(i) == int'(RSN_WATCHDOG))
-        killed++;
-      else
-        env.sb.entry_error(i, $sformatf("outcome %0d reason %0d", env.sb.outcome_of(i),
-                                        env.sb.reason_of(i)));
-    end
-    $display("%0d decoded, %0d killed by the watchdog", decoded, killed);
-    if (decoded == 0 || killed == 0) env.sb.error("the sweep did not give both outcomes");
-
-    check_statistics(CARRIERS);
-    report_latency();
-    env.sb.check_complete(1'b1);
-    env.finish();
-    $finish;
+    check_sweep(CHECK_SLOT);
+    close_test(CARRIERS);
   end
 
 endmodule
