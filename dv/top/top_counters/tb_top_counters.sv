@@ -13,9 +13,10 @@ module tb_top_counters;
   localparam int          DISABLED_CARRIER  = 2;
   localparam int          FILL_ENTRIES      = 100;
   localparam int          FILL_TERMINAL     = 1000;
-  localparam int          LATE_TERMINAL     = 3000;
+  localparam int          LATE_TERMINAL     = 9000;
   localparam int          LATE_SLOT         = 5;
   localparam int          LATE_DATA_SYMBOLS = 408;
+  localparam int          EMPTY_SHOTS       = 5;
   localparam int          FIFO_DEPTH        = 64;
   localparam int          LOG_ENTRIES       = 16;
   localparam int          SCRUB_TIMEOUT     = 200_000;
@@ -474,29 +475,35 @@ module tb_top_counters;
     endcase
   endfunction
 
-  task automatic load_plan(int walk);
+  task automatic add_expected(int walk, int plan_entry);
     expect_t entry;
-    for (int plan_entry = 0; plan_entry <= FILL_ENTRIES; plan_entry++) begin
+    entry.entry          = plan_entry;
+    entry.terminal       = terminal_of(walk, plan_entry);
+    entry.carrier        = field(entry_word(walk, plan_entry, 0), "RBD_PE0_CARRIER");
+    entry.slot           = field(entry_word(walk, plan_entry, 0), "RBD_PE0_SLOT");
+    entry.slot_index     = entry.slot;
+    entry.present        = 1'b0;
+    entry.payload_bytes  = 32;
+    entry.burst_length   = 0;
+    entry.end_sample     = 0;
+    entry.nominal_sample = 0;
+    entry.data_symbols   = field(entry_word(walk, plan_entry, 1), "RBD_PE1_DLEN");
+    entry.modulation     = field(entry_word(walk, plan_entry, 1), "RBD_PE1_MOD");
+    entry.rate_index     = 2;
+    entry.end_clock      = -1;
+    env.sb.expected.push_back(entry);
+  endtask
+
+  // The whole plan, or its first entry alone
+  task automatic load_plan(int walk, bit first_only = 1'b0);
+    int last = first_only ? 0 : FILL_ENTRIES;
+    for (int plan_entry = 0; plan_entry <= last; plan_entry++) begin
       for (int word = 0; word < 4; word++)
         write_checked(16'(rbd_regs_plan(0, plan_entry, word)), entry_word(walk, plan_entry, word),
                       1'b0, "plan entry");
-      entry.entry          = plan_entry;
-      entry.terminal       = terminal_of(walk, plan_entry);
-      entry.carrier        = field(entry_word(walk, plan_entry, 0), "RBD_PE0_CARRIER");
-      entry.slot           = field(entry_word(walk, plan_entry, 0), "RBD_PE0_SLOT");
-      entry.slot_index     = entry.slot;
-      entry.present        = 1'b0;
-      entry.payload_bytes  = 32;
-      entry.burst_length   = 0;
-      entry.end_sample     = 0;
-      entry.nominal_sample = 0;
-      entry.data_symbols   = field(entry_word(walk, plan_entry, 1), "RBD_PE1_DLEN");
-      entry.modulation     = field(entry_word(walk, plan_entry, 1), "RBD_PE1_MOD");
-      entry.rate_index     = 2;
-      entry.end_clock      = -1;
-      env.sb.expected.push_back(entry);
+      add_expected(walk, plan_entry);
     end
-    write_name("PLAN_COUNT", FILL_ENTRIES + 1);
+    write_name("PLAN_COUNT", last + 1);
     write_name("PLAN_CTRL", 32'(constant("RBD_PLAN_SWAP")));
   endtask
 
@@ -520,6 +527,10 @@ module tb_top_counters;
   int     apb_pops[$];  // terminal read from word 0 before each pop, -1 when not read
   int     pop_index = -1;
   longint calibration_pop = -1;
+  longint first_push_after_pulse;
+  longint read_lag;
+  int     push_delay;
+  int     pop_delay;
 
   task automatic pop(bit with_terminal);
     logic [31:0] word0;
@@ -580,6 +591,14 @@ module tb_top_counters;
     // One pop with no report on its way times the level's fall
     calibration_pop = status_reads.size();
     pop(1'b1);
+    repeat (5) @(negedge env.clk);
+    first_push_after_pulse = pushes[0].clock - pulse_clock;
+    read_lag   = status_reads[$].clock - access_phase_clock;
+    push_delay = level_delay(pushes[0].clock, 1);
+    pop_delay  = level_delay(status_reads[$].clock, -1);
+    $display("status FIFO level follows a push after %0d clocks and a pop after %0d", push_delay,
+             pop_delay);
+    if (push_delay < 0 || pop_delay < 0) $fatal(1, "level delays not found");
     env.ready_percent = 100;
     load_plan(1);
 
@@ -595,10 +614,34 @@ module tb_top_counters;
     end
     repeat (100) @(negedge env.clk);
 
-    // Empty plan from the third superframe, then drain
+    // Empty plan for the third superframe, then drain
     write_name("PLAN_COUNT", 0);
     write_name("PLAN_CTRL", 32'(constant("RBD_PLAN_SWAP")));
     wait_clock(pulse + SLOT_CLOCKS + 500);
+    read_name("STATUS_LEVEL", level);
+    repeat (level) pop(1'b1);
+
+    // One entry a superframe, and a pop aimed around its push into the
+    // empty FIFO
+    for (int shot = 0; shot < EMPTY_SHOTS; shot++) begin
+      longint push_clock;
+      longint request;
+      load_plan(2 + shot, 1'b1);
+      pulse      = pulse + SLOT_CLOCKS;
+      push_clock = pulse + SLOT_CLOCKS + first_push_after_pulse;
+      request    = push_clock + push_delay - pop_delay + shot - EMPTY_SHOTS / 2;
+      wait_clock(request - read_lag - 3);
+      pop(1'b0);
+      repeat (100) @(negedge env.clk);
+      read_name("STATUS_LEVEL", level);
+      repeat (level) pop(1'b1);
+      first_push_after_pulse = pushes[$].clock - (pulse + SLOT_CLOCKS);
+    end
+
+    // Empty plan, then drain
+    write_name("PLAN_COUNT", 0);
+    write_name("PLAN_CTRL", 32'(constant("RBD_PLAN_SWAP")));
+    wait_clock(pulse + 2 * SLOT_CLOCKS + 500);
     read_name("STATUS_LEVEL", level);
     repeat (level) pop(1'b1);
     expect_value(address_of("STATUS_LEVEL"), 0, "level after the drain");
@@ -609,8 +652,6 @@ module tb_top_counters;
   // Replays the pushes and pops seen at the report's ports through a FIFO
   // that follows the specified rule, and compares level, losses and order
   task automatic check_fifo_model(logic [31:0] lost_preload);
-    int          push_delay;
-    int          pop_delay;
     int          push_at[longint];
     int          pop_at[longint];
     int          held[$];
@@ -619,6 +660,7 @@ module tb_top_counters;
     int          lost = 0;
     int          meets = 0;
     int          meets_full = 0;
+    int          meets_empty = 0;
     int          mismatches = 0;
     int          pop_count = 0;
 
@@ -629,18 +671,6 @@ module tb_top_counters;
       env.sb.error($sformatf("%0d pops at the report port for %0d word 3 reads", pop_count,
                              apb_pops.size()));
     foreach (pushes[i]) push_at[pushes[i].clock] = pushes[i].terminal;
-
-    push_delay = level_delay(pushes[0].clock, 1);
-    pop_delay  = -1;
-    foreach (status_reads[i]) begin
-      if (i >= calibration_pop && status_reads[i].index == pop_index) begin
-        pop_delay = level_delay(status_reads[i].clock, -1);
-        break;
-      end
-    end
-    $display("status FIFO level follows a push after %0d clocks and a pop after %0d", push_delay,
-             pop_delay);
-    if (push_delay < 0 || pop_delay < 0) $fatal(1, "level delays not found");
 
     for (int n = 1; n < level_trace.size(); n++) begin
       longint clock = trace_start + n;
@@ -657,6 +687,7 @@ module tb_top_counters;
         meets++;
         if (level == FIFO_DEPTH) meets_full++;
       end
+      if (push && take && level == 0) meets_empty++;
       level = level + int'(push_real) - int'(take_real);
       if (level != level_trace[n] && mismatches++ < 10)
         env.sb.error($sformatf("clock %0d: status level %0d, expected %0d", clock, level_trace[n],
@@ -672,8 +703,10 @@ module tb_top_counters;
     end
     $display("%0d reports pushed, %0d popped, %0d lost, %0d pops met a push, %0d of them full",
              pushes.size(), popped.size(), lost, meets, meets_full);
+    $display("%0d pops met a push into the empty FIFO", meets_empty);
     if (meets_full == 0 || meets == meets_full)
       env.sb.error("no pop met a push both with the FIFO full and below it");
+    if (meets_empty == 0) env.sb.error("no pop met a push into the empty FIFO");
     expect_value(address_of("STATUS_LOST"), saturated(longint'(lost_preload) + lost, COUNT_MAX),
                  "STATUS_LOST against the replay");
   endtask
