@@ -650,7 +650,9 @@ module tb_top_counters;
   endtask
 
   // Replays the pushes and pops seen at the report's ports through a FIFO
-  // that follows the specified rule, and compares level, losses and order
+  // that follows the specified rule, and compares level, losses and order.
+  // A pop of the empty FIFO removes nothing, also when it meets a push,
+  // because a read of an empty FIFO removes nothing.
   task automatic check_fifo_model(logic [31:0] lost_preload);
     int          push_at[longint];
     int          pop_at[longint];
