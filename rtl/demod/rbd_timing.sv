@@ -204,9 +204,19 @@ module rbd_timing
   assign issue_take           = issue_valid ? issue_grant : '0;
 
   assign tim_ring_req_valid   = request != '0 && issue_fetch;
-  assign tim_ring_req.tag     = ctx_tag[issue_ctx];
-  assign tim_ring_req.carrier = ctx_carrier[issue_ctx];
-  assign tim_ring_req.word    = ctx_next_word[issue_ctx];
+
+  // The request fields are selected by the one-hot grant, which skips the
+  // index encoder on the way to the port
+  always_comb begin
+    tim_ring_req = '0;
+    for (int c = 0; c < CONTEXTS; c++) begin
+      if (issue_grant[c]) begin
+        tim_ring_req.tag     = tim_ring_req.tag | ctx_tag[c];
+        tim_ring_req.carrier = tim_ring_req.carrier | ctx_carrier[c];
+        tim_ring_req.word    = tim_ring_req.word | ctx_next_word[c];
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -580,7 +590,9 @@ module rbd_timing
 
   // Word readiness is registered to keep the sample count compare off the
   // arbiter. The write-back forms the flag from the new word, so it is
-  // current when the context is free again. A new burst waits for its gain.
+  // current when the context is free again. It assumes a full word there,
+  // because the fill comes too late in that clock, so near the burst end a
+  // fetch can wait one clock longer. A new burst waits for its gain.
   logic [2:0] next_word_fill;
 
   assign next_word_fill = next_fill(g_loop.position, ctx_length[g_ctx] - g_loop.count, next_word);
@@ -591,7 +603,9 @@ module rbd_timing
     end else begin
       for (int c = 0; c < CONTEXTS; c++) begin
         if (g_write && g_ctx == CTX_BITS'(unsigned'(c))) begin
-          word_ready[c] <= word_in_ring(next_word, next_word_fill, sample_count[ctx_carrier[c]]);
+          word_ready[c] <= word_in_ring(
+              next_word, 3'(RING_WORD_SAMPLES), sample_count[ctx_carrier[c]]
+          );
         end else begin
           word_ready[c] <= word_in_ring(
               ctx_next_word[c], ctx_next_fill[c], sample_count[ctx_carrier[c]]

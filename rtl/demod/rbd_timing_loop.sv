@@ -44,11 +44,24 @@ module rbd_timing_loop
   // Stage D: timing error
   // ==========================================================================
 
-  logic                      d_valid;
-  side_t                     d_side;
-  logic signed [ERROR_W-1:0] d_error;
-  sample_t                   d_on_i;
-  sample_t                   d_on_q;
+  logic                       d_valid;
+  side_t                      d_side;
+  logic signed [   ERROR_W:0] d_round_p;
+  logic signed [   ERROR_W:0] d_round_i;
+  logic        [STROBE_W-1:0] d_strobe;
+  sample_t                    d_on_i;
+  sample_t                    d_on_q;
+
+  // The shifts round to nearest. The floor of a plain arithmetic shift feeds
+  // half an LSB a symbol into the integrator, which a narrow loop cannot
+  // pull back.
+  function automatic logic signed [ERROR_W:0] round_half(logic signed [ERROR_W-1:0] value,
+                                                         logic [3:0] shift);
+    logic signed [ERROR_W:0] half;
+    half = '0;
+    if (shift != '0) half[5'(shift)-5'd1] = 1'b1;
+    return (ERROR_W + 1)'(value) + half;
+  endfunction
 
   // Positive when the strobes are late: Re{conj(mid) (y(k) - y(k-1))}
   always_ff @(posedge clk or negedge rst_n) begin
@@ -56,20 +69,25 @@ module rbd_timing_loop
     else d_valid <= in_valid;
   end
 
+  // The rounding halves and the nominal strobe step are added here, which
+  // leaves only the shifts and the loop sums to stage L
   always_ff @(posedge clk) begin
-    logic signed [SAMPLE_W:0] step_i;
-    logic signed [SAMPLE_W:0] step_q;
+    logic signed [SAMPLE_W:0]  step_i;
+    logic signed [SAMPLE_W:0]  step_q;
+    logic signed [ERROR_W-1:0] error;
     step_i = (SAMPLE_W + 1)'(in_on_i) - (SAMPLE_W + 1)'(in_side.loop.prev_i);
     step_q = (SAMPLE_W + 1)'(in_on_q) - (SAMPLE_W + 1)'(in_side.loop.prev_q);
-    d_side <= in_side;
-    d_on_i <= in_on_i;
-    d_on_q <= in_on_q;
+    error  = '0;
     if (in_side.symbol && in_side.loop.count != '0) begin
-      d_error <= (ERROR_W'(step_i * (SAMPLE_W + 1)'(in_mid_i)) +
+      error = (ERROR_W'(step_i * (SAMPLE_W + 1)'(in_mid_i)) +
           ERROR_W'(step_q * (SAMPLE_W + 1)'(in_mid_q))) >>> ERROR_SHIFT;
-    end else begin
-      d_error <= '0;
     end
+    d_side    <= in_side;
+    d_on_i    <= in_on_i;
+    d_on_q    <= in_on_q;
+    d_round_p <= round_half(error, kp_shift);
+    d_round_i <= round_half(error, ki_shift);
+    d_strobe  <= {in_side.loop.position, in_side.loop.fraction} + SYMBOL_STEP;
   end
 
   // ==========================================================================
@@ -79,29 +97,13 @@ module rbd_timing_loop
   logic signed [  LOOP_W-1:0] proportional;
   logic signed [  LOOP_W-1:0] integral;
   logic signed [  LOOP_W-1:0] step;
-  logic        [STROBE_W-1:0] strobe;
   logic        [STROBE_W-1:0] strobe_next;
-
-  // The shifts round to nearest. The floor of a plain arithmetic shift feeds
-  // half an LSB a symbol into the integrator, which a narrow loop cannot
-  // pull back.
-  function automatic logic signed [LOOP_W-1:0] scaled(logic signed [ERROR_W-1:0] value,
-                                                      logic [3:0] shift);
-    logic signed [ERROR_W:0] half;
-    logic signed [ERROR_W:0] sum;
-    half = '0;
-    if (shift != '0) half[5'(shift)-5'd1] = 1'b1;
-    sum = (ERROR_W + 1)'(value) + half;
-    return LOOP_W'(sum >>> shift);
-  endfunction
 
   // The largest shift turns its path off, which leaves the strobes on the
   // feedforward estimate
-  assign proportional = kp_shift == SHIFT_OFF ? LOOP_ZERO : scaled(d_error, kp_shift);
+  assign proportional = kp_shift == SHIFT_OFF ? LOOP_ZERO : LOOP_W'(d_round_p >>> kp_shift);
   assign integral     = ki_shift == SHIFT_OFF ? d_side.loop.integrator :
-      d_side.loop.integrator + scaled(
-      d_error, ki_shift
-  );
+      d_side.loop.integrator + LOOP_W'(d_round_i >>> ki_shift);
 
   always_comb begin
     logic signed [LOOP_W-1:0] raw;
@@ -111,8 +113,7 @@ module rbd_timing_loop
     else step = raw;
   end
 
-  assign strobe      = {d_side.loop.position, d_side.loop.fraction};
-  assign strobe_next = strobe + SYMBOL_STEP - unsigned'(STROBE_W'(step));
+  assign strobe_next = d_strobe - unsigned'(STROBE_W'(step));
 
   assign out_valid   = d_valid;
   assign out_tag     = d_side.tag;
