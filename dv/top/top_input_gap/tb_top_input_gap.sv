@@ -38,22 +38,12 @@ module tb_top_input_gap;
     string case_dir;
     int    carrier;
 
-    if (!$value$plusargs("CASE_DIR=%s", case_dir)) $fatal(1, "CASE_DIR not given");
-    env.watchdog_clocks = SLOTS * SLOT_CLOCKS + 4 * TAIL_CLOCKS;
-    env.ready_percent   = READY_PERCENT;
-
-    // Bring-up and plan
-    env.reset_for(10);
-    env.wait_sweep();
-    env.configure(CARRIERS);
-    env.load_plan({case_dir, "/plan.txt"});
+    bring_up(case_dir, CARRIERS, READY_PERCENT, SLOTS * SLOT_CLOCKS + 4 * TAIL_CLOCKS);
 
     // Traffic with the gap
-    env.start(case_dir);
-    use_plan_slots();
+    start_case(case_dir);
     input_gap();
-    env.wait_outcomes(SLOTS * SLOT_CLOCKS + TAIL_CLOCKS);
-    drain_reports();
+    collect_outcomes(SLOTS * SLOT_CLOCKS + TAIL_CLOCKS);
 
     // Silent carriers and the bursts under the gap stall, the rest decode
     foreach (env.sb.expected[i]) begin
@@ -62,12 +52,7 @@ module tb_top_input_gap;
         env.sb.expect_outcome(i, OUT_LATE, int'(RSN_INPUT_STALL));
       else env.sb.expect_outcome(i, OUT_DECODED);
     end
-
-    check_statistics(CARRIERS);
-    report_latency();
-    env.sb.check_complete(1'b1);
-    env.finish();
-    $finish;
+    close_test(CARRIERS);
   end
 
 endmodule

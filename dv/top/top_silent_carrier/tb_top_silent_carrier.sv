@@ -37,22 +37,11 @@ module tb_top_silent_carrier;
     logic [31:0] status;
     int          carrier;
 
-    if (!$value$plusargs("CASE_DIR=%s", case_dir)) $fatal(1, "CASE_DIR not given");
-    env.watchdog_clocks = SLOTS * SLOT_CLOCKS + 4 * TAIL_CLOCKS;
-    env.ready_percent   = READY_PERCENT;
-
-    // Bring-up, carrier 2 left disabled
-    env.reset_for(10);
-    env.wait_sweep();
-    env.configure(ENABLED_CARRIERS);
-    env.load_plan({case_dir, "/plan.txt"});
-
-    // Traffic with one skipped slot
-    env.start(case_dir);
-    use_plan_slots();
+    // Carrier 2 left disabled, one slot skipped
+    bring_up(case_dir, ENABLED_CARRIERS, READY_PERCENT, SLOTS * SLOT_CLOCKS + 4 * TAIL_CLOCKS);
+    start_case(case_dir);
     skip_slot();
-    env.wait_outcomes(SLOTS * SLOT_CLOCKS + TAIL_CLOCKS);
-    drain_reports();
+    collect_outcomes(SLOTS * SLOT_CLOCKS + TAIL_CLOCKS);
 
     // Silent carrier stalls, disabled carrier fails validation, skipped
     // slot is missed, every other burst decodes
@@ -75,12 +64,7 @@ module tb_top_silent_carrier;
                     "SAMPLES_DROPPED");
     env.read_register(REG_IRQ_STATUS, status);
     if (!status[IRQ_INPUT_ERROR]) env.sb.error("input error interrupt not raised");
-
-    check_statistics(SCENARIO_CARRIERS);
-    report_latency();
-    env.sb.check_complete(1'b1);
-    env.finish();
-    $finish;
+    close_test(SCENARIO_CARRIERS);
   end
 
 endmodule
