@@ -35,20 +35,12 @@ module tb_top_iteration_budget;
     int           carrier;
     logic [31:0]  word;
 
-    if (!$value$plusargs("CASE_DIR=%s", case_dir)) $fatal(1, "CASE_DIR not given");
-    env.watchdog_clocks = SLOTS * SLOT_CLOCKS + 4 * TAIL_CLOCKS;
-    env.ready_percent   = READY_PERCENT;
-
     // Bring-up with the budget registers
-    env.reset_for(10);
-    env.wait_sweep();
-    env.configure(CARRIERS);
+    bring_up(case_dir, CARRIERS, READY_PERCENT, SLOTS * SLOT_CLOCKS + 4 * TAIL_CLOCKS);
     env.write_register(REG_DETECT, CALIBRATED_DETECT);
     env.write_register(REG_ITER_SHARE, 32'(SHARE));
     env.write_register(REG_ITER_BUDGET, 32'(BUDGET));
-    env.load_plan({case_dir, "/plan.txt"});
-    env.start(case_dir);
-    use_plan_slots();
+    start_case(case_dir);
 
     // Second plan for superframe 1, then an empty plan
     wait_slot(1);
@@ -57,9 +49,7 @@ module tb_top_iteration_budget;
     env.write_register(REG_PLAN_COUNT, 32'd0);
     env.write_register(REG_PLAN_CTRL, PLAN_SWAP_REQUEST);
 
-    env.wait_outcomes(SLOTS * SLOT_CLOCKS + TAIL_CLOCKS);
-    drain_reports();
-    print_outcomes();
+    collect_outcomes(SLOTS * SLOT_CLOCKS + TAIL_CLOCKS);
 
     // Iterations of each carrier in each superframe, from the status words
     foreach (iterations[s, c]) iterations[s][c] = 0;
@@ -91,12 +81,7 @@ module tb_top_iteration_budget;
       $display("superframe %0d: %0d iterations against a budget of %0d", s, total, BUDGET);
       if (total > BUDGET) env.sb.error($sformatf("superframe %0d ran past the budget", s));
     end
-
-    check_statistics(CARRIERS);
-    report_latency();
-    env.sb.check_complete(1'b1);
-    env.finish();
-    $finish;
+    close_test(CARRIERS);
   end
 
 endmodule

@@ -36,17 +36,9 @@ module tb_top_swap_in_flight;
     int    entry;
     int    arriving;
 
-    if (!$value$plusargs("CASE_DIR=%s", case_dir)) $fatal(1, "CASE_DIR not given");
-    env.watchdog_clocks = SLOTS * SLOT_CLOCKS + 4 * TAIL_CLOCKS;
-    env.ready_percent   = READY_PERCENT;
-
-    // Bring-up, old plan active from the first pulse
-    env.reset_for(10);
-    env.wait_sweep();
-    env.configure(CARRIERS);
-    env.load_plan({case_dir, "/plan.txt"});
-    env.start(case_dir);
-    use_plan_slots();
+    // Old plan active from the first pulse
+    bring_up(case_dir, CARRIERS, READY_PERCENT, SLOTS * SLOT_CLOCKS + 4 * TAIL_CLOCKS);
+    start_case(case_dir);
 
     // New plan requested in the old superframe, swapped at the next pulse
     wait_slot(1);
@@ -62,9 +54,7 @@ module tb_top_swap_in_flight;
     env.write_register(REG_PLAN_COUNT, 32'd0);
     env.write_register(REG_PLAN_CTRL, PLAN_SWAP_REQUEST);
 
-    env.wait_outcomes(SLOTS * SLOT_CLOCKS + TAIL_CLOCKS);
-    drain_reports();
-    print_outcomes();
+    collect_outcomes(SLOTS * SLOT_CLOCKS + TAIL_CLOCKS);
 
     // Old bursts finish on their own entries, unstarted ones end with the
     // superframe, and the new plan runs from entry 0
@@ -76,11 +66,7 @@ module tb_top_swap_in_flight;
       if (report_entry.exists(i) && report_entry[i] != entry)
         env.sb.entry_error(i, $sformatf("report names entry %0d, expected %0d", report_entry[i], entry));
     end
-    check_statistics(CARRIERS);
-    report_latency();
-    env.sb.check_complete(1'b1);
-    env.finish();
-    $finish;
+    close_test(CARRIERS);
   end
 
 endmodule
