@@ -163,7 +163,6 @@ module rbd_timing
   logic                           credit_ok;
   logic                           out_pop;
 
-  assign credit_ok = out_reserved < OUT_LIMIT;
 
   for (genvar c = 0; c < CONTEXTS; c++) begin : g_request
     assign request[c] = active[c] && !busy[c] && gain_ready[c] &&
@@ -218,12 +217,24 @@ module rbd_timing
     end
   end
 
+  // Both next reservation counts and their credit flags are formed ahead of
+  // the issue, which then only selects one, so the credit compare stays off
+  // the arbiter
+  logic [$clog2(OUT_DEPTH+1)-1:0] reserved_held;
+  logic [$clog2(OUT_DEPTH+1)-1:0] reserved_taken;
+  logic                           issue_primed;
+
+  assign reserved_held  = out_reserved - ($clog2(OUT_DEPTH + 1))'(out_pop);
+  assign reserved_taken = reserved_held + 1'b1;
+  assign issue_primed   = (issue_take & primed) != '0;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       out_reserved <= '0;
+      credit_ok    <= 1'b1;
     end else begin
-      out_reserved <= out_reserved + ($clog2(OUT_DEPTH + 1))'((issue_take & primed) != '0) -
-          ($clog2(OUT_DEPTH + 1))'(out_pop);
+      out_reserved <= issue_primed ? reserved_taken : reserved_held;
+      credit_ok    <= issue_primed ? reserved_taken < OUT_LIMIT : reserved_held < OUT_LIMIT;
     end
   end
 
@@ -758,6 +769,8 @@ module rbd_timing
   a_fetch_is_handshake :
   assert property (@(posedge clk) disable iff (!rst_n)
       (tim_ring_req_valid && tim_ring_req_ready) == (issue_valid && issue_fetch));
+  a_credit_current :
+  assert property (@(posedge clk) disable iff (!rst_n) credit_ok == (out_reserved < OUT_LIMIT));
   a_gain_in_order :
   assert property (@(posedge clk) disable iff (!rst_n) recip_out_valid |-> gain_out_valid);
 `endif
