@@ -45,8 +45,12 @@ module rbd_phase_tracker_step
   logic                      decisive;
   logic                      accept;
   logic                      trusted;
+  turn_t                     slow_ahead;
+  turn_t                     slow_behind;
   turn_t                     magnitude;
-  turn_t                     clipped;
+  logic signed [PHASE_W:0]   change_clipped;
+  logic signed [PHASE_W:0]   change_measured;
+  logic signed [PHASE_W:0]   spread_change;
   turn_t                     slip_step;
   logic        [PHASE_W+1:0] spread_wide;
   logic        [PHASE_W+1:0] threshold_wide;
@@ -68,7 +72,9 @@ module rbd_phase_tracker_step
 
   // Deviations from the fast and slow predictions
   assign deviation = signed'(angle - turn_t'(predicted));
-  assign slow_deviation = signed'(angle - turn_t'(slow_predicted));
+  assign slow_ahead = angle - turn_t'(slow_predicted);
+  assign slow_behind = turn_t'(slow_predicted) - angle;
+  assign slow_deviation = signed'(slow_ahead);
   assign pending = state.pend != '0;
 
   // Spread and slip level
@@ -76,9 +82,12 @@ module rbd_phase_tracker_step
   // block noise than the fast track's. It settles with weights 1/2 and 1/4
   // over the first blocks, because a short burst has few blocks to learn it
   // from.
-  assign magnitude = slow_deviation < 0 ? turn_t'(-slow_deviation) :
-      turn_t'(slow_deviation);
-  assign clipped = magnitude > slip_step ? slip_step : magnitude;
+  // Both subtractions are formed side by side, so that neither the
+  // magnitude nor the clip adds a carry chain to the spread update
+  assign magnitude = slow_deviation < 0 ? slow_behind : slow_ahead;
+  assign change_clipped = signed'({1'b0, slip_step}) - signed'({1'b0, state.spread});
+  assign change_measured = signed'({1'b0, magnitude}) - signed'({1'b0, state.spread});
+  assign spread_change = magnitude > slip_step ? change_clipped : change_measured;
   assign spread_wide = {2'b0, state.spread};
   assign threshold_wide = {2'b0, threshold};
   assign margin = spread_wide << 1;
@@ -147,7 +156,7 @@ module rbd_phase_tracker_step
               next.slow_track = slow_predicted + (unwrap_t'(slow_deviation) >>> 2);
               next.drift      = state.drift + (deviation >>> 3);
               next.spread     = turn_t'(signed'({1'b0, state.spread}) +
-                  ((signed'({1'b0, clipped}) - signed'({1'b0, state.spread})) >>> spread_shift));
+                  (spread_change >>> spread_shift));
             end
             next.m_block = state.m_block + 1'b1;
             if (state.m_block == last_block) next.m_done = 1'b1;
