@@ -27,17 +27,8 @@ module tb_top_outcomes;
   initial begin
     string case_dir;
 
-    if (!$value$plusargs("CASE_DIR=%s", case_dir)) $fatal(1, "CASE_DIR not given");
-    env.watchdog_clocks = SLOTS * SLOT_CLOCKS + 4 * TAIL_CLOCKS;
-    env.ready_percent   = READY_PERCENT;
-
-    // Bring-up and plan
-    env.reset_for(10);
-    env.wait_sweep();
-    env.configure(CARRIERS);
-    env.load_plan({case_dir, "/plan.txt"});
-    env.start(case_dir);
-    use_plan_slots();
+    bring_up(case_dir, CARRIERS, READY_PERCENT, SLOTS * SLOT_CLOCKS + 4 * TAIL_CLOCKS);
+    start_case(case_dir);
 
     // An empty plan follows, so the walk does not repeat in superframe 1
     wait_slot(1);
@@ -56,9 +47,7 @@ module tb_top_outcomes;
     wait_slot(6);
     env.write_register(REG_DEADLINE, DEFAULT_DEADLINE);
 
-    env.wait_outcomes(SLOTS * SLOT_CLOCKS + TAIL_CLOCKS);
-    drain_reports();
-    print_outcomes();
+    collect_outcomes(SLOTS * SLOT_CLOCKS + TAIL_CLOCKS);
 
     expect_terminal(1, OUT_DECODED, RSN_NONE);
     expect_terminal(2, OUT_CRC_FAIL, RSN_NONE);
@@ -75,12 +64,7 @@ module tb_top_outcomes;
     expect_terminal(13, OUT_MEM_ERROR, RSN_PLAN_OVERLAP);
     expect_terminal(14, OUT_DECODED, RSN_NONE);
     expect_terminal(15, OUT_LATE, RSN_SF_ENDED);
-
-    check_statistics(CARRIERS);
-    report_latency();
-    env.sb.check_complete(1'b1);
-    env.finish();
-    $finish;
+    close_test(CARRIERS);
   end
 
 endmodule

@@ -32,14 +32,8 @@ module tb_top_plan_lengths;
     string       case_dir;
     logic [31:0] status;
 
-    if (!$value$plusargs("CASE_DIR=%s", case_dir)) $fatal(1, "CASE_DIR not given");
-    env.watchdog_clocks = SLOTS * SLOT_CLOCKS + 4 * TAIL_CLOCKS;
-    env.ready_percent   = READY_PERCENT;
-
     // Four entries in bank 0 for superframe 0
-    env.reset_for(10);
-    env.wait_sweep();
-    env.configure(CARRIERS);
+    bring_up(case_dir, CARRIERS, READY_PERCENT, SLOTS * SLOT_CLOCKS + 4 * TAIL_CLOCKS);
     env.load_plan({case_dir, "/plan.txt"});
     env.start(case_dir);
     check_active_count(0);
@@ -66,12 +60,7 @@ module tb_top_plan_lengths;
     print_outcomes();
 
     // One decoded outcome per entry, and nothing else
-    foreach (env.sb.expected[i]) env.sb.expect_outcome(i, OUT_DECODED);
-    check_statistics(CARRIERS);
-    report_latency();
-    env.sb.check_complete(1'b1);
-    env.finish();
-    $finish;
+    foreach (env.sb.expected[i]) env.sb.expect_outcome(i, OUT_DECODED);    close_test(CARRIERS);
   end
 
 endmodule
