@@ -404,15 +404,15 @@ module rbd_phase_tracker
   // Stage A: NCO and interpolation products
   // ==========================================================================
 
-  logic                        a_valid;
-  side_t                       a_side;
-  logic                        a_pilot_ring;
-  logic                        a_data;
-  logic                        a_slip_early;
-  logic [      HALF_POS_W-1:0] a_offset;
-  logic [      HALF_POS_W-1:0] a_span;
-  logic signed [ FREQ_W-1:0]   a_freq;
-  turn_t                       a_phase0;
+  logic                         a_valid;
+  side_t                        a_side;
+  logic                         a_pilot_ring;
+  logic                         a_data;
+  logic                         a_slip_early;
+  logic        [HALF_POS_W-1:0] a_offset;
+  logic        [HALF_POS_W-1:0] a_span;
+  logic signed [    FREQ_W-1:0] a_freq;
+  turn_t                        a_phase0;
   logic        [HALF_POS_W-1:0] s_half_pos;
 
   assign s_half_pos = HALF_POS_W'(s_position) << 1;
@@ -481,11 +481,11 @@ module rbd_phase_tracker
 
   // The ring macros are read straight into flops, because their access time
   // leaves too little of the clock for the window arithmetic
-  logic  b_valid;
-  side_t b_side;
-  logic  b_pilot_ring;
-  ring_t b_low;
-  ring_t b_high;
+  logic                   b_valid;
+  side_t                  b_side;
+  logic                   b_pilot_ring;
+  ring_t                  b_low;
+  ring_t                  b_high;
   logic  [HALF_POS_W-1:0] b_span;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -512,7 +512,7 @@ module rbd_phase_tracker
   side_t                      r_side;
   turn_t                      r_angle;
   prefix_t                    r_window_sum;
-  logic signed [RECIP_W:0]    r_inverse;
+  logic signed [   RECIP_W:0] r_inverse;
   logic signed [SAMPLE_W-1:0] r_x;
   logic signed [SAMPLE_W-1:0] r_y;
 
