@@ -11,20 +11,27 @@ module tb_top_lost_events;
   localparam int SLOT_CLOCKS = 22_400;
   localparam int TAIL_CLOCKS = 30_000;
   localparam int READY_PERCENT = 70;
-  localparam logic [15:0] CARRIERS = 16'h0007;
+  localparam logic [15:0] CARRIERS = 16'h000F;
   localparam int LLR_BANKS = LOAD_LLRS / rbd_decode_pkg::CHUNK_LLRS;
   localparam int GROUPS = RBD_CFG_DEFAULT.LANE_GROUPS;
   localparam int APP_BANKS = 2;
 
   // Pair 0 hits the first two reads of one LLR bank in its burst's load,
-  // pair 1 the first read of each of two LLR banks, and pair 2 the first
-  // two reads of one APP bank of the lane group that takes its burst's job
-  localparam int NUM_PAIRS = 3;
+  // pair 1 the first read of each of two LLR banks, pair 2 the first two
+  // reads of one APP bank of the lane group that takes its burst's job, and
+  // pair 3 two words of one plan entry, which one read reports as one error.
+  // Pair 3 is placed before the traffic starts and checked first, and as
+  // its entry takes no context, its log entry names none.
+  localparam int NUM_PAIRS = 4;
   localparam int PAIR_SAME_BANK = 0;
   localparam int PAIR_TWO_BANKS = 1;
   localparam int PAIR_DECODER = 2;
-  localparam int PAIR_TERMINAL[NUM_PAIRS] = '{1, 4, 7};
-  localparam rbd_mem_e PAIR_MEMORY[NUM_PAIRS] = '{MEM_LLR, MEM_LLR, MEM_DECODER};
+  localparam int PAIR_PLAN = 3;
+  localparam int PAIR_TERMINAL[NUM_PAIRS] = '{1, 5, 8, 4};
+  localparam rbd_mem_e PAIR_MEMORY[NUM_PAIRS] = '{MEM_LLR, MEM_LLR, MEM_DECODER, MEM_PLAN};
+  // Words 0 and 2 carry the slot, carrier and terminal of the report, so
+  // the plan entry's faults go into words 1 and 3
+  localparam int PLAN_FAULT_WORDS[2] = '{1, 3};
   localparam int SAME_BANK = 1;
   localparam int FIRST_BANK = 0;
   localparam int SECOND_BANK = 2;
@@ -41,9 +48,9 @@ module tb_top_lost_events;
 
   // The LLR pairs are armed when their burst's first load request is taken,
   // the decoder pair at its job's dispatch
-  int pair_index[NUM_PAIRS] = '{-1, -1, -1};
-  bit pair_armed[NUM_PAIRS] = '{1'b0, 1'b0, 1'b0};
-  int pair_flips[NUM_PAIRS] = '{0, 0, 0};
+  int pair_index[NUM_PAIRS] = '{-1, -1, -1, -1};
+  bit pair_armed[NUM_PAIRS] = '{1'b0, 1'b0, 1'b0, 1'b0};
+  int pair_flips[NUM_PAIRS] = '{0, 0, 0, 0};
   bit pair_bank_hit[NUM_PAIRS][2];
   longint pair_clock[NUM_PAIRS][$];
   int decoder_group = -1;
@@ -143,6 +150,41 @@ module tb_top_lost_events;
     end
   end
 
+  // The plan entry's words are hit by backdoor at the RAM addresses of its
+  // load, before the swap that makes the bank active
+  bit plan_loading = 1'b0;
+  int plan_address[PLAN_WORDS][$];
+
+  for (genvar w = 0; w < PLAN_WORDS; w++) begin : g_plan_word
+    bit bad_word[int];
+
+    always @(posedge env.clk) begin
+      if (plan_loading && env.dut.u_plan_table.g_ram[w].u_ram.wr_en)
+        plan_address[w].push_back(int'(env.dut.u_plan_table.g_ram[w].u_ram.wr_addr));
+      if (env.rst_n && env.dut.u_plan_table.g_ram[w].u_ram.rd_en &&
+          bad_word.exists(int'(env.dut.u_plan_table.g_ram[w].u_ram.rd_addr)))
+        bad_reads++;
+      if (env.rst_n && env.dut.u_plan_table.g_ram[w].u_ram.wr_en)
+        bad_word.delete(int'(env.dut.u_plan_table.g_ram[w].u_ram.wr_addr));
+    end
+
+    function automatic void flip_entry(int entry);
+      int address = plan_address[w][entry];
+      env.dut.u_plan_table.g_ram[w].u_ram.g_flops.memory[address][4:3] ^= 2'b11;
+      bad_word[address] = 1'b1;
+      $display("plan word %0d of entry %0d hit at clock %0d", w, entry, env.clock);
+    endfunction
+  end
+
+  task automatic hit_plan_entry(int entry);
+    @(negedge env.clk);
+    g_plan_word[PLAN_FAULT_WORDS[0]].flip_entry(entry);
+    g_plan_word[PLAN_FAULT_WORDS[1]].flip_entry(entry);
+    pair_clock[PAIR_PLAN].push_back(env.clock);
+    pair_clock[PAIR_PLAN].push_back(env.clock);
+    pair_flips[PAIR_PLAN] = 2;
+  endtask
+
   // ==========================================================================
   // Check of one pair
   // ==========================================================================
@@ -178,6 +220,7 @@ module tb_top_lost_events;
                pair_clock[pair][1] - pair_clock[pair][0]);
 
     if (pair_flips[pair] != 2) env.sb.error($sformatf("pair %0d placed %0d faults", pair, pair_flips[pair]));
+    if (bad_reads < 2) env.sb.error($sformatf("pair %0d: %0d reads of bad words", pair, bad_reads));
     if (held + int'(lost) != bad_reads)
       env.sb.error($sformatf("pair %0d: %0d bad reads, but %0d held and %0d counted lost", pair,
                              bad_reads, held, lost));
@@ -189,7 +232,8 @@ module tb_top_lost_events;
                              log_missed));
     if (error_log.size() != held)
       env.sb.error($sformatf("pair %0d: %0d other errors in the log", pair, error_log.size() - held));
-    if (named == 0) env.sb.error($sformatf("pair %0d: no log entry names the burst", pair));
+    if (pair != PAIR_PLAN && named == 0)
+      env.sb.error($sformatf("pair %0d: no log entry names the burst", pair));
 
     env.write_register(REG_ERRLOG_CLEAR, 32'h1 << ERRLOG_CLEAR_BIT);
     expect_register(REG_MEM_LOST, 32'd0, "MEM_LOST after the log clear");
@@ -208,15 +252,21 @@ module tb_top_lost_events;
     bring_up(case_dir, CARRIERS, READY_PERCENT, SLOTS * SLOT_CLOCKS + 4 * TAIL_CLOCKS);
     env.write_register(REG_CTRL, CTRL_ENABLE);
     env.read_register(REG_UNCORRECTED, uncorrected_before);
-    start_case(case_dir);
+    plan_loading = 1'b1;
+    env.load_plan({case_dir, "/plan.txt"});
+    plan_loading = 1'b0;
+    hit_plan_entry(PAIR_TERMINAL[PAIR_PLAN] - 1);
+    env.start(case_dir);
+    use_plan_slots();
     foreach (PAIR_TERMINAL[pair]) pair_index[pair] = index_of(PAIR_TERMINAL[pair]);
 
-    for (int pair = 0; pair < NUM_PAIRS; pair++) check_pair(pair);
+    check_pair(PAIR_PLAN);
+    for (int pair = 0; pair < PAIR_PLAN; pair++) check_pair(pair);
     collect_outcomes(SLOTS * SLOT_CLOCKS + TAIL_CLOCKS);
 
     // Only the bursts with bad words fail
-    expect_memory_errors('{PAIR_TERMINAL[0], PAIR_TERMINAL[1], PAIR_TERMINAL[2]},
-                         '{RSN_LLR_ECC, RSN_LLR_ECC, RSN_DECODER_ECC});
+    expect_memory_errors('{PAIR_TERMINAL[0], PAIR_TERMINAL[1], PAIR_TERMINAL[2], PAIR_TERMINAL[3]},
+                         '{RSN_LLR_ECC, RSN_LLR_ECC, RSN_DECODER_ECC, RSN_PLAN_ECC});
 
     check_resources_returned();
     close_test(CARRIERS);
