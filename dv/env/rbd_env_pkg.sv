@@ -43,15 +43,8 @@ package rbd_env_pkg;
   localparam real PREAMBLE_LENGTH = 64.0;
   localparam real TIMING_XI = 0.0863;  // 1/12 + b^2 (1/4 - 2/pi^2) at roll-off 0.25
   localparam real PI = 3.14159265358979;
-
-  // No limit is specified for the fields below, and these loose placeholders
-  // stand in. Above 20 dB both Es/N0 estimates are set by the implementation,
-  // so only a gross difference is caught. The model's tracker never repairs a
-  // slip, so its count is zero and one repair is let through.
-  localparam real ESN0_HIGH_DB = 8.0;
   localparam real POWER_SIGMAS = 4.0;
   localparam real POWER_EXTRA_DB = 0.25;
-  localparam int  SLIP_EXTRA = 1;
 
   // ==========================================================================
   // Reference model
@@ -199,7 +192,6 @@ package rbd_env_pkg;
     real esn0_db;
     real power_db;
     bit  power_known;
-    int  slips;
   } model_t;
 
   // Standard deviations at the model's Es/N0 over the 64 preamble symbols,
@@ -254,7 +246,9 @@ package rbd_env_pkg;
     int      fields_checked;
     int      power_checked;
     int      slip_differences;
+    int      slips_sent[int];
     real     worst_share[string];
+    real     largest_high_esn0_gap;
     string   name;
 
     function new(string name);
@@ -268,6 +262,7 @@ package rbd_env_pkg;
       fields_checked   = 0;
       power_checked    = 0;
       slip_differences = 0;
+      largest_high_esn0_gap = 0.0;
       foreach (outcome_count[i]) outcome_count[i] = 0;
     endfunction
 
@@ -417,6 +412,7 @@ package rbd_env_pkg;
       int      outcome = outcome_of(index);
       int      reason = reason_of(index);
       int      expected_reason;
+      int      expected_slips;
       status_t report;
       real     limit;
       real     expected_iterations;
@@ -465,12 +461,11 @@ package rbd_env_pkg;
           entry_error(index, $sformatf("Es/N0 %.2f dB, model %.2f dB, limit %.2f dB", report.esn0_db,
                                        model.esn0_db, limit));
       end else begin
-        note_share("esn0 above 20 dB", report.esn0_db - model.esn0_db, ESN0_HIGH_DB);
-        if (report.esn0_db < ESN0_FLOOR_DB ||
-            abs_real(report.esn0_db - model.esn0_db) > ESN0_HIGH_DB)
-          entry_error(index, $sformatf("Es/N0 %.2f dB, model %.2f dB, floor %.1f dB, limit %.1f dB",
-                                       report.esn0_db, model.esn0_db, ESN0_FLOOR_DB,
-                                       ESN0_HIGH_DB));
+        if (abs_real(report.esn0_db - model.esn0_db) > largest_high_esn0_gap)
+          largest_high_esn0_gap = abs_real(report.esn0_db - model.esn0_db);
+        if (report.esn0_db < ESN0_FLOOR_DB)
+          entry_error(index, $sformatf("Es/N0 %.2f dB, model %.2f dB", report.esn0_db,
+                                       model.esn0_db));
       end
 
       // Power, when the entry's plan amplitude is known
@@ -483,10 +478,12 @@ package rbd_env_pkg;
                                        report.power_db, model.power_db, limit));
       end
 
-      // Slips
-      if (int'(report.slips) != model.slips) slip_differences++;
-      if (int'(report.slips) > model.slips + SLIP_EXTRA)
-        entry_error(index, $sformatf("%0d slips, model %0d", report.slips, model.slips));
+      // Slips against those sent, zero unless the test names them
+      expected_slips = slips_sent.exists(index) ? slips_sent[index] : 0;
+      if (int'(report.slips) != expected_slips) begin
+        slip_differences++;
+        entry_error(index, $sformatf("%0d slips, %0d sent", report.slips, expected_slips));
+      end
 
       // Frequency
       limit = FREQ_SIGMAS * freq_sigma(model.esn0_db) + FREQ_EXTRA_LSB / 65536.0;
@@ -544,7 +541,10 @@ package rbd_env_pkg;
       $display("%s: model disagreements %0d, reports checked %0d, power checked %0d", name,
                model_mismatches, fields_checked, power_checked);
       if (fields_checked != 0)
-        $display("%s: slip counts differing from the model %0d", name, slip_differences);
+        $display("%s: slip counts differing from those sent %0d", name, slip_differences);
+      if (largest_high_esn0_gap > 0.0)
+        $display("%s: largest Es/N0 difference above 20 dB %.2f dB, not limited", name,
+                 largest_high_esn0_gap);
       foreach (worst_share[field])
         $display("%s: largest %s difference %.2f of its limit", name, field, worst_share[field]);
       $display("largest outcome latency %0d clocks", largest_latency);

@@ -379,7 +379,6 @@ module rbd_tb_top_env
     result.freq        = metrics[MODEL_FREQ];
     result.timing      = metrics[MODEL_TIMING];
     result.esn0_db     = metrics[MODEL_ESN0];
-    result.slips       = 0;
     result.power_known = plan_amplitude.exists(entry.terminal) && metrics[MODEL_AMPLITUDE] > 0.0 &&
         plan_amplitude[entry.terminal] > 0.0;
     result.power_db    = result.power_known ?
