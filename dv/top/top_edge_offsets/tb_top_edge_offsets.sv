@@ -20,33 +20,18 @@ module tb_top_edge_offsets;
   initial begin
     string case_dir;
 
-    if (!$value$plusargs("CASE_DIR=%s", case_dir)) $fatal(1, "CASE_DIR not given");
-    env.watchdog_clocks = SLOTS * SLOT_CLOCKS + 4 * TAIL_CLOCKS;
-    env.ready_percent   = READY_PERCENT;
-
-    // Bring-up and plan
-    env.reset_for(10);
-    env.wait_sweep();
-    env.configure(CARRIERS);
-    env.load_plan({case_dir, "/plan.txt"});
+    bring_up(case_dir, CARRIERS, READY_PERCENT, SLOTS * SLOT_CLOCKS + 4 * TAIL_CLOCKS);
 
     // Timing of +-8 symbols and frequency of +-5% in all four pairs
-    env.start(case_dir);
-    use_plan_slots();
-    env.wait_outcomes(SLOTS * SLOT_CLOCKS + TAIL_CLOCKS);
-    drain_reports();
-    print_outcomes();
+    start_case(case_dir);
+    collect_outcomes(SLOTS * SLOT_CLOCKS + TAIL_CLOCKS);
 
     foreach (env.sb.expected[i]) begin
       env.sb.expect_outcome(i, OUT_DECODED);
       if (env.model_outcome(i, MODEL_FIXED) != int'(OUT_DECODED))
         env.sb.entry_error(i, "the model does not decode this burst");
     end
-    check_statistics(CARRIERS);
-    report_latency();
-    env.sb.check_complete(1'b1);
-    env.finish();
-    $finish;
+    close_test(CARRIERS);
   end
 
 endmodule
