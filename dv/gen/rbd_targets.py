@@ -72,9 +72,16 @@ OUT_NO_BURST = 3
 # ============================================================================
 
 
-def fast_transmit(symbols, first_sample, total_samples):
+exact_transmit = rbd_burst.transmit
+
+
+def fast_transmit(symbols, first_sample, total_samples, rate_ppm=0.0):
     """Same waveform as rbd_burst.transmit, as one convolution, because
-    every symbol of a burst shares the fractional sample position."""
+    every symbol of a burst shares the fractional sample position. A burst
+    with a symbol rate offset has no common position and is left to the
+    exact sum."""
+    if rate_ppm:
+        return exact_transmit(symbols, first_sample, total_samples, rate_ppm)
     span = rbd_burst.RRC_SPAN_SYMBOLS * rbd_burst.SAMPLES_PER_SYMBOL
     base = int(math.floor(first_sample))
     fraction = first_sample - base
