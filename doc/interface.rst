@@ -1024,7 +1024,8 @@ table.
      - A payload is sent only when the framer's claim was committed. A claim committed for the
        framer is never followed by a kill, so a started packet always completes.
    * - Status FIFO pop and a new report in the same clock
-     - Both happen. The level is unchanged.
+     - Both happen and the level is unchanged. When the FIFO is empty the pop removes nothing and
+       the new report is kept, so the level becomes one.
    * - Error log clear and new errors in the same clock
      - Errors that reach the log in the first clock of the clear's access phase are kept. The log
        is emptied and they are held from entry 0, so ERRLOG_COUNT reads their number.
