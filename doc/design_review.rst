@@ -155,6 +155,25 @@ The findings, their severity, their fix and their coverage are given in the foll
        read in the clock it arrives does not fit.
      - high
      - A macro read is registered before any logic deeper than a few gates, and the latency of
-       every memory read path counts that register. The phase tracker and the symbol buffer do
-       not follow this yet, which the known issues list.
+       every memory read path counts that register. The phase tracker, the symbol buffer, the
+       detector's window store and the decoder's lane group follow it since this release.
      - make synth-units, worst register-to-register slack of each unit at the slow corner.
+   * - D7
+     - The dematcher writes chunks in arrival order. A context that waits for an LLR region holds
+       up the chunks of every other context, and when the contexts behind it hold every region
+       the writes resume only after a watchdog kill.
+     - high
+     - Chunks of a context without a region wait in a park of eight entries, and chunks of
+       contexts that hold a region pass them. Each context keeps its own write order. A context
+       with more waiting chunks than the park holds still blocks, which the known issues list.
+     - Dematcher unit test, with one context's grant withheld while three others complete.
+   * - D8
+     - Each memory with SECDED holds one event for the error log. A second event of the same
+       source before the first is queued was dropped, so software could not tell that errors were
+       missing.
+     - medium
+     - Every event that finds its source's hold or the log full is counted in MEM_LOST, which
+       ERRLOG_CLEAR zeroes. The detector's window store and its new descriptor table SECDED are a
+       sixth event source.
+     - Unit tests of the LLR pool, the decoder and the symbol buffer with a stalled event queue.
+       Top-level tests top_lost_events, top_detector_errors and top_counters.
