@@ -52,10 +52,10 @@ The following work in this release, each shown by the tests named in the results
 - every outcome and reason at the ports, including late with ring overrun and the decoder's
   memory error, plan swaps and plan lengths, silent and disabled carriers, input gaps, watchdog
   kills against CRC passes and inside decoder loads and outputs, budget exhaustion, LLR regions
-  reused by shorter bursts, and SECDED error injection in the plan, ring, symbol, LLR and decoder
-  memories
-- registers, interrupts, status FIFO, error log with a software clear, statistics and output
-  stream checked at the top level against `sw/rbd_regs.h`
+  reused by shorter bursts, and SECDED error injection in the plan, ring, detector, symbol, LLR
+  and decoder memories, with every memory event either logged or counted in MEM_LOST
+- registers, interrupts, status FIFO, error log with a software clear, statistics with their
+  saturation, and output stream checked at the top level against `sw/rbd_regs.h`
 
 ## Build and test
 
@@ -100,35 +100,35 @@ are those of the requirements.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Unit and top-level tests | all pass but the listed known failures | 56 passed, 0 failed, 1 listed known failure (top_cycle_slip), on 78d685e | `make test` |
-| Top-level tests in CI: 30 in dv/top, covering 16 carriers at mixed rates, R1 to R3, R5 to R9, D1 to D3, every outcome and reason, the corner cases, error injection in every protected memory, registers, status FIFO and output stream | all pass | 29 pass, 1 listed known failure (top_cycle_slip) | `make test` |
-| Target 4, largest outcome latency after the burst end, over every top-level test | under 20,000 clocks | 19,534 clocks (top_no_context) and 19,529 clocks (top_ring_overrun), both with the output stalled until contexts or LLR regions run out, and 9,050 clocks with no stall (top_r2_qpsk) | `make test` |
-| Target 1, late bursts with 16 carriers of 256-bit 16APSK 2/3 at 3 Msym/s, Es/N0 12.8 dB (1 dB above the double-precision model's 1% point of 11.8 dB), 448 bursts | none late | 0 late, largest outcome latency 3,863 clocks, deepest job queue 5, all 448 decoded, on 0d17334 (two bursts take more iterations than the model allows, known issue) | `make load` |
-| Target 2, implementation loss at 1% packet error, QPSK 1/3, 1,536 bits, random offsets | under 0.5 dB | about 2.1 dB: 1% point near 2.0 dB (46 of 180 failed at 0 dB, 12 of 180 at 1.0 dB, 10 of 240 at 1.5 dB, 4 of 420 at 2.0 dB, 0 of 240 at 2.5 dB, 3 of 360 at 3.0 dB, 0 of 120 at 10 dB), 1,920 bursts, seeds 120, 121, 130 and 131, design at 78d685e | `python3 dv/gen/rbd_targets.py top <folder> --cases dv/tests/cases/accuracy_short.json` |
-| Target 2, implementation loss at 1% packet error, 16APSK 2/3, 1,536 bits, random offsets | under 0.5 dB | about 0.7 dB: 1% point near 10.6 dB (14 of 128 failed at 10.2 dB, 5 of 512 at 10.6 dB, 0 of 320 at 10.8 dB, 2 of 448 at 11.0 dB, 0 of 128 at 12.0 dB), 1,536 bursts, seeds 220, 230 and 231, design at 78d685e | same |
-| Target 2, the same sweeps on 9ecdc45, before the LLR scale and tracker slope fixes | under 0.5 dB | QPSK 15.4 dB (1% point 15.3 dB, 3,840 bursts, seeds 100 to 103 and 110 to 113), 16APSK above 10.06 dB (1.6% at 20 dB, 4,096 bursts, seeds 200 to 207) | `make accuracy` |
+| Unit and top-level tests | all pass but the listed known failures | 59 passed, 0 failed, 2 listed known failures (top_cycle_slip, top_mixed), on a7d5a93 | `make test` |
+| Top-level tests in CI: 34 in dv/top, covering 16 carriers at mixed rates, R1 to R3, R5 to R9, D1 to D3, D5, D8, every outcome and reason, the corner cases, symbol rate offsets, error injection in every protected memory, lost memory events, registers, counter saturation, status FIFO and output stream | all pass | 32 pass, 2 listed known failures (top_cycle_slip, top_mixed) | `make test` |
+| Target 4, largest outcome latency after the burst end, over every top-level test | under 20,000 clocks | 19,534 clocks (top_no_context, output stalled until contexts run out) on bb2f171, 8,204 clocks with no stall (top_rate_offset) | `make test` |
+| Target 1, late bursts with 16 carriers of 256-bit 16APSK 2/3 at 3 Msym/s, Es/N0 12.8 dB (1 dB above the double-precision model's 1% point of 11.8 dB), 448 bursts | none late | 0 late, largest outcome latency 3,751 clocks, deepest job queue 4, all 448 decoded, no slip reported, on ad4af2a (one burst takes more iterations than the model allows, known issue) | `make load` |
+| Target 2, implementation loss at 1% packet error, QPSK 1/3, 1,536 bits, random offsets | under 0.5 dB | 2.16 dB: 1% point 2.01 dB (95% interval 1.91 to 2.14 dB), 6,144 bursts, seeds 140 to 151, design at 3905c53, not repeated after the slip test change | `python3 dv/gen/rbd_targets.py top <folder> --cases dv/tests/cases/accuracy_bracket.json` |
+| Target 2, implementation loss at 1% packet error, 16APSK 2/3, 1,536 bits, random offsets | under 0.5 dB | 0.37 dB: 1% point 10.31 dB by logistic fit (10.26 to 10.39 dB), 10,240 bursts, seeds 200 to 207 and 240 to 251, design at ad4af2a. On 3905c53, before the slip test change, 0.74 dB (10.68 dB, 6,144 bursts) | same, with `accuracy_slips.json` |
+| Bursts reporting a repaired slip where none was sent, 16APSK 2/3 at 14, 17 and 20 dB | none | 23, 10 and 3 of 512 on ad4af2a, against 117, 81 and 86 on 3905c53, seeds 200 to 207 | same |
 | Double-precision model 1% points, QPSK 1/3 and 16APSK 2/3, 1,536 bits | reference | −0.15 dB and 9.94 dB (8,400 and 7,200 bursts, seed 1, model of 8890301) | `make accuracy` |
 | Fixed-point model 1% points, same sweeps | none | +0.02 dB and 10.51 dB | `make accuracy` |
-| Target 3, missed detection through rbd_top at −0.15 dB, register reset values | under 1% | 24 of 6,144 (0.39%, upper 95% bound 0.55%), seeds 300 to 323, design at 017256d | `make accuracy` and `rbd_targets.py top --cases dv/tests/cases/accuracy_detect_more.json` |
-| Target 3, false detection on empty windows through rbd_top at −0.15 dB | under 0.1% | 2 of 6,144 (0.033%, upper 95% bound 0.102%), same runs | same |
-| False detection on empty windows, detector unit | under 0.1% | 5 of 5,991 (0.083%) | `make test TESTS=preamble_detector` |
+| Target 3, missed detection through rbd_top at −0.15 dB, register reset values | under 1% | 24 of 6,144 (0.39%, upper 95% bound 0.55%), seeds 300 to 323, design at 017256d. One run of 256 bursts on ad4af2a missed 3 (1.2%) | `rbd_targets.py top --cases dv/tests/cases/accuracy_detect_more.json`, `accuracy_detect_added.json` |
+| Target 3, false detection on empty windows through rbd_top at −0.15 dB | under 0.1% | 2 of 6,144 (0.033%, upper 95% bound 0.102%) on 017256d, and 0 of 256 on ad4af2a (pooled 2 of 6,400, bound 0.098%, over two trees with the same decision logic) | same |
+| False detection on empty windows, detector unit | under 0.1% | 5 of 5,937 (0.084%) | `make test TESTS=preamble_detector` |
 | Missed detection at Es/N0 −0.15 dB, ±8 symbols, ±5%, detector unit | under 1% | 15 of 3,196 (0.47%) | `make test TESTS=preamble_detector` |
 | Timing and phase error variance at −0.5 dB, estimator unit | under 2 × MCRB | 1.28 and 1.58 × MCRB | `make test TESTS=preamble_est` |
 | Preamble estimator rate, 16 hits back to back | 90 clocks per burst | 84.0 clocks per burst | `make test TESTS=preamble_est` |
-| Timing engine interval for one context | 8 clocks per symbol | 8.00 clocks, 0.974 symbols per clock over 8 contexts | `make test TESTS=timing` |
-| Phase tracker rate over all contexts | 1 symbol per clock | 0.92 symbols per clock, last symbol 739 clocks after its last write | `make test TESTS=phase_tracker` |
+| Timing engine interval for one context | 8 clocks per symbol | 8.00 clocks, 0.975 symbols per clock over 8 contexts | `make test TESTS=timing` |
+| Symbol rate offset of 0, ±20 and ±100 ppm, 2,538-symbol QPSK and 8PSK bursts at 6 dB and short 16APSK 4/5 bursts at 30 dB | every burst within ±20 ppm decodes | 30 of 30 decoded (6 at each offset), timing error at the end of a long burst up to 0.10 samples at ±20 ppm and 0.32 samples at ±100 ppm, on 9230f93 | `make test TESTS=top_rate_offset` |
+| Phase tracker rate over all contexts | 1 symbol per clock | 0.92 symbols per clock, last symbol 656 clocks after its last write | `make test TESTS=phase_tracker` |
 | Decoder clocks per iteration, 16APSK 2/3 256 bits (Zc 36), clean | 68 | 64.0 | `make test TESTS=ldpc_decoder` |
 | Decoder clocks per iteration, 16APSK 2/3 1,536 bits, clean | 75 | 72.0 | `make test TESTS=ldpc_decoder` |
 | Decoder clocks per iteration, QPSK 1/3 1,536 bits, clean | 162 | 150.5 | `make test TESTS=ldpc_decoder` |
-| Formal: context ownership and commit, job queue order (2 contexts) | proven | commit, outcome, region and job order proven; context progress bounded at depth 110, job kill and dispatch at 17, job progress at 60; every cover reached (on 9ac266e, neither unit has changed since) | `make formal` |
-| Mutants: 31 rows | every one killed or proved equivalent | 24 killed, 4 proved equivalent by eqy, 3 open (M14, M30, M32) | `make mutants`, `make formal` |
-| Synthesis of every unit of rbd_top, 96 MHz, slow corner, worst register-to-register setup slack | ≥ 0 | −7.40 ns (phase tracker), 12 of 19 units meet on ce8af27, 14 after the later changes (table below) | `make synth-units` |
-| `.ci/run` on a clean clone, 8 cores | under 45 minutes | 18.7 minutes (1,121 s) on 78d685e, with a short accuracy sweep on three processes beside it | `.ci/run` |
+| Formal: context ownership and commit, job queue order (2 contexts) | proven | commit, outcome, region and job order proven; context progress bounded at depth 110, job kill and dispatch at 17, job progress at 60; every cover reached; on 936ef48 | `make formal` |
+| Mutants: 31 rows | every one killed or proved equivalent | 25 killed, 5 proved equivalent by eqy (M01, M04, M13, M25, M30), 1 open (M14); M05 retired when its line was rewritten and planted again as M35 on the new line | `make mutants`, `make formal` |
+| Synthesis of every unit of rbd_top, 96 MHz, slow corner, worst register-to-register setup slack | ≥ 0 | −0.23 ns (timing engine); every other unit meets on its latest run (table below) | `make synth-units` |
+| `.ci/run` on a clean clone, 8 cores | under 45 minutes | 18.3 minutes (1,098 s) on a7d5a93 | `.ci/run` |
 
-The accuracy rows of target 2 on 78d685e rest on one short sweep with 120 to 512 bursts a
-point, so their 1% points are known to about ±0.3 dB, short of the 0.1 dB that the full
-`make accuracy` sweep aims at. That sweep was not repeated after the LLR scale change, and neither
-were the detection runs, because the change does not touch the detector.
+The 16APSK figure on ad4af2a is coarse, because every point of its bracket lay below 1% and the
+lowest point (10.2 dB) holds 512 bursts. The QPSK bracket was not repeated after the slip test
+change, and no QPSK point above 2.25 dB was run in it.
 
 ### Synthesis by unit
 
@@ -138,28 +138,29 @@ syn/constraint.sdc. The LDPC decoder keeps its hierarchy. Each netlist is then t
 corner (1.08 V, 125 °C) by syn/sta.tcl in OpenROAD, after the flow's removal of ABC buffers and
 gain-based buffering of high-fanout nets, with no placement and no wire parasitics. Register to
 register, only data pins are timed, because resets are unbuffered before placement. Every unit
-was synthesized from ce8af27. The following table gives the figures.
+was synthesized from ce8af27, and the units changed for timing were synthesized again on their
+own after the change. The following table gives the figures, with cells and area from ce8af27.
 
-| Unit | Cells | Area (µm²) | Register to register (ns) | Later change, slack after it |
+| Unit | Cells | Area (µm²) | Register to register on ce8af27 (ns) | Latest run: commit, register to register / input / output (ns) |
 |---|---|---|---|---|
-| rbd_ldpc_decoder | 1,079,813 | 28,101,478 | −0.89 (lane group memory event after an APP macro read) | be71afa, 79b8ca5: lane group +0.95 and layer controller +5.53 alone, whole decoder not re-timed |
+| rbd_ldpc_decoder | 1,079,813 | 28,101,478 | −0.89 (lane group memory event after an APP macro read) | whole decoder not re-timed; lane group alone +1.54 and dematcher +1.45 on 3123df4 and 90a8a42, layer controller +5.53 on 79b8ca5 |
 | rbd_llr_pool | 10,125 | 9,820,766 | +0.61 | |
-| rbd_timing | 291,466 | 4,079,900 | −0.36 (Farrow Z stage after the gain lookup) | 580a124 registers the gain, not re-synthesized |
-| rbd_phase_tracker | 206,282 | 4,042,257 | −7.40 (ring macro read into the window sum and multiply) | 8b1829f: −6.92 |
+| rbd_timing | 291,466 | 4,079,900 | −0.36 (Farrow Z stage after the gain lookup) | 3905c53: −1.11 / −3.63 / −3.77; ef21156: −0.23 (Farrow gain stage) / +0.07 / −0.24 (ring request, 7.24 ns against 6.99) |
+| rbd_phase_tracker | 206,282 | 4,042,257 | −7.40 (ring macro read into the window sum and multiply) | ccf9a8e: +0.61 / +0.79 / +3.02, area 4.35 mm² |
 | rbd_preamble_est | 319,932 | 3,570,116 | +1.80 | |
-| rbd_preamble_detector | 148,850 | 2,527,611 | +0.35 | b4d5dd2: +3.68 |
+| rbd_preamble_detector | 148,850 | 2,527,611 | +0.35 | eb6e927: +3.81 / +2.47 / +2.07 |
 | rbd_sample_ring | 5,535 | 2,511,608 | −0.39 (macro read through SECDED into the event queue) | 44313f2: 0.00 |
-| rbd_symbuf | 3,505 | 2,490,473 | −0.10 (macro read through SECDED into the event queue) | |
-| rbd_demapper | 214,625 | 2,270,979 | −6.51 (minimum search of the bit metrics) | |
-| rbd_plan_table | 4,897 | 2,203,508 | −0.66 (scrub word after the SECDED decode) | c74b6ed: +0.35 |
+| rbd_symbuf | 3,505 | 2,490,473 | −0.10 (macro read through SECDED into the event queue) | 52d7a96: +0.33 / +4.31 / +6.24 |
+| rbd_demapper | 214,625 | 2,270,979 | −6.51 (minimum search of the bit metrics) | 0708fb4: +1.14 / +3.09 / +3.22 |
+| rbd_plan_table | 4,897 | 2,203,508 | −0.66 (scrub word after the SECDED decode) | fc56eb8: +0.15 / +4.27 / +0.18 |
 | rbd_report | 94,838 | 1,821,334 | +5.66 | |
-| rbd_context_mgr | 82,548 | 1,648,932 | +4.08 | |
-| rbd_dematcher | 31,907 | 1,337,557 | +1.53 | |
-| rbd_scheduler | 46,257 | 1,295,124 | +2.69 | |
+| rbd_context_mgr | 82,548 | 1,648,932 | +4.08 | 285c6b6: +4.18 / +2.23 / +0.93 (claim_ready at 6.06 ns) |
+| rbd_dematcher | 31,907 | 1,337,557 | +1.53 | 90a8a42: +1.45 / +3.50 / +1.57 |
+| rbd_scheduler | 46,257 | 1,295,124 | +2.69 | ef21156: +2.61 / +0.42 / +0.10 |
 | rbd_job_queue | 91,637 | 1,285,924 | +2.85 | |
 | rbd_ingress | 17,730 | 378,987 | +4.29 | 3e32c1f: +3.51 |
 | rbd_crc_framer | 7,314 | 192,411 | +5.62 | |
-| rbd_apb_regs | 8,923 | 134,397 | +6.79 | |
+| rbd_apb_regs | 8,923 | 134,397 | +6.79 | fc56eb8: +5.66 / +2.67 / +1.78 |
 | rbd_reset_sync | 3 | 105 | +9.69 | |
 | Sum of units | 2,666,187 | 69,713,467 | | |
 
@@ -180,85 +181,102 @@ the gate-level check and coverage.
 Each line is an open defect, a missed target or a feature not yet built, with its reason. Tests
 listed in `dv/known_failures.txt` fail and do not fail CI.
 
-1. Target 2 misses in both modes, after two design attempts in the last release (slip
-   confirmation, spread gate) and two in this one (the tracker's slope width and the LLR scale).
-   On 78d685e the 1% points are near 2.0 dB for QPSK 1/3 (loss about
-   2.1 dB) and near 10.6 dB for 16APSK 2/3 (loss about 0.7 dB, 0.1 dB from the fixed-point twin),
-   from one short sweep of 1,920 and 1,536 bursts, against more than 10 dB on 9ecdc45. QPSK
-   still lost 3 of 360 bursts at 3 dB. The remaining QPSK loss sits below 3 dB, where the tracker leaves more phase error
-   than the model's tracker, and its cause is not located.
-2. Target 3 is met only at its point estimates (false detection 2 of 6,144 empty windows, bound
-   0.102%, missed detection 0.39%). The detector's unit test passes its false detection limit
-   with little room (0.083%).
-3. The fixed-point model twin loses 0.56 dB against the double twin at 16APSK 2/3, so a design
+1. Target 2 misses for QPSK 1/3: the 1% point is 2.01 dB on 3905c53, a loss of 2.16 dB, and the
+   fixed and double models fail none of the bursts that rbd_top loses. The loss sits below 3 dB,
+   where the tracker leaves more phase error than the model's tracker, and its cause is not
+   located. The sweep was not repeated after the slip test change of 8734be6, and no point above
+   2.25 dB was run, so a floor near 0.5% is not ruled out (5 of 600 bursts lost at 3 dB in an
+   earlier sweep). This release made two design attempts (the tracker's slip test, its timing
+   stages), after four in earlier releases.
+2. Target 2 for 16APSK 2/3 is met on ad4af2a at 0.37 dB only by a coarse fit, because every point
+   of its bracket lay below 1%. It was 0.74 dB on 3905c53, where 125 of 129 failures reported a
+   false slip repair.
+3. Target 3 is met only at its point estimates. False detection is 2 of 6,144 empty windows on
+   017256d (bound 0.102%); pooled with 256 windows on ad4af2a it is 2 of 6,400 (bound 0.098%), over
+   two trees whose detection logic is the same but whose descriptor table differs. One run of 256
+   bursts on ad4af2a missed 3 (1.2%). The detector unit test passes its false detection limit
+   with little room (0.084%).
+4. The fixed-point model twin loses 0.56 dB against the double twin at 16APSK 2/3, so a design
    that only matches it would still miss target 2 in that mode.
-4. `make load` (dv/long/load_full) meets target 1 but fails its check against the model on
-   0d17334: all 448 bursts decode, but burst 419 needs 16 iterations against the model's 5 after
-   a slip repaired on a burst that has none, and burst 386 needs 10 against 5. Both carry more
-   phase error from the tracker than the model's tracker leaves.
-5. top_cycle_slip fails: the +30 degree 16APSK slip at 15 dB is not reported (0 slips against 1),
-   although every burst of the test decodes. The slip test rests on two-pilot block phases, so it
-   needs a margin of 2.5 times the measured spread and is off where the spread is high, and true
-   slips are then missed (in the slip model 12% are found for QPSK at 0 dB, 47% at 6 dB, 25% for
-   16APSK at 12.8 dB). Next to a repaired slip the smoothing radius falls to zero.
-6. The tracker repairs slips that were never sent: at 20 dB on 9ecdc45, 86 of 512 16APSK 2/3
-   bursts reported a slip, and every failure of that point was among them. Not re-measured after
-   the slope fix.
-7. The phase tracker passes at most 0.92 symbols per clock over all contexts, and a burst's last
-   symbol leaves it 739 clocks after its last write against the architecture's 150 clocks for the
-   tracker and demapper together.
-8. Timing at 96 MHz misses in five units before placement (synthesis table above): the phase
-   tracker (−6.92 ns, a ring macro read feeds the window sum and its multiply, and stage S forms
-   the NCO and interpolation products after the per-context reads), the demapper (−6.51 ns, the
-   minimum search of the bit metrics in one clock), the LDPC decoder as a whole (−0.89 ns, the
-   memory event after an APP macro read, not re-timed after the lane group changes), the timing
-   engine (−0.36 ns in the Farrow Z stage, whose fix 580a124 is not synthesized, and −0.29 ns in
-   its issue path) and the symbol buffer (−0.10 ns, macro read to event queue). The plan table
-   and the sample ring keep only 0.35 ns and 0.00 ns, which placement may use up.
-9. `rbd_top` has not been synthesized as one design, so the paths between units are timed only
-   against the SDC port budgets. The context manager's claim_ready leaves it at 7.07 ns against
-   the 6.99 ns that the budget allows, and the paths from the layer controllers into the lane
-   groups are timed only in the decoder's own run. No layout, gate-level check or coverage run
-   exists.
-10. The LOOP reset value 0xF7 turns the timing loop's integral path off, so a symbol rate offset
-    leaves a timing error that grows along the burst (about 0.04 samples at 20 ppm at the end of
-    a 2,538-symbol burst in a model of the loop). No test has a symbol rate offset.
-11. In earlier probe runs the demapper sent one LLR beat with `last` set before the first burst's
-    LLRs. Two probe runs in this release did not reproduce it, and its source is not known.
-12. Late with ring overrun is reached at the ports only with the output stalled, the LLR regions
+5. `make load` (dv/long/load_full) meets target 1 but fails its check against the model on
+   ad4af2a: all 448 bursts decode, but burst 386 needs 10 iterations against the model's 5.
+6. top_cycle_slip fails: the +30 degree 16APSK slip at block 3 of 7 at 15 dB is not reported (0
+   slips against 1), although every burst decodes. One early block 12 degrees off lifts the
+   measured spread to 7.9 degrees after two blocks, which closes the slip test before the slip
+   arrives. A starting noise estimate from the preamble would be needed and is not built. In the
+   slip model, 55% of true 16APSK slips are found at 15 dB and 10% of QPSK slips at 0 dB, where the
+   new test is no better than the old one.
+7. The tracker still repairs slips that were never sent: 23, 10 and 3 of 512 16APSK 2/3 bursts at
+   14, 17 and 20 dB on ad4af2a (117, 81 and 86 before 8734be6). top_mixed fails on one such burst
+   (terminal 53, 16APSK at 17 dB, one slip reported, decoded), because the scoreboard requires the
+   slips field to equal the slips sent.
+8. The phase tracker passes at most 0.92 symbols per clock over all contexts, because each
+   34-symbol segment also takes two pilot reads and a set-up job through one issue slot and the
+   symbol buffer's one read port. A burst's last symbol leaves it 656 clocks after its last write,
+   against the architecture's 150 clocks for tracker and demapper together. The last six segments
+   wait for the last pilot block, so about 240 symbols remain after the last write and even one
+   symbol per clock would miss 150 clocks. A measurement pass takes 34 clocks since the vector
+   CORDIC does one iteration a stage.
+9. Timing at 96 MHz misses in the timing engine before placement: −0.23 ns in the Farrow gain
+   stage and its ring request port 7.24 ns after the clock against the 6.99 ns that the SDC
+   allows (ef21156). Registering the request would add a clock to the 8-clock per-context loop.
+   These figures move by about 0.4 ns between runs of near-identical logic. The phase tracker
+   (+0.61 ns), symbol buffer (+0.33 ns), plan table (+0.15 ns) and sample ring (0.00 ns) meet with
+   little margin, which placement may use up. The whole LDPC decoder was not re-timed after its
+   lane group changes (a run on 3905c53 stopped after 2 hours 48 minutes in Yosys when the
+   build disk filled).
+10. `rbd_top` has not been synthesized as one design, so the paths between units are timed only
+    against the SDC port budgets, and the paths from the layer controllers into the lane groups
+    only in the decoder's own run of ce8af27. No layout, gate-level check or coverage run exists.
+11. The LOOP reset value 0xF7 turns the timing loop's integral path off. A symbol rate offset of
+    ±100 ppm leaves 0.21 to 0.32 samples of timing error at the end of a 2,538-symbol burst (about
+    0.3 dB of timing SNR at 6 dB, no burst lost in top_rate_offset). Long bursts at high Es/N0 were
+    not run with a rate offset.
+12. When the timing engine's chosen job needs a ring word in a clock where the ring serves the
+    detector, no job issues in that clock. The unit rate is unchanged (0.975 symbols per clock),
+    and the effect at full load was checked by top_r1_apsk, top_back_to_back and top_long_bursts,
+    not by `make load`.
+13. The stray LLR beat with `last` set before a first burst, seen in earlier probe runs, was not
+    seen in any top-level test or in load_full with the environment's check of every beat into
+    the dematcher and the decoder. The check lets a beat of a just-ended context through for 64
+    clocks after its commit, because beats inside a pipeline at a kill still arrive.
+14. Late with ring overrun is reached at the ports only with the output stalled, the LLR regions
     exhausted by eight short bursts a carrier on 14 carriers, and the decode deadline raised to
-    19,000 clocks (top_ring_overrun).
-13. Decoder memory errors are injected into jobs on one lane group and on a pair, not into jobs
-    on all four or into the loader, and the error log itself is not read for symbol and LLR
-    errors (their event ports are checked). Where a watchdog kill lands inside a decoder load or
-    output is observed in the run, not set, because a burst's arm moves by up to 40 clocks.
-14. Register checks not done at the top level: saturation of the statistics, CORRECTED,
-    UNCORRECTED and the missed count (2^16 to 2^32 events), an error log clear in the clock of a
-    new error, and which status FIFO pop met a push.
-15. The scoreboard does not compare the slip count and power report fields with the model, and
-    checks Es/N0 above 20 dB only as a floor.
-16. A context waiting for an LLR region holds up the dematcher's chunk writes for every context.
-    When every region is held by contexts waiting behind it, the writes resume only after a
-    watchdog kill.
-17. A memory event is still dropped uncounted when the same LLR bank or decoder lane group reports
-    again before its held event is queued, and the plan table logs one event per entry read, so
-    a second bad word of the same entry is not logged.
-18. The detector's descriptor table has no SECDED, and window-store errors are claimed but not
-    logged as memory events.
-19. The idle noise floor takes samples from the clock a burst's last sample arrives, so the RRC
+    19,000 clocks (top_ring_overrun). Overrun of the detector's window read was not reached.
+15. Decoder memory errors are injected into jobs on one lane group and on a pair, not into jobs on
+    all four or into the loader. Where a watchdog kill lands inside a decoder load or output is
+    observed in the run, not set, because a burst's arm moves by up to 40 clocks.
+16. The decoder logs one memory event per read of a lane group, so a second bad word in the same
+    APP, check message or hard decision read is neither logged nor counted in MEM_LOST. An event
+    lost behind a source's held event is counted in the unit tests, but no top-level test
+    produces one (every error placed close together there was logged). Symbol buffer errors are
+    checked at the buffer's event port, not read back from the error log.
+17. A plan entry with an uncorrectable word 0 is reported with the slot read from the bad word
+    (slot 25 for an entry of slot 1 in a probe run), and a bad word 2 can name a wrong terminal
+    in the same way. The specification does not say which slot, carrier and terminal such an
+    entry reports, so the tests place plan double-bit errors in words 1 and 3.
+18. A descriptor refused for an uncorrectable segment sends no detected end, so the next window
+    on its carrier can detect the refused burst's own tail (the detector unit test leaves those
+    57 windows out of its false detection count).
+19. The dematcher's park holds eight chunks and its tail queue four tails, so a context that waits
+    for its LLR region with more chunks than that still holds up the other contexts' writes, and
+    when every region is held by those contexts the writes resume only after a watchdog kill.
+20. Errors of two memories in one clock, which the log enters in memory code order, are not
+    checked at the top level, because only plan errors can be aimed at a clock without traffic.
+    A reset in the middle of traffic with RAM reads and writes in flight is not tested.
+21. The idle noise floor takes samples from the clock a burst's last sample arrives, so the RRC
     tail of its last symbols enters the average and biases the floor slightly high. The size of
     the bias was not measured.
-20. Formal proofs run at 2 contexts, the job queue's kill and dispatch properties are bounded at
+22. Formal proofs run at 2 contexts, the job queue's kill and dispatch properties are bounded at
     depth 17 and both progress properties are bounded. Jobs do not arrive before their arm in
     the proof. Yosys reads the units with SYNTHESIS defined, so their own assertions are not in
-    the proofs.
-21. Mutants M14 and M30 (LDPC lane group and shift network) survive and look equivalent, but their
-    eqy proofs did not finish. M32 (the demapper's first stage valid out of reset) survives its
-    test. All three are in `dv/mutants/open.tsv`.
-22. The RAM wrappers have no reset, so their checks start after the first clock edge and rely on
-    the caller holding reset from time zero.
-23. Top-level builds take about 110 seconds on a free core, and top_long_bursts runs about 4.5
-    minutes in all, close to the 5-minute budget of a CI test.
+    the proofs. Under heavy load the context manager's progress task can reach its 480 s limit.
+23. Mutant M14 (extra check message reads in the LDPC lane group) survives and has no finished
+    equivalence proof, because the reads change the macro's read enable and only unused read
+    data differs. It is in `dv/mutants/open.tsv`.
+24. top_long_bursts takes about 4 minutes on a free core against the 5-minute budget of a CI
+    test. Its 0.25 Msym/s 4,096-symbol burst alone spans 1.57 of the 1.60 million clocks
+    simulated, so fewer slots would not shorten it.
 
 ## Tool notes
 
