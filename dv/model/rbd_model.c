@@ -582,3 +582,19 @@ int rbd_model_last_llrs(double *llr, int limit) {
   for (n = 0; n < count; n++) llr[n] = llr_double[n];
   return count;
 }
+
+/* ============================================================================
+ * Stage records
+ * ============================================================================ */
+
+int rbd_model_stage_count(int stage) {
+  (void)stage;
+  return 0;
+}
+
+int rbd_model_stage_field(int stage, int record, int field) {
+  (void)stage;
+  (void)record;
+  (void)field;
+  return 0;
+}

@@ -100,6 +100,28 @@ int rbd_model_last_symbols(int stage, double *re, double *im, int limit);
  * for bit i of data symbol j. Returns the count written. */
 int rbd_model_last_llrs(double *llr, int limit);
 
+/* ============================================================================
+ * Stage records of the fixed twin
+ * ============================================================================ */
+
+/* After rbd_model_rx_burst with the fixed twin, the records of each front-end
+ * stage of that burst, in the form and order that the top-level probes log
+ * them, so that a testbench can name the first stage that differs. Sample
+ * positions are counted from samples[0]. */
+#define RBD_STAGE_DETECT   2 /* 1 record: hypothesis, phasor re, phasor im, power, noise */
+#define RBD_STAGE_ESTIMATE 3 /* 1 record: start sample, start frac, freq, phase, end sample */
+#define RBD_STAGE_WRITTEN  4 /* timing engine writes by position: index, word (Q above I) */
+#define RBD_STAGE_EMITTED  5 /* tracker output in order: kind, word (Q above I), last */
+#define RBD_STAGE_LLR      6 /* demapper beats in order: packed LLRs (label bit 0 lowest), last */
+#define RBD_STAGE_SLIPS    7 /* 1 record: slips reported */
+#define RBD_STAGE_FIELDS   5
+
+/* Records of a stage, 0 when the stage was not reached */
+int rbd_model_stage_count(int stage);
+
+/* Field of one record, 0 outside the record */
+int rbd_model_stage_field(int stage, int record, int field);
+
 /* CRC16 remainder of a block with its parity bits appended, zero when it passes */
 int rbd_model_crc16(const unsigned char *bits, int count);
 
