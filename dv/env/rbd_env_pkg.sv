@@ -86,6 +86,244 @@ package rbd_env_pkg;
   );
 
   // ==========================================================================
+  // Stage records of the fixed twin
+  // ==========================================================================
+
+  localparam int STAGE_DETECT = 2;
+  localparam int STAGE_ESTIMATE = 3;
+  localparam int STAGE_WRITTEN = 4;
+  localparam int STAGE_EMITTED = 5;
+  localparam int STAGE_LLR = 6;
+  localparam int STAGE_SLIPS = 7;
+  localparam int STAGE_FIELDS = 5;
+  localparam int STAGE_CODES = STAGE_SLIPS + 1;
+
+  // Masks of exact stages, one bit per stage code
+  localparam int STAGES_NONE = 0;
+  localparam int STAGES_ALL = 32'hFC;
+  localparam int STAGES_FRONT = (1 << STAGE_DETECT) | (1 << STAGE_ESTIMATE) | (1 << STAGE_WRITTEN);
+  localparam int STAGES_BACK = (1 << STAGE_EMITTED) | (1 << STAGE_LLR) | (1 << STAGE_SLIPS);
+
+  import "DPI-C" function int rbd_model_stage_count(input int stage);
+
+  import "DPI-C" function int rbd_model_stage_field(
+    input int stage,
+    input int record,
+    input int field
+  );
+
+  typedef logic [STAGE_FIELDS-1:0][31:0] stage_record_t;
+
+  function automatic string stage_name(int stage);
+    case (stage)
+      STAGE_DETECT:   return "detect";
+      STAGE_ESTIMATE: return "estimate";
+      STAGE_WRITTEN:  return "written";
+      STAGE_EMITTED:  return "emitted";
+      STAGE_LLR:      return "llr";
+      STAGE_SLIPS:    return "slips";
+      default:        return "unknown";
+    endcase
+  endfunction
+
+  // Bits of a field that reach the next stage. LLR lanes above the
+  // modulation's qm carry nothing, so they are left out.
+  function automatic logic [31:0] field_mask(int stage, int field, int qm);
+    int width;
+    case (stage)
+      STAGE_DETECT: begin
+        case (field)
+          0:       width = rbd_detect_pkg::HYP_W;
+          1, 2:    width = rbd_detect_pkg::PHASOR_W;
+          3:       width = rbd_detect_pkg::POWER_W;
+          default: width = rbd_detect_pkg::NOISE_W;
+        endcase
+      end
+      STAGE_ESTIMATE: begin
+        case (field)
+          1:       width = FRAC_W;
+          2:       width = FREQ_W;
+          3:       width = PHASE_W;
+          default: width = 32;
+        endcase
+      end
+      STAGE_WRITTEN: width = field == 0 ? SYMLEN_W : field == 1 ? IQ_W : 0;
+      STAGE_EMITTED: width = field == 0 ? 2 : field == 1 ? IQ_W : field == 2 ? 1 : 0;
+      STAGE_LLR:     width = field == 0 ? qm * CH_LLR_W : field == 1 ? 1 : 0;
+      STAGE_SLIPS:   width = field == 0 ? 32 : 0;
+      default:       width = 0;
+    endcase
+    return width >= 32 ? 32'hFFFF_FFFF : (32'h1 << width) - 32'h1;
+  endfunction
+
+  // Records of one burst as the design produced them
+  class stage_set;
+    stage_record_t records[STAGE_CODES][$];
+
+    function void add(int stage, stage_record_t record);
+      records[stage].push_back(record);
+    endfunction
+
+    // Timing engine writes in position order, which is the model's order
+    function void sort_written();
+      records[STAGE_WRITTEN].sort() with (item[0]);
+    endfunction
+  endclass
+
+  // First difference of one stage
+  typedef struct {
+    bit          differs;
+    int          record;
+    int          field;  // -1 when only the record counts differ
+    logic [31:0] design_value;
+    logic [31:0] model_value;
+    int          design_count;
+    int          model_count;
+  } stage_diff_t;
+
+  class stage_log;
+    stage_set bursts      [int];
+    int       compared    [STAGE_CODES];
+    int       exact       [STAGE_CODES];
+    int       first_terminal[STAGE_CODES];
+    int       bursts_compared;
+    int       bursts_exact;
+    int       rejected;
+
+    function new();
+      bursts_compared = 0;
+      bursts_exact    = 0;
+      rejected        = 0;
+      foreach (compared[s]) begin
+        compared[s]       = 0;
+        exact[s]          = 0;
+        first_terminal[s] = -1;
+      end
+    endfunction
+
+    // A new instance of a terminal drops the records of an earlier one
+    function void open(int terminal);
+      bursts[terminal] = new();
+    endfunction
+
+    function void add(int terminal, int stage, stage_record_t record);
+      if (!bursts.exists(terminal)) bursts[terminal] = new();
+      bursts[terminal].add(stage, record);
+    endfunction
+
+    function bit reached_estimate(int terminal);
+      return bursts.exists(terminal) && bursts[terminal].records[STAGE_ESTIMATE].size() != 0;
+    endfunction
+
+    // Design against the model's last run. The design's estimate positions
+    // are kept from the descriptor's nominal start, and window_base is
+    // samples[0] of the model's window on that scale.
+    function stage_diff_t compare_stage(int terminal, int stage, int window_base, int qm);
+      stage_diff_t   diff;
+      stage_record_t mine;
+      logic [31:0]   mask;
+      logic [31:0]   theirs;
+      stage_set      set = bursts.exists(terminal) ? bursts[terminal] : null;
+
+      diff.differs      = 1'b0;
+      diff.record       = 0;
+      diff.field        = -1;
+      diff.design_value = '0;
+      diff.model_value  = '0;
+      diff.model_count  = rbd_model_stage_count(stage);
+      diff.design_count = set == null ? 0 : set.records[stage].size();
+
+      for (int r = 0; r < diff.design_count && r < diff.model_count; r++) begin
+        mine = set.records[stage][r];
+        if (stage == STAGE_ESTIMATE) begin
+          mine[0] = mine[0] - 32'(window_base);
+          mine[4] = mine[4] - 32'(window_base);
+        end
+        for (int f = 0; f < STAGE_FIELDS; f++) begin
+          mask   = field_mask(stage, f, qm);
+          theirs = 32'(rbd_model_stage_field(stage, r, f));
+          if (((mine[f] ^ theirs) & mask) != 0) begin
+            diff.differs = 1'b1;
+            diff.record  = r;
+            diff.field   = f;
+            diff.design_value = mine[f] & mask;
+            diff.model_value  = theirs & mask;
+            return diff;
+          end
+        end
+      end
+      if (diff.design_count != diff.model_count) begin
+        diff.differs = 1'b1;
+        diff.record  = diff.design_count < diff.model_count ? diff.design_count : diff.model_count;
+      end
+      return diff;
+    endfunction
+
+    // Every stage of one burst, reported on one line. Returns the mask of
+    // stages that differ.
+    function int compare(int terminal, int window_base, int qm, string name);
+      stage_diff_t diff;
+      int          differing = 0;
+      string       first = "";
+
+      if (bursts.exists(terminal)) bursts[terminal].sort_written();
+      for (int stage = STAGE_DETECT; stage <= STAGE_SLIPS; stage++) begin
+        diff = compare_stage(terminal, stage, window_base, qm);
+        compared[stage]++;
+        if (!diff.differs) begin
+          exact[stage]++;
+          continue;
+        end
+        differing |= 1 << stage;
+        if (first_terminal[stage] < 0) first_terminal[stage] = terminal;
+        if (first != "") continue;
+        if (diff.field < 0)
+          first = $sformatf("%s record %0d: design %0d records, model %0d", stage_name(stage),
+                            diff.record, diff.design_count, diff.model_count);
+        else
+          first = $sformatf("%s record %0d field %0d: design %h, model %h (%0d and %0d records)",
+                            stage_name(stage), diff.record, diff.field, diff.design_value,
+                            diff.model_value, diff.design_count, diff.model_count);
+      end
+      bursts_compared++;
+      if (differing == 0) bursts_exact++;
+      else $display("%s: stages of terminal %0d first differ at %s", name, terminal, first);
+      return differing;
+    endfunction
+
+    // Design records of one burst, estimate positions in the model's window
+    function void dump(int fd, int terminal, int window_base);
+      stage_record_t record;
+      if (!bursts.exists(terminal)) return;
+      for (int stage = STAGE_DETECT; stage <= STAGE_SLIPS; stage++) begin
+        foreach (bursts[terminal].records[stage][r]) begin
+          record = bursts[terminal].records[stage][r];
+          if (stage == STAGE_ESTIMATE) begin
+            record[0] = record[0] - 32'(window_base);
+            record[4] = record[4] - 32'(window_base);
+          end
+          $fdisplay(fd, "%0d %0d %0d %h %h %h %h %h", terminal, stage, r, record[0], record[1],
+                    record[2], record[3], record[4]);
+        end
+      end
+    endfunction
+
+    function void summary(string name, int exact_stages);
+      $display("%s: stage comparison %s (mask %h), %0d bursts compared, %0d exact in every stage",
+               name, exact_stages == 0 ? "reported only" : "enforced", exact_stages,
+               bursts_compared, bursts_exact);
+      if (rejected != 0) $display("%s: %0d bursts the model rejected", name, rejected);
+      for (int stage = STAGE_DETECT; stage <= STAGE_SLIPS; stage++) begin
+        if (compared[stage] == 0) continue;
+        $display("%s: stage %-8s %s %0d of %0d bursts exact%s", name, stage_name(stage),
+                 exact_stages[stage] ? "enforced" : "reported", exact[stage], compared[stage],
+                 first_terminal[stage] < 0 ? "" :
+                 $sformatf(", first differing terminal %0d", first_terminal[stage]));
+      end
+    endfunction
+  endclass
+
+  // ==========================================================================
   // Status word and status FIFO report
   // ==========================================================================
 

@@ -172,6 +172,126 @@ module rbd_tb_top_env
   );
 
   // ==========================================================================
+  // Stage records
+  // ==========================================================================
+
+  // Each burst's records at the probe points, compared with the fixed twin
+  // whenever model_run runs it. A differing stage in exact_stages fails the
+  // test and every other difference is only reported. +EXACT_STAGES=<hex>
+  // overrides the test's mask, and +STAGE_DUMP=<file> writes the design's
+  // records of every compared burst.
+  stage_log stages = new();
+  int       exact_stages = STAGES_NONE;
+  int       stage_override = -1;
+  int       stage_dump = 0;
+  int       terminal_of_tag[int];
+  bit       stages_compared[int];
+
+  initial begin
+    int    mask;
+    string path;
+    if ($value$plusargs("EXACT_STAGES=%h", mask)) stage_override = mask;
+    if ($value$plusargs("STAGE_DUMP=%s", path)) begin
+      stage_dump = $fopen(path, "w");
+      if (stage_dump == 0) $fatal(1, "stage dump %s not opened", path);
+    end
+  end
+
+  function automatic int stage_mask();
+    return stage_override >= 0 ? stage_override : exact_stages;
+  endfunction
+
+  function automatic int tag_terminal(rbd_tag_t tag);
+    return terminal_of_tag.exists(int'(tag)) ? terminal_of_tag[int'(tag)] : -1;
+  endfunction
+
+  always @(posedge clk) begin
+    stage_record_t record;
+    if (rst_n) begin
+      if (dut.ctx_start_valid) begin
+        terminal_of_tag[int'(dut.ctx_start.tag)] = int'(dut.ctx_start.desc.terminal);
+        stages.open(int'(dut.ctx_start.desc.terminal));
+      end
+
+      // Detector hit
+      if (dut.hit_valid && dut.hit_ready) begin
+        record    = '0;
+        record[0] = 32'(dut.hit.hypothesis);
+        record[1] = 32'(dut.hit.phasor_re);
+        record[2] = 32'(dut.hit.phasor_im);
+        record[3] = 32'(dut.hit.power);
+        record[4] = 32'(dut.hit.noise);
+        stages.add(int'(dut.hit.desc.terminal), STAGE_DETECT, record);
+      end
+
+      // Estimate, positions from the nominal start
+      if (dut.est_valid && dut.est_ready) begin
+        record    = '0;
+        record[0] = dut.est.start_sample - dut.est.desc.nominal_start;
+        record[1] = 32'(dut.est.start_frac);
+        record[2] = 32'(dut.est.freq);
+        record[3] = 32'(dut.est.phase);
+        record[4] = dut.est.end_sample - dut.est.desc.nominal_start;
+        stages.add(int'(dut.est.desc.terminal), STAGE_ESTIMATE, record);
+      end
+
+      // Timing engine writes
+      if (dut.symbuf_wr_valid && dut.symbuf_wr_ready) begin
+        record    = '0;
+        record[0] = 32'(dut.symbuf_wr.index);
+        record[1] = 32'(dut.symbuf_wr.data);
+        stages.add(tag_terminal(dut.symbuf_wr.tag), STAGE_WRITTEN, record);
+      end
+
+      // Tracker output
+      if (dut.sym_valid && dut.sym_ready) begin
+        record    = '0;
+        record[0] = 32'(dut.sym.kind);
+        record[1] = 32'({dut.sym.q, dut.sym.i});
+        record[2] = 32'(dut.sym.last);
+        stages.add(tag_terminal(dut.sym.tag), STAGE_EMITTED, record);
+      end
+
+      // Demapper output
+      if (dut.llr_valid && dut.llr_ready) begin
+        record    = '0;
+        record[0] = 32'(dut.llr.llr);
+        record[1] = 32'(dut.llr.last);
+        stages.add(tag_terminal(dut.llr.tag), STAGE_LLR, record);
+      end
+
+      // Slip count, from whichever unit reports it
+      for (int port = 0; port < $size(dut.metric_valid); port++) begin
+        if (dut.metric_valid[port] && dut.metric_ready[port] && dut.metric[port].kind == MET_SLIPS)
+        begin
+          record    = '0;
+          record[0] = 32'(dut.metric[port].value);
+          stages.add(tag_terminal(dut.metric[port].tag), STAGE_SLIPS, record);
+        end
+      end
+    end
+  end
+
+  function automatic int qm_of(int modulation);
+    return modulation == 0 ? 2 : modulation == 1 ? 3 : 4;
+  endfunction
+
+  // Stages of one entry against the model run just made
+  function automatic void compare_stages(int index, int window_start);
+    expect_t entry = sb.expected[index];
+    int      differing;
+    int      enforced;
+    differing = stages.compare(entry.terminal, window_start - entry.nominal_sample,
+                               qm_of(entry.modulation), "stages");
+    stages_compared[index] = 1'b1;
+    if (stage_dump != 0)
+      stages.dump(stage_dump, entry.terminal, window_start - entry.nominal_sample);
+    enforced = differing & stage_mask();
+    if (enforced != 0)
+      sb.entry_error(index, $sformatf("stages %h differ from the fixed twin", enforced));
+  endfunction
+
+  // ==========================================================================
   // Scoreboard feed
   // ==========================================================================
 
@@ -326,6 +446,7 @@ module rbd_tb_top_env
   // decoded burst's noise estimate can raise the next noise reference.
   int last_end[16] = '{default: -1};
   int last_noise[16] = '{default: 0};
+  bit model_reject_fatal = 1'b1;
 
   function automatic model_t model_run(int index, int twin);
     expect_t entry = sb.expected[index];
@@ -370,8 +491,13 @@ module rbd_tb_top_env
             result.outcome,
             result.iterations,
             metrics
-        ) != 0)
-      $fatal(1, "model rejected terminal %0d", entry.terminal);
+        ) != 0) begin
+      if (model_reject_fatal) $fatal(1, "model rejected terminal %0d", entry.terminal);
+      stages.rejected++;
+      result.outcome = -1;
+      return result;
+    end
+    if (twin == MODEL_FIXED) compare_stages(index, start);
     if (result.outcome != MODEL_NO_BURST)
       last_end[entry.carrier] = entry.nominal_sample + int'(metrics[MODEL_TIMING]) +
           2 * entry.burst_length;
@@ -393,26 +519,50 @@ module rbd_tb_top_env
 
   // Runs the model over every entry, each carrier in start order, and checks
   // outcome, reason and report fields against it
+  function automatic void carrier_order(int carrier, ref int order[$]);
+    order.delete();
+    foreach (sb.expected[i]) begin
+      if (sb.expected[i].carrier == carrier) order.push_back(i);
+    end
+    for (int n = 1; n < order.size(); n++) begin
+      for (int m = n; m > 0 && sb.expected[order[m-1]].nominal_sample >
+                               sb.expected[order[m]].nominal_sample; m--) begin
+        int swap = order[m];
+        order[m]   = order[m-1];
+        order[m-1] = swap;
+      end
+    end
+  endfunction
+
   function automatic void check_against_model(int twin = MODEL_FIXED);
     int order[$];
     foreach (last_end[c]) last_end[c] = -1;
     foreach (last_noise[c]) last_noise[c] = 0;
     for (int carrier = 0; carrier < 16; carrier++) begin
-      order.delete();
-      foreach (sb.expected[i]) begin
-        if (sb.expected[i].carrier == carrier) order.push_back(i);
-      end
-      for (int n = 1; n < order.size(); n++) begin
-        for (int m = n; m > 0 && sb.expected[order[m-1]].nominal_sample >
-                                 sb.expected[order[m]].nominal_sample; m--) begin
-          int swap = order[m];
-          order[m]   = order[m-1];
-          order[m-1] = swap;
-        end
-      end
+      carrier_order(carrier, order);
       foreach (order[n]) sb.check_model(order[n], model_run(order[n], twin));
     end
     sb.check_model_allowance();
+  endfunction
+
+  // Stage comparison of a test that never ran the model, over the bursts
+  // whose descriptors reached the estimator. Entries the design refused
+  // can hold fields the model does not take, so they are left out.
+  function automatic void compare_unchecked_stages();
+    int     order[$];
+    model_t result;
+    if (stages_compared.num() != 0) return;
+    foreach (last_end[c]) last_end[c] = -1;
+    foreach (last_noise[c]) last_noise[c] = 0;
+    model_reject_fatal = 1'b0;
+    for (int carrier = 0; carrier < 16; carrier++) begin
+      carrier_order(carrier, order);
+      foreach (order[n]) begin
+        if (stages.reached_estimate(sb.expected[order[n]].terminal))
+          result = model_run(order[n], MODEL_FIXED);
+      end
+    end
+    model_reject_fatal = 1'b1;
   endfunction
 
   // ==========================================================================
@@ -515,6 +665,8 @@ module rbd_tb_top_env
              channelizer.deepest_queue);
     $display("stray beats %0d, beats drained after their commit %0d, the last %0d clocks after it",
              stray_beats, drained_beats, longest_drain);
+    compare_unchecked_stages();
+    stages.summary("stages", stage_mask());
     sb.summary();
     if (sb.errors == 0) $display("TEST PASSED");
     else $fatal(1, "TEST FAILED with %0d errors", sb.errors);

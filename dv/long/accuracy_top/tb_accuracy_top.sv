@@ -14,6 +14,9 @@ module tb_accuracy_top;
 
   rbd_tb_top_env env ();
 
+  // Stage comparison with the fixed twin, reported only
+  initial env.exact_stages = STAGES_NONE;
+
   // ==========================================================================
   // Outcome latency
   // ==========================================================================

@@ -34,6 +34,9 @@ module tb_top_counters;
 
   rbd_tb_top_env env ();
 
+  // Stage comparison with the fixed twin, reported only
+  initial env.exact_stages = STAGES_NONE;
+
   `include "rbd_regs_tasks.svh"
 
   string preloaded[$];

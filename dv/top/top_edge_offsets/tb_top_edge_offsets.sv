@@ -15,6 +15,9 @@ module tb_top_edge_offsets;
 
   rbd_tb_top_env env ();
 
+  // Stage comparison with the fixed twin, reported only
+  initial env.exact_stages = STAGES_NONE;
+
   `include "rbd_recovery_tasks.svh"
 
   initial begin

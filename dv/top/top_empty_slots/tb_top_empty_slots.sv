@@ -14,6 +14,9 @@ module tb_top_empty_slots;
 
   rbd_tb_top_env env ();
 
+  // Stage comparison with the fixed twin, reported only
+  initial env.exact_stages = STAGES_NONE;
+
   `include "rbd_recovery_tasks.svh"
 
   initial begin

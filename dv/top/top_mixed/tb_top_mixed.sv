@@ -18,6 +18,9 @@ module tb_top_mixed;
 
   rbd_tb_top_env env ();
 
+  // Stage comparison with the fixed twin, reported only
+  initial env.exact_stages = STAGES_NONE;
+
   task automatic wait_slot(int slot);
     while (env.slot_number < slot) @(posedge env.clk);
   endtask

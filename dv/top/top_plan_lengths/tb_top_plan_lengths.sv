@@ -17,6 +17,9 @@ module tb_top_plan_lengths;
 
   rbd_tb_top_env env ();
 
+  // Stage comparison with the fixed twin, reported only
+  initial env.exact_stages = STAGES_NONE;
+
   `include "rbd_recovery_tasks.svh"
 
   // Active count seen in the first slot of each superframe

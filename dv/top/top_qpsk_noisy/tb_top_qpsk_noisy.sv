@@ -18,6 +18,9 @@ module tb_top_qpsk_noisy;
 
   rbd_tb_top_env env ();
 
+  // Stage comparison with the fixed twin, reported only
+  initial env.exact_stages = STAGES_NONE;
+
   initial begin
     string case_dir;
     int    model_decoded = 0;

@@ -15,6 +15,9 @@ module tb_top_r2_qpsk;
 
   rbd_tb_top_env env ();
 
+  // Stage comparison with the fixed twin, reported only
+  initial env.exact_stages = STAGES_NONE;
+
   initial begin
     string case_dir;
 

@@ -17,6 +17,9 @@ module tb_top_rate_offset;
 
   rbd_tb_top_env env ();
 
+  // Stage comparison with the fixed twin, reported only
+  initial env.exact_stages = STAGES_NONE;
+
   int rate_ppm[int];
 
   function automatic void load_rates(string path);

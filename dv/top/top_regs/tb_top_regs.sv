@@ -16,6 +16,9 @@ module tb_top_regs;
 
   rbd_tb_top_env env ();
 
+  // Stage comparison with the fixed twin, reported only
+  initial env.exact_stages = STAGES_NONE;
+
   `include "rbd_regs_tasks.svh"
 
   int     samples_injected = 0;

@@ -20,6 +20,9 @@ module tb_top_reset;
 
   rbd_tb_top_env env ();
 
+  // Stage comparison with the fixed twin, reported only
+  initial env.exact_stages = STAGES_NONE;
+
   // Clocks from the release of rst_n until s_axis_tready rises
   longint release_clock = -1;
   longint ready_clock = -1;

@@ -19,6 +19,9 @@ module tb_top_silent_carrier;
 
   rbd_tb_top_env env ();
 
+  // Stage comparison with the fixed twin, reported only
+  initial env.exact_stages = STAGES_NONE;
+
   `include "rbd_recovery_tasks.svh"
 
   // The slot counter steps by two into physical slot 4, so slot index 4 is

@@ -29,6 +29,9 @@ module tb_top_status_fifo;
 
   rbd_tb_top_env env ();
 
+  // Stage comparison with the fixed twin, reported only
+  initial env.exact_stages = STAGES_NONE;
+
   `include "rbd_regs_tasks.svh"
 
   // Entries that take no context, by terminal: plan entry index, carrier,

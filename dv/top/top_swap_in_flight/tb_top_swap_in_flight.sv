@@ -20,6 +20,9 @@ module tb_top_swap_in_flight;
 
   rbd_tb_top_env env ();
 
+  // Stage comparison with the fixed twin, reported only
+  initial env.exact_stages = STAGES_NONE;
+
   `include "rbd_recovery_tasks.svh"
 
   // Bursts of the old plan that are still arriving when the pulse comes
