@@ -16,7 +16,8 @@ module rbd_tb_timebase (
 );
 
   // The counter sits one below the first slot until run, so the first
-  // slot boundary is seen in the clock after run rises.
+  // slot boundary is seen in the clock after run rises. Dropping run
+  // returns it there, so that a run after a reset repeats the first.
   logic started = 1'b0;
 
   initial begin
@@ -40,6 +41,11 @@ module rbd_tb_timebase (
         slot_number <= 0;
         slot_phase  <= 0;
       end
+    end else if (!run) begin
+      started     <= 1'b0;
+      slot_count  <= first_slot - 32'd1;
+      slot_number <= -1;
+      slot_phase  <= 0;
     end else if (slot_phase == slot_clocks - 1) begin
       slot_count  <= slot_count + 32'd1;
       slot_start  <= 1'b1;

@@ -519,10 +519,10 @@ module rbd_tb_top_env
 
   // Runs the model over every entry, each carrier in start order, and checks
   // outcome, reason and report fields against it
-  function automatic void carrier_order(int carrier, ref int order[$]);
+  function automatic void carrier_order(int carrier, ref int order[$], input int first = 0);
     order.delete();
     foreach (sb.expected[i]) begin
-      if (sb.expected[i].carrier == carrier) order.push_back(i);
+      if (sb.expected[i].carrier == carrier && i >= first) order.push_back(i);
     end
     for (int n = 1; n < order.size(); n++) begin
       for (int m = n; m > 0 && sb.expected[order[m-1]].nominal_sample >
@@ -534,12 +534,14 @@ module rbd_tb_top_env
     end
   endfunction
 
-  function automatic void check_against_model(int twin = MODEL_FIXED);
+  // Entries from `first` on only, for a test that runs a second scenario
+  // after a reset
+  function automatic void check_against_model(int twin = MODEL_FIXED, int first = 0);
     int order[$];
     foreach (last_end[c]) last_end[c] = -1;
     foreach (last_noise[c]) last_noise[c] = 0;
     for (int carrier = 0; carrier < 16; carrier++) begin
-      carrier_order(carrier, order);
+      carrier_order(carrier, order, first);
       foreach (order[n]) sb.check_model(order[n], model_run(order[n], twin));
     end
     sb.check_model_allowance();

@@ -475,7 +475,12 @@ def build_scenario(scenario):
 
 
 def write_scenario(scenario, out):
-    carriers, bursts, streams = build_scenario(scenario)
+    write_built(scenario, *build_scenario(scenario), out)
+
+
+def write_built(scenario, carriers, bursts, streams, out):
+    """Stimulus files of a built scenario, which the caller may have changed
+    after build_scenario."""
     os.makedirs(out, exist_ok=True)
     shutil.copyfile(os.path.join(os.path.dirname(py3gpp.codes.__file__), "bg2.csv"), f"{out}/bg2.csv")
 

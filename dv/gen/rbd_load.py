@@ -21,7 +21,7 @@ import rbd_burst
 # ============================================================================
 
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
-MODEL_SOURCES = ("dv/model/rbd_model.c", "dv/model/rbd_ldpc_model.c")
+MODEL_LIST = "dv/env/rbd_model.f"
 
 CLOCK_MHZ = 96.0
 CARRIERS = 16
@@ -229,7 +229,11 @@ def scenario_of(case):
 
 def fixed_scenario(case):
     """Bursts listed in the case itself. A burst with a list of carriers is
-    placed on each of them."""
+    placed on each of them, offset by its stagger in symbols times the
+    carrier's place in the list. With timing_limit or freq_limit in the case, a
+    burst that gives no timing or frequency of its own draws one uniformly
+    within the limit."""
+    rng = np.random.default_rng(case["seed"])
     carriers = []
     for number, rate in case["rates"].items():
         carriers.append({
@@ -241,8 +245,13 @@ def fixed_scenario(case):
         })
     bursts = []
     for burst in case["bursts"]:
-        for carrier in burst.get("carriers", [burst.get("carrier")]):
-            entry = {key: value for key, value in burst.items() if key != "carriers"}
+        for place, carrier in enumerate(burst.get("carriers", [burst.get("carrier")])):
+            entry = {key: value for key, value in burst.items() if key not in ("carriers", "stagger")}
+            entry["offset"] = burst["offset"] + place * burst.get("stagger", 0)
+            if "timing_limit" in case and "timing" not in entry:
+                entry["timing"] = float(rng.uniform(-case["timing_limit"], case["timing_limit"]))
+            if "freq_limit" in case and "freq" not in entry:
+                entry["freq"] = float(rng.uniform(-case["freq_limit"], case["freq_limit"]))
             bursts.append(dict(entry, carrier=carrier, plan=burst.get("plan", 0)))
     return finish_scenario(case, carriers, bursts, case["slots"])
 
@@ -269,7 +278,8 @@ def write_case(case_path, out):
 def load_model(build):
     os.makedirs(build, exist_ok=True)
     library = os.path.join(build, "librbd_model.so")
-    sources = [os.path.join(ROOT, source) for source in MODEL_SOURCES]
+    with open(os.path.join(ROOT, MODEL_LIST)) as handle:
+        sources = [os.path.join(ROOT, line.strip()) for line in handle if line.strip()]
     subprocess.run(["gcc", "-std=c99", "-O2", "-shared", "-fPIC", "-o", library, *sources, "-lm"], check=True)
     model = ctypes.CDLL(library)
     table = os.path.join(os.path.dirname(py3gpp.codes.__file__), "bg2.csv")

@@ -146,17 +146,20 @@ endtask
 // ============================================================================
 
 // Every outcome of a carrier must appear in its statistics, counted from
-// the stream or, where status words were dropped, from the status FIFO
-task automatic check_statistics(logic [15:0] carriers, bit from_fifo = 1'b0);
+// the stream or, where status words were dropped, from the status FIFO.
+// Entries before `first` were counted before the last reset.
+task automatic check_statistics(logic [15:0] carriers, bit from_fifo = 1'b0, int first = 0);
   int          expected[16][NUM_OUTCOMES];
   logic [31:0] count;
 
   foreach (expected[c, o]) expected[c][o] = 0;
   if (from_fifo) begin
-    foreach (env.sb.fifo_outcomes[i]) expected[env.sb.expected[i].carrier][env.sb.fifo_outcomes[i]]++;
+    foreach (env.sb.fifo_outcomes[i]) begin
+      if (i >= first) expected[env.sb.expected[i].carrier][env.sb.fifo_outcomes[i]]++;
+    end
   end else begin
     foreach (env.sb.stream_outcomes[i]) begin
-      expected[env.sb.expected[i].carrier][env.sb.stream_outcomes[i]]++;
+      if (i >= first) expected[env.sb.expected[i].carrier][env.sb.stream_outcomes[i]]++;
     end
   end
   for (int carrier = 0; carrier < 16; carrier++) begin
