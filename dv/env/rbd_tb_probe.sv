@@ -5,23 +5,26 @@
 module rbd_tb_probe
   import rbd_pkg::*;
 (
-    input logic            clk,
-    input logic            rst_n,
-    input longint          clock,
-    input logic            ctx_start_valid,
-    input rbd_ctx_start_t  ctx_start,
-    input logic            est_valid,
-    input logic            est_ready,
-    input rbd_est_t        est,
-    input logic            symbuf_wr_valid,
-    input logic            symbuf_wr_ready,
-    input rbd_symbuf_wr_t  symbuf_wr,
-    input logic            sym_valid,
-    input logic            sym_ready,
-    input rbd_sym_t        sym,
-    input logic            llr_valid,
-    input logic            llr_ready,
-    input rbd_llr_beat_t   llr
+    input logic                          clk,
+    input logic                          rst_n,
+    input longint                        clock,
+    input logic                          ctx_start_valid,
+    input rbd_ctx_start_t                ctx_start,
+    input logic                          hit_valid,
+    input logic                          hit_ready,
+    input rbd_detect_pkg::rbd_det_hit_t  hit,
+    input logic                          est_valid,
+    input logic                          est_ready,
+    input rbd_est_t                      est,
+    input logic                          symbuf_wr_valid,
+    input logic                          symbuf_wr_ready,
+    input rbd_symbuf_wr_t                symbuf_wr,
+    input logic                          sym_valid,
+    input logic                          sym_ready,
+    input rbd_sym_t                      sym,
+    input logic                          llr_valid,
+    input logic                          llr_ready,
+    input rbd_llr_beat_t                 llr
 );
 
   localparam int CONTEXTS = RBD_CFG_DEFAULT.NUM_CONTEXTS;
@@ -54,8 +57,8 @@ module rbd_tb_probe
   // Stream records
   // ==========================================================================
 
-  // Record kinds: C context start, E estimate, S timing engine output,
-  // T tracker output, L demapper output. Signed fields are written as hex
+  // Record kinds: C context start, D detector hit, E estimate, S timing
+  // engine output, T tracker output, L demapper output. Signed fields are written as hex
   // words and sign-extended by the reader, because Verilator prints a
   // $signed() slice of a packed struct with stray upper bits.
   always @(posedge clk) begin
@@ -64,6 +67,11 @@ module rbd_tb_probe
         terminal_of[int'(ctx_start.tag.ctx)] = int'(ctx_start.desc.terminal);
         $fdisplay(fd, "C %0d %0d %0d %0d", clock, ctx_start.tag.ctx, ctx_start.tag.gen,
                   ctx_start.desc.terminal);
+      end
+
+      if (hit_valid && hit_ready) begin
+        $fdisplay(fd, "D %0d %0d %0d %h %h %h %0d", clock, hit.desc.terminal, hit.hypothesis,
+                  hit.phasor_re, hit.phasor_im, hit.power, hit.noise);
       end
 
       if (est_valid && est_ready) begin
