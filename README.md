@@ -277,6 +277,10 @@ listed in `dv/known_failures.txt` fail and do not fail CI.
 24. top_long_bursts takes about 4 minutes on a free core against the 5-minute budget of a CI
     test. Its 0.25 Msym/s 4,096-symbol burst alone spans 1.57 of the 1.60 million clocks
     simulated, so fewer slots would not shorten it.
+25. top_alone_crowded fails because it requires the LLRs and slip count of its watched burst to
+    equal the fixed twin's, and the twin's stage records are still empty in this tree. The burst's
+    detector hit, estimate, symbol writes, tracker output, LLRs and slip count run alone and among
+    15 bursts that end within 16 clocks of it are equal, and all 17 bursts decode.
 
 ## Tool notes
 
