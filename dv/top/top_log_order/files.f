@@ -1,0 +1,3 @@
+-f rtl/rbd.f
+-f dv/env/rbd_env.f
++incdir+dv/top
