@@ -164,6 +164,21 @@ int rbd_model_ldpc_shift(int row, int column, int zc) {
 static int app[RBD_BG2_COLUMNS * RBD_ZC_LIMIT];
 static int check_msg[RBD_BG2_ROWS][RBD_BG2_COLUMNS][RBD_ZC_LIMIT];
 
+/* Widths of the design unless a sweep sets others */
+static int app_limit = RBD_APP_LIMIT;
+static int r_limit   = RBD_R_LIMIT;
+static int llr_min   = RBD_CH_LLR_MIN;
+static int llr_max   = RBD_CH_LLR_MAX;
+
+int rbd_model_ldpc_set_widths(int llr_w, int q_w, int r_w) {
+  if (llr_w < 3 || llr_w > 8 || q_w < llr_w || q_w > 12 || r_w < 3 || r_w > q_w) return -1;
+  llr_min   = -(1 << (llr_w - 1));
+  llr_max   = (1 << (llr_w - 1)) - 1;
+  app_limit = (1 << (q_w - 1)) - 1;
+  r_limit   = (1 << (r_w - 1)) - 1;
+  return 0;
+}
+
 static int saturate(int value, int limit) {
   if (value > limit) return limit;
   if (value < -limit) return -limit;
@@ -172,7 +187,7 @@ static int saturate(int value, int limit) {
 
 static int normalize(int magnitude, int norm_factor) {
   int scaled = (magnitude * norm_factor) >> 3;
-  return scaled > RBD_R_LIMIT ? RBD_R_LIMIT : scaled;
+  return scaled > r_limit ? r_limit : scaled;
 }
 
 int rbd_model_ldpc_decode(int zc, int k_prime, int e, int rows, int norm_factor,
@@ -212,11 +227,11 @@ int rbd_model_ldpc_decode(int zc, int k_prime, int e, int rows, int norm_factor,
     if (v < 2 * zc) {
       app[v] = 0;
     } else if (v >= k_prime && v < k) {
-      app[v] = RBD_APP_LIMIT;
+      app[v] = app_limit;
     } else if (p >= tx_end) {
       app[v] = 0;
     } else {
-      if (cb_llr[p] < RBD_CH_LLR_MIN || cb_llr[p] > RBD_CH_LLR_MAX) return -1;
+      if (cb_llr[p] < llr_min || cb_llr[p] > llr_max) return -1;
       app[v] = cb_llr[p];
     }
   }
@@ -249,7 +264,7 @@ int rbd_model_ldpc_decode(int zc, int k_prime, int e, int rows, int norm_factor,
           int magnitude;
 
           variable[c] = bg2[r].column[c] * zc + (t + shift[c]) % zc;
-          q[c] = saturate(app[variable[c]] - check_msg[r][c][t], RBD_APP_LIMIT);
+          q[c] = saturate(app[variable[c]] - check_msg[r][c][t], app_limit);
           magnitude = q[c] < 0 ? -q[c] : q[c];
           sign_all ^= (q[c] < 0);
           if (magnitude < min1) {
@@ -266,7 +281,7 @@ int rbd_model_ldpc_decode(int zc, int k_prime, int e, int rows, int norm_factor,
           int magnitude = normalize(c == min1_index ? min2 : min1, norm_factor);
           int negative = sign_all ^ (q[c] < 0);
           int message = negative ? -magnitude : magnitude;
-          int updated = saturate(q[c] + message, RBD_APP_LIMIT);
+          int updated = saturate(q[c] + message, app_limit);
 
           if ((updated < 0) != (app[variable[c]] < 0)) changed = 1;
           app[variable[c]] = updated;
