@@ -1,0 +1,81 @@
+/* ============================================================================
+ * rbd_model_fe.h : fixed-point front end, floor to symbol writes
+ * ============================================================================ */
+#ifndef RBD_MODEL_FE_H
+#define RBD_MODEL_FE_H
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+#define RBD_FE_HYPOTHESES  33
+#define RBD_FE_MAX_SYMBOLS 4096
+
+/* ============================================================================
+ * Registers and plan fields that reach the front end
+ * ============================================================================ */
+typedef struct {
+  int detect_factor; /* DETECT, UQ4.4 */
+  int noise;         /* N, LSB^2 after the shift by 8, floor and noise_ref already combined */
+  int loop_kp_shift; /* LOOP bits 3:0 */
+  int loop_ki_shift; /* LOOP bits 7:4 */
+  int amplitude;     /* desc.amplitude, UQ12.4 LSB */
+} rbd_fe_cfg_t;
+
+/* ============================================================================
+ * Stage results of one burst
+ * ============================================================================ */
+
+/* Sample positions count from samples[0] of the call. The estimate's
+ * start_sample and end_sample, and the end given as previous_end, use the
+ * same origin. */
+typedef struct {
+  /* Detector */
+  int       detected;
+  int       hypothesis; /* 0 to 32, half symbols from the window start */
+  int       phasor_re;
+  int       phasor_im;
+  long long power;
+  int       noise;
+  long long threshold;
+
+  /* Correlation of every hypothesis, for diagnosis */
+  int corr_re[RBD_FE_HYPOTHESES];
+  int corr_im[RBD_FE_HYPOTHESES];
+
+  /* Estimator */
+  int estimated;
+  int start_sample;
+  int start_frac; /* UQ0.8 */
+  int freq;       /* Q0.16 turns per symbol */
+  int phase;      /* UQ0.16 turns at the preamble centre */
+  int end_sample;
+  int met_timing; /* Q8.8 samples from the nominal start */
+  int met_freq;   /* Q0.16 */
+
+  /* Timing engine, one 24-bit word per burst position, Q above I */
+  int symbols;
+  int word[RBD_FE_MAX_SYMBOLS];
+} rbd_fe_out_t;
+
+/* Runs the detector, the estimator and the timing engine over one burst.
+ * samples are packed like s_axis_tdata (I in bits 11:0, Q in bits 23:12),
+ * sample `nominal` is the nominal start and previous_end is the carrier's
+ * last detected end, negative for none. A window that fails the test
+ * returns 0 with out->detected clear. Returns -1 for bad arguments. */
+int rbd_fe_run(const int *samples, int count, int nominal, int previous_end, int data_symbols,
+               const rbd_fe_cfg_t *cfg, rbd_fe_out_t *out);
+
+/* Idle noise floor of one carrier as the detector sees it for the window
+ * whose nominal start is `nominal`. samples is the carrier's whole stream
+ * from sample 0, and windows lists the nominal starts of its scheduled
+ * windows (count of them in windows_count). shift is the NOISE register.
+ * Returns N in the detector's units, or -1 for bad arguments. */
+int rbd_fe_noise_floor(const int *samples, int count, const int *windows, int windows_count,
+                       int shift, int nominal);
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif
