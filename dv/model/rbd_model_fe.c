@@ -48,12 +48,6 @@ static int sign_extend(int value, int bits) {
   return (value ^ mask) - mask;
 }
 
-/* Arithmetic right shift, rounding half up */
-static long long shift_round(long long value, int shift) {
-  if (shift <= 0) return value;
-  return (value + (1LL << (shift - 1))) >> shift;
-}
-
 static long long clamp(long long value, long long low, long long high) {
   if (value < low) return low;
   if (value > high) return high;
@@ -90,15 +84,6 @@ static cint_t cmul_conj(cint_t a, cint_t b) {
   return out;
 }
 
-/* Angle in turns of 2^bits, in [-2^(bits-1), 2^(bits-1)) */
-static int angle_turns(long long re, long long im, int bits) {
-  long long steps = 1LL << bits;
-  long long value = llround(atan2((double)im, (double)re) / TWO_PI * (double)steps);
-  if (value >= steps / 2) value -= steps;
-  if (value < -steps / 2) value += steps;
-  return (int)value;
-}
-
 /* ============================================================================
  * Unique word
  * ============================================================================ */
@@ -130,44 +115,64 @@ static cint_t sample_at(int n) {
 /* ============================================================================
  * Ingress noise floor
  * ============================================================================ */
-static int in_window(int n, const int *windows, int windows_count) {
-  int w;
-  for (w = 0; w < windows_count; w++) {
-    int first = windows[w] - WINDOW_EARLY - 1;
-    int last = windows[w] + WINDOW_EARLY + 2 * PREAMBLE_SYMBOLS - 1;
-    if (n >= first && n <= last) return 1;
+#define FLOOR_ACC_W    28
+#define FLOOR_COUNT_MAX 16383
+#define CHECKPOINT_MASK 63
+#define HOLD_TAIL      32
+#define RESTORE_LEAD   32
+
+typedef struct {
+  long long accumulator;
+  int       depth;
+  int       count;
+} floor_state_t;
+
+static void floor_update(floor_state_t *state, long long power, int shift) {
+  long long base = state->accumulator;
+  int depth = state->depth;
+
+  state->count = state->count < FLOOR_COUNT_MAX ? state->count + 1 : FLOOR_COUNT_MAX;
+  if (depth < shift && ((state->count >> (depth + 1)) & 1)) {
+    base = state->accumulator << 1;
+    state->depth = depth + 1;
+  } else if (depth > shift) {
+    base = state->accumulator >> 1;
+    state->depth = depth - 1;
   }
-  return 0;
+  state->accumulator = (base + power - (state->accumulator >> depth)) & ((1LL << FLOOR_ACC_W) - 1);
 }
 
-int rbd_fe_noise_floor(const int *samples, int count, const int *windows, int windows_count,
-                       int shift, int nominal) {
-  long long floor_state = 0;
-  long long idle = 0;
-  int latch = nominal - WINDOW_EARLY - 1;
+int rbd_fe_noise_floor(const int *samples, int count, const int *nominal, const int *length,
+                       int windows, int shift, int *floor) {
+  floor_state_t state = {0, 0, 0};
+  long long hold_end = -1;
+  int window = 0;
   int n;
 
-  if (samples == NULL || (windows == NULL && windows_count > 0) || count < 0) return -1;
+  if (samples == NULL || nominal == NULL || length == NULL || floor == NULL || windows < 0 || count < 0)
+    return -1;
   if (shift > NOISE_SHIFT_MAX) shift = NOISE_SHIFT_MAX;
   if (shift < 0) shift = 0;
   stream = samples;
   stream_count = count;
 
-  /* Leaky average of |x|^2 over idle samples, a running mean until 2^shift
-     samples have been seen */
-  for (n = 0; n < latch && n < count; n++) {
-    cint_t x;
-    long long power;
-    int step;
-    if (in_window(n, windows, windows_count)) continue;
-    x = sample_at(n);
-    power = x.re * x.re + x.im * x.im;
-    idle++;
-    step = shift;
-    while (step > 0 && (1LL << step) > idle) step--;
-    floor_state += (power - floor_state) / (1LL << step);
+  /* Each window takes the state before its checkpoint P and holds the
+     carrier from P to 32 samples past its nominal end, because the restore
+     discards every sample between P and the request. */
+  for (n = 0; window < windows; n++) {
+    while (window < windows) {
+      long long restore = ((long long)nominal[window] - RESTORE_LEAD) & ~(long long)CHECKPOINT_MASK;
+      if (restore > n) break;
+      floor[window] = (int)((state.accumulator >> state.depth) & 0xFFFF);
+      hold_end = (long long)nominal[window] + 2LL * length[window] + HOLD_TAIL;
+      window++;
+    }
+    if (n < count && n >= hold_end) {
+      cint_t x = sample_at(n);
+      floor_update(&state, (x.re * x.re + x.im * x.im) >> Z_SHIFT, shift);
+    }
   }
-  return (int)clamp(floor_state >> Z_SHIFT, 0, NOISE_MAX);
+  return 0;
 }
 
 /* ============================================================================
@@ -179,8 +184,8 @@ static cint_t correlate(int start) {
 
   for (k = 1; k < PREAMBLE_SYMBOLS; k++) {
     cint_t z = cmul_conj(sample_at(start + 2 * k), sample_at(start + 2 * k - 2));
-    z.re = shift_round(z.re, Z_SHIFT);
-    z.im = shift_round(z.im, Z_SHIFT);
+    z.re = (z.re + (1 << (Z_SHIFT - 1))) >> Z_SHIFT;
+    z.im = (z.im + (1 << (Z_SHIFT - 1))) >> Z_SHIFT;
     z = rotate_quarter(z, diff_code(k));
     sum.re += z.re;
     sum.im += z.im;
@@ -194,6 +199,7 @@ static int detect(int nominal, int previous_end, const rbd_fe_cfg_t *cfg, rbd_fe
   long long best_power = -1;
   int window_start = nominal - WINDOW_EARLY;
   int best = -1;
+  int first_eligible = 0;
   long long noise;
   int h;
 
@@ -204,10 +210,15 @@ static int detect(int nominal, int previous_end, const rbd_fe_cfg_t *cfg, rbd_fe
     out->corr_im[h] = (int)corr[h].im;
   }
 
+  /* Pairs before the carrier's last end are not eligible */
+  if (previous_end >= 0) {
+    long long gap = (long long)previous_end - nominal + 15;
+    if (gap > 0) first_eligible = gap > PAIRS ? PAIRS : (int)gap;
+  }
+
   /* Best eligible pair, the first of equal powers */
-  for (h = 0; h < PAIRS; h++) {
+  for (h = first_eligible; h < PAIRS; h++) {
     long long power = single[h] + single[h + 1];
-    if (previous_end >= 0 && window_start + h < previous_end - 1) continue;
     if (power > best_power) {
       best_power = power;
       best = h;
@@ -232,91 +243,239 @@ static int detect(int nominal, int previous_end, const rbd_fe_cfg_t *cfg, rbd_fe
 /* ============================================================================
  * Preamble estimator
  * ============================================================================ */
-#define LAGS 3
-#define TAPS 5
+#define LAGS            3
+#define TAPS            5
+#define GROUP_MAX       5
+#define EST_SAMPLES     131
+#define STORE_SAMPLES   164
+#define VECTOR_ITER     16
+#define ROTATE_ITER     18
+#define ROTATE_INPUT    16000
+#define ROTATE_GAIN     159188
+#define HALF_TURN_16    32768
+#define EIGHTH_TURN_16  8192
 
+static const int vector_table[VECTOR_ITER] = {524288, 309505, 163534, 83012, 41667, 20854,
+                                              10430,  5215,   2608,   1304,  652,   326,
+                                              163,    81,     41,     20};
+static const int rotate_table[ROTATE_ITER] = {1048576, 619011, 327068, 166025, 83335, 41708,
+                                              20859,   10430,  5215,   2608,   1304,  652,
+                                              326,     163,    81,     41,     20,    10};
 static const int lag_symbols[LAGS] = {4, 16, 32};
+static const int lag_shifts[LAGS] = {2, 4, 5};
 
-/* Wraps a Q0.16 turn to [-1/2, 1/2) */
-static long long wrap_turn(long long value) {
-  value &= FREQ_ONE - 1;
-  if (value >= FREQ_ONE / 2) value -= FREQ_ONE;
-  return value;
+static long long wrap_signed(long long value, int bits) {
+  long long mask = (1LL << bits) - 1;
+  long long sign = 1LL << (bits - 1);
+  value &= mask;
+  return (value ^ sign) - sign;
+}
+
+static long long sat_signed(long long value, int bits) {
+  return clamp(value, -(1LL << (bits - 1)), (1LL << (bits - 1)) - 1);
+}
+
+/* Vectoring CORDIC of a group sharing one scaling shift */
+static void vector_group(const cint_t *in, int count, int *magnitude, int *angle) {
+  unsigned long long bits = 0;
+  int top = -1;
+  int shift;
+  int member;
+
+  for (member = 0; member < count; member++) {
+    bits |= (unsigned long long)llabs(wrap_signed(in[member].re, 32)) & 0xFFFFFFFFULL;
+    bits |= (unsigned long long)llabs(wrap_signed(in[member].im, 32)) & 0xFFFFFFFFULL;
+  }
+  while (bits >> (top + 1)) top++;
+  shift = top >= 13 ? top - 12 : 0;
+
+  for (member = 0; member < count; member++) {
+    long long x = wrap_signed(wrap_signed(in[member].re, 32) >> shift, 16);
+    long long y = wrap_signed(wrap_signed(in[member].im, 32) >> shift, 16);
+    long long z = 0;
+    int i;
+
+    if (x < 0) {
+      x = -x;
+      y = -y;
+      z = 1LL << 21;
+    }
+    x = wrap_signed(x << 6, 24);
+    y = wrap_signed(y << 6, 24);
+    for (i = 0; i < VECTOR_ITER; i++) {
+      long long x_shift = x >> i;
+      long long y_shift = y >> i;
+      if (y < 0) {
+        x = wrap_signed(x - y_shift, 24);
+        y = wrap_signed(y + x_shift, 24);
+        z = wrap_signed(z - vector_table[i], 22);
+      } else {
+        x = wrap_signed(x + y_shift, 24);
+        y = wrap_signed(y - x_shift, 24);
+        z = wrap_signed(z + vector_table[i], 22);
+      }
+    }
+    magnitude[member] = (int)(((x + 32) >> 6) & 0x1FFFF);
+    angle[member] = (int)(((z + 32) >> 6) & 0xFFFF);
+  }
+}
+
+/* Unit phasor of angle phi (UQ0.16 turns) from the rotation CORDIC */
+static cint_t rotate_phasor(int phi) {
+  long long x = (long long)ROTATE_INPUT << 7;
+  long long y = 0;
+  long long z;
+  cint_t out;
+  int i;
+
+  if (((phi >> 15) ^ (phi >> 14)) & 1) {
+    x = -x;
+    phi ^= 0x8000;
+  }
+  z = wrap_signed((long long)phi << 7, 23);
+  for (i = 0; i < ROTATE_ITER; i++) {
+    long long x_shift = x >> i;
+    long long y_shift = y >> i;
+    if (z < 0) {
+      x = wrap_signed(x + y_shift, 25);
+      y = wrap_signed(y - x_shift, 25);
+      z = wrap_signed(z + rotate_table[i], 23);
+    } else {
+      x = wrap_signed(x - y_shift, 25);
+      y = wrap_signed(y + x_shift, 25);
+      z = wrap_signed(z - rotate_table[i], 23);
+    }
+  }
+  out.re = sat_signed((x * ROTATE_GAIN + (1LL << 24)) >> 25, 16);
+  out.im = sat_signed((y * ROTATE_GAIN + (1LL << 24)) >> 25, 16);
+  out.re = (out.re + 4) >> 3;
+  out.im = (out.im + 4) >> 3;
+  return out;
+}
+
+/* Window store sample, zero outside the 164 stored samples */
+static int store_base;
+
+static cint_t store_sample(int n) {
+  cint_t zero = {0, 0};
+  if (n < store_base || n >= store_base + STORE_SAMPLES) return zero;
+  return sample_at(n);
 }
 
 static int estimate(int nominal, int data_symbols, rbd_fe_out_t *out) {
+  cint_t even[PREAMBLE_SYMBOLS + 2];
+  cint_t odd[PREAMBLE_SYMBOLS + 1];
   cint_t y[PREAMBLE_SYMBOLS];
-  double tap_magnitude[TAPS];
+  cint_t phasor[PREAMBLE_SYMBOLS];
+  cint_t group[GROUP_MAX];
   cint_t tap[TAPS];
+  int magnitude[GROUP_MAX];
+  int angle[GROUP_MAX];
   int start = nominal - WINDOW_EARLY + out->hypothesis;
   int length = PREAMBLE_SYMBOLS + data_symbols +
                PILOT_SYMBOLS * ((data_symbols + SEGMENT_SYMBOLS - 1) / SEGMENT_SYMBOLS);
-  long long freq;
+  long long f;
+  long long rotation;
+  long long numerator;
+  long long denominator;
+  long long fraction;
+  long long offset;
   int centre;
-  double fraction;
-  double position;
-  long long fixed_position;
-  int step;
   int k;
   int t;
 
-  /* Unique word removed from the on-time samples */
-  for (k = 0; k < PREAMBLE_SYMBOLS; k++) y[k] = rotate_quarter(sample_at(start + 2 * k), -unique_word_index(k));
+  /* Samples kept from the window store */
+  store_base = (int)((nominal - WINDOW_EARLY - 1) & ~3LL);
+  for (k = 0; k < PREAMBLE_SYMBOLS + 2; k++) even[k] = store_sample(start - 2 + 2 * k);
+  for (k = 0; k < PREAMBLE_SYMBOLS + 1; k++) odd[k] = store_sample(start - 1 + 2 * k);
+  for (k = 0; k < PREAMBLE_SYMBOLS; k++) y[k] = rotate_quarter(even[k + 1], -unique_word_index(k));
 
-  /* Frequency cascade from the detector's lag-1 angle */
-  freq = angle_turns(out->phasor_re, out->phasor_im, 16);
-  for (step = 0; step < LAGS; step++) {
-    int lag = lag_symbols[step];
+  /* Lag correlations */
+  for (t = 0; t < LAGS; t++) {
+    int lag = lag_symbols[t];
     cint_t sum = {0, 0};
-    long long angle;
     for (k = lag; k < PREAMBLE_SYMBOLS; k++) {
       cint_t product = cmul_conj(y[k], y[k - lag]);
-      sum.re += product.re;
-      sum.im += product.im;
+      sum.re = wrap_signed(sum.re + product.re, 32);
+      sum.im = wrap_signed(sum.im + product.im, 32);
     }
-    angle = angle_turns(sum.re, sum.im, 16);
-    freq += (long long)floor((double)wrap_turn(angle - lag * freq) / lag + 0.5);
+    group[t] = sum;
   }
-  out->freq = (int)clamp(freq, -FREQ_ONE / 2, FREQ_ONE / 2 - 1);
 
-  /* Coherent taps from two samples early to two late */
+  /* Frequency cascade, Q0.24 turns per symbol */
+  {
+    cint_t pair;
+    pair.re = out->phasor_re;
+    pair.im = out->phasor_im;
+    vector_group(&pair, 1, magnitude, angle);
+    f = wrap_signed((long long)angle[0] << 8, 24);
+  }
+  vector_group(group, LAGS, magnitude, angle);
+  for (t = 0; t < LAGS; t++) {
+    long long residual = wrap_signed(((long long)angle[t] << 8) - (f << lag_shifts[t]), 24);
+    f = wrap_signed(f + (residual >> lag_shifts[t]), 24);
+  }
+  out->freq = (int)wrap_signed((f + 128) >> 8, 16);
+
+  /* Derotation phasors about the preamble centre */
+  rotation = wrap_signed((63 * f) >> 1, 24);
+  for (k = 0; k < PREAMBLE_SYMBOLS; k++) {
+    long long unsigned_angle = rotation & 0xFFFFFF;
+    int phi = (int)(((unsigned_angle >> 8) + ((unsigned_angle >> 7) & 1)) & 0xFFFF);
+    phasor[k] = rotate_phasor(phi);
+    rotation = wrap_signed(rotation - f, 24);
+  }
+
+  /* Timing taps from two samples early to two late */
   for (t = 0; t < TAPS; t++) {
-    double re = 0;
-    double im = 0;
+    cint_t sum = {0, 0};
     for (k = 0; k < PREAMBLE_SYMBOLS; k++) {
-      cint_t x = rotate_quarter(sample_at(start + t - 2 + 2 * k), -unique_word_index(k));
-      double angle = -TWO_PI * (double)out->freq / FREQ_ONE * (k - 31.5);
-      re += (double)x.re * cos(angle) - (double)x.im * sin(angle);
-      im += (double)x.re * sin(angle) + (double)x.im * cos(angle);
+      cint_t w;
+      cint_t a;
+      switch (t) {
+        case 0: w = even[k]; break;
+        case 1: w = odd[k]; break;
+        case 2: w = even[k + 1]; break;
+        case 3: w = odd[k + 1]; break;
+        default: w = even[k + 2]; break;
+      }
+      a = rotate_quarter(w, -unique_word_index(k));
+      sum.re = wrap_signed(sum.re + a.re * phasor[k].re - a.im * phasor[k].im, 32);
+      sum.im = wrap_signed(sum.im + a.re * phasor[k].im + a.im * phasor[k].re, 32);
     }
-    tap[t].re = llround(re);
-    tap[t].im = llround(im);
-    tap_magnitude[t] = hypot(re, im);
+    tap[t] = sum;
   }
 
-  /* Centre among the inner taps, parabola through its neighbours */
-  centre = 1;
-  for (t = 2; t <= 3; t++) {
-    if (tap_magnitude[t] > tap_magnitude[centre]) centre = t;
+  /* Centre tap and parabola fraction */
+  vector_group(tap, TAPS, magnitude, angle);
+  if (magnitude[1] > magnitude[2] && magnitude[1] >= magnitude[3]) {
+    centre = 1;
+  } else if (magnitude[3] > magnitude[2]) {
+    centre = 3;
+  } else {
+    centre = 2;
+  }
+  numerator = (long long)magnitude[centre + 1] - magnitude[centre - 1];
+  denominator = 4LL * magnitude[centre] - 2LL * magnitude[centre - 1] - 2LL * magnitude[centre + 1];
+  if (denominator <= 0 || 2 * llabs(numerator) >= denominator) {
+    fraction = 512;
+  } else {
+    fraction = (llabs(numerator) << 10) / denominator;
   }
   {
-    double before = tap_magnitude[centre - 1];
-    double middle = tap_magnitude[centre];
-    double after = tap_magnitude[centre + 1];
-    double curve = before - 2 * middle + after;
-    fraction = curve < 0 ? 0.5 * (before - after) / curve : 0;
-    fraction = fraction * (1.1563 - 0.6621 * fraction * fraction);
+    long long square = (fraction * fraction) >> 10;
+    long long slope = 1184 - ((square * 678) >> 10);
+    long long delta = (fraction * slope) >> 10;
+    if (numerator < 0) delta = -delta;
+    offset = delta + (long long)(centre - 2) * 1024;
   }
-  /* The unique word's symbols sit at 1/8 turn plus quarter turns, and only
-     the quarter turns were removed */
-  out->phase = (angle_turns(tap[centre].re, tap[centre].im, 16) - FREQ_ONE / 8) & (FREQ_ONE - 1);
+  out->phase = (angle[centre] - EIGHTH_TURN_16) & 0xFFFF;
 
-  position = (double)(start + centre - 2) + fraction;
-  fixed_position = llround(position * FRAC_ONE);
-  out->start_sample = (int)(fixed_position >> 8);
-  out->start_frac = (int)(fixed_position & (FRAC_ONE - 1));
+  /* Results */
+  out->start_sample = (int)(nominal - WINDOW_EARLY + out->hypothesis + (offset >> 10));
+  out->start_frac = (int)((offset >> 2) & 0xFF);
   out->end_sample = out->start_sample + 2 * length;
-  out->met_timing = (int)(fixed_position - (long long)nominal * FRAC_ONE);
+  out->met_timing = (int)wrap_signed((((long long)out->hypothesis - 16) << 8) + (offset >> 2), 16);
   out->met_freq = out->freq;
   out->estimated = 1;
   return length;

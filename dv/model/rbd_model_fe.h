@@ -66,13 +66,14 @@ typedef struct {
 int rbd_fe_run(const int *samples, int count, int nominal, int previous_end, int data_symbols,
                const rbd_fe_cfg_t *cfg, rbd_fe_out_t *out);
 
-/* Idle noise floor of one carrier as the detector sees it for the window
- * whose nominal start is `nominal`. samples is the carrier's whole stream
- * from sample 0, and windows lists the nominal starts of its scheduled
- * windows (count of them in windows_count). shift is the NOISE register.
- * Returns N in the detector's units, or -1 for bad arguments. */
-int rbd_fe_noise_floor(const int *samples, int count, const int *windows, int windows_count,
-                       int shift, int nominal);
+/* Window floors of one carrier. samples is the carrier's whole stream from
+ * sample 0, and nominal and length give the nominal start and burst length
+ * L of every window the detector accepts, in start order. Each request is
+ * taken to arrive in time for the checkpoint restore. shift is the NOISE
+ * register. floor[w] gets N of window w. Returns 0, or -1 for bad
+ * arguments. */
+int rbd_fe_noise_floor(const int *samples, int count, const int *nominal, const int *length,
+                       int windows, int shift, int *floor);
 
 #ifdef __cplusplus
 }
