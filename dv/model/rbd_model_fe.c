@@ -484,58 +484,117 @@ static int estimate(int nominal, int data_symbols, rbd_fe_out_t *out) {
 /* ============================================================================
  * Timing engine
  * ============================================================================ */
-static double gained(int n, double gain, int part) {
-  cint_t x = sample_at(n);
-  return gain * (double)(part ? x.im : x.re);
+#define RECIP_ENTRIES  128
+#define RECIP_ONE      (1LL << 20)
+#define SIXTH          10923
+#define GAIN_SHIFT_BIAS 4
+#define SYMBOL_LIMIT   2047
+#define STEP_LIMIT     (1LL << 15)
+#define LOOP_STATE_W   24
+#define STROBE_W       48
+#define FRAC_BITS      16
+#define MU_SHIFT       4
+
+typedef struct {
+  long long mantissa;
+  int       shift;
+} gain_t;
+
+/* Gain mantissa and shift of rbd_reciprocal, with the Farrow factor six
+   folded in */
+static gain_t burst_gain(int amplitude) {
+  gain_t gain;
+  long long a = amplitude & 0xFFFF;
+  long long mantissa;
+  int lead = 0;
+
+  if (a == 0) {
+    mantissa = 65535;
+  } else {
+    long long n;
+    long long d;
+    long long seed;
+    long long product;
+    long long error;
+    long long refined;
+    int j;
+    while ((a >> (lead + 1)) != 0) lead++;
+    n = (a << (15 - lead)) & 0xFFFF;
+    d = 4 * n;
+    j = (int)((n >> 8) & 0x7F);
+    seed = (RECIP_ONE + (257 + 2 * j) / 2) / (257 + 2 * j);
+    product = (d * seed) & ((1LL << 30) - 1);
+    error = ((~product) >> 10) & ((1LL << 20) - 1);
+    refined = seed * error;
+    mantissa = (((refined + (1LL << 15) + (1LL << 13)) & 0xFFFFFFFFLL) >> 16) & 0xFFFF;
+  }
+  gain.mantissa = ((mantissa * SIXTH) >> 14) & 0xFFFF;
+  gain.shift = lead + GAIN_SHIFT_BIAS;
+  return gain;
 }
 
-/* Cubic Lagrange through samples base-1 to base+2, in Farrow form */
-static double farrow(long long position, double gain, int part) {
-  int base = (int)(position >> 8);
-  double mu = (double)(position & (FRAC_ONE - 1)) / FRAC_ONE;
-  double before = gained(base - 1, gain, part);
-  double at = gained(base, gain, part);
-  double next = gained(base + 1, gain, part);
-  double after = gained(base + 2, gain, part);
-  double c1 = -before / 3 - at / 2 + next - after / 6;
-  double c2 = (before + next) / 2 - at;
-  double c3 = (after - before) / 6 + (at - next) / 2;
-  return at + mu * (c1 + mu * (c2 + mu * c3));
+static long long sample_part(long long position, int part) {
+  cint_t x = sample_at((int)position);
+  return part ? x.im : x.re;
+}
+
+/* Six times the cubic Lagrange interpolant at mu, from samples b, x0, x1, x2 */
+static long long farrow(long long first, long long mu, int part) {
+  long long b = sample_part(first, part);
+  long long x0 = sample_part(first + 1, part);
+  long long x1 = sample_part(first + 2, part);
+  long long x2 = sample_part(first + 3, part);
+  long long c0 = 6 * x0;
+  long long c1 = -2 * b - 3 * x0 + 6 * x1 - x2;
+  long long c2 = 3 * b - 6 * x0 + 3 * x1;
+  long long c3 = -b + 3 * x0 - 3 * x1 + x2;
+  long long m1 = 16 * mu;
+  long long m2 = (mu * mu) >> 8;
+  long long m3 = (m2 * mu) >> 12;
+  return ((c0 << 16) + c1 * m1 + c2 * m2 + c3 * m3 + (1LL << 15)) >> 16;
+}
+
+static long long scale(long long value, gain_t gain) {
+  long long product = value * gain.mantissa;
+  return clamp(((product >> (gain.shift - 1)) + 1) >> 1, -SYMBOL_LIMIT, SYMBOL_LIMIT);
+}
+
+static long long round_shift(long long value, int shift) {
+  if (shift == 0) return value;
+  return (value + (1LL << (shift - 1))) >> shift;
 }
 
 static void timing_engine(int length, const rbd_fe_cfg_t *cfg, rbd_fe_out_t *out) {
-  double gain = cfg->amplitude > 0 ? (double)SYMBOL_RMS * 16.0 / cfg->amplitude : 0.0;
-  long long position = (long long)out->start_sample * FRAC_ONE + out->start_frac;
-  double integral = 0;
-  double previous_re = 0;
-  double previous_im = 0;
-  int n;
+  gain_t gain = burst_gain(cfg->amplitude);
+  long long strobe = ((long long)out->start_sample << FRAC_BITS) + ((long long)out->start_frac << 8);
+  long long integrator = 0;
+  long long previous_i = 0;
+  long long previous_q = 0;
+  int k;
 
-  for (n = 0; n < length; n++) {
-    double re = floor(farrow(position, gain, 0) + 0.5);
-    double im = floor(farrow(position, gain, 1) + 0.5);
-    double mid_re = farrow(position - FRAC_ONE, gain, 0);
-    double mid_im = farrow(position - FRAC_ONE, gain, 1);
-    double error;
-    double control = 0;
+  for (k = 0; k < length; k++) {
+    long long position = strobe >> FRAC_BITS;
+    long long mu = (strobe & 0xFFFF) >> MU_SHIFT;
+    long long on_i = scale(farrow(position - 1, mu, 0), gain);
+    long long on_q = scale(farrow(position - 1, mu, 1), gain);
+    long long mid_i = scale(farrow(position - 2, mu, 0), gain);
+    long long mid_q = scale(farrow(position - 2, mu, 1), gain);
+    long long error = 0;
+    long long proportional = 0;
+    long long step;
 
-    re = clamp((long long)re, -SAMPLE_MAX - 1, SAMPLE_MAX);
-    im = clamp((long long)im, -SAMPLE_MAX - 1, SAMPLE_MAX);
-    out->word[n] = (((int)im & 0xFFF) << SAMPLE_W) | ((int)re & 0xFFF);
+    out->word[k] = (int)(((on_q & 0xFFF) << SAMPLE_W) | (on_i & 0xFFF));
 
-    /* Gardner error, positive when the strobes are late */
-    if (n > 0) {
-      error = (mid_re * (re - previous_re) + mid_im * (im - previous_im)) / 16.0;
-      if (cfg->loop_ki_shift < SHIFT_OFF) integral += ldexp(error, -cfg->loop_ki_shift);
-      if (cfg->loop_kp_shift < SHIFT_OFF) control = ldexp(error, -cfg->loop_kp_shift);
-      control += integral;
-      control = control / (SYMBOL_RMS * SYMBOL_RMS);
-      if (control > 0.5) control = 0.5;
-      if (control < -0.5) control = -0.5;
-    }
-    previous_re = re;
-    previous_im = im;
-    position += 2 * FRAC_ONE - llround(control * FRAC_ONE);
+    /* Gardner error and loop filter */
+    if (k > 0) error = ((on_i - previous_i) * mid_i + (on_q - previous_q) * mid_q) >> 4;
+    if (cfg->loop_kp_shift < SHIFT_OFF) proportional = round_shift(error, cfg->loop_kp_shift);
+    if (cfg->loop_ki_shift < SHIFT_OFF)
+      integrator = wrap_signed(integrator + round_shift(error, cfg->loop_ki_shift), LOOP_STATE_W);
+    step = clamp(wrap_signed(proportional + integrator, LOOP_STATE_W), -STEP_LIMIT, STEP_LIMIT);
+
+    strobe = (strobe + (2LL << FRAC_BITS) - step) & ((1LL << STROBE_W) - 1);
+    previous_i = on_i;
+    previous_q = on_q;
   }
   out->symbols = length;
 }
