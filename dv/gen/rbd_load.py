@@ -21,7 +21,7 @@ import rbd_burst
 # ============================================================================
 
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
-MODEL_SOURCES = ("dv/model/rbd_model.c", "dv/model/rbd_ldpc_model.c")
+MODEL_SOURCES = "dv/model/rbd_model.f"
 
 CLOCK_MHZ = 96.0
 CARRIERS = 16
@@ -269,7 +269,8 @@ def write_case(case_path, out):
 def load_model(build):
     os.makedirs(build, exist_ok=True)
     library = os.path.join(build, "librbd_model.so")
-    sources = [os.path.join(ROOT, source) for source in MODEL_SOURCES]
+    with open(os.path.join(ROOT, MODEL_SOURCES)) as handle:
+        sources = [os.path.join(ROOT, line.strip()) for line in handle if line.strip()]
     subprocess.run(["gcc", "-std=c99", "-O2", "-shared", "-fPIC", "-o", library, *sources, "-lm"], check=True)
     model = ctypes.CDLL(library)
     table = os.path.join(os.path.dirname(py3gpp.codes.__file__), "bg2.csv")

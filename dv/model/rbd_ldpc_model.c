@@ -169,9 +169,11 @@ static int app_limit = RBD_APP_LIMIT;
 static int r_limit   = RBD_R_LIMIT;
 static int llr_min   = RBD_CH_LLR_MIN;
 static int llr_max   = RBD_CH_LLR_MAX;
+static int norm_half = 0;
 
-int rbd_model_ldpc_set_widths(int llr_w, int q_w, int r_w) {
+int rbd_model_ldpc_set_widths(int llr_w, int q_w, int r_w, int round_half) {
   if (llr_w < 3 || llr_w > 8 || q_w < llr_w || q_w > 12 || r_w < 3 || r_w > q_w) return -1;
+  norm_half = round_half ? 4 : 0;
   llr_min   = -(1 << (llr_w - 1));
   llr_max   = (1 << (llr_w - 1)) - 1;
   app_limit = (1 << (q_w - 1)) - 1;
@@ -186,7 +188,7 @@ static int saturate(int value, int limit) {
 }
 
 static int normalize(int magnitude, int norm_factor) {
-  int scaled = (magnitude * norm_factor) >> 3;
+  int scaled = (magnitude * norm_factor + norm_half) >> 3;
   return scaled > r_limit ? r_limit : scaled;
 }
 

@@ -41,9 +41,10 @@ int rbd_model_ldpc_decode(int zc, int k_prime, int e, int rows, int norm_factor,
                           int iter_cap, const signed char *cb_llr, unsigned char *bits,
                           int *iterations, int *converged);
 
-/* Channel LLR, APP and check message widths of the fixed decoder, for
- * sweeps. The design's are 6, 8 and 6. Returns 0 on success. */
-int rbd_model_ldpc_set_widths(int llr_w, int q_w, int r_w);
+/* Channel LLR, APP and check message widths of the fixed decoder, and
+ * rounding of the normalized magnitude (0 down, 1 half up), for sweeps.
+ * The design's are 6, 8, 6 and 0. Returns 0 on success. */
+int rbd_model_ldpc_set_widths(int llr_w, int q_w, int r_w, int round_half);
 
 /* Double-precision twin: unquantized LLRs, normalization 0.75, no
  * saturation. llr holds 50 * zc values by circular buffer position. */

@@ -7,13 +7,14 @@
 #include <stdlib.h>
 #include <string.h>
 
-#include "rbd_track_model.h"
+#include "rbd_model_be.h"
 
 #define PI               3.14159265358979323846
 #define PREAMBLE_SYMBOLS 64
 #define SEGMENT_SPACING  34
-#define FIRST_CENTRE     96.5
 #define PREAMBLE_CENTRE  31.5
+#define SYMBOL_RMS       512.0
+#define SAMPLE_LIMIT     2047
 
 /* Frequency bound of 64 preamble symbols as drift per block, times Es/N0 */
 #define DRIFT_MCRB (3.0 * 4.0 * PI * PI * SEGMENT_SPACING * SEGMENT_SPACING / \
@@ -71,108 +72,88 @@ static double gauss(void) {
 /* ============================================================================
  * Synthetic bursts
  * ============================================================================ */
+static const char unique_word_hex[] = "27078790D8419FFB11FE98682C47F16F";
+
+static int unique_word_index(int k) {
+  int digit = k / 2;
+  char c = unique_word_hex[sizeof(unique_word_hex) - 2 - digit];
+  int nibble = (c >= 'A') ? c - 'A' + 10 : c - '0';
+  return (nibble >> (2 * (k % 2))) & 3;
+}
+
 typedef struct {
   double esn0_db;
-  int    blocks;
-  double slip_angle;   /* rad, the modulation's */
+  int    modulation;
+  int    data_symbols;
   double drift_scale;  /* true preamble drift variance in units of the bound */
   int    slip_at;      /* boundary of a true slip, -1 for none */
   double slip_step;    /* rad */
 } scene_t;
 
-static double true_drift;
-static double true_phase;
-
-static rbd_track_cplx_t symbol(double n0, double position, double offset) {
-  rbd_track_cplx_t z;
-  double sigma = sqrt(n0 / 2);
-  double angle = true_phase + true_drift * (position - PREAMBLE_CENTRE) / SEGMENT_SPACING + offset;
-  z.re = cos(angle) + sigma * gauss();
-  z.im = sin(angle) + sigma * gauss();
-  return z;
+static int quantize(double value) {
+  double rounded = floor(value + 0.5);
+  if (rounded > SAMPLE_LIMIT) return SAMPLE_LIMIT;
+  if (rounded < -SAMPLE_LIMIT - 1) return -SAMPLE_LIMIT - 1;
+  return (int)rounded;
 }
 
-static void make_burst(const scene_t *scene, rbd_track_burst_t *burst) {
+static int word_at(double n0, double drift, double phase, int n, double reference) {
+  double sigma = SYMBOL_RMS * sqrt(n0 / 2);
+  double angle = phase + drift * (n - PREAMBLE_CENTRE) / SEGMENT_SPACING + reference;
+  int i = quantize(SYMBOL_RMS * cos(angle) + sigma * gauss());
+  int q = quantize(SYMBOL_RMS * sin(angle) + sigma * gauss());
+  return ((q & 0xFFF) << 12) | (i & 0xFFF);
+}
+
+/* Preamble and pilot words only, because the slip test sees nothing else */
+static void make_burst(const scene_t *scene, int *word) {
   double esn0 = pow(10.0, scene->esn0_db / 10);
   double n0 = 1.0 / esn0;
-  double c = 0;
-  double e = 0;
+  double drift = sqrt(scene->drift_scale * DRIFT_MCRB / esn0) * gauss();
+  double phase = sqrt(1.0 / (2 * PREAMBLE_SYMBOLS * esn0)) * gauss();
+  int blocks = (scene->data_symbols + 31) / 32;
   int k;
-  int b;
+  int n;
 
-  true_drift = sqrt(scene->drift_scale * DRIFT_MCRB / esn0) * gauss();
-  true_phase = sqrt(1.0 / (2 * PREAMBLE_SYMBOLS * esn0)) * gauss();
-  memset(burst, 0, sizeof(*burst));
-  burst->blocks = scene->blocks;
-  burst->slip_angle = scene->slip_angle;
-  burst->preamble_distance = (FIRST_CENTRE - PREAMBLE_CENTRE) / SEGMENT_SPACING;
-
-  /* Preamble with the unique word removed, and its Es/N0 */
-  for (k = 0; k < PREAMBLE_SYMBOLS; k++) {
-    rbd_track_cplx_t z = symbol(n0, k, 0);
-    burst->preamble.re += z.re;
-    burst->preamble.im += z.im;
-    c += z.re;
-    e += z.re * z.re + z.im * z.im;
+  for (n = 0; n < PREAMBLE_SYMBOLS; n++) word[n] = word_at(n0, drift, phase, n, PI / 4 + unique_word_index(n) * PI / 2);
+  for (k = 0; k < blocks; k++) {
+    int length = k < blocks - 1 ? 32 : scene->data_symbols - 32 * (blocks - 1);
+    int p = PREAMBLE_SYMBOLS + SEGMENT_SPACING * k + length;
+    double offset = (scene->slip_at >= 0 && k >= scene->slip_at) ? scene->slip_step : 0;
+    word[p] = word_at(n0, drift, phase + offset, p, PI / 4);
+    word[p + 1] = word_at(n0, drift, phase + offset, p + 1, PI / 4);
   }
-  burst->esn0 = c * c / (PREAMBLE_SYMBOLS * e - c * c);
-  if (burst->esn0 <= 0) burst->esn0 = 1e-3;
-
-  for (b = 0; b < scene->blocks; b++) {
-    double centre = FIRST_CENTRE + SEGMENT_SPACING * b;
-    double offset = (scene->slip_at >= 0 && b >= scene->slip_at) ? scene->slip_step : 0;
-    rbd_track_cplx_t first = symbol(n0, centre - 0.5, offset);
-    rbd_track_cplx_t second = symbol(n0, centre + 0.5, offset);
-    burst->block[b].re = first.re + second.re;
-    burst->block[b].im = first.im + second.im;
-  }
-}
-
-static double wrap(double angle) {
-  while (angle > PI) angle -= 2 * PI;
-  while (angle < -PI) angle += 2 * PI;
-  return angle;
 }
 
 /* ============================================================================
  * Runs
  * ============================================================================ */
 typedef struct {
-  long   bursts;
-  long   boundaries;
-  long   judged;       /* boundaries judged at least once */
-  long   slips;        /* declared */
-  long   found;        /* declared at the true boundary */
-  double phase_error;  /* sum of squared smoothed phase errors */
-  long   phases;
-  double drift_error;  /* sum of squared drift errors at the last block */
+  long bursts;
+  long boundaries;
+  long tested;  /* final tests that were on */
+  long slips;   /* declared */
+  long found;   /* declared at the true boundary */
+  long near;    /* declared next to it */
 } tally_t;
 
 static void run(const rbd_track_param_t *param, const scene_t *scene, long bursts, tally_t *tally) {
-  static rbd_track_burst_t burst;
+  static int word[RBD_BE_MAX_SYMBOLS];
+  static rbd_track_out_t out;
   long n;
   int b;
 
   memset(tally, 0, sizeof(*tally));
   for (n = 0; n < bursts; n++) {
-    make_burst(scene, &burst);
-    rbd_track_run(param, &burst);
+    make_burst(scene, word);
+    rbd_track_burst(param, scene->modulation, scene->data_symbols, 0, 0, word, &out);
     tally->bursts++;
-    tally->boundaries += burst.blocks;
-    tally->slips += burst.slips;
-    for (b = 0; b < burst.blocks; b++) tally->judged += burst.judged[b] > 0;
-    if (scene->slip_at >= 0) tally->found += burst.slip[scene->slip_at];
-    for (b = 0; b < burst.blocks; b++) {
-      double centre = FIRST_CENTRE + SEGMENT_SPACING * b;
-      double offset = (scene->slip_at >= 0 && b >= scene->slip_at) ? scene->slip_step : 0;
-      double truth = true_phase + true_drift * (centre - PREAMBLE_CENTRE) / SEGMENT_SPACING + offset;
-      double error = wrap(burst.phase[b] - truth);
-      tally->phase_error += error * error;
-      tally->phases++;
-    }
-    {
-      double error = wrap(burst.drift[burst.blocks - 1] - true_drift);
-      tally->drift_error += error * error;
+    tally->boundaries += out.blocks - 1;
+    tally->slips += out.slips;
+    for (b = 1; b < out.blocks; b++) tally->tested += out.tested[b];
+    if (scene->slip_at > 0) {
+      tally->found += out.slip[scene->slip_at];
+      tally->near += out.slip[scene->slip_at - 1] + (scene->slip_at + 1 < out.blocks ? out.slip[scene->slip_at + 1] : 0);
     }
   }
 }
@@ -180,13 +161,14 @@ static void run(const rbd_track_param_t *param, const scene_t *scene, long burst
 /* ============================================================================
  * Command line
  * ============================================================================ */
-static double angle_of(const char *modulation) {
-  if (strcmp(modulation, "qpsk") == 0) return PI / 2;
-  if (strcmp(modulation, "8psk") == 0) return PI / 4;
-  return PI / 6;
+static int modulation_of(const char *name) {
+  if (strcmp(name, "qpsk") == 0) return 0;
+  if (strcmp(name, "8psk") == 0) return 1;
+  return 2;
 }
 
 int main(int argc, char **argv) {
+  static const double slip_degrees[3] = {90, 45, 30};
   rbd_track_param_t param;
   scene_t scene;
   tally_t tally;
@@ -194,31 +176,34 @@ int main(int argc, char **argv) {
 
   if (argc < 7) {
     fprintf(stderr,
-            "usage: %s modulation esn0_db blocks bursts seed slip_at [slip_deg weight spread sigmas drift_scale detect_sigmas]\n",
+            "usage: %s modulation esn0_db data_symbols bursts seed slip_at [slip_deg w_drift z_false z_miss v_prior "
+            "drift_scale]\n",
             argv[0]);
     return 2;
   }
-  rbd_track_default_params(&param);
-  scene.slip_angle = angle_of(argv[1]);
+  rbd_track_default(&param);
+  param.emit = 0;
+  scene.modulation = modulation_of(argv[1]);
   scene.esn0_db = atof(argv[2]);
-  scene.blocks = atoi(argv[3]);
+  scene.data_symbols = atoi(argv[3]);
   bursts = atol(argv[4]);
   seed((uint64_t)atol(argv[5]));
   scene.slip_at = atoi(argv[6]);
-  scene.slip_step = argc > 7 ? atof(argv[7]) * PI / 180 : scene.slip_angle;
-  if (argc > 8) param.prior_weight = atof(argv[8]);
-  if (argc > 9) param.prior_spread = atof(argv[9]);
-  if (argc > 10) param.margin_sigmas = atof(argv[10]);
-  scene.drift_scale = argc > 11 ? atof(argv[11]) : 1.0;
-  if (argc > 12) param.detect_sigmas = atof(argv[12]);
-  if (scene.blocks < 1 || scene.blocks > RBD_TRACK_BLOCKS_MAX || bursts < 1) return 2;
+  scene.slip_step = (argc > 7 ? atof(argv[7]) : slip_degrees[scene.modulation]) * PI / 180;
+  if (argc > 8) param.w_drift = atoi(argv[8]);
+  if (argc > 9) param.z_false = atof(argv[9]);
+  if (argc > 10) param.z_miss = atof(argv[10]);
+  if (argc > 11) param.v_prior = atof(argv[11]);
+  scene.drift_scale = argc > 12 ? atof(argv[12]) : 1.0;
+  if (getenv("TRACK_RIGHT_CUT")) param.right_cut = atoi(getenv("TRACK_RIGHT_CUT"));
+  if (scene.data_symbols < 1 || scene.data_symbols > RBD_BE_MAX_DATA || bursts < 1) return 2;
 
   run(&param, &scene, bursts, &tally);
-  printf("%s %.2f dB blocks %d bursts %ld slip_at %d: boundaries %ld judged %ld (%.4f) slips %ld "
-         "rate %.3g found %ld (%.4f) phase_rms %.4f rad drift_rms %.5f rad\n",
-         argv[1], scene.esn0_db, scene.blocks, bursts, scene.slip_at, tally.boundaries, tally.judged,
-         (double)tally.judged / tally.boundaries, tally.slips,
-         (double)(tally.slips - tally.found) / tally.boundaries, tally.found, (double)tally.found / tally.bursts,
-         sqrt(tally.phase_error / tally.phases), sqrt(tally.drift_error / tally.bursts));
+  printf("%s %.2f dB D %d bursts %ld slip_at %d w_drift %d z_false %.2f z_miss %.2f v_prior %.3f: boundaries %ld "
+         "tested %.4f slips %ld false %.3g found %.4f near %.4f\n",
+         argv[1], scene.esn0_db, scene.data_symbols, bursts, scene.slip_at, param.w_drift, param.z_false,
+         param.z_miss, param.v_prior, tally.boundaries, (double)tally.tested / tally.boundaries, tally.slips,
+         (double)(tally.slips - tally.found) / tally.boundaries, (double)tally.found / tally.bursts,
+         (double)tally.near / tally.bursts);
   return 0;
 }

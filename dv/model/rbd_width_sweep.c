@@ -228,7 +228,7 @@ int main(int argc, char **argv) {
   long n;
 
   if (argc < 11) {
-    fprintf(stderr, "usage: %s bg2.csv mode esn0_db trials seed unit llr_w q_w r_w norm [double]\n", argv[0]);
+    fprintf(stderr, "usage: %s bg2.csv mode esn0_db trials seed unit llr_w q_w r_w norm(+8 rounds) [double]\n", argv[0]);
     return 2;
   }
   if (rbd_model_ldpc_load_table(argv[1]) != 0 || make_setup(argv[2], &setup) != 0) return 2;
@@ -239,8 +239,8 @@ int main(int argc, char **argv) {
   config.llr_w = atoi(argv[7]);
   q_w = atoi(argv[8]);
   r_w = atoi(argv[9]);
-  config.norm = atoi(argv[10]);
-  if (rbd_model_ldpc_set_widths(config.llr_w, q_w, r_w) != 0) return 2;
+  config.norm = atoi(argv[10]) & 7;
+  if (rbd_model_ldpc_set_widths(config.llr_w, q_w, r_w, atoi(argv[10]) >= 8) != 0) return 2;
 
   for (n = 0; n < trials; n++) {
     channel(&setup, pow(10.0, esn0_db / 10));

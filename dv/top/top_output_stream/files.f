@@ -2,6 +2,5 @@
 -f dv/env/rbd_env.f
 +incdir+dv/top/top_regs
 dv/top/top_regs/rbd_regs_dpi_pkg.sv
-dv/model/rbd_ldpc_model.c
-dv/model/rbd_model.c
+-f dv/model/rbd_model.f
 dv/top/top_regs/rbd_regs_dpi.c

@@ -1,2 +1,1 @@
-dv/model/rbd_ldpc_model.c
-dv/model/rbd_model.c
+-f dv/model/rbd_model.f
