@@ -6,6 +6,8 @@
 #include <string.h>
 
 #include "rbd_model.h"
+#include "rbd_model_be.h"
+#include "rbd_model_fe.h"
 
 /* ============================================================================
  * Burst format
@@ -26,17 +28,15 @@
 #define NCB_LIMIT        ((RBD_BG2_COLUMNS - 2) * 160)
 #define E_LIMIT          (QM_MAX * MAX_DATA)
 
-/* Fixed-point widths of the design */
-#define CH_LLR_LIMIT 31
-#define SAMPLE_LIMIT 2047
-#define SYMBOL_RMS   512.0
-#define FREQ_STEPS   65536.0
-#define PHASE_STEPS  65536.0
-#define FRAC_STEPS   256.0
-
-/* LLR scale of the fixed twin, LSB per natural-log unit. The design's own
- * scale follows its Es/N0 estimate, so only signs and saturation compare. */
-#define LLR_SCALE 2.0
+/* Fixed-point widths and reset values of the design */
+#define CH_LLR_LIMIT      31
+#define SAMPLE_LIMIT      2047
+#define SYMBOL_RMS        512.0
+#define LLR_UNIT          2.0
+#define AMPLITUDE_DEFAULT 4096
+#define LOOP_KP_DEFAULT   7
+#define LOOP_KI_DEFAULT   15
+#define DETECT_FRAC       16.0
 
 /* Pilot blocks averaged either side of a block */
 #define SMOOTH_BLOCKS 4
@@ -82,7 +82,6 @@ static double cabs2(cplx_t a) { return a.re * a.re + a.im * a.im; }
 
 static double cangle(cplx_t a) { return atan2(a.im, a.re); }
 
-static double quantize(double value, double steps) { return floor(value * steps + 0.5) / steps; }
 
 /* ============================================================================
  * Code parameters
@@ -266,18 +265,28 @@ static int saturate_int(int value, int limit) {
   return value;
 }
 
-int rbd_model_rx_burst(int twin, const int *samples, int count, int nominal, int previous_end,
-                       int data_symbols,
-                       int modulation, int rate_index, int payload_bytes, int noise_power,
-                       int detect_factor, int norm_factor, int iter_cap,
-                       unsigned char *payload, int *outcome, int *iterations, double *metrics) {
+static int payload_outcome(const code_t *code, int payload_bytes, int converged, unsigned char *payload) {
+  int n;
+
+  for (n = 0; n < payload_bytes; n++) {
+    int bit;
+    payload[n] = 0;
+    for (bit = 0; bit < 8; bit++) payload[n] = (unsigned char)((payload[n] << 1) | decoded[8 * n + bit]);
+  }
+  if (!converged) return RBD_OUT_NOT_CONVERGED;
+  if (rbd_model_crc16(decoded, code->k_prime) != 0) return RBD_OUT_CRC_FAIL;
+  return RBD_OUT_DECODED;
+}
+
+static int rx_double(const int *samples, int count, int nominal, int previous_end, int data_symbols,
+                     int modulation, int rate_index, int payload_bytes, int noise_power, int detect_factor,
+                     int iter_cap, unsigned char *payload, int *outcome, int *iterations, double *metrics) {
   cplx_t points[POINTS_MAX];
   cplx_t diff[PREAMBLE_SYMBOLS];
   cplx_t z[PREAMBLE_SYMBOLS];
   cplx_t best_corr = cx(0, 0);
   cplx_t hyp_corr[2 * HALF_WINDOW + 1];
   code_t code;
-  int fixed = (twin == RBD_MODEL_FIXED);
   int qm;
   int length;
   int best_h = 0;
@@ -294,20 +303,10 @@ int rbd_model_rx_burst(int twin, const int *samples, int count, int nominal, int
   int k;
   int h;
 
-  if (samples == NULL || payload == NULL || outcome == NULL || iterations == NULL || metrics == NULL)
-    return -1;
-  last_length = 0;
-  last_e = 0;
-  for (k = 0; k < RBD_METRICS; k++) metrics[k] = 0;
-  *outcome = RBD_OUT_NO_BURST;
-  *iterations = 0;
-  qm = (rate_index >= 0 && rate_index <= 8) ? constellation(modulation, rate_index, points) : -1;
-  if (qm < 0 || data_symbols < 1 || data_symbols > MAX_DATA || count > RBD_WINDOW_MAX) return -1;
-  if (code_params(payload_bytes, data_symbols, qm, &code) != 0) return -1;
+  qm = constellation(modulation, rate_index, points);
+  code_params(payload_bytes, data_symbols, qm, &code);
   length = PREAMBLE_SYMBOLS + data_symbols + PILOT_SYMBOLS * ((data_symbols + SEGMENT_SYMBOLS - 1) / SEGMENT_SYMBOLS);
-  if (length > MAX_BURST || noise_power <= 0) return -1;
-
-  use_sinc = !fixed;
+  use_sinc = 1;
 
   /* Unpack samples */
   window_count = count;
@@ -370,7 +369,6 @@ int rbd_model_rx_burst(int twin, const int *samples, int count, int nominal, int
       freq += cangle(acc) / (2 * PI * lag);
     }
   }
-  if (fixed) freq = quantize(freq, FREQ_STEPS);
 
   /* Data-aided timing and phase */
   {
@@ -389,9 +387,7 @@ int rbd_model_rx_burst(int twin, const int *samples, int count, int nominal, int
       }
     }
   }
-  if (fixed) timing = quantize(timing, FRAC_STEPS);
   phase = cangle(best_corr);
-  if (fixed) phase = quantize(phase / (2 * PI), PHASE_STEPS) * 2 * PI;
 
   /* Interpolate and derotate */
   for (n = 0; n < length; n++) {
@@ -413,14 +409,8 @@ int rbd_model_rx_burst(int twin, const int *samples, int count, int nominal, int
   if (amplitude <= 0) return 0;
 
   /* Normalize to the symbol scale of the design */
-  gain = (fixed ? SYMBOL_RMS : 1.0) / amplitude;
-  for (n = 0; n < length; n++) {
-    symbols[n] = cscale(symbols[n], gain);
-    if (fixed) {
-      symbols[n].re = saturate_int((int)floor(symbols[n].re + 0.5), SAMPLE_LIMIT);
-      symbols[n].im = saturate_int((int)floor(symbols[n].im + 0.5), SAMPLE_LIMIT);
-    }
-  }
+  gain = 1.0 / amplitude;
+  for (n = 0; n < length; n++) symbols[n] = cscale(symbols[n], gain);
   noise *= gain * gain;
   amplitude *= gain;
   memcpy(symbols_untracked, symbols, sizeof(cplx_t) * (size_t)length);
@@ -509,45 +499,20 @@ int rbd_model_rx_burst(int twin, const int *samples, int count, int nominal, int
     int filler_start = code.k_prime - 2 * code.zc;
     int filler_end = code.k - 2 * code.zc;
     int position = 0;
-    memset(cb_fixed, 0, sizeof(cb_fixed));
     for (n = 0; n < code.ncb; n++) cb_double[n] = 0;
     for (n = 0; n < code.e; n++) {
       if (position == filler_start) position = filler_end;
-      if (fixed) {
-        int value = saturate_int((int)floor(llr_double[n] * LLR_SCALE + 0.5), CH_LLR_LIMIT);
-        cb_fixed[position] = (signed char)saturate_int(cb_fixed[position] + value, CH_LLR_LIMIT);
-      } else {
-        cb_double[position] += llr_double[n];
-      }
+      cb_double[position] += llr_double[n];
       position++;
       if (position == code.ncb) position = 0;
     }
   }
 
   /* Decode */
-  if (fixed) {
-    if (rbd_model_ldpc_decode(code.zc, code.k_prime, code.e, code.rows, norm_factor, iter_cap, cb_fixed,
-                              decoded, iterations, &converged) != 0)
-      return -1;
-  } else {
-    if (rbd_model_ldpc_decode_double(code.zc, code.k_prime, code.e, code.rows, iter_cap, cb_double, decoded,
-                                     iterations, &converged) != 0)
-      return -1;
-  }
-
-  /* CRC and payload */
-  for (n = 0; n < payload_bytes; n++) {
-    int bit;
-    payload[n] = 0;
-    for (bit = 0; bit < 8; bit++) payload[n] = (unsigned char)((payload[n] << 1) | decoded[8 * n + bit]);
-  }
-  if (!converged) {
-    *outcome = RBD_OUT_NOT_CONVERGED;
-  } else if (rbd_model_crc16(decoded, code.k_prime) != 0) {
-    *outcome = RBD_OUT_CRC_FAIL;
-  } else {
-    *outcome = RBD_OUT_DECODED;
-  }
+  if (rbd_model_ldpc_decode_double(code.zc, code.k_prime, code.e, code.rows, iter_cap, cb_double, decoded,
+                                   iterations, &converged) != 0)
+    return -1;
+  *outcome = payload_outcome(&code, payload_bytes, converged, payload);
 
   metrics[RBD_METRIC_FREQ] = freq;
   metrics[RBD_METRIC_TIMING] = timing;
@@ -556,6 +521,190 @@ int rbd_model_rx_burst(int twin, const int *samples, int count, int nominal, int
   metrics[RBD_METRIC_AMPLITUDE] = amplitude / gain;
   metrics[RBD_METRIC_NOISE] = noise / (gain * gain);
   return 0;
+}
+
+/* ============================================================================
+ * Fixed-point chain
+ * ============================================================================ */
+#define STAGE_CODES 8
+
+typedef struct {
+  int field[RBD_STAGE_FIELDS];
+} record_t;
+
+static record_t stage_detect;
+static record_t stage_estimate;
+static record_t stage_slips;
+static record_t stage_words[MAX_BURST];
+static record_t stage_emitted[MAX_BURST];
+static record_t stage_llr[MAX_DATA];
+static int stage_counts[STAGE_CODES];
+
+static rbd_fe_out_t front_end;
+static rbd_track_out_t tracker;
+static rbd_demap_out_t demapper;
+
+static struct {
+  int amplitude;
+  int loop_kp_shift;
+  int loop_ki_shift;
+  int noise_floor;
+} burst_config = {AMPLITUDE_DEFAULT, LOOP_KP_DEFAULT, LOOP_KI_DEFAULT, -1};
+
+void rbd_model_set_burst_config(int amplitude, int loop_kp_shift, int loop_ki_shift, int noise_floor) {
+  burst_config.amplitude = amplitude;
+  burst_config.loop_kp_shift = loop_kp_shift;
+  burst_config.loop_ki_shift = loop_ki_shift;
+  burst_config.noise_floor = noise_floor;
+}
+
+static record_t record(int a, int b, int c, int d, int e) {
+  record_t r;
+  r.field[0] = a;
+  r.field[1] = b;
+  r.field[2] = c;
+  r.field[3] = d;
+  r.field[4] = e;
+  return r;
+}
+
+static cplx_t word_symbol(int word) {
+  int i = word & 0xFFF;
+  int q = (word >> 12) & 0xFFF;
+  return cx(i > SAMPLE_LIMIT ? i - 4096 : i, q > SAMPLE_LIMIT ? q - 4096 : q);
+}
+
+static int rx_fixed(const int *samples, int count, int nominal, int previous_end, int data_symbols, int modulation,
+                    int rate_index, int payload_bytes, int noise_power, int detect_factor, int norm_factor,
+                    int iter_cap, unsigned char *payload, int *outcome, int *iterations, double *metrics) {
+  rbd_fe_cfg_t config;
+  rbd_track_param_t param;
+  code_t code;
+  int converged = 0;
+  int length;
+  int qm;
+  int n;
+  int i;
+  int j;
+
+  qm = modulation == RBD_MOD_QPSK ? 2 : modulation == RBD_MOD_8PSK ? 3 : 4;
+  code_params(payload_bytes, data_symbols, qm, &code);
+  length = PREAMBLE_SYMBOLS + data_symbols + PILOT_SYMBOLS * ((data_symbols + SEGMENT_SYMBOLS - 1) / SEGMENT_SYMBOLS);
+
+  /* Detector, estimator and timing engine */
+  config.detect_factor = detect_factor;
+  config.noise = burst_config.noise_floor >= 0 ? burst_config.noise_floor : noise_power >> 8;
+  config.loop_kp_shift = burst_config.loop_kp_shift;
+  config.loop_ki_shift = burst_config.loop_ki_shift;
+  config.amplitude = burst_config.amplitude;
+  if (rbd_fe_run(samples, count, nominal, previous_end, data_symbols, &config, &front_end) != 0) return -1;
+  stage_detect = record(front_end.hypothesis, front_end.phasor_re, front_end.phasor_im, (int)front_end.power,
+                        front_end.noise);
+  stage_counts[RBD_STAGE_DETECT] = 1;
+  metrics[RBD_METRIC_DETECT] =
+      front_end.threshold > 0 ? (double)front_end.power * detect_factor / DETECT_FRAC / (double)front_end.threshold : 0;
+  metrics[RBD_METRIC_HYPOTHESIS] = front_end.hypothesis - HALF_WINDOW;
+  if (!front_end.detected || !front_end.estimated) return 0;
+
+  stage_estimate = record(front_end.start_sample, front_end.start_frac, front_end.freq, front_end.phase,
+                          front_end.end_sample);
+  stage_counts[RBD_STAGE_ESTIMATE] = 1;
+  for (n = 0; n < front_end.symbols && n < MAX_BURST; n++) stage_words[n] = record(n, front_end.word[n], 0, 0, 0);
+  stage_counts[RBD_STAGE_WRITTEN] = n;
+
+  /* Tracker */
+  rbd_track_default(&param);
+  if (rbd_track_burst(&param, modulation, data_symbols, front_end.freq, front_end.phase, front_end.word, &tracker) != 0)
+    return -1;
+  for (n = 0; n < tracker.count; n++) {
+    stage_emitted[n] = record(tracker.kind[n], tracker.word[n], n == tracker.count - 1, 0, 0);
+    symbols[tracker.position[n]] = word_symbol(tracker.word[n]);
+  }
+  for (n = 0; n < length; n++) symbols_untracked[n] = word_symbol(front_end.word[n]);
+  stage_counts[RBD_STAGE_EMITTED] = tracker.count;
+  stage_slips = record(tracker.slips, 0, 0, 0, 0);
+  stage_counts[RBD_STAGE_SLIPS] = 1;
+
+  /* Demapper */
+  if (rbd_demap_burst(modulation, ring_ratio_uq35[rate_index], burst_config.amplitude, data_symbols, tracker.kind,
+                      tracker.word, tracker.count, &demapper) != 0)
+    return -1;
+  for (j = 0; j < demapper.beats; j++) {
+    int packed = 0;
+    for (i = 0; i < qm; i++) {
+      packed |= (demapper.llr[j][i] & 0x3F) << (6 * i);
+      llr_double[i * data_symbols + j] = demapper.llr[j][i] / LLR_UNIT;
+    }
+    stage_llr[j] = record(packed, j == demapper.beats - 1, 0, 0, 0);
+  }
+  stage_counts[RBD_STAGE_LLR] = demapper.beats;
+  last_length = length;
+  last_e = code.e;
+
+  /* Dematcher */
+  {
+    int filler_start = code.k_prime - 2 * code.zc;
+    int filler_end = code.k - 2 * code.zc;
+    int position = 0;
+    memset(cb_fixed, 0, sizeof(cb_fixed));
+    for (n = 0; n < code.e; n++) {
+      int value = demapper.llr[n % data_symbols][n / data_symbols];
+      if (position == filler_start) position = filler_end;
+      cb_fixed[position] = (signed char)saturate_int(cb_fixed[position] + value, CH_LLR_LIMIT);
+      position++;
+      if (position == code.ncb) position = 0;
+    }
+  }
+
+  /* Decoder */
+  if (rbd_model_ldpc_decode(code.zc, code.k_prime, code.e, code.rows, norm_factor, iter_cap, cb_fixed, decoded,
+                            iterations, &converged) != 0)
+    return -1;
+  *outcome = payload_outcome(&code, payload_bytes, converged, payload);
+
+  /* Report fields from the design's own formats */
+  {
+    double freq = (double)((front_end.freq & 0xFFFF) ^ 0x8000) / 65536.0 - 0.5;
+    double phase = (double)(front_end.phase & 0xFFFF) / 65536.0;
+    metrics[RBD_METRIC_FREQ] = freq;
+    metrics[RBD_METRIC_TIMING] = front_end.met_timing / 256.0;
+    metrics[RBD_METRIC_PHASE] = 2 * PI * (phase >= 0.5 ? phase - 1.0 : phase);
+    metrics[RBD_METRIC_ESN0] = demapper.esn0_q88 / 256.0;
+    metrics[RBD_METRIC_AMPLITUDE] = pow(10.0, demapper.power_q88 / 256.0 / 20.0) * burst_config.amplitude / 16.0;
+    metrics[RBD_METRIC_NOISE] = demapper.noise * 256.0;
+  }
+  return 0;
+}
+
+int rbd_model_rx_burst(int twin, const int *samples, int count, int nominal, int previous_end, int data_symbols,
+                       int modulation, int rate_index, int payload_bytes, int noise_power, int detect_factor,
+                       int norm_factor, int iter_cap, unsigned char *payload, int *outcome, int *iterations,
+                       double *metrics) {
+  cplx_t points[POINTS_MAX];
+  code_t code;
+  int qm;
+  int length;
+  int k;
+
+  if (samples == NULL || payload == NULL || outcome == NULL || iterations == NULL || metrics == NULL) return -1;
+  last_length = 0;
+  last_e = 0;
+  for (k = 0; k < RBD_METRICS; k++) metrics[k] = 0;
+  *outcome = RBD_OUT_NO_BURST;
+  *iterations = 0;
+  qm = (rate_index >= 0 && rate_index <= 8) ? constellation(modulation, rate_index, points) : -1;
+  if (qm < 0 || data_symbols < 1 || data_symbols > MAX_DATA || count > RBD_WINDOW_MAX) return -1;
+  if (code_params(payload_bytes, data_symbols, qm, &code) != 0) return -1;
+  length = PREAMBLE_SYMBOLS + data_symbols + PILOT_SYMBOLS * ((data_symbols + SEGMENT_SYMBOLS - 1) / SEGMENT_SYMBOLS);
+  if (length > MAX_BURST || noise_power <= 0) return -1;
+
+  if (twin == RBD_MODEL_DOUBLE) {
+    return rx_double(samples, count, nominal, previous_end, data_symbols, modulation, rate_index, payload_bytes,
+                     noise_power, detect_factor, iter_cap, payload, outcome, iterations, metrics);
+  }
+  memset(stage_counts, 0, sizeof(stage_counts));
+  return rx_fixed(samples, count, nominal, previous_end, data_symbols, modulation, rate_index, payload_bytes,
+                  noise_power, detect_factor, norm_factor, iter_cap, payload, outcome, iterations, metrics);
 }
 
 /* ============================================================================
@@ -588,13 +737,23 @@ int rbd_model_last_llrs(double *llr, int limit) {
  * ============================================================================ */
 
 int rbd_model_stage_count(int stage) {
-  (void)stage;
-  return 0;
+  if (stage < 0 || stage >= STAGE_CODES) return 0;
+  return stage_counts[stage];
 }
 
-int rbd_model_stage_field(int stage, int record, int field) {
-  (void)stage;
-  (void)record;
-  (void)field;
-  return 0;
+int rbd_model_stage_field(int stage, int record_index, int field) {
+  const record_t *source;
+
+  if (stage < 0 || stage >= STAGE_CODES || record_index < 0 || record_index >= stage_counts[stage]) return 0;
+  if (field < 0 || field >= RBD_STAGE_FIELDS) return 0;
+  switch (stage) {
+    case RBD_STAGE_DETECT: source = &stage_detect; break;
+    case RBD_STAGE_ESTIMATE: source = &stage_estimate; break;
+    case RBD_STAGE_WRITTEN: source = &stage_words[record_index]; break;
+    case RBD_STAGE_EMITTED: source = &stage_emitted[record_index]; break;
+    case RBD_STAGE_LLR: source = &stage_llr[record_index]; break;
+    case RBD_STAGE_SLIPS: source = &stage_slips; break;
+    default: return 0;
+  }
+  return source->field[field];
 }

@@ -92,10 +92,18 @@ int rbd_model_rx_burst(int twin, const int *samples, int count, int nominal, int
                        int detect_factor, int norm_factor, int iter_cap,
                        unsigned char *payload, int *outcome, int *iterations, double *metrics);
 
-/* Symbols of the last burst run, by burst position, after the preamble
- * estimate, derotation and gain (RBD_STAGE_TIMED) or after pilot tracking
- * (RBD_STAGE_TRACKED). Returns the count written, 0 when no burst was
- * demodulated. */
+/* Register and plan values that the fixed twin's front end needs besides
+ * the arguments above, kept until changed: desc.amplitude (UQ12.4), the LOOP
+ * shifts and the detector's floor N (negative to take noise_power >> 8).
+ * The defaults are 256 LSB, 7, 15 and -1. */
+void rbd_model_set_burst_config(int amplitude, int loop_kp_shift, int loop_ki_shift, int noise_floor);
+
+/* Symbols of the last burst run, by burst position. For the double twin
+ * they are taken after the preamble estimate, derotation and gain
+ * (RBD_STAGE_TIMED) or after pilot tracking (RBD_STAGE_TRACKED). For the
+ * fixed twin RBD_STAGE_TIMED gives the timing engine's words, before any
+ * derotation, and RBD_STAGE_TRACKED the tracker's output. Returns the count
+ * written, 0 when no burst was demodulated. */
 #define RBD_STAGE_TIMED   0
 #define RBD_STAGE_TRACKED 1
 
@@ -113,7 +121,7 @@ int rbd_model_last_llrs(double *llr, int limit);
  * stage of that burst, in the form and order that the top-level probes log
  * them, so that a testbench can name the first stage that differs. Sample
  * positions are counted from samples[0]. */
-#define RBD_STAGE_DETECT   2 /* 1 record: hypothesis, phasor re, phasor im, power, noise */
+#define RBD_STAGE_DETECT   2 /* 1 record: hypothesis, phasor re, phasor im, power (low 32 bits), noise */
 #define RBD_STAGE_ESTIMATE 3 /* 1 record: start sample, start frac, freq, phase, end sample */
 #define RBD_STAGE_WRITTEN  4 /* timing engine writes by position: index, word (Q above I) */
 #define RBD_STAGE_EMITTED  5 /* tracker output in order: kind, word (Q above I), last */
