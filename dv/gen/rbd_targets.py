@@ -63,6 +63,11 @@ FIT_LOW             = 0.001
 FIT_HIGH            = 0.25
 CODEWORD_POOL       = 64
 
+# Sweep programs of the model
+TRACK_SOURCES = ("dv/model/rbd_track_sweep.c", "dv/model/rbd_model_be.c")
+WIDTH_SOURCES = ("dv/model/rbd_width_sweep.c", "dv/model/rbd_ldpc_model.c")
+TARGET_FALSE_SLIPS = 1e-5
+
 # Outcome codes
 OUT_DECODED  = 0
 OUT_NO_BURST = 3
@@ -205,6 +210,104 @@ def model_false_detection(build, trials, seed):
                                DETECT_RESET_UQ44)
         hits += outcome != OUT_NO_BURST
     return hits
+
+
+# ============================================================================
+# Tracker and width sweeps
+# ============================================================================
+
+
+def build_program(build, name, sources):
+    os.makedirs(build, exist_ok=True)
+    program = os.path.join(build, name)
+    subprocess.run(["gcc", "-std=c99", "-O2", "-Wall", "-Wextra", "-Werror", "-o", program,
+                    *[os.path.join(ROOT, source) for source in sources], "-lm"], check=True)
+    return program
+
+
+def _run_program(command):
+    result = subprocess.run(command, capture_output=True, text=True, check=True)
+    return result.stdout.strip()
+
+
+def parse_fields(line, names):
+    """Values that follow each of `names` in a sweep program's line."""
+    words = line.replace(":", " ").split()
+    values = {}
+    for name in names:
+        if name not in words:
+            raise RuntimeError(f"no {name} in: {line}")
+        values[name] = float(words[words.index(name) + 1])
+    return values
+
+
+def tracker_sweep(build, plan, workers):
+    """False slips per boundary of the tracker model on slip-free bursts of
+    synthetic timing engine words, each point split over seeds."""
+    program = build_program(build, "track_sweep", TRACK_SOURCES)
+    chunks = plan.get("chunks", 4)
+    jobs = []
+    for modulation, esn0_db in plan["points"]:
+        for chunk in range(chunks):
+            jobs.append([program, modulation, str(esn0_db), str(plan["data_symbols"]),
+                         str(plan["bursts"] // chunks), str(plan["seed"] + chunk), "-1"])
+    with multiprocessing.Pool(workers) as pool:
+        lines = pool.map(_run_program, jobs)
+    rows = []
+    for index, (modulation, esn0_db) in enumerate(plan["points"]):
+        boundaries = slips = 0
+        tested = 0.0
+        for line in lines[index * chunks:(index + 1) * chunks]:
+            values = parse_fields(line, ("boundaries", "tested", "slips"))
+            boundaries += int(values["boundaries"])
+            slips += int(values["slips"])
+            tested += values["tested"] * values["boundaries"]
+        rows.append({"modulation": modulation, "esn0_db": esn0_db, "bursts": plan["bursts"] // chunks * chunks,
+                     "boundaries": boundaries, "tested": int(round(tested)), "false_slips": slips,
+                     "upper95": clopper_upper(slips, boundaries)})
+    return rows
+
+
+def print_tracker(rows):
+    print("tracker model, slip-free bursts of synthetic words, false slips per boundary:")
+    for row in rows:
+        print(f"  {row['modulation']:6s} {row['esn0_db']:5.1f} dB  {row['false_slips']:4d} in {row['boundaries']:9d} "
+              f"boundaries ({row['bursts']} bursts), test on at {row['tested']} of them, rate "
+              f"{row['false_slips'] / row['boundaries']:.2e}, 95% upper bound {row['upper95']:.2e}")
+
+
+def width_sweep(build, plan, workers):
+    """Frame errors of the fixed decoder against the double twin on an ideal
+    channel, for each width set, on the same noise."""
+    program = build_program(build, "width_sweep", WIDTH_SOURCES)
+    table = os.path.join(os.path.dirname(py3gpp.codes.__file__), "bg2.csv")
+    jobs = []
+    for mode, esn0_db in plan["points"].items():
+        for index, config in enumerate(plan["configs"]):
+            command = [program, table, mode, str(esn0_db), str(plan["trials"]), str(plan["seed"]),
+                       *[str(value) for value in config]]
+            if index == 0:
+                command.append("double")
+            jobs.append(command)
+    with multiprocessing.Pool(workers) as pool:
+        lines = pool.map(_run_program, jobs)
+    rows = []
+    for line, command in zip(lines, jobs):
+        fixed = line.split("fixed ")[1].split()[0].split("/")
+        row = {"mode": command[2], "esn0_db": float(command[3]), "config": [float(v) for v in command[6:11]],
+               "errors_fixed": int(fixed[0]), "trials": int(fixed[1])}
+        if "double " in line:
+            row["errors_double"] = int(line.split("double ")[1].split("/")[0])
+        rows.append(row)
+    return rows
+
+
+def print_widths(rows):
+    print("fixed decoder widths on an ideal channel (unit LSB/nat, LLR_W, Q_W, R_W, NORM eighths, +8 rounds):")
+    for row in rows:
+        double = f", double twin {row['errors_double']}" if "errors_double" in row else ""
+        config = " ".join(f"{value:g}" for value in row["config"])
+        print(f"  {row['mode']} {row['esn0_db']:+.2f} dB  [{config}]  {row['errors_fixed']}/{row['trials']}{double}")
 
 
 # ============================================================================
@@ -565,6 +668,10 @@ def accuracy(args):
     plan = load_cases(args.cases[0])
     report = {"cases": args.cases[0], "modes": {}}
 
+    # Tracker false slips and decoder widths, on the model alone
+    report["tracker"] = tracker_sweep(os.path.join(args.out, "sweep"), plan["tracker"], args.processes)
+    report["widths"] = width_sweep(os.path.join(args.out, "sweep"), plan["widths"], args.processes)
+
     # Double-precision and fixed-point model sweeps
     model_rows = {}
     for mode, sweep in plan["model"].items():
@@ -627,6 +734,7 @@ def accuracy(args):
 
     # Every figure must come from completed runs and meet its target
     verdict = not failed
+    verdict &= all(row["false_slips"] <= TARGET_FALSE_SLIPS * row["boundaries"] for row in report["tracker"])
     for mode, result in report["modes"].items():
         loss = result.get("loss_db", [None])[0]
         verdict &= loss is not None and loss < TARGET_LOSS_DB
@@ -642,6 +750,8 @@ def accuracy(args):
 
 
 def print_report(report):
+    print_tracker(report["tracker"])
+    print_widths(report["widths"])
     for mode, result in report["modes"].items():
         print(f"{mode}: 1% point, double model {result['point_double'][0]:.2f} dB "
               f"[{result['point_double'][1]:.2f}, {result['point_double'][2]:.2f}], "
@@ -673,6 +783,37 @@ def print_report(report):
         print(f"simulation speed: median {np.median(rates):.0f} clocks per second over {len(rates)} runs "
               f"of 16 carriers")
     print(f"largest outcome latency {report['largest_latency']} clocks")
+
+
+def model_only(args):
+    """The steps of the accuracy run that need no rbd_top: tracker false
+    slips, decoder widths and the 1% points of both model twins."""
+    os.makedirs(args.out, exist_ok=True)
+    plan = load_cases(args.cases[0])
+    report = {"cases": args.cases[0], "modes": {}}
+    report["tracker"] = tracker_sweep(os.path.join(args.out, "sweep"), plan["tracker"], args.processes)
+    print_tracker(report["tracker"])
+    report["widths"] = width_sweep(os.path.join(args.out, "sweep"), plan["widths"], args.processes)
+    print_widths(report["widths"])
+    for mode, sweep in plan["model"].items():
+        rows = model_sweep(os.path.join(args.out, "model"), mode, sweep["points"], sweep["trials"], sweep["seed"],
+                           args.processes)
+        double_rows = [(r["esn0_db"], r["errors_double"], r["trials"]) for r in rows]
+        fixed_rows = [(r["esn0_db"], r["errors_fixed"], r["trials"]) for r in rows]
+        report["modes"][mode] = {"model_double": double_rows, "model_fixed": fixed_rows,
+                                 "point_double": list(fit_with_interval(double_rows, 1)[:3]),
+                                 "point_fixed": list(fit_with_interval(fixed_rows, 2)[:3])}
+        result = report["modes"][mode]
+        print(f"{mode}: 1% point, double model {result['point_double'][0]:.2f} dB "
+              f"[{result['point_double'][1]:.2f}, {result['point_double'][2]:.2f}], fixed model "
+              f"{result['point_fixed'][0]:.2f} dB [{result['point_fixed'][1]:.2f}, {result['point_fixed'][2]:.2f}]")
+        for table, name in ((double_rows, "double"), (fixed_rows, "fixed")):
+            print(f"  {name:8s} " + "  ".join(f"{x:+.2f} dB {e}/{n}" for x, e, n in table))
+    with open(os.path.join(args.out, "sweeps.json"), "w") as handle:
+        json.dump(report, handle, indent=1)
+    verdict = all(row["false_slips"] <= TARGET_FALSE_SLIPS * row["boundaries"] for row in report["tracker"])
+    print("FALSE SLIP RATE MET" if verdict else "FALSE SLIP RATE MISSED")
+    return 0 if verdict else 1
 
 
 def top_only(args):
@@ -739,7 +880,7 @@ def print_pooled(case, runs):
 
 def main(argv):
     parser = argparse.ArgumentParser(description="Long runs for the accuracy and load targets.")
-    parser.add_argument("command", choices=("accuracy", "figures", "top", "model", "false", "case", "load"))
+    parser.add_argument("command", choices=("accuracy", "figures", "top", "model", "sweeps", "false", "case", "load"))
     parser.add_argument("out", help="build folder")
     parser.add_argument("--cases", nargs="+", default=["dv/tests/cases/accuracy.json"])
     parser.add_argument("--case", default="dv/tests/cases/accuracy_top.json")
@@ -763,6 +904,8 @@ def main(argv):
         return accuracy(args)
     if args.command == "top":
         return top_only(args)
+    if args.command == "sweeps":
+        return model_only(args)
     if args.command == "model":
         rows = model_sweep(args.out, args.mode, args.points, args.trials, args.seed, args.processes)
         with open(os.path.join(args.out, f"model_{args.mode}.json"), "w") as handle:
