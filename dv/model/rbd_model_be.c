@@ -198,7 +198,6 @@ void rbd_track_default(rbd_track_param_t *param) {
   param->z_miss = Z_MISS;
   param->v_prior = V_PRIOR;
   param->emit = 1;
-  param->right_cut = 0;
 }
 
 static long long sigma_table(const rbd_track_param_t *param, int e) {
@@ -237,94 +236,96 @@ typedef struct {
 
 static int nco_phase(int phase0, int freq, int n) { return (int)((phase0 + (long long)freq * n) & ANGLE_MASK); }
 
-/* Step at boundary b between the blocks from boundary `low` up to b - 1
- * (four at most) and the blocks from b up to `high` */
-static long long boundary_step(const tracker_t *tracker, const cint_t *v, int b, int low, int high, int products,
-                               long long *margin, int *on) {
-  int left = b - low < SPAN ? b - low : SPAN;
-  cint_t left_sum = {0, 0};
-  cint_t right_sum = {0, 0};
-  long long step;
-  int i;
+static cint_t product(const tracker_t *tracker, int b, int measured) {
+  cint_t q = {0, 0};
+  const cint_t *z = tracker->z;
 
-  for (i = b - left; i < b; i++) {
-    left_sum.re += v[i].re;
-    left_sum.im += v[i].im;
-  }
-  for (i = b; i <= high; i++) {
-    right_sum.re += v[i].re;
-    right_sum.im += v[i].im;
-  }
-  step = signed_angle(vector_angle(right_sum.re, right_sum.im) - vector_angle(left_sum.re, left_sum.im));
-  if (step < 0) step = -step;
-  *margin = (tracker->sigma[tracker->esn0_class] * tracker->shape[left][high - b + 1][products] + 2048) >> 12;
-  if (*margin > 65535) *margin = 65535;
-  *on = *margin <= tracker->limit;
-  return step;
+  if (b < 1 || b > measured) return q;
+  q.re = z[b].re * z[b - 1].re + z[b].im * z[b - 1].im;
+  q.im = z[b].im * z[b - 1].re - z[b].re * z[b - 1].im;
+  return q;
+}
+
+static int drift_correction(int distance, int drift, int base) {
+  return (int)(((long long)distance * signed_angle(drift - base)) >> 1);
 }
 
 static void set_up(tracker_t *tracker, int first, int last_block, int measured, int final_all) {
   rbd_track_out_t *out = tracker->out;
-  cint_t v[RBD_BE_MAX_BLOCKS];
+  cint_t v[2 * SPAN + 1];
+  cint_t job_product[SPAN + 1];
   int found[RBD_BE_MAX_BLOCKS];
   int on[RBD_BE_MAX_BLOCKS];
   int drift = vector_angle(tracker->sum.re, tracker->sum.im);
-  int products = tracker->products < SHAPE_PRODUCTS - 1 ? tracker->products : SHAPE_PRODUCTS - 1;
+  int tests = measured - first;
+  int products = tracker->products + tests - 1;
   int declared_before = tracker->last_slip;
-  int lowest = first > SPAN ? first - SPAN : 0;
-  int tested_low = first + 1 > 1 ? first + 1 : 1;
-  long long margin;
+  int smoothing_drift;
+  int best = -1;
+  long long best_size = -1;
+  cint_t sum;
   int i;
   int b;
   int k;
 
+  if (products > SHAPE_PRODUCTS - 1) products = SHAPE_PRODUCTS - 1;
+  if (products < 0) products = 0;
   memset(found, 0, sizeof(found));
   memset(on, 0, sizeof(on));
-  for (i = lowest; i <= measured; i++) {
-    v[i] = rotate(14, tracker->z[i].re, tracker->z[i].im, (int)((-(long long)(i - first) * drift) & ANGLE_MASK));
+
+  /* Window phasors, zero outside the blocks measured */
+  for (i = first - SPAN; i <= first + SPAN; i++) {
+    cint_t zero = {0, 0};
+    v[i - first + SPAN] = (i < 0 || i > measured) ? zero
+                                          : rotate(14, tracker->z[i].re, tracker->z[i].im,
+                                                   (int)(((long long)(first - i) * drift) & ANGLE_MASK));
   }
 
-  /* Slip tests */
-  if (tracker->param->right_cut == 2) {
-    /* Largest excess first, each find bounding the windows of the others */
-    for (;;) {
-      double best_ratio = 1.0;
-      int best = -1;
-      for (b = tested_low; b <= measured; b++) {
-        int low = declared_before;
-        int high = measured;
-        long long step;
-        if (found[b]) continue;
-        for (i = tested_low; i < b; i++) {
-          if (found[i]) low = i;
-        }
-        for (i = measured; i > b; i--) {
-          if (found[i]) high = i - 1;
-        }
-        step = boundary_step(tracker, v, b, low, high, products, &margin, &on[b]);
-        if (on[b] && (double)step / (double)margin > best_ratio) {
-          best_ratio = (double)step / (double)margin;
-          best = b;
-        }
-      }
-      if (best < 0) break;
-      found[best] = 1;
+  /* Products of the job's own boundaries */
+  for (i = 1; i <= SPAN; i++) job_product[i] = product(tracker, first + i, measured);
+
+  /* Slip tests, of which only the largest step can be found */
+  for (b = first + 1; b <= measured; b++) {
+    int left = b - declared_before < SPAN ? b - declared_before : SPAN;
+    int right = measured - b + 1;
+    cint_t left_sum = {0, 0};
+    cint_t right_sum = {0, 0};
+    long long size;
+    long long margin;
+    int test_drift;
+    int step;
+
+    sum = tracker->sum;
+    for (i = 1; i <= SPAN; i++) {
+      if (first + i == b) continue;
+      sum.re += job_product[i].re;
+      sum.im += job_product[i].im;
     }
-  } else {
-    /* Newest boundary first, so that a find can end the right windows below it */
-    for (b = measured; b >= tested_low; b--) {
-      int high = measured;
-      long long step;
-      if (tracker->param->right_cut) {
-        for (i = measured; i > b; i--) {
-          if (found[i]) high = i - 1;
-        }
-      }
-      step = boundary_step(tracker, v, b, declared_before, high, products, &margin, &on[b]);
-      found[b] = on[b] && step > margin;
+    test_drift = vector_angle(sum.re, sum.im);
+    for (i = b - left; i < b; i++) {
+      left_sum.re += v[i - first + SPAN].re;
+      left_sum.im += v[i - first + SPAN].im;
+    }
+    for (i = b; i <= measured; i++) {
+      right_sum.re += v[i - first + SPAN].re;
+      right_sum.im += v[i - first + SPAN].im;
+    }
+    step = signed_angle(vector_angle(right_sum.re, right_sum.im) - vector_angle(left_sum.re, left_sum.im) -
+                        drift_correction(left + right, test_drift, drift));
+    size = step < 0 ? -(long long)step : step;
+    margin = (tracker->sigma[tracker->esn0_class] * tracker->shape[left][right][products] + 2048) >> 12;
+    if (margin > 65535) margin = 65535;
+    on[b] = margin <= tracker->limit;
+    if (size > best_size) {
+      best_size = size;
+      best = b;
+      found[b] = on[b] && size > margin;
     }
   }
-  for (b = tested_low; b <= (final_all ? measured : first + 1); b++) {
+  for (b = first + 1; b <= measured; b++) {
+    if (b != best) found[b] = 0;
+  }
+  for (b = first + 1; b <= (final_all ? measured : first + 1); b++) {
     out->tested[b] = on[b];
     if (found[b]) {
       out->slip[b] = 1;
@@ -332,9 +333,18 @@ static void set_up(tracker_t *tracker, int first, int last_block, int measured, 
     }
   }
 
+  /* Smoothing drift, without the products across this job's finds */
+  sum = tracker->sum;
+  for (i = 1; i <= SPAN; i++) {
+    if (first + i <= measured && found[first + i]) continue;
+    sum.re += job_product[i].re;
+    sum.im += job_product[i].im;
+  }
+  smoothing_drift = vector_angle(sum.re, sum.im);
+
   /* Smoothing */
   for (k = first; k <= last_block; k++) {
-    cint_t sum = {0, 0};
+    cint_t window = {0, 0};
     int below = 0;
     int left;
     int right = 0;
@@ -345,21 +355,24 @@ static void set_up(tracker_t *tracker, int first, int last_block, int measured, 
     left = k - below < SPAN ? k - below : SPAN;
     while (k + right + 1 <= measured && !found[k + right + 1]) right++;
     for (i = k - left; i <= k + right; i++) {
-      sum.re += v[i].re;
-      sum.im += v[i].im;
+      window.re += v[i - first + SPAN].re;
+      window.im += v[i - first + SPAN].im;
     }
-    out->phi[k] = (vector_angle(sum.re, sum.im) + (k - first) * drift) & ANGLE_MASK;
+    out->phi[k] = (vector_angle(window.re, window.im) + (k - first) * drift +
+                   drift_correction(left - right, smoothing_drift, drift)) &
+                  ANGLE_MASK;
     out->drift[k] = drift;
   }
 
   /* Boundaries made final join the drift */
-  for (b = (first + 1 > 1 ? first + 1 : 1); b <= (final_all ? measured : first + 1); b++) {
+  for (b = first + 1; b <= (final_all ? measured : first + 1); b++) {
+    cint_t q = product(tracker, b, measured);
     if (out->slip[b]) {
       tracker->last_slip = b;
       continue;
     }
-    tracker->sum.re += tracker->z[b].re * tracker->z[b - 1].re + tracker->z[b].im * tracker->z[b - 1].im;
-    tracker->sum.im += tracker->z[b].im * tracker->z[b - 1].re - tracker->z[b].re * tracker->z[b - 1].im;
+    tracker->sum.re += q.re;
+    tracker->sum.im += q.im;
     tracker->products++;
   }
 }

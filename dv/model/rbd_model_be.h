@@ -27,8 +27,7 @@ typedef struct {
   double z_false;
   double z_miss;
   double v_prior;
-  int    emit;       /* 0 skips the emission, for sweeps of the slip test */
-  int    right_cut;  /* 1 ends a right window before a find further right */
+  int    emit;  /* 0 skips the emission, for sweeps of the slip test */
 } rbd_track_param_t;
 
 void rbd_track_default(rbd_track_param_t *param);

@@ -195,7 +195,6 @@ int main(int argc, char **argv) {
   if (argc > 10) param.z_miss = atof(argv[10]);
   if (argc > 11) param.v_prior = atof(argv[11]);
   scene.drift_scale = argc > 12 ? atof(argv[12]) : 1.0;
-  if (getenv("TRACK_RIGHT_CUT")) param.right_cut = atoi(getenv("TRACK_RIGHT_CUT"));
   if (scene.data_symbols < 1 || scene.data_symbols > RBD_BE_MAX_DATA || bursts < 1) return 2;
 
   run(&param, &scene, bursts, &tally);
