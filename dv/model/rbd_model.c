@@ -600,7 +600,7 @@ static int rx_fixed(const int *samples, int count, int nominal, int previous_end
   if (rbd_fe_run(samples, count, nominal, previous_end, data_symbols, &config, &front_end) != 0) return -1;
   stage_detect = record(front_end.hypothesis, front_end.phasor_re, front_end.phasor_im, (int)front_end.power,
                         front_end.noise);
-  stage_counts[RBD_STAGE_DETECT] = 1;
+  stage_counts[RBD_STAGE_DETECT] = front_end.detected ? 1 : 0;
   metrics[RBD_METRIC_DETECT] =
       front_end.threshold > 0 ? (double)front_end.power * detect_factor / DETECT_FRAC / (double)front_end.threshold : 0;
   metrics[RBD_METRIC_HYPOTHESIS] = front_end.hypothesis - HALF_WINDOW;

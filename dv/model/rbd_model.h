@@ -121,7 +121,7 @@ int rbd_model_last_llrs(double *llr, int limit);
  * stage of that burst, in the form and order that the top-level probes log
  * them, so that a testbench can name the first stage that differs. Sample
  * positions are counted from samples[0]. */
-#define RBD_STAGE_DETECT   2 /* 1 record: hypothesis, phasor re, phasor im, power (low 32 bits), noise */
+#define RBD_STAGE_DETECT   2 /* 1 record for a hit: hypothesis, phasor re, phasor im, power (low 32 bits), noise */
 #define RBD_STAGE_ESTIMATE 3 /* 1 record: start sample, start frac, freq, phase, end sample */
 #define RBD_STAGE_WRITTEN  4 /* timing engine writes by position: index, word (Q above I) */
 #define RBD_STAGE_EMITTED  5 /* tracker output in order: kind, word (Q above I), last */
