@@ -65,6 +65,33 @@ package rbd_env_pkg;
 
   import "DPI-C" function int rbd_model_ldpc_load_table(input string path);
 
+  // Register reset values the front end takes per burst
+  localparam int LOOP_KP_SHIFT = 7;
+  localparam int LOOP_KI_SHIFT = 15;
+  localparam int NOISE_SHIFT = 8;
+
+  // Longest carrier stream and most windows of one carrier the floor
+  // model is given
+  localparam int FLOOR_SAMPLES = 1 << 20;
+  localparam int FLOOR_WINDOWS = 4096;
+
+  import "DPI-C" function void rbd_model_set_burst_config(
+    input int amplitude,
+    input int loop_kp_shift,
+    input int loop_ki_shift,
+    input int noise_floor
+  );
+
+  import "DPI-C" function int rbd_fe_noise_floor(
+    input  int samples[FLOOR_SAMPLES],
+    input  int count,
+    input  int nominal[FLOOR_WINDOWS],
+    input  int length [FLOOR_WINDOWS],
+    input  int windows,
+    input  int shift,
+    output int floors [FLOOR_WINDOWS]
+  );
+
   import "DPI-C" function int rbd_model_rx_burst(
     input  int           twin,
     input  int           samples      [     MODEL_WINDOW],

@@ -381,6 +381,8 @@ module rbd_tb_top_env
 
   // Loads the scenario and starts the time base in the next clock
   task automatic start(string dir);
+    run_first_entry = sb.expected.size();
+    window_floor.delete();
     channelizer.load(dir);
     sb.load({dir, "/expect.txt"}, channelizer.superframe_slots);
     if (rbd_model_ldpc_load_table({dir, "/bg2.csv"}) != 0) $fatal(1, "shift table not loaded");
@@ -451,6 +453,44 @@ module rbd_tb_top_env
   int last_noise[16] = '{default: 0};
   bit model_reject_fatal = 1'b1;
 
+  // Detection floor of every window, from the fixed twin's floor model over
+  // the carrier's whole stream and the windows that got a context in this
+  // run, computed once a carrier
+  int run_first_entry = 0;
+  int window_floor[int];
+  int floor_stream[FLOOR_SAMPLES];
+  int floor_nominal[FLOOR_WINDOWS];
+  int floor_length[FLOOR_WINDOWS];
+  int floor_result[FLOOR_WINDOWS];
+
+  function automatic void compute_floors(int carrier);
+    int order[$];
+    int windows = 0;
+    int count = channelizer.stream_length[carrier];
+    if (count > FLOOR_SAMPLES) $fatal(1, "carrier %0d stream longer than the floor model takes", carrier);
+    for (int n = 0; n < count; n++) floor_stream[n] = int'(channelizer.stream[carrier][n]);
+    carrier_order(carrier, order, run_first_entry);
+    foreach (order[n]) begin
+      if (!stages.bursts.exists(sb.expected[order[n]].terminal)) continue;
+      floor_nominal[windows] = sb.expected[order[n]].nominal_sample;
+      floor_length[windows]  = sb.expected[order[n]].burst_length;
+      windows++;
+    end
+    if (rbd_fe_noise_floor(floor_stream, count, floor_nominal, floor_length, windows, NOISE_SHIFT,
+                           floor_result) != 0)
+      $fatal(1, "floor model rejected carrier %0d", carrier);
+    windows = 0;
+    foreach (order[n]) begin
+      if (!stages.bursts.exists(sb.expected[order[n]].terminal)) window_floor[order[n]] = -1;
+      else window_floor[order[n]] = floor_result[windows++];
+    end
+  endfunction
+
+  function automatic int floor_of(int index);
+    if (!window_floor.exists(index)) compute_floors(sb.expected[index].carrier);
+    return window_floor.exists(index) ? window_floor[index] : -1;
+  endfunction
+
   function automatic model_t model_run(int index, int twin);
     expect_t entry = sb.expected[index];
     int window[MODEL_WINDOW];
@@ -472,6 +512,9 @@ module rbd_tb_top_env
     if (last_noise[entry.carrier] > noise) noise = last_noise[entry.carrier];
 
     if (count > MODEL_WINDOW) count = MODEL_WINDOW;
+    rbd_model_set_burst_config(
+        plan_amplitude.exists(entry.terminal) ? int'(plan_amplitude[entry.terminal] * PLAN_AMPLITUDE_SCALE) :
+        4096, LOOP_KP_SHIFT, LOOP_KI_SHIFT, floor_of(index));
     for (int n = 0; n < count; n++) begin
       window[n] = (start + n >= 0 && start + n < channelizer.stream_length[entry.carrier]) ?
           int'(channelizer.stream[entry.carrier][start+n]) : 0;
