@@ -281,6 +281,10 @@ listed in `dv/known_failures.txt` fail and do not fail CI.
     equal the fixed twin's, and the twin's stage records are still empty in this tree. The burst's
     detector hit, estimate, symbol writes, tracker output, LLRs and slip count run alone and among
     15 bursts that end within 16 clocks of it are equal, and all 17 bursts decode.
+26. top_llr_regions fails: with every LLR region held by jobs queued behind the stalled output,
+    the tracker passed no symbol for 2,376 clocks while a context that holds its region had
+    symbols ready (limit 2,048), and 8 bursts ended late by the watchdog. No request waited past
+    a free region. A context waiting for its region in the dematcher still holds up the others.
 
 ## Tool notes
 
