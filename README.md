@@ -285,6 +285,11 @@ listed in `dv/known_failures.txt` fail and do not fail CI.
     the tracker passed no symbol for 2,376 clocks while a context that holds its region had
     symbols ready (limit 2,048), and 8 bursts ended late by the watchdog. No request waited past
     a free region. A context waiting for its region in the dematcher still holds up the others.
+27. top_long_slips fails: every 90 degree QPSK slip at boundary 1 (symbol 114) at 12 dB is lost,
+    in 4,096-symbol and in 498-symbol bursts alike. Of those 12 bursts, 7 decode with no slip
+    reported and 5 end not converged, while the fixed twin's tracker counts each slip. Slips at
+    the middle and late boundaries (59 and 116 of 118, 6 and 11 of 12) are found, and the 4,096-symbol
+    bursts on 12 carriers caused no ring overrun and no late outcome.
 
 ## Tool notes
 
