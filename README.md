@@ -287,7 +287,8 @@ listed in `dv/known_failures.txt` fail and do not fail CI.
     a free region. A context waiting for its region in the dematcher still holds up the others.
 27. top_long_slips fails: every 90 degree QPSK slip at boundary 1 (symbol 114) at 12 dB is lost,
     in 4,096-symbol and in 498-symbol bursts alike. Of those 12 bursts, 7 decode with no slip
-    reported and 5 end not converged, while the fixed twin's tracker counts each slip. Slips at
+    reported and 5 end not converged, and the fixed twin's slip count differs from the design's
+    on exactly these 12. Slips at
     the middle and late boundaries (59 and 116 of 118, 6 and 11 of 12) are found, and the 4,096-symbol
     bursts on 12 carriers caused no ring overrun and no late outcome.
 
