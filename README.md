@@ -291,6 +291,10 @@ listed in `dv/known_failures.txt` fail and do not fail CI.
     on exactly these 12. Slips at
     the middle and late boundaries (59 and 116 of 118, 6 and 11 of 12) are found, and the 4,096-symbol
     bursts on 12 carriers caused no ring overrun and no late outcome.
+28. top_qpsk_long fails because its LLRs differ from the fixed twin's on all 16 4,096-symbol QPSK
+    1/3 bursts at 1 dB, since the twin follows the revised tracker and this tree does not yet
+    have it. Estimates, timing engine writes and slip counts are equal, every burst decodes and
+    the outcomes agree with the twin.
 
 ## Tool notes
 
