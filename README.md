@@ -261,9 +261,11 @@ listed in `dv/known_failures.txt` fail and do not fail CI.
 19. The dematcher's park holds eight chunks and its tail queue four tails, so a context that waits
     for its LLR region with more chunks than that still holds up the other contexts' writes, and
     when every region is held by those contexts the writes resume only after a watchdog kill.
-20. Errors of two memories in one clock, which the log enters in memory code order, are not
-    checked at the top level, because only plan errors can be aimed at a clock without traffic.
-    A reset in the middle of traffic with RAM reads and writes in flight is not tested.
+20. top_log_order places scrub errors of the symbol buffer and the LLR pool in the same clocks,
+    and top_reset_traffic resets with ring, symbol, LLR and decoder accesses in flight. After that
+    reset the test reads back every word of the symbol buffer, LLR pool and plan table, but not
+    the ring, detector or decoder memories, whose sweeps are seen only by their done flags. The
+    decoder's flag rises 4 clocks after the release.
 21. The idle noise floor takes samples from the clock a burst's last sample arrives, so the RRC
     tail of its last symbols enters the average and biases the floor slightly high. The size of
     the bias was not measured.
