@@ -288,10 +288,11 @@ package rbd_env_pkg;
 
     // Every stage of one burst, reported on one line. Returns the mask of
     // stages that differ.
-    function int compare(int terminal, int window_base, int qm, string name);
+    function int compare(int terminal, int window_base, int qm, string name, int enforced = 0);
       stage_diff_t diff;
       int          differing = 0;
       string       first = "";
+      string       text;
 
       if (bursts.exists(terminal)) bursts[terminal].sort_written();
       for (int stage = STAGE_DETECT; stage <= STAGE_SLIPS; stage++) begin
@@ -303,14 +304,16 @@ package rbd_env_pkg;
         end
         differing |= 1 << stage;
         if (first_terminal[stage] < 0) first_terminal[stage] = terminal;
-        if (first != "") continue;
         if (diff.field < 0)
-          first = $sformatf("%s record %0d: design %0d records, model %0d", stage_name(stage),
-                            diff.record, diff.design_count, diff.model_count);
+          text = $sformatf("%s record %0d: design %0d records, model %0d", stage_name(stage),
+                           diff.record, diff.design_count, diff.model_count);
         else
-          first = $sformatf("%s record %0d field %0d: design %h, model %h (%0d and %0d records)",
-                            stage_name(stage), diff.record, diff.field, diff.design_value,
-                            diff.model_value, diff.design_count, diff.model_count);
+          text = $sformatf("%s record %0d field %0d: design %h, model %h (%0d and %0d records)",
+                           stage_name(stage), diff.record, diff.field, diff.design_value,
+                           diff.model_value, diff.design_count, diff.model_count);
+        if (first == "") first = text;
+        else if (enforced[stage]) $display("%s: enforced stage of terminal %0d differs at %s", name,
+                                           terminal, text);
       end
       bursts_compared++;
       if (differing == 0) bursts_exact++;

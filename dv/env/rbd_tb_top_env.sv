@@ -285,7 +285,7 @@ module rbd_tb_top_env
     int      differing;
     int      enforced;
     differing = stages.compare(entry.terminal, window_start - entry.nominal_sample,
-                               qm_of(entry.modulation), "stages");
+                               qm_of(entry.modulation), "stages", stage_mask());
     stages_compared[index] = 1'b1;
     if (stage_dump != 0)
       stages.dump(stage_dump, entry.terminal, window_start - entry.nominal_sample);
