@@ -17,8 +17,8 @@ module tb_top_rate_offset;
 
   rbd_tb_top_env env ();
 
-  // Stage comparison with the fixed twin, reported only
-  initial env.exact_stages = STAGES_NONE;
+  // The estimates and timing engine writes must equal the fixed twin's
+  initial env.exact_stages = (1 << STAGE_ESTIMATE) | (1 << STAGE_WRITTEN);
 
   int rate_ppm[int];
 
