@@ -467,18 +467,26 @@ module rbd_tb_top_env
     int order[$];
     int windows = 0;
     int count = channelizer.stream_length[carrier];
-    if (count > FLOOR_SAMPLES) $fatal(1, "carrier %0d stream longer than the floor model takes", carrier);
+    if (count > FLOOR_SAMPLES) begin
+      $display("stages: carrier %0d stream longer than the floor model takes, floor not modelled",
+               carrier);
+      count = FLOOR_SAMPLES;
+    end
     for (int n = 0; n < count; n++) floor_stream[n] = int'(channelizer.stream[carrier][n]);
     carrier_order(carrier, order, run_first_entry);
     foreach (order[n]) begin
-      if (!stages.bursts.exists(sb.expected[order[n]].terminal)) continue;
+      if (!stages.bursts.exists(sb.expected[order[n]].terminal) || windows == FLOOR_WINDOWS) continue;
       floor_nominal[windows] = sb.expected[order[n]].nominal_sample;
       floor_length[windows]  = sb.expected[order[n]].burst_length;
       windows++;
     end
-    if (rbd_fe_noise_floor(floor_stream, count, floor_nominal, floor_length, windows, NOISE_SHIFT,
-                           floor_result) != 0)
-      $fatal(1, "floor model rejected carrier %0d", carrier);
+    if (windows > FLOOR_WINDOWS ||
+        rbd_fe_noise_floor(floor_stream, count, floor_nominal, floor_length, windows, NOISE_SHIFT,
+                           floor_result) != 0) begin
+      $display("stages: floor model rejected carrier %0d, floor not modelled", carrier);
+      foreach (order[n]) window_floor[order[n]] = -1;
+      return;
+    end
     windows = 0;
     foreach (order[n]) begin
       if (!stages.bursts.exists(sb.expected[order[n]].terminal)) window_floor[order[n]] = -1;

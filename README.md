@@ -279,10 +279,11 @@ listed in `dv/known_failures.txt` fail and do not fail CI.
 24. top_long_bursts takes about 4 minutes on a free core against the 5-minute budget of a CI
     test. Its 0.25 Msym/s 4,096-symbol burst alone spans 1.57 of the 1.60 million clocks
     simulated, so fewer slots would not shorten it.
-25. top_alone_crowded fails because it requires the LLRs and slip count of its watched burst to
-    equal the fixed twin's, and the twin's stage records are still empty in this tree. The burst's
-    detector hit, estimate, symbol writes, tracker output, LLRs and slip count run alone and among
-    15 bursts that end within 16 clocks of it are equal, and all 17 bursts decode.
+25. top_alone_crowded fails because its LLRs differ from the fixed twin's on all 17 bursts, since
+    the twin follows the revised tracker and this tree does not yet have it. The watched burst's
+    detector hit, estimate, symbol writes, tracker output, LLRs and slip count are equal when it
+    runs alone and among 15 bursts that end within 16 clocks of it, all 17 bursts decode, and
+    estimates, writes and slip counts equal the twin's.
 26. top_llr_regions fails: with every LLR region held by jobs queued behind the stalled output,
     the tracker passed no symbol for 2,376 clocks while a context that holds its region had
     symbols ready (limit 2,048), and 8 bursts ended late by the watchdog. No request waited past
