@@ -286,8 +286,10 @@ listed in `dv/known_failures.txt` fail and do not fail CI.
     estimates, writes and slip counts equal the twin's.
 26. top_llr_regions fails: with every LLR region held by jobs queued behind the stalled output,
     the tracker passed no symbol for 2,376 clocks while a context that holds its region had
-    symbols ready (limit 2,048), and 8 bursts ended late by the watchdog. No request waited past
-    a free region. A context waiting for its region in the dematcher still holds up the others.
+    symbols ready (limit 2,048). No request waited past a free region. A context waiting for its
+    region in the dematcher still holds up the others. The 8 bursts that end late by the watchdog
+    are the first short bursts of carriers 5 to 12, about 19,400 clocks after their ends, and none
+    of them waited past a free region.
 27. top_long_slips fails: every 90 degree QPSK slip at boundary 1 (symbol 114) at 12 dB is lost,
     in 4,096-symbol and in 498-symbol bursts alike. Of those 12 bursts, 7 decode with no slip
     reported and 5 end not converged, and the fixed twin's slip count differs from the design's
