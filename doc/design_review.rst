@@ -177,3 +177,49 @@ The findings, their severity, their fix and their coverage are given in the foll
        sixth event source.
      - Unit tests of the LLR pool, the decoder and the symbol buffer with a stalled event queue.
        Top-level tests top_lost_events, top_detector_errors and top_counters.
+
+3. Front end against its model
+==============================
+
+The fixed-point model of the noise floor, preamble detector, preamble estimator and timing engine
+(dv/model/rbd_model_fe.c) was written from the specification alone and run on the samples of
+top-level tests. Its estimates and symbol writes were compared with the records that the
+top-level probe logs. Each difference found, the side that was changed and the run that now
+covers it are given in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 28 24
+
+   * - Id
+     - Difference
+     - Severity
+     - Resolution
+     - Covered by
+   * - F1
+     - The estimator's phase was specified as the carrier phase at the preamble centre. The
+       unique word is removed by quarter turns, which leaves its common rotation of 1/8 turn,
+       and the RTL subtracts it while the text did not say so. A model written from the text
+       reported every phase 1/8 turn high.
+     - low
+     - Text changed. The preamble specification (section 4.7) now subtracts 1/8 turn from the
+       angle of the centre tap. The RTL is unchanged.
+     - Model against the probe records of top_qpsk_clean, top_qpsk_noisy and top_edge_offsets,
+       every estimate equal.
+   * - F2
+     - The specification gave the front end's algorithms but not their arithmetic (rounding of
+       the differential products, tie-breaks of the pair search, both CORDICs, the frequency
+       cascade, the Farrow powers, the gain and the loop filter). A model written from it was one
+       LSB off in frequency, phase and start fraction and in most symbol writes.
+     - medium
+     - Text changed. The preamble specification (sections 2 to 4) and the timing engine section
+       of the demodulator specification now give every width, rounding and order of operations.
+       The RTL is unchanged.
+     - Same runs, every timing engine write equal.
+   * - F3
+     - The first derotation angle A(0) = (63·f) >> 1 can be read with the product reduced to 24
+       bits before the shift. For frequency offsets above about 0.8 % of the symbol rate that
+       reading turns every phasor, and so the reported phase, by half a turn.
+     - low
+     - The RTL forms the product at full width. The text is to say so.
+     - top_qpsk_noisy and top_edge_offsets, offsets up to 5 %.

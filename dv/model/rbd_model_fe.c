@@ -617,3 +617,39 @@ int rbd_fe_run(const int *samples, int count, int nominal, int previous_end, int
   timing_engine(length, cfg, out);
   return 0;
 }
+
+/* ============================================================================
+ * Single stages, for the unit testbenches
+ * ============================================================================ */
+int rbd_fe_estimate(const int *samples, int count, int nominal, int hypothesis, int phasor_re,
+                    int phasor_im, int data_symbols, rbd_fe_out_t *out) {
+  if (samples == NULL || out == NULL || count <= 0) return -1;
+  if (hypothesis < 0 || hypothesis >= HYPOTHESES || data_symbols < 1 || data_symbols > MAX_DATA) return -1;
+  memset(out, 0, sizeof(*out));
+  stream = samples;
+  stream_count = count;
+
+  out->detected = 1;
+  out->hypothesis = hypothesis;
+  out->phasor_re = phasor_re;
+  out->phasor_im = phasor_im;
+  estimate(nominal, data_symbols, out);
+  return 0;
+}
+
+int rbd_fe_timing(const int *samples, int count, int start_sample, int start_frac, int length,
+                  const rbd_fe_cfg_t *cfg, int *word) {
+  static rbd_fe_out_t out;
+  int n;
+
+  if (samples == NULL || cfg == NULL || word == NULL || count <= 0) return -1;
+  if (length < 1 || length > RBD_FE_MAX_SYMBOLS || start_frac < 0 || start_frac > 255) return -1;
+  stream = samples;
+  stream_count = count;
+
+  out.start_sample = start_sample;
+  out.start_frac = start_frac;
+  timing_engine(length, cfg, &out);
+  for (n = 0; n < length; n++) word[n] = out.word[n];
+  return 0;
+}

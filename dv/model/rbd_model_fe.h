@@ -66,6 +66,17 @@ typedef struct {
 int rbd_fe_run(const int *samples, int count, int nominal, int previous_end, int data_symbols,
                const rbd_fe_cfg_t *cfg, rbd_fe_out_t *out);
 
+/* The estimator alone, from a detector hit. Fills the estimate fields of
+ * out. Returns -1 for bad arguments. */
+int rbd_fe_estimate(const int *samples, int count, int nominal, int hypothesis, int phasor_re,
+                    int phasor_im, int data_symbols, rbd_fe_out_t *out);
+
+/* The timing engine alone, from an estimate. Only amplitude and the loop
+ * shifts of cfg are used. word gets length symbol words. Returns -1 for bad
+ * arguments. */
+int rbd_fe_timing(const int *samples, int count, int start_sample, int start_frac, int length,
+                  const rbd_fe_cfg_t *cfg, int *word);
+
 /* Window floors of one carrier. samples is the carrier's whole stream from
  * sample 0, and nominal and length give the nominal start and burst length
  * L of every window the detector accepts, in start order. Each request is
