@@ -638,18 +638,23 @@ int rbd_fe_estimate(const int *samples, int count, int nominal, int hypothesis, 
 }
 
 int rbd_fe_timing(const int *samples, int count, int start_sample, int start_frac, int length,
-                  const rbd_fe_cfg_t *cfg, int *word) {
+                  int amplitude, int kp_shift, int ki_shift, int *word) {
   static rbd_fe_out_t out;
+  rbd_fe_cfg_t cfg;
   int n;
 
-  if (samples == NULL || cfg == NULL || word == NULL || count <= 0) return -1;
+  if (samples == NULL || word == NULL || count <= 0) return -1;
   if (length < 1 || length > RBD_FE_MAX_SYMBOLS || start_frac < 0 || start_frac > 255) return -1;
   stream = samples;
   stream_count = count;
 
+  memset(&cfg, 0, sizeof(cfg));
+  cfg.amplitude = amplitude;
+  cfg.loop_kp_shift = kp_shift;
+  cfg.loop_ki_shift = ki_shift;
   out.start_sample = start_sample;
   out.start_frac = start_frac;
-  timing_engine(length, cfg, &out);
+  timing_engine(length, &cfg, &out);
   for (n = 0; n < length; n++) word[n] = out.word[n];
   return 0;
 }

@@ -71,11 +71,11 @@ int rbd_fe_run(const int *samples, int count, int nominal, int previous_end, int
 int rbd_fe_estimate(const int *samples, int count, int nominal, int hypothesis, int phasor_re,
                     int phasor_im, int data_symbols, rbd_fe_out_t *out);
 
-/* The timing engine alone, from an estimate. Only amplitude and the loop
- * shifts of cfg are used. word gets length symbol words. Returns -1 for bad
+/* The timing engine alone, from an estimate, with desc.amplitude (UQ12.4)
+ * and the loop shifts. word gets length symbol words. Returns -1 for bad
  * arguments. */
 int rbd_fe_timing(const int *samples, int count, int start_sample, int start_frac, int length,
-                  const rbd_fe_cfg_t *cfg, int *word);
+                  int amplitude, int kp_shift, int ki_shift, int *word);
 
 /* Window floors of one carrier. samples is the carrier's whole stream from
  * sample 0, and nominal and length give the nominal start and burst length
