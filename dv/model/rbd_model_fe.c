@@ -1,7 +1,6 @@
 /* ============================================================================
  * rbd_model_fe.c : fixed-point front end, floor to symbol writes
  * ============================================================================ */
-#include <math.h>
 #include <stdlib.h>
 #include <string.h>
 
@@ -18,19 +17,13 @@
 #define HYPOTHESES       RBD_FE_HYPOTHESES
 #define PAIRS            (HYPOTHESES - 1)
 
-#define SAMPLE_W     12
-#define SAMPLE_MAX   2047
-#define Z_SHIFT      8
-#define REF_SHIFT    4
-#define FACTOR_FRAC  4
-#define NOISE_MAX    65535
-#define FREQ_ONE     65536
-#define FRAC_ONE     256
-#define SYMBOL_RMS   512
-#define SHIFT_OFF    15
-#define NOISE_SHIFT_MAX 12
-
-#define TWO_PI 6.283185307179586476925286766559
+#define SAMPLE_W         12
+#define Z_SHIFT          8
+#define REF_SHIFT        4
+#define FACTOR_FRAC      4
+#define NOISE_MAX        65535
+#define SHIFT_OFF        15
+#define NOISE_SHIFT_MAX  12
 
 static const char unique_word_hex[] = "27078790D8419FFB11FE98682C47F16F";
 
@@ -115,11 +108,11 @@ static cint_t sample_at(int n) {
 /* ============================================================================
  * Ingress noise floor
  * ============================================================================ */
-#define FLOOR_ACC_W    28
-#define FLOOR_COUNT_MAX 16383
-#define CHECKPOINT_MASK 63
-#define HOLD_TAIL      32
-#define RESTORE_LEAD   32
+#define FLOOR_ACC_W      28
+#define FLOOR_COUNT_MAX  16383
+#define CHECKPOINT_MASK  63
+#define HOLD_TAIL        32
+#define RESTORE_LEAD     32
 
 typedef struct {
   long long accumulator;
@@ -243,17 +236,15 @@ static int detect(int nominal, int previous_end, const rbd_fe_cfg_t *cfg, rbd_fe
 /* ============================================================================
  * Preamble estimator
  * ============================================================================ */
-#define LAGS            3
-#define TAPS            5
-#define GROUP_MAX       5
-#define EST_SAMPLES     131
-#define STORE_SAMPLES   164
-#define VECTOR_ITER     16
-#define ROTATE_ITER     18
-#define ROTATE_INPUT    16000
-#define ROTATE_GAIN     159188
-#define HALF_TURN_16    32768
-#define EIGHTH_TURN_16  8192
+#define LAGS             3
+#define TAPS             5
+#define GROUP_MAX        5
+#define STORE_SAMPLES    164
+#define VECTOR_ITER      16
+#define ROTATE_ITER      18
+#define ROTATE_INPUT     16000
+#define ROTATE_GAIN      159188
+#define EIGHTH_TURN_16   8192
 
 static const int vector_table[VECTOR_ITER] = {524288, 309505, 163534, 83012, 41667, 20854,
                                               10430,  5215,   2608,   1304,  652,   326,
@@ -484,16 +475,15 @@ static int estimate(int nominal, int data_symbols, rbd_fe_out_t *out) {
 /* ============================================================================
  * Timing engine
  * ============================================================================ */
-#define RECIP_ENTRIES  128
-#define RECIP_ONE      (1LL << 20)
-#define SIXTH          10923
-#define GAIN_SHIFT_BIAS 4
-#define SYMBOL_LIMIT   2047
-#define STEP_LIMIT     (1LL << 15)
-#define LOOP_STATE_W   24
-#define STROBE_W       48
-#define FRAC_BITS      16
-#define MU_SHIFT       4
+#define RECIP_ONE        (1LL << 20)
+#define SIXTH            10923
+#define GAIN_SHIFT_BIAS  4
+#define SYMBOL_LIMIT     2047
+#define STEP_LIMIT       (1LL << 15)
+#define LOOP_STATE_W     24
+#define STROBE_W         48
+#define FRAC_BITS        16
+#define MU_SHIFT         4
 
 typedef struct {
   long long mantissa;
