@@ -204,8 +204,8 @@ covers it are given in the following table.
      - low
      - Text changed. The preamble specification (section 4.7) now subtracts 1/8 turn from the
        angle of the centre tap. The RTL is unchanged.
-     - Model against the probe records of top_qpsk_clean, top_qpsk_noisy and top_edge_offsets,
-       every estimate equal.
+     - Model against the probe records of top_qpsk_clean, top_qpsk_noisy, top_edge_offsets and
+       top_rate_offset, every estimate of the 45 bursts equal.
    * - F2
      - The specification gave the front end's algorithms but not their arithmetic (rounding of
        the differential products, tie-breaks of the pair search, both CORDICs, the frequency
@@ -215,11 +215,11 @@ covers it are given in the following table.
      - Text changed. The preamble specification (sections 2 to 4) and the timing engine section
        of the demodulator specification now give every width, rounding and order of operations.
        The RTL is unchanged.
-     - Same runs, every timing engine write equal.
+     - Same runs, every timing engine write of the 45 bursts equal.
    * - F3
      - The first derotation angle A(0) = (63·f) >> 1 can be read with the product reduced to 24
        bits before the shift. For frequency offsets above about 0.8 % of the symbol rate that
        reading turns every phasor, and so the reported phase, by half a turn.
      - low
      - The RTL forms the product at full width. The text is to say so.
-     - top_qpsk_noisy and top_edge_offsets, offsets up to 5 %.
+     - top_qpsk_noisy, top_edge_offsets and top_rate_offset, offsets up to 5 %.
