@@ -7,71 +7,171 @@ Roanne-BDM preamble detector and estimator
 
 The preamble detector finds a burst in its detection window and gives its coarse timing and
 frequency. The preamble estimator then refines frequency, timing and phase from the same samples.
-One detector engine and one estimator serve all 16 carriers.
+One detector engine and one estimator serve all 16 carriers. The detection threshold is scaled from
+the carrier's idle noise floor, which the ingress measures.
 
 A window runs from 8 symbols before the nominal start to 72 symbols after it. The detector waits
 until the ring holds the whole window, reads it as 41 ring words at no more than one word every two
 clocks and writes it into a double-buffered window store with SECDED(104,96). The window's
 descriptor waits in a 16-entry table, one entry per carrier, held as three 90-bit segments with
 SECDED(98,90) each. The differential correlation is formed while the words arrive, so a window is
-evaluated about 90 clocks after its first read and the next window loads into the other bank. The estimator reads the window back from
-the store and releases the bank once it holds the samples.
+evaluated about 90 clocks after its first read and the next window loads into the other bank. The
+estimator reads the window back from the store and releases the bank once it holds the samples.
 
-2. Detection
-============
+Every result depends only on the burst's own window samples, the carrier's earlier samples through
+the noise floor, the register values and the burst's position. Sections 2 to 4 give the arithmetic
+exactly, so that a fixed-point model reproduces every output bit. All shifts of signed values are
+arithmetic, so a right shift rounds toward minus infinity, and all sums wrap at the stated width
+unless saturation is stated. The sample count of a carrier (n) counts its samples from reset and
+wraps at 2^32.
 
-2.1 Correlation
----------------
+2. Noise floor
+==============
 
-Hypothesis h (0 to 32) places the first preamble symbol at the window start plus h half symbols.
-For each hypothesis the detector forms
+2.1 Average
+-----------
 
-C(h) = sum over k = 1..63 of z(s + 2k) · conj(d(k)),  with z(n) = x(n) · conj(x(n − 2)),
+The ingress keeps one noise floor per carrier. Sample n, with 12-bit parts i and q, has the power
+p(n) = (i² + q²) >> 8, an unsigned 17-bit value. The average is held as an accumulator A (28 bits),
+a depth d (0 to 12) and a sample counter m (14 bits, saturating at 2^14 − 1). Let S be the NOISE
+register, with values above 12 acting as 12. An included sample updates the state in this order:
 
-where s is the hypothesis start and d(k) is the unique word's phase step from symbol k − 1 to k, a
-multiple of 90 degrees. Products z are rounded to 17 bits (a right shift by 8) and the sums are
-kept in 23 bits.
+1. m' = min(m + 1, 2^14 − 1).
+2. If d < S and bit d + 1 of m' is set, then B = 2·A and d' = d + 1. Otherwise, if d > S, then
+   B = A >> 1 and d' = d − 1. Otherwise B = A and d' = d.
+3. A' = B + p(n) − (A >> d), modulo 2^28.
 
-2.2 Test
---------
+The floor is F = A >> d, truncated to 16 bits. Until a carrier has 2^S included samples after reset,
+its floor is close to their mean, and afterwards it is a leaky average with weight 2^−S. Reset sets
+A, d and m to zero.
 
-Two adjacent hypotheses form a pair whose power is the sum of the squared magnitudes of C(h) and
-C(h + 1), so that a quarter-symbol offset does not lose the peak. The best eligible pair passes when its power exceeds
+2.2 Hold and checkpoints
+------------------------
 
-T = detect_factor · (16 · N)²
+A sample is excluded from the average while its carrier is held. The hold is set by each window
+that the detector accepts, and it covers the window, the burst and the matched filter's tail:
 
-and its phasor C(h) + C(h + 1) lies within 45 degrees of the positive real axis (the imaginary
-part no larger in magnitude than the real part). detect_factor is UQ4.4. The hypothesis of the pair
-with the larger single power is reported with the pair phasor, whose angle is the coarse frequency.
+* Checkpoints. When sample n with n mod 64 = 0 arrives, the state (A, d, m) before that sample is
+  copied into checkpoint (n >> 6) mod 2, whether or not the sample is then included.
+* Window. When the detector accepts a window request (win_req_valid and win_req_ready) for carrier
+  c with nominal start ns and burst length L, let P = (ns − 32) with its six low bits cleared. If
+  n − P < 128 (modulo 2^32), the state is restored from
+  checkpoint (P >> 6) mod 2, and both checkpoints are set to that state. The carrier is held until
+  sample ns + 2L + 32, that is, every sample up to ns + 2L + 31 is excluded.
+* A sample that arrives in the clock of the restore is excluded, and if it is a checkpoint sample
+  its checkpoint takes the restored state.
 
-The phasor angle is 2π times the frequency offset in turns per symbol, so the limit of 1/8 turn per
-symbol is 2.5 times the search range of ±5 %. The largest pair of a noise-only window has a uniform
-angle, so the limit refuses three quarters of them. A burst at −0.15 dB gives an angle within
-18 degrees plus an error of about 7 degrees rms, and very few are refused.
+P lies between 32 and 95 samples before the nominal start, so the early edge of a burst that
+arrives 8 symbols early, and the pulse tail before it, never reach the floor that its window uses.
+The restore also discards the samples between P and the request, so the floor does not depend on
+the clock in which the request arrives. The hold ends 16 symbols after the nominal end, which is 8
+symbols for the latest burst end and 8 symbols for the RRC pulse tail. A new window that arrives
+while the carrier is held moves the end of the hold.
 
-N is the carrier's noise power (mean sample power shifted right by 8, in LSB²). It is the larger of
-the ingress noise floor and noise_ref, the last decoded burst's noise estimate, which counts only
-when its valid bit is set. Both vary by 12 to 15 % rms from window to window at −0.15 dB in
-rbd_top, and noise_ref reads about 9 % low on average. The larger value is taken because the false detection
-rate rises much faster as N falls than the missed detection rate rises as N grows. In the
-floating-point model a reference 10 % low raises the false detection rate on noise from 0.064 % to
-0.42 % (without the phasor limit), while one 10 % high raises missed detection at −0.15 dB from
-0.38 % to 0.73 %.
+Here n is the number of the carrier's samples that the ingress has received when it takes the
+request. The condition n − P < 128 holds whenever the request arrives within 33 samples of the
+nominal start. The context manager sends the request at most two samples after it, unless the plan
+walk reaches the entry late. A later request restores nothing, and its floor is the one in use when
+the request arrives. A burst that gets no context sends no request, so its samples enter the
+floor.
 
-A pair whose first hypothesis starts more than half a symbol (one sample) before the carrier's
-last detected burst end is not eligible. The end comes from the estimator's detected broadcast.
-A margin of one symbol after the end would remove the true start of an on-time burst that follows
-a late one with a one-symbol guard, so the margin lies before the end.
-
-A window that fails the test claims outcome no burst (RSN_DETECT). A ring response with status
-overrun claims late (RSN_RING_OVERRUN), and one with status ECC claims memory error (RSN_RING_ECC).
-
-2.3 Threshold setting
+2.3 Floor of a window
 ---------------------
 
-A floating-point model of this test was run on 100,000 noise-only windows and on 4,000 bursts at
-Es/N0 = −0.5 dB, with timing offsets uniform over ±8 symbols and frequency offsets uniform over
-±5 % of the symbol rate. Its operating points are given in the following table.
+At the window request the ingress latches the floor of the restored state, F = A >> d, as the
+carrier's window floor, and outputs it as noise_floor. The detector reads it when it dispatches the
+window, which is always before the next request of the same carrier can be accepted. N denotes this
+value below.
+
+3. Detection
+============
+
+3.1 Window store
+----------------
+
+The window store holds the 41 ring words from word (ns − 17) >> 2. Store index j (0 to 163) holds
+sample 4·((ns − 17) >> 2) + j, so the window start ws = ns − 16 sits at store index a + 1, where
+a = (ns − 17) mod 4. Each sample word holds I in bits 11:0 and Q in bits 23:12 as 12-bit signed
+values.
+
+3.2 Correlation
+---------------
+
+Hypothesis h (0 to 32) places the first preamble symbol at sample s = ws + h. The differential
+products are
+
+z(n) = x(n) · conj(x(n − 2)),
+Re z = (i(n)·i(n−2) + q(n)·q(n−2) + 128) >> 8,
+Im z = (q(n)·i(n−2) − i(n)·q(n−2) + 128) >> 8,
+
+each kept in 17 bits. With q(k) the unique word's QPSK index of symbol k (bits 2k + 1 and 2k of
+UNIQUE_WORD = 0x27078790D8419FFB11FE98682C47F16F, symbol k is exp(j(π/4 + q(k)·π/2))) and
+c(k) = (q(k − 1) − q(k)) mod 4, the correlation is
+
+C(h) = sum over k = 1..63 of z(s + 2k) · j^c(k),
+
+summed in 23-bit signed values. The rotation by j^c(k) is exact (a swap and negation).
+
+3.3 Pair search
+---------------
+
+The power of one hypothesis is P(h) = (Re C(h))² + (Im C(h))², exact in 48 bits. Pair h (0 to 31)
+joins hypotheses h and h + 1, with power Q(h) = P(h) + P(h + 1) and phasor
+D(h) = C(h) + C(h + 1) in 24 bits. The pairs are scanned from h = 0 upward, and an eligible pair
+replaces the best one only when its power is strictly larger, so the lowest h wins a tie. The
+reported hypothesis of the best pair h is h + 1 when P(h + 1) > P(h), and h otherwise.
+
+A pair is eligible when h ≥ g. With E the carrier's last burst end (section 3.5), let
+v = E − ns + 15 as a signed 32-bit value. Then g = 0 when no end is known or v < 0, g = v when
+0 ≤ v ≤ 32 and g = 32 when v > 32, in which case no pair is eligible. A pair is therefore eligible
+when its first hypothesis starts no more than one sample before E. A margin of one symbol after the
+end would remove the true start of an on-time burst that follows a late one with a one-symbol
+guard, so the margin lies before the end.
+
+3.4 Threshold and test
+----------------------
+
+The threshold is T = (N² · η) << 4 in 48 bits, where N is the window floor of section 2.3 and η is
+the DETECT register (UQ4.4), both read when the window is dispatched. This equals η·(16·N)². The
+best eligible pair passes when all of the following hold:
+
+* Q(h) > T;
+* Re D(h) > 0;
+* |Im D(h)| ≤ Re D(h).
+
+The last two conditions keep the phasor within 45 degrees of the positive real axis. The phasor
+angle is 2π times the frequency offset in turns per symbol, so the limit of 1/8 turn per symbol is
+2.5 times the search range of ±5 %. The largest pair of a noise-only window has a uniform angle,
+so the limit refuses three quarters of them, while a burst at −0.15 dB gives an angle within
+18 degrees plus an error of about 7 degrees rms.
+
+A window that passes sends a hit to the estimator with its hypothesis, the pair phasor D(h), the
+pair power Q(h) and N. A window that fails claims outcome no burst (RSN_DETECT). A ring response
+with status overrun claims late (RSN_RING_OVERRUN), and one with status ECC claims memory error
+(RSN_RING_ECC), whatever the correlation gives.
+
+3.5 Burst ends
+--------------
+
+The last burst end E of a carrier is set in two ways:
+
+* the estimator's detected end of each burst, end_sample of the detected port;
+* the nominal end ns + 2L of a burst whose descriptor is refused (section 5), taken from a copy of
+  ns + 2L held with the slot's tag apart from the descriptor table.
+
+A window is not dispatched while a hit of an earlier window on its carrier has neither sent its
+detected end nor been killed. So E is always the end of the carrier's previous burst that was
+found or refused, and it never depends on how far the estimator lags. The next window of a carrier
+is ready at least 310 samples after the previous one, and an end follows its hit by about 220
+clocks, so the wait costs nothing in normal operation.
+
+3.6 Threshold setting
+---------------------
+
+A floating-point model of the test without the phasor limit was run on 100,000 noise-only windows
+and on 4,000 bursts at Es/N0 = −0.5 dB, with timing offsets uniform over ±8 symbols and frequency
+offsets uniform over ±5 % of the symbol rate, and with the true noise power as N. Its operating
+points are given in the following table.
 
 .. list-table::
    :header-rows: 1
@@ -94,13 +194,9 @@ Es/N0 = −0.5 dB, with timing offsets uniform over ±8 symbols and frequency of
      - 0.03 %
      - 0.93 %
 
-The tests use detect_factor = 73 (4.5625). The margin against the targets of 0.1 % and 1 % is
-small, so the setting should stay between 70 and 80.
-
-The phasor limit was added later and modelled on its own, with 100,000 noise-only windows and
-24,000 bursts per Es/N0 at detect_factor 4.5625 and the true noise power. The results are given in
-the following table. This model also counts a start more than two hypotheses off as missed, and
-its figure at −0.5 dB is higher than that of the table above.
+The reset value is 73 (4.5625). The phasor limit was modelled on its own with 100,000 noise-only
+windows and 24,000 bursts per Es/N0 at that value. The results are given in the following table.
+This model also counts a start more than two hypotheses off as missed.
 
 .. list-table::
    :header-rows: 1
@@ -119,58 +215,255 @@ its figure at −0.5 dB is higher than that of the table above.
      - 0.82 %
      - 0.88 %
 
-3. Estimation
+4. Estimation
 =============
 
-The estimator keeps the 131 samples from two samples before the detected start to the end of the
-preamble. The unique word is removed from the on-time samples y(k), and the frequency is refined
-by autocorrelations at lags 4, 16 and 32 symbols. Each lag resolves the phase ambiguity of the
-next, starting from the detector's lag-1 angle, so f grows by wrap(angle(R(m)) − m · f) / m.
+4.1 Samples
+-----------
 
-With the frequency removed by phasors exp(−j2πf(k − 31.5)), the unique word is correlated at five
-taps, from two samples before to two samples after the detected start. The strongest of the three
-inner taps is the centre. A parabola through the magnitudes of the centre and its neighbours gives
-the fraction r, which is corrected for the raised-cosine main lobe as r · (1.1563 − 0.6621 · r²).
-The phase is the angle of the centre tap, referred to the preamble centre (symbol 31.5).
+The estimator works from the detected hypothesis h and start s = ws + h. It reads the window store
+from word max(0, (h + a − 1) >> 2) and keeps the 131 samples x(s − 2) to x(s + 128) as
 
-The results, their format and their destination are given in the following table.
+e(k) = x(s − 2 + 2k) for k = 0 to 65 and o(k) = x(s − 1 + 2k) for k = 0 to 64.
+
+A sample outside store indices 0 to 163 is zero. The unique word is removed from a sample by the
+factor j^−q(k), which leaves the common rotation of π/4:
+
+u(x, k) = x · j^−q(k), exact in 13-bit signed parts.
+
+4.2 Lag correlations
+--------------------
+
+With y(k) = u(e(k + 1), k), the on-time preamble samples, the autocorrelation at lag m is
+
+R(m) = sum over k = m..63 of y(k) · conj(y(k − m)),
+
+for m = 4, 16 and 32. Every product is exact, and the sums are kept in 32-bit signed values.
+
+4.3 Vectoring
+-------------
+
+Phasors are vectored in groups that share one scaling shift, so that their magnitudes stay
+comparable. For a group, M is the bitwise OR of |Re| and |Im| of its members, each as a 32-bit
+value. If the highest set bit of M is at position b ≥ 13, the shift is σ = b − 12, and otherwise
+σ = 0. Each member enters the CORDIC as X = (Re >> σ) and Y = (Im >> σ), kept in 16 bits.
+
+The vectoring CORDIC works on 24-bit signed values x, y, which start at X·2^6 and Y·2^6, and a
+22-bit angle z in units of 2^−22 turn. If X < 0, x and y are negated and z starts at half a turn,
+and otherwise z starts at 0. Then for i = 0 to 15, with both right shifts taken from the values
+before the step:
+
+* if y < 0: x ← x − (y >> i), y ← y + (x >> i), z ← z − α(i);
+* otherwise: x ← x + (y >> i), y ← y − (x >> i), z ← z + α(i).
+
+The magnitude is ((x + 32) >> 6) in 17 bits, which includes the CORDIC gain of 1.64676, and the
+angle is ((z + 32) >> 6) mod 2^16 in turns (UQ0.16). The table α(i) = round(atan(2^−i)/2π · 2^22)
+is given in the following table, rounded half up.
 
 .. list-table::
    :header-rows: 1
-   :widths: 25 25 50
+   :widths: 10 20 10 20 10 20
+
+   * - i
+     - α(i)
+     - i
+     - α(i)
+     - i
+     - α(i)
+   * - 0
+     - 524,288
+     - 6
+     - 10,430
+     - 12
+     - 163
+   * - 1
+     - 309,505
+     - 7
+     - 5,215
+     - 13
+     - 81
+   * - 2
+     - 163,534
+     - 8
+     - 2,608
+     - 14
+     - 41
+   * - 3
+     - 83,012
+     - 9
+     - 1,304
+     - 15
+     - 20
+   * - 4
+     - 41,667
+     - 10
+     - 652
+     -
+     -
+   * - 5
+     - 20,854
+     - 11
+     - 326
+     -
+     -
+
+4.4 Frequency cascade
+---------------------
+
+The detector's pair phasor D(h) is vectored alone, and then R(4), R(16) and R(32) as one group. The
+frequency f is held in 24 bits as turns per symbol (Q0.24). With θ the 16-bit angle of a phasor,
+written as a 24-bit value Θ = θ·2^8:
+
+1. f = Θ of D(h).
+2. For (m, μ) = (4, 2), (16, 4) and (32, 5) in that order, r = Θ of R(m) − (f << μ) modulo 2^24
+   as a signed value, and then f ← f + (r >> μ).
+
+The step removes the ambiguity of each lag with the estimate of the one before. The reported
+frequency is freq = (f + 128) >> 8 in 16 bits (Q0.16, turns per symbol), wrapping modulo 2^16.
+
+4.5 Derotation phasors
+----------------------
+
+Symbol k (0 to 63) of the preamble is derotated by a phasor of angle −f·(k − 31.5), so that the
+correlation phase refers to the preamble centre. In 24 bits, A(0) = (63·f) >> 1 and
+A(k + 1) = A(k) − f, modulo 2^24. The CORDIC angle is φ(k) = ((A(k) >> 8) + bit 7 of A(k)) mod
+2^16, in turns.
+
+The rotation CORDIC turns the vector (16,000, 0) by φ(k). It works on 25-bit signed values, which
+start at the input times 2^7, and a 23-bit signed angle in units of 2^−23 turn. If bits 15 and 14
+of φ differ, the vector is negated first and bit 15 of φ is inverted, which moves the angle by
+half a turn. z then starts at φ·2^7 read as a signed 23-bit value. Then for i = 0 to 17, with both
+shifts taken from the values before the step:
+
+* if z < 0: x ← x + (y >> i), y ← y − (x >> i), z ← z + β(i);
+* otherwise: x ← x − (y >> i), y ← y + (x >> i), z ← z − β(i).
+
+The gain is removed by G = 159,188 = round(2^18 / 1.646760258), giving
+X = sat16((x·G + 2^24) >> 25) and the same for Y, saturated to 16-bit signed values. The phasor
+taken into the correlation is p(k) = ((X + 4) >> 3, (Y + 4) >> 3) in 13 bits. The table
+β(i) = round(atan(2^−i)/2π · 2^23) is given in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 20 10 20 10 20
+
+   * - i
+     - β(i)
+     - i
+     - β(i)
+     - i
+     - β(i)
+   * - 0
+     - 1,048,576
+     - 6
+     - 20,859
+     - 12
+     - 326
+   * - 1
+     - 619,011
+     - 7
+     - 10,430
+     - 13
+     - 163
+   * - 2
+     - 327,068
+     - 8
+     - 5,215
+     - 14
+     - 81
+   * - 3
+     - 166,025
+     - 9
+     - 2,608
+     - 15
+     - 41
+   * - 4
+     - 83,335
+     - 10
+     - 1,304
+     - 16
+     - 20
+   * - 5
+     - 41,708
+     - 11
+     - 652
+     - 17
+     - 10
+
+4.6 Timing taps
+---------------
+
+Tap t (0 to 4) correlates the unique word with the samples starting t − 2 samples from s:
+
+T(t) = sum over k = 0..63 of u(w_t(k), k) · p(k),
+
+where w_0(k) = e(k), w_1(k) = o(k), w_2(k) = e(k + 1), w_3(k) = o(k + 1) and w_4(k) = e(k + 2).
+Each product is exact in 26 bits, and the sums are kept in 32-bit signed values.
+
+4.7 Fine timing and phase
+-------------------------
+
+The five taps are vectored as one group (section 4.3), giving magnitudes m(0) to m(4) and angles.
+The centre c is 1 when m(1) > m(2) and m(1) ≥ m(3), otherwise 3 when m(3) > m(2), and otherwise 2.
+With l = m(c − 1), q = m(c) and r = m(c + 1):
+
+* numerator ν = r − l and denominator δ = 4q − 2l − 2r, as signed values;
+* if δ ≤ 0 or 2|ν| ≥ δ, the fraction is ρ = 512, and otherwise ρ = floor(|ν|·2^10 / δ);
+* ρ2 = (ρ·ρ) >> 10, slope κ = 1,184 − ((ρ2·678) >> 10);
+* Δ = (ρ·κ) >> 10, negated when ν < 0;
+* the offset is o = Δ + (c − 2)·2^10 in samples, Q5.10.
+
+The correction κ/1024 = 1.15625 − 0.66211·ρ² fits the parabola through three samples of the
+raised-cosine main lobe. The phase at the preamble centre is the angle of tap c minus 1/8 turn
+(8,192), modulo 2^16.
+
+4.8 Results
+-----------
+
+The hypothesis start is ns − 16 + h. The results, their format and their destination are given in
+the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 20 52
 
    * - Field
      - Format
-     - Meaning
-   * - est.start_sample, est.start_frac
-     - sample count, UQ0.8
-     - Estimated time of the first preamble symbol's on-time sample
+     - Value
+   * - est.start_sample
+     - sample count
+     - ns − 16 + h + (o >> 10)
+   * - est.start_frac
+     - UQ0.8 sample
+     - bits 9:2 of o
    * - est.freq
-     - turns per symbol, Q0.16
-     - Carrier frequency offset
+     - Q0.16 turns per symbol
+     - freq of section 4.4
    * - est.phase
-     - turns, UQ0.16
-     - Carrier phase at the preamble centre
+     - UQ0.16 turns
+     - phase of section 4.7
    * - est.end_sample, detected.end_sample
      - sample count
-     - start_sample + 2L
+     - est.start_sample + 2L
    * - metric MET_FREQ
      - Q0.16
-     - Equal to est.freq
+     - freq, sent first
    * - metric MET_TIMING
      - Q8.8 samples
-     - Estimated start minus the nominal start
+     - ((h − 16) << 8) + (o >> 2) in 16 bits, sent second
 
-An uncorrectable word in the window store claims memory error (RSN_RING_ECC).
+An uncorrectable word in the window store claims memory error (RSN_RING_ECC), and the burst sends
+no estimate, metric or detected end.
 
-4. Memory errors
+5. Memory errors
 ================
 
 Both detector stores are read through a SECDED decoder. A single-bit error is corrected and
 logged. In the descriptor table an uncorrectable segment refuses the descriptor: its window is not
-loaded, its bank is freed and the detector claims memory error (RSN_RING_ECC) for the slot, whose
-tag is held apart from the table. An uncorrectable window store word is flagged to the estimator,
-which claims the same outcome.
+loaded, its bank is freed, the carrier's last end is set to the slot's nominal end (section 3.5)
+and the detector claims memory error (RSN_RING_ECC) for the slot, whose tag is held apart from the
+table. An uncorrectable window store word is flagged to the estimator, which claims the same
+outcome.
 
 Every corrected or uncorrectable word is sent as one event (rbd_mem_event_t) on the mem_event port,
 with the fields given in the following table. A descriptor read can give up to three events, and
@@ -201,14 +494,14 @@ then dropped with a pulse on mem_event_lost.
      - Burst that owns the bank
      - Slot whose descriptor was read
 
-5. Ports
+6. Ports
 ========
 
 Both units follow the common port conventions for win_req, the ring read port, claims, kill,
-detected, est and metric. The detector also outputs sweep_done, which is set when its window
-store has been swept after reset, and the memory event port of section 4 (mem_event_valid,
-mem_event_ready, mem_event and mem_event_lost). The two units connect to each other through the ports in the
-following table.
+detected, est and metric. The detector takes the window floor of each carrier on noise_floor and
+outputs sweep_done, which is set when its window store has been swept after reset, and the memory
+event port of section 5 (mem_event_valid, mem_event_ready, mem_event and mem_event_lost). The two
+units connect to each other through the ports in the following table.
 
 .. list-table::
    :header-rows: 1
@@ -222,7 +515,7 @@ following table.
      - det → est
      - rbd_det_hit_t
      - Detected window: tag, descriptor, bank, store alignment, hypothesis, pair phasor, pair
-       power and noise power
+       power and window floor
    * - store_rd_en, store_rd_addr
      - est → det
      - 1, 7
@@ -236,7 +529,7 @@ following table.
      - 1, 1
      - The estimator no longer needs the bank
 
-6. Timing
+7. Timing
 =========
 
 The detector loads one window in about 90 clocks and evaluates it while the next one loads. The
@@ -254,15 +547,14 @@ A kill marks the burst in whichever stage holds it. The fetch stops reading and 
 once the reads in flight have returned. In the later stages the burst finishes the stage's work
 and is then dropped, so no result of a killed burst leaves the estimator.
 
-7. Verification
+8. Verification
 ===============
 
 Two unit tests run with fixed seeds from Python vectors (RRC roll-off 0.25, two samples per
 symbol, AWGN, timing and frequency offsets), with backpressure on every ready, kills, ring errors
-and a reset under traffic. In the detector test the floor and noise_ref of one group of noise-only
-windows are drawn as seen in rbd_top, the floor with 12 % rms about the true noise power and
-noise_ref 9 % low with 12.5 % rms. The results of ``make test TESTS="preamble_detector preamble_est"``
-are given in the following table.
+and a reset under traffic. In the detector test the floor of one group of noise-only windows is
+drawn with 12 % rms about the true noise power. The results of
+``make test TESTS="preamble_detector preamble_est"`` are given in the following table.
 
 .. list-table::
    :header-rows: 1
@@ -272,26 +564,12 @@ are given in the following table.
      - Result
      - Limit
    * - False detection, 5,937 empty windows (1,198 noise only, 2,340 after a 10 dB 16APSK burst
-       with a one-symbol guard, 2,399 noise only with the floor and noise_ref drawn apart)
-     - 5, 0.084 %
+       with a one-symbol guard, 2,399 noise only with the floor drawn apart)
+     - to be measured
      - 0.1 %
-   * - The 6,000 empty windows generated, under the previous rule (noise_ref replacing the
-       floor, no phasor limit), floating-point model
-     - 40, 0.67 %
-     - none
    * - Missed detection or start more than two hypotheses off at −0.15 dB, 3,190 windows
-     - 15, 0.47 %
+     - to be measured
      - 1 %
-   * - The same at −0.5 dB, 1,600 windows
-     - 16, 1.0 %
-     - none
-   * - Errors injected into 10 dB bursts: descriptor table 49 single and 57 double, window
-       store 51 single and 72 double in 299,751 words read back
-     - every word corrected or flagged, 229 events as expected, 57 refusals
-     - all
-   * - Back-to-back bursts, the first one symbol late and the second on time, 48 pairs
-     - all at the true start
-     - all
    * - Timing error variance at −0.5 dB, 1,471 estimates
      - 1.28 × MCRB
      - 2 × MCRB
@@ -304,7 +582,5 @@ are given in the following table.
      - 90 clocks per burst
 
 The detector test also checks every decision against the floating-point model outside a band of
-±10 % around the threshold. A refused burst broadcasts no end, so the empty window after it can
-find its tail, and those 57 windows are left out of the false detection count. Estimates whose
-timing error exceeds one sample come from a misplaced detection and are counted apart from the
-variance (5 of 1,476).
+±10 % around the threshold. Estimates whose timing error exceeds one sample come from a misplaced
+detection and are counted apart from the variance.
