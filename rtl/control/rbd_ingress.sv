@@ -6,7 +6,8 @@ module rbd_ingress
   import rbd_pkg::*;
 #(
     parameter rbd_cfg_t CFG       = RBD_CFG_DEFAULT,
-    parameter type      ring_wr_t = rbd_ring_wr_t
+    parameter type      ring_wr_t = rbd_ring_wr_t,
+    parameter type      win_t     = rbd_win_req_t
 ) (
     input logic      clk,
     input logic      rst_n,
@@ -22,8 +23,9 @@ module rbd_ingress
     // Time base
     input logic [SLOT_W-1:0] slot_count,
 
-    // Open detection windows from the context manager
-    input logic [CFG.NUM_CARRIERS-1:0] window_open,
+    // Window requests taken by the detector
+    input logic window_valid,
+    input win_t window,
 
     // Ring writes
     output logic     ring_wr_valid,
@@ -53,6 +55,15 @@ module rbd_ingress
   localparam int NOISE_ACC_W = METRIC_W + NOISE_SHIFT_MAX;
   localparam int STALL_W = $bits(ctrl.stall_timeout);
   localparam int FILL_W = $clog2(RING_WORD_SAMPLES + 1);
+
+  // Floor hold around a window: from the checkpoint at or before 32 samples
+  // ahead of the nominal start to 32 samples past the nominal end, which
+  // covers an 8-symbol timing offset and the 8-symbol RRC tail
+  localparam int CHECKPOINT_BIT = 6;
+  localparam logic [SCOUNT_W-1:0] CHECKPOINT_MASK = 32'hffff_ffc0;
+  localparam logic [SCOUNT_W-1:0] CHECKPOINT_REACH = 128;
+  localparam logic [SCOUNT_W-1:0] HOLD_BEFORE = 32;
+  localparam logic [SCOUNT_W-1:0] HOLD_AFTER = 32;
 
   // A partial group is flushed after this many clocks without a sample, which
   // is longer than the sample spacing of the slowest carrier (192 clocks)
@@ -269,8 +280,19 @@ module rbd_ingress
   // Idle noise floor
   // ==========================================================================
 
+  typedef logic [NOISE_ACC_W-1:0] noise_acc_t;
+  typedef logic [NOISE_SHIFT_W-1:0] noise_depth_t;
+  typedef logic [NOISE_SHIFT_MAX+1:0] noise_count_t;
+
+  typedef struct packed {
+    noise_acc_t   acc;
+    noise_depth_t depth;
+    noise_count_t count;
+  } noise_state_t;
+
   logic                                power_valid;
   logic        [        CARRIER_W-1:0] power_carrier;
+  logic        [         SCOUNT_W-1:0] power_index;
   logic        [          POWER_W-1:0] power_i;
   logic        [          POWER_W-1:0] power_q;
   logic        [POWER_W-POWER_SHIFT:0] power_scaled;
@@ -284,17 +306,40 @@ module rbd_ingress
     if (!rst_n) begin
       power_valid <= 1'b0;
     end else begin
-      power_valid <= in_valid && !window_open[in_carrier];
+      power_valid <= in_valid;
     end
   end
 
   always_ff @(posedge clk) begin
     power_carrier <= in_carrier;
+    power_index   <= in_count;
     power_i       <= $unsigned(POWER_W'(in_i) * POWER_W'(in_i));
     power_q       <= $unsigned(POWER_W'(in_q) * POWER_W'(in_q));
   end
 
   assign power_scaled = (POWER_W - POWER_SHIFT + 1)'(({1'b0, power_i} + {1'b0, power_q}) >> POWER_SHIFT);
+
+  // Window requests, registered with their checkpoint and hold end
+  logic                 request_valid;
+  logic [CARRIER_W-1:0] request_carrier;
+  logic [ SCOUNT_W-1:0] request_checkpoint;
+  logic [ SCOUNT_W-1:0] request_hold_end;
+  logic                 restore;
+  logic                 restore_in_time;
+  logic [ SCOUNT_W-1:0] restore_age;
+  noise_state_t         restore_state;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) request_valid <= 1'b0;
+    else request_valid <= window_valid;
+  end
+
+  always_ff @(posedge clk) begin
+    request_carrier    <= window.desc.carrier;
+    request_checkpoint <= (window.desc.nominal_start - HOLD_BEFORE) & CHECKPOINT_MASK;
+    request_hold_end   <= window.desc.nominal_start + SCOUNT_W'({window.desc.burst_len, 1'b0})
+        + HOLD_AFTER;
+  end
 
   // Leaky average of the idle power, held as the mean times 2^depth. The
   // depth starts at zero and grows by one each time the carrier's idle count
@@ -302,53 +347,93 @@ module rbd_ingress
   // average has filled the floor is the mean of the samples seen. A depth
   // change rescales the sum, so a new NOISE value keeps the floor and only
   // changes the weight of later samples.
-  logic [  NOISE_SHIFT_W-1:0] noise_shift;
-  logic [    NOISE_ACC_W-1:0] noise_acc     [CARRIERS];
-  logic [  NOISE_SHIFT_W-1:0] noise_depth   [CARRIERS];
-  logic [NOISE_SHIFT_MAX+1:0] noise_count   [CARRIERS];
-  logic [    NOISE_ACC_W-1:0] acc_current;
-  logic [    NOISE_ACC_W-1:0] acc_base;
-  logic [  NOISE_SHIFT_W-1:0] depth_current;
-  logic [NOISE_SHIFT_MAX+1:0] count_current;
-  logic [NOISE_SHIFT_MAX+1:0] count_next;
-  logic                       deepen;
-  logic                       shallow;
+  logic         [NOISE_SHIFT_W-1:0] noise_shift;
+  noise_state_t                     noise_state     [CARRIERS];
+  noise_state_t                     checkpoint      [       2] [CARRIERS];
+  logic         [     CARRIERS-1:0] hold_active;
+  logic         [     SCOUNT_W-1:0] hold_end        [CARRIERS];
+  logic         [     SCOUNT_W-1:0] hold_distance;
+  noise_state_t                     state_current;
+  noise_acc_t                       acc_base;
+  noise_count_t                     count_next;
+  logic                             deepen;
+  logic                             shallow;
+  logic                             in_hold;
+  logic                             take_sample;
+  logic                             checkpoint_sample;
+  logic                             restore_same;
 
   assign noise_shift = ctrl.noise_shift > 8'(unsigned'(NOISE_SHIFT_MAX)) ?
       NOISE_SHIFT_W'(NOISE_SHIFT_MAX) : NOISE_SHIFT_W'(ctrl.noise_shift);
 
-  assign acc_current = noise_acc[power_carrier];
-  assign depth_current = noise_depth[power_carrier];
-  assign count_current = noise_count[power_carrier];
-  assign count_next = count_current == '1 ? count_current : count_current + 1'b1;
-  assign deepen = depth_current < noise_shift && count_next[depth_current+1'b1];
-  assign shallow = depth_current > noise_shift;
+  assign restore_age     = raw_count[request_carrier] - request_checkpoint;
+  assign restore_in_time = restore_age < CHECKPOINT_REACH;
+  assign restore         = request_valid && restore_in_time;
+  assign restore_state   = checkpoint[request_checkpoint[CHECKPOINT_BIT]][request_carrier];
+  assign restore_same    = request_valid && request_carrier == power_carrier;
+
+  assign state_current = noise_state[power_carrier];
+  assign count_next = state_current.count == '1 ? state_current.count : state_current.count + 1'b1;
+  assign deepen = state_current.depth < noise_shift && count_next[state_current.depth+1'b1];
+  assign shallow = state_current.depth > noise_shift;
+  assign hold_distance = power_index - hold_end[power_carrier];
+  assign in_hold = hold_active[power_carrier] && hold_distance[SCOUNT_W-1];
+  assign take_sample = power_valid && !in_hold && !restore_same;
+  assign checkpoint_sample = power_valid && power_index[CHECKPOINT_BIT-1:0] == '0 && !restore_same;
 
   always_comb begin
-    if (deepen) acc_base = acc_current << 1;
-    else if (shallow) acc_base = acc_current >> 1;
-    else acc_base = acc_current;
+    if (deepen) acc_base = state_current.acc << 1;
+    else if (shallow) acc_base = state_current.acc >> 1;
+    else acc_base = state_current.acc;
   end
 
+  // A request overrides the sample of its own carrier in the same clock,
+  // because that sample lies after the checkpoint and is excluded anyway
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      hold_active <= '0;
       for (int c = 0; c < CARRIERS; c++) begin
-        noise_acc[c]   <= '0;
-        noise_depth[c] <= '0;
-        noise_count[c] <= '0;
+        noise_state[c]   <= '0;
+        checkpoint[0][c] <= '0;
+        checkpoint[1][c] <= '0;
+        hold_end[c]      <= '0;
+        noise_floor[c]   <= '0;
       end
-    end else if (power_valid) begin
-      noise_acc[power_carrier] <= acc_base + NOISE_ACC_W'(power_scaled)
-          - (acc_current >> depth_current);
-      noise_count[power_carrier] <= count_next;
-      if (deepen) noise_depth[power_carrier] <= depth_current + 1'b1;
-      else if (shallow) noise_depth[power_carrier] <= depth_current - 1'b1;
+    end else begin
+      if (checkpoint_sample) begin
+        checkpoint[power_index[CHECKPOINT_BIT]][power_carrier] <= state_current;
+      end
+      if (power_valid && hold_active[power_carrier] && !in_hold && !restore_same) begin
+        hold_active[power_carrier] <= 1'b0;
+      end
+      if (take_sample) begin
+        noise_state[power_carrier].acc <= acc_base + NOISE_ACC_W'(power_scaled)
+            - (state_current.acc >> state_current.depth);
+        noise_state[power_carrier].count <= count_next;
+        if (deepen) noise_state[power_carrier].depth <= state_current.depth + 1'b1;
+        else if (shallow) noise_state[power_carrier].depth <= state_current.depth - 1'b1;
+      end
+
+      if (request_valid) begin
+        hold_active[request_carrier] <= 1'b1;
+        hold_end[request_carrier]    <= request_hold_end;
+        if (restore) begin
+          noise_state[request_carrier]   <= restore_state;
+          checkpoint[0][request_carrier] <= restore_state;
+          checkpoint[1][request_carrier] <= restore_state;
+          noise_floor[request_carrier]   <= METRIC_W'(restore_state.acc >> restore_state.depth);
+        end else begin
+          noise_floor[request_carrier] <= METRIC_W'(noise_state[request_carrier].acc
+              >> noise_state[request_carrier].depth);
+        end
+      end
     end
   end
 
-  for (genvar c = 0; c < CARRIERS; c++) begin : g_noise
-    assign noise_floor[c] = METRIC_W'(noise_acc[c] >> noise_depth[c]);
-  end
+  // Fields of the window request that the floor does not need
+  logic unused_window;
+
+  assign unused_window = ^{window.tag, window.desc};
 
   // ==========================================================================
   // Assertions
@@ -365,6 +450,9 @@ module rbd_ingress
   )));
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(flush_grant));
   assert property (@(posedge clk) disable iff (!rst_n) ring_wr_valid |-> ring_fill != '0);
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(window_valid));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      take_sample |-> !(hold_active[power_carrier] && hold_distance[SCOUNT_W-1]));
   for (genvar c = 0; c < CARRIERS; c++) begin : g_count
     assert property (@(posedge clk) disable iff (!rst_n) sample_count[c] <= raw_count[c]);
   end

@@ -25,8 +25,6 @@ module rbd_preamble_detector
     // Ingress and report
     input  logic       [        SCOUNT_W-1:0] sample_count      [CFG.NUM_CARRIERS],
     input  logic       [         NOISE_W-1:0] noise_floor       [CFG.NUM_CARRIERS],
-    input  logic       [CFG.NUM_CARRIERS-1:0] noise_ref_valid,
-    input  logic       [         NOISE_W-1:0] noise_ref         [CFG.NUM_CARRIERS],
     // Ring read port
     output logic                              det_ring_req_valid,
     input  logic                              det_ring_req_ready,
@@ -70,13 +68,7 @@ module rbd_preamble_detector
   localparam int SEGMENT_CODE_W = SEGMENT_W + $clog2(SEGMENT_W + $clog2(SEGMENT_W) + 1) + 1;
   localparam int SEGMENT_CHECK_W = SEGMENT_CODE_W - SEGMENT_W;
   localparam int DESC_CODE_W = DESC_SEGMENTS * SEGMENT_CODE_W;
-  localparam int EVENT_DEPTH = 4;
-  localparam int EVENT_LEVEL_W = $clog2(EVENT_DEPTH + 1);
   localparam int STORE_CODE_W = RING_WORD_W + $clog2(RING_WORD_W + $clog2(RING_WORD_W) + 1) + 1;
-  localparam int SQUARE_STEPS = NOISE_W;
-  localparam int FACTOR_STEPS = FACTOR_W;
-  localparam logic [HYP_W-1:0] SCAN_LAST = HYP_W'(unsigned'(HYPOTHESES - 1));
-  localparam int EVAL_STAGES = 5;
   localparam logic [WORD_INDEX_W-1:0] LAST_WORD = WORD_INDEX_W'(unsigned'(WINDOW_WORDS - 1));
 
   typedef logic [SCOUNT_W-1:0] count_t;
@@ -104,6 +96,9 @@ module rbd_preamble_detector
   logic     [  NC-1:0] slot_ready;
   rbd_tag_t            slot_tag         [NC];
   count_t              slot_need        [NC];
+  count_t              slot_start       [NC];
+  logic     [SYMLEN_W-1:0] slot_length    [NC];
+  logic     [  NC-1:0] end_pending;
 
   logic                win_accept;
   logic     [NC_W-1:0] win_carrier;
@@ -141,6 +136,8 @@ module rbd_preamble_detector
     if (win_accept) begin
       slot_tag[win_carrier]  <= win_req.tag;
       slot_need[win_carrier] <= count_t'({win_first_word + word_t'(WINDOW_WORDS), 2'b00});
+      slot_start[win_carrier]  <= win_ns;
+      slot_length[win_carrier] <= win_req.desc.burst_len;
     end
   end
 
@@ -196,14 +193,13 @@ module rbd_preamble_detector
   logic        [              1:0] bank_busy;
   logic                            free_bank;
   logic        [CLAIM_LEVEL_W-1:0] claim_level;
-  logic                            refuse_valid;
-  logic        [DESC_SEGMENTS-1:0] desc_event_pending;
+  logic                            desc_event_pending;
 
   assign free_bank = bank_busy[0];
-  assign dispatch_request = slot_valid & slot_ready;
+  assign dispatch_request = slot_valid & slot_ready & ~end_pending;
   assign dispatch         = sweep_done && load_state == LD_IDLE && bank_busy != 2'b11
-      && claim_level <= CLAIM_LEVEL_W'(unsigned'(CLAIM_DEPTH - 2)) && !refuse_valid
-      && desc_event_pending == '0 && dispatch_request != '0;
+      && claim_level <= CLAIM_LEVEL_W'(unsigned'(CLAIM_DEPTH - 2))
+      && !desc_event_pending && dispatch_request != '0;
 
   rbd_rr_arbiter #(
       .N(NC)
@@ -226,6 +222,9 @@ module rbd_preamble_detector
   logic                         load_killed;
   logic      [        NC_W-1:0] load_carrier;
   logic      [     NOISE_W-1:0] load_noise;
+  count_t                       load_start;
+  logic      [    SYMLEN_W-1:0] load_length;
+  logic                         load_refused;
   word_t                        load_word;
   logic      [             1:0] load_align;
   logic      [WORD_INDEX_W-1:0] load_requested;
@@ -236,7 +235,7 @@ module rbd_preamble_detector
   logic                         load_done;
 
   count_t                       load_early;
-  assign load_early = load_desc.nominal_start - count_t'(WINDOW_EARLY_SAMPLES + 1);
+  assign load_early = load_start - count_t'(WINDOW_EARLY_SAMPLES + 1);
 
   // The macro read is registered as it stands and checked a clock later
   logic [            DESC_CODE_W-1:0] desc_code;
@@ -283,7 +282,7 @@ module rbd_preamble_detector
       unique case (load_state)
         LD_IDLE:  if (dispatch) load_state <= LD_DESC;
         LD_DESC:  load_state <= LD_CHECK;
-        LD_CHECK: load_state <= desc_refused ? LD_IDLE : LD_WORD;
+        LD_CHECK: load_state <= LD_WORD;
         LD_WORD:  load_state <= LD_LOAD;
         LD_LOAD:  if (load_done) load_state <= LD_IDLE;
       endcase
@@ -296,31 +295,24 @@ module rbd_preamble_detector
     end
   end
 
-  // The reference is the larger of the idle floor and the last decoded burst's
-  // estimate. Either one alone varies by about 12 percent, and a low reference
-  // raises false detections far faster than a high one raises misses.
-  logic [NOISE_W-1:0] noise_pick[NC];
-
-  always_ff @(posedge clk) begin
-    for (int c = 0; c < NC; c++) begin
-      noise_pick[c] <= noise_ref_valid[c] && noise_ref[c] > noise_floor[c] ? noise_ref[c] :
-          noise_floor[c];
-    end
-  end
-
   always_ff @(posedge clk) begin
     if (dispatch) begin
       load_tag <= slot_tag[dispatch_index];
       load_carrier <= dispatch_index;
       load_bank <= free_bank;
       load_killed <= kill_valid && same_tag(kill.tag, slot_tag[dispatch_index]);
-      load_noise <= noise_pick[dispatch_index];
+      load_noise <= noise_floor[dispatch_index];
+      load_start <= slot_start[dispatch_index];
+      load_length <= slot_length[dispatch_index];
       load_overrun <= 1'b0;
       load_ecc <= 1'b0;
     end else if (kill_valid && same_tag(kill.tag, load_tag)) begin
       load_killed <= 1'b1;
     end
-    if (load_state == LD_CHECK) load_desc <= rbd_desc_t'(desc_fixed[DESC_W-1:0]);
+    if (load_state == LD_CHECK) begin
+      load_desc    <= rbd_desc_t'(desc_fixed[DESC_W-1:0]);
+      load_refused <= desc_refused;
+    end
     if (load_state == LD_WORD) begin
       load_word  <= word_t'(load_early >> 2);
       load_align <= load_early[1:0];
@@ -335,49 +327,18 @@ module rbd_preamble_detector
   // Threshold
   // ==========================================================================
 
-  // A serial shift-and-add squares the noise power and then scales it by
-  // detect_factor. It finishes long before the window has loaded.
-  logic   [          4:0] thr_step;
-  logic                   thr_busy;
-  logic   [2*NOISE_W-1:0] thr_square;
-  logic   [  POWER_W-1:0] thr_product;
-  logic   [  NOISE_W-1:0] thr_multiplier;
-  logic   [ FACTOR_W-1:0] thr_factor;
-  power_t                 load_threshold;
+  power_t load_threshold;
+  logic   threshold_busy;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      thr_busy <= 1'b0;
-      thr_step <= '0;
-    end else if (load_state == LD_DESC) begin
-      thr_busy <= 1'b1;
-      thr_step <= '0;
-    end else if (thr_busy) begin
-      thr_step <= thr_step + 1'b1;
-      if (thr_step == 5'(unsigned'(SQUARE_STEPS + FACTOR_STEPS - 1))) thr_busy <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (load_state == LD_DESC) begin
-      thr_square     <= '0;
-      thr_product    <= '0;
-      thr_multiplier <= load_noise;
-      thr_factor     <= ctrl.detect_factor;
-    end else if (thr_busy) begin
-      if (thr_step < 5'(unsigned'(SQUARE_STEPS))) begin
-        if (thr_multiplier[SQUARE_STEPS-1-int'(thr_step)])
-          thr_square <= (thr_square << 1) + (2 * NOISE_W)'(load_noise);
-        else thr_square <= thr_square << 1;
-      end else begin
-        if (thr_factor[FACTOR_STEPS-1-(int'(thr_step)-SQUARE_STEPS)])
-          thr_product <= (thr_product << 1) + POWER_W'(thr_square);
-        else thr_product <= thr_product << 1;
-      end
-    end
-  end
-
-  assign load_threshold = thr_product << THRESHOLD_SHIFT;
+  rbd_det_threshold u_threshold (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .start    (load_state == LD_DESC),
+      .noise    (load_noise),
+      .factor   (ctrl.detect_factor),
+      .busy     (threshold_busy),
+      .threshold(load_threshold)
+  );
 
   // ==========================================================================
   // Window store
@@ -486,14 +447,6 @@ module rbd_preamble_detector
   count_t          last_end       [NC];
   logic   [NC-1:0] last_end_valid;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) last_end_valid <= '0;
-    else if (detected_valid) last_end_valid[detected.carrier] <= 1'b1;
-  end
-
-  always_ff @(posedge clk) begin
-    if (detected_valid) last_end[detected.carrier] <= detected.end_sample;
-  end
 
   // ==========================================================================
   // Evaluation
@@ -518,6 +471,9 @@ module rbd_preamble_detector
   logic        [        1:0] eval_align;
   logic        [   NC_W-1:0] eval_carrier;
   logic        [NOISE_W-1:0] eval_noise;
+  count_t                    eval_start;
+  logic        [SYMLEN_W-1:0] eval_length;
+  logic                      eval_refused;
   power_t                    eval_threshold;
   logic        [  HYP_W-1:0] eval_first_eligible;
   count_t                    eval_limit;
@@ -528,13 +484,14 @@ module rbd_preamble_detector
   logic                      eval_pass;
   logic                      eval_claim;
   logic                      eval_hit;
+  logic                      eval_leave;
   logic                      claim_push_ready;
   claim_t                    claim_push;
 
   // Hypotheses that start more than half a symbol before the carrier's last
   // detected end are excluded. A margin of a symbol after the end instead would
   // drop an on-time burst that follows a late one with a one-symbol guard.
-  assign eval_limit = last_end[eval_carrier] - eval_desc.nominal_start
+  assign eval_limit = last_end[eval_carrier] - eval_start
       + count_t'(WINDOW_EARLY_SAMPLES - 1);
 
   always_ff @(posedge clk) begin
@@ -545,6 +502,9 @@ module rbd_preamble_detector
       eval_align     <= load_align;
       eval_carrier   <= load_carrier;
       eval_noise     <= load_noise;
+      eval_start     <= load_start;
+      eval_length    <= load_length;
+      eval_refused   <= load_refused;
       eval_threshold <= load_threshold;
       eval_overrun   <= load_overrun || det_ring_rsp.status == RING_OVERRUN;
       eval_ecc       <= load_ecc || det_ring_rsp.status == RING_ECC;
@@ -563,155 +523,76 @@ module rbd_preamble_detector
     end
   end
 
-  // Single hypotheses are scanned, and pairs form as their powers come out
-  logic [HYP_W-1:0] scan_index;
-  logic             scan_issue;
-
-  assign scan_issue = eval_state == EV_SCAN;
+  logic scan_done;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       eval_state <= EV_IDLE;
-      scan_index <= '0;
     end else begin
       unique case (eval_state)
-        EV_IDLE: if (load_done) eval_state <= EV_WAIT;
-        EV_WAIT: if (snap_valid) eval_state <= EV_SETUP;
+        EV_IDLE:  if (load_done) eval_state <= EV_WAIT;
+        EV_WAIT:  if (snap_valid) eval_state <= EV_SETUP;
         EV_SETUP: eval_state <= EV_SCAN;
-        EV_SCAN: if (scan_index == SCAN_LAST) eval_state <= EV_DRAIN;
+        EV_SCAN:  if (scan_done) eval_state <= EV_DRAIN;
         EV_DRAIN: if (eval_finish) eval_state <= EV_OUT;
-        EV_OUT:
-        if (eval_killed || (eval_hit && !hit_valid) || (eval_claim && claim_push_ready))
-          eval_state <= EV_IDLE;
+        EV_OUT:   if (eval_leave) eval_state <= EV_IDLE;
       endcase
-      if (eval_state == EV_SETUP) scan_index <= '0;
-      else if (scan_issue) scan_index <= scan_index + 1'b1;
     end
   end
 
-  // --------------------------------------------------------------------------
-  // Scan pipeline
-  // --------------------------------------------------------------------------
+  // ==========================================================================
+  // Pair search
+  // ==========================================================================
 
-  localparam int LOW_W = CORR_W / 2 + 1;
-  localparam int HIGH_W = CORR_W - LOW_W;
+  logic                best_valid;
+  power_t              best_power;
+  logic    [HYP_W-1:0] best_hypothesis;
+  phasor_t             best_re;
+  phasor_t             best_im;
+  logic                best_in_range;
 
-  typedef logic [CORR_W-1:0] magnitude_t;
-
-  function automatic magnitude_t magnitude(input corr_t value);
-    return unsigned'(value[CORR_W-1] ? -value : value);
-  endfunction
-
-  logic       [ EVAL_STAGES-1:0] pipe_valid;
-  logic       [       HYP_W-1:0] pipe_index    [EVAL_STAGES];
-  corr_t                         pipe_re       [EVAL_STAGES];
-  corr_t                         pipe_im       [EVAL_STAGES];
-
-  magnitude_t                    s1_abs        [          2];
-  logic       [    2*HIGH_W-1:0] s2_high       [          2];
-  logic       [HIGH_W+LOW_W-1:0] s2_cross      [          2];
-  logic       [     2*LOW_W-1:0] s2_low        [          2];
-  power_t                        s3_power;
-  power_t                        s3_prev_power;
-  power_t                        s4_sum;
-  logic                          s4_pick;
-  logic                          s4_eligible;
-  phasor_t                       s4_re;
-  phasor_t                       s4_im;
-
-  power_t                        best_power;
-  logic                          best_valid;
-  logic       [       HYP_W-1:0] best_index;
-  logic                          best_pick;
-  phasor_t                       best_re;
-  phasor_t                       best_im;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) pipe_valid <= '0;
-    else pipe_valid <= {pipe_valid[EVAL_STAGES-2:0], scan_issue};
-  end
-
-  always_ff @(posedge clk) begin
-    // Stage 1: select and rectify
-    pipe_index[0] <= scan_index;
-    pipe_re[0]    <= eval_re[scan_index];
-    pipe_im[0]    <= eval_im[scan_index];
-    s1_abs[0]     <= magnitude(eval_re[scan_index]);
-    s1_abs[1]     <= magnitude(eval_im[scan_index]);
-    for (int s = 1; s < EVAL_STAGES; s++) begin
-      pipe_index[s] <= pipe_index[s-1];
-      pipe_re[s]    <= pipe_re[s-1];
-      pipe_im[s]    <= pipe_im[s-1];
-    end
-
-    // Stage 2: partial squares
-    for (int n = 0; n < 2; n++) begin
-      s2_high[n] <= s1_abs[n][CORR_W-1-:HIGH_W] * s1_abs[n][CORR_W-1-:HIGH_W];
-      s2_cross[n] <= (HIGH_W + LOW_W)'(s1_abs[n][CORR_W-1-:HIGH_W])
-          * (HIGH_W + LOW_W)'(s1_abs[n][LOW_W-1:0]);
-      s2_low[n] <= s1_abs[n][LOW_W-1:0] * s1_abs[n][LOW_W-1:0];
-    end
-
-    // Stage 3: power of one hypothesis
-    if (pipe_valid[2]) s3_prev_power <= s3_power;
-    s3_power <= (power_t'(s2_high[0]) << (2 * LOW_W)) + (power_t'(s2_cross[0]) << (LOW_W + 1))
-        + power_t'(s2_low[0]) + (power_t'(s2_high[1]) << (2 * LOW_W))
-        + (power_t'(s2_cross[1]) << (LOW_W + 1)) + power_t'(s2_low[1]);
-
-    // Stage 4: pair with the hypothesis half a symbol earlier
-    s4_sum <= s3_power + s3_prev_power;
-    s4_pick <= s3_power > s3_prev_power;
-    s4_eligible <= pipe_index[2] > eval_first_eligible;
-    s4_re <= phasor_t'(pipe_re[2]) + phasor_t'(pipe_re[3]);
-    s4_im <= phasor_t'(pipe_im[2]) + phasor_t'(pipe_im[3]);
-
-    // Stage 5: best eligible pair
-    if (eval_state == EV_SETUP) begin
-      best_valid <= 1'b0;
-      best_power <= '0;
-    end else if (pipe_valid[3] && pipe_index[3] != '0 && s4_eligible
-                 && (!best_valid || s4_sum > best_power)) begin
-      best_valid <= 1'b1;
-      best_power <= s4_sum;
-      best_index <= pipe_index[3] - 1'b1;
-      best_pick  <= s4_pick;
-      best_re    <= s4_re;
-      best_im    <= s4_im;
-    end
-  end
-
-  assign eval_finish = pipe_valid[EVAL_STAGES-1] && pipe_index[EVAL_STAGES-1] == SCAN_LAST;
+  rbd_det_search u_search (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .setup          (eval_state == EV_SETUP),
+      .scan           (eval_state == EV_SCAN),
+      .first_eligible (eval_first_eligible),
+      .corr_re        (eval_re),
+      .corr_im        (eval_im),
+      .scan_done      (scan_done),
+      .finish         (eval_finish),
+      .best_valid     (best_valid),
+      .best_power     (best_power),
+      .best_hypothesis(best_hypothesis),
+      .best_re        (best_re),
+      .best_im        (best_im),
+      .best_in_range  (best_in_range)
+  );
 
   // ==========================================================================
   // Results
   // ==========================================================================
 
-  // A pair whose phasor lies more than 45 degrees off the real axis (1/8 turn
-  // per symbol, 2.5 times the search range) is refused. Three quarters of the
-  // peaks of noise alone lie there, while a burst's pair lies within 18 degrees
-  // plus an error of about 7 degrees rms at the sensitivity point.
-  logic                best_in_range;
-  logic [PHASOR_W-1:0] best_im_magnitude;
-
-  assign best_im_magnitude = best_im[PHASOR_W-1] ? unsigned'(-best_im) : unsigned'(best_im);
-
-  always_ff @(posedge clk) begin
-    if (eval_finish) begin
-      best_in_range <= !best_re[PHASOR_W-1] && best_re != '0
-          && best_im_magnitude <= unsigned'(best_re);
-    end
-  end
-
   assign eval_pass = best_valid && best_in_range && best_power > eval_threshold;
-  assign eval_hit = eval_state == EV_OUT && !eval_killed && !eval_overrun && !eval_ecc && eval_pass;
-  assign eval_claim = eval_state == EV_OUT && !eval_killed && !eval_hit;
+  // A kill in the clock of the result drops it, because the hit register
+  // would otherwise pass a dead context to the estimator
+  logic eval_live;
+
+  assign eval_live = !eval_killed && !(kill_valid && same_tag(kill.tag, eval_tag));
+  assign eval_hit = eval_state == EV_OUT && eval_live && !eval_refused && !eval_overrun && !eval_ecc
+      && eval_pass;
+  assign eval_claim = eval_state == EV_OUT && eval_live && !eval_hit;
+  assign eval_leave = eval_killed || (eval_hit && !hit_valid) || (eval_claim && claim_push_ready);
 
   always_comb begin
     claim_push         = '0;
     claim_push.tag     = eval_tag;
     claim_push.outcome = OUT_NO_BURST;
     claim_push.reason  = RSN_DETECT;
-    if (eval_overrun) begin
+    if (eval_refused) begin
+      claim_push.outcome = OUT_MEM_ERROR;
+      claim_push.reason  = RSN_RING_ECC;
+    end else if (eval_overrun) begin
       claim_push.outcome = OUT_LATE;
       claim_push.reason  = RSN_RING_OVERRUN;
     end else if (eval_ecc) begin
@@ -720,38 +601,34 @@ module rbd_preamble_detector
     end
   end
 
-  // Refused descriptors
-  rbd_tag_t refuse_tag;
-  logic     refuse_killed;
-  logic     refuse_push;
-  claim_t   refuse_claim;
-  claim_t   claim_in;
+  // A refused window is searched all the same and gives its own end as it
+  // leaves, killed or not: the found start plus 2L, or the nominal end when
+  // nothing passes, so that its tail is excluded from the next window.
+  // Dispatch waits for every outstanding end, so a detected end never meets
+  // it on one carrier.
+  logic   refused_end_valid;
+  count_t refused_end;
 
-  assign refuse_killed = kill_valid && same_tag(kill.tag, refuse_tag);
-  assign refuse_push   = refuse_valid && !refuse_killed && !eval_claim && claim_push_ready;
+  assign refused_end_valid = eval_state == EV_OUT && eval_refused && eval_leave;
+  assign refused_end = eval_pass && !eval_overrun && !eval_ecc ?
+      eval_start - count_t'(WINDOW_EARLY_SAMPLES) + count_t'(best_hypothesis)
+      + count_t'({eval_length, 1'b0}) :
+      eval_start + count_t'({eval_length, 1'b0});
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      refuse_valid <= 1'b0;
+      last_end_valid <= '0;
     end else begin
-      if (refuse_push || refuse_killed) refuse_valid <= 1'b0;
-      if (desc_refused && !load_killed && !(kill_valid && same_tag(kill.tag, load_tag)))
-        refuse_valid <= 1'b1;
+      if (detected_valid) last_end_valid[detected.carrier] <= 1'b1;
+      if (refused_end_valid) last_end_valid[eval_carrier] <= 1'b1;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (desc_refused) refuse_tag <= load_tag;
+    if (detected_valid) last_end[detected.carrier] <= detected.end_sample;
+    if (refused_end_valid) last_end[eval_carrier] <= refused_end;
   end
 
-  always_comb begin
-    refuse_claim         = '0;
-    refuse_claim.tag     = refuse_tag;
-    refuse_claim.outcome = OUT_MEM_ERROR;
-    refuse_claim.reason  = RSN_RING_ECC;
-  end
-
-  assign claim_in = eval_claim ? claim_push : refuse_claim;
 
   rbd_fifo #(
       .T    (claim_t),
@@ -759,9 +636,9 @@ module rbd_preamble_detector
   ) u_claim_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (eval_claim || refuse_push),
+      .in_valid (eval_claim),
       .in_ready (claim_push_ready),
-      .in_data  (claim_in),
+      .in_data  (claim_push),
       .out_valid(claim_valid),
       .out_ready(claim_ready),
       .out_data (claim),
@@ -787,12 +664,32 @@ module rbd_preamble_detector
       hit.desc       <= eval_desc;
       hit.bank       <= eval_bank;
       hit.align      <= eval_align;
-      hit.hypothesis <= best_index + HYP_W'(best_pick);
+      hit.hypothesis <= best_hypothesis;
       hit.phasor_re  <= best_re;
       hit.phasor_im  <= best_im;
       hit.power      <= best_power;
       hit.noise      <= eval_noise;
     end
+  end
+
+  // A hit holds back its carrier's next window until its end arrives or
+  // its context is killed, so the exclusion never depends on estimator lag
+  rbd_tag_t end_tag[NC];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      end_pending <= '0;
+    end else begin
+      for (int c = 0; c < NC; c++) begin
+        if (kill_valid && same_tag(kill.tag, end_tag[c])) end_pending[c] <= 1'b0;
+      end
+      if (detected_valid) end_pending[detected.carrier] <= 1'b0;
+      if (eval_hit && !hit_valid) end_pending[eval_carrier] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (eval_hit && !hit_valid) end_tag[eval_carrier] <= eval_tag;
   end
 
   // ==========================================================================
@@ -808,7 +705,6 @@ module rbd_preamble_detector
       bank_busy <= '0;
     end else begin
       if (eval_drop) bank_busy[eval_bank] <= 1'b0;
-      if (desc_refused) bank_busy[load_bank] <= 1'b0;
       if (hit_killed) bank_busy[hit.bank] <= 1'b0;
       if (release_valid) bank_busy[release_bank] <= 1'b0;
       if (dispatch) bank_busy[free_bank] <= 1'b1;
@@ -819,108 +715,41 @@ module rbd_preamble_detector
   // Memory events
   // ==========================================================================
 
-  rbd_tag_t                               bank_tag           [            2];
-  logic       [                 NC_W-1:0] desc_event_carrier;
-  rbd_tag_t                               desc_event_tag;
-  logic       [      SEGMENT_CHECK_W-1:0] desc_event_syndrome[DESC_SEGMENTS];
-  logic       [        DESC_SEGMENTS-1:0] desc_event_double;
-  logic       [$clog2(DESC_SEGMENTS)-1:0] desc_event_segment;
-  logic                                   desc_event_push;
-  logic                                   store_event_push;
-  mem_event_t                             store_event;
-  mem_event_t                             event_in;
-  logic                                   event_ready;
-  logic       [        EVENT_LEVEL_W-1:0] event_level;
+  rbd_tag_t bank_tag[2];
 
   always_ff @(posedge clk) begin
     if (dispatch) bank_tag[free_bank] <= slot_tag[dispatch_index];
   end
 
-  // Window store errors, registered after the decode
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) store_event_push <= 1'b0;
-    else store_event_push <= store_checked && (store_single || store_rd_error);
-  end
-
-  always_ff @(posedge clk) begin
-    store_event               <= '0;
-    store_event.mem           <= MEM_DETECT;
-    store_event.uncorrectable <= store_rd_error;
-    store_event.address       <= 16'(store_checked_addr);
-    store_event.syndrome      <= store_syndrome;
-    store_event.tag           <= bank_tag[store_checked_addr[STORE_ADDR_W-1]];
-  end
-
-  // Descriptor errors leave one segment at a time. Dispatch waits for them,
-  // so none is lost.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      desc_event_pending <= '0;
-    end else if (load_state == LD_CHECK) begin
-      desc_event_pending <= desc_single | desc_double;
-    end else if (desc_event_push) begin
-      desc_event_pending[desc_event_segment] <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (load_state == LD_CHECK) begin
-      desc_event_carrier  <= load_carrier;
-      desc_event_tag      <= load_tag;
-      desc_event_syndrome <= desc_syndrome;
-      desc_event_double   <= desc_double;
-    end
-  end
-
-  always_comb begin
-    desc_event_segment = '0;
-    for (int n = DESC_SEGMENTS - 1; n >= 0; n--) begin
-      if (desc_event_pending[n]) desc_event_segment = ($clog2(DESC_SEGMENTS))'(unsigned'(n));
-    end
-  end
-
-  // A store event always goes first. A descriptor event leaves room for one.
-  assign desc_event_push = desc_event_pending != '0 && !store_event_push
-      && event_level <= EVENT_LEVEL_W'(unsigned'(EVENT_DEPTH - 2));
-
-  always_comb begin
-    event_in = store_event;
-    if (!store_event_push) begin
-      event_in               = '0;
-      event_in.mem           = MEM_DETECT;
-      event_in.uncorrectable = desc_event_double[desc_event_segment];
-      event_in.address       = DESC_EVENT_BASE + 16'({desc_event_carrier, desc_event_segment});
-      event_in.syndrome      = desc_event_syndrome[desc_event_segment];
-      event_in.tag           = desc_event_tag;
-    end
-  end
-
-  rbd_fifo #(
-      .T    (mem_event_t),
-      .DEPTH(EVENT_DEPTH)
-  ) u_event_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (store_event_push || desc_event_push),
-      .in_ready (event_ready),
-      .in_data  (event_in),
-      .out_valid(mem_event_valid),
-      .out_ready(mem_event_ready),
-      .out_data (mem_event),
-      .level    (event_level)
+  rbd_det_events #(
+      .CARRIER_INDEX_W(NC_W),
+      .mem_event_t    (mem_event_t)
+  ) u_events (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .store_checked  (store_checked),
+      .store_single   (store_single),
+      .store_double   (store_rd_error),
+      .store_addr     (store_checked_addr),
+      .store_syndrome (store_syndrome),
+      .bank_tag       (bank_tag),
+      .desc_check     (load_state == LD_CHECK),
+      .desc_carrier   (load_carrier),
+      .desc_tag       (load_tag),
+      .desc_single    (desc_single),
+      .desc_double    (desc_double),
+      .desc_syndrome  (desc_syndrome),
+      .desc_pending   (desc_event_pending),
+      .mem_event_valid(mem_event_valid),
+      .mem_event_ready(mem_event_ready),
+      .mem_event      (mem_event),
+      .mem_event_lost (mem_event_lost)
   );
-
-  // Only a store event can find the queue full, and only while the error log
-  // has refused events for several clocks
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) mem_event_lost <= 1'b0;
-    else mem_event_lost <= store_event_push && !event_ready;
-  end
 
   // Fields of the shared structs that this unit does not need
   logic unused_fields;
 
-  assign unused_fields = ^{ctrl, det_ring_rsp.tag, detected.tag, dispatch_grant};
+  assign unused_fields = ^{ctrl, det_ring_rsp.tag, detected.tag, dispatch_grant, threshold_busy};
 
   // ==========================================================================
   // Assertions
@@ -945,12 +774,6 @@ module rbd_preamble_detector
   assert property (@(posedge clk) disable iff (!rst_n) eval_claim |-> claim_push_ready);
   assert property (@(posedge clk) disable iff (!rst_n) snap_valid |-> eval_state == EV_WAIT);
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(store_rd_en));
-  assert property (@(posedge clk) disable iff (!rst_n) desc_event_push |-> event_ready);
-  assert property (@(posedge clk) disable iff (!rst_n) refuse_valid |-> load_state != LD_CHECK);
-  assert property (@(posedge clk) disable iff (!rst_n)
-      mem_event_valid && !mem_event_ready |=> mem_event_valid && $stable(
-      mem_event
-  ));
 `endif
 
 endmodule

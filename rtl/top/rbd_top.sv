@@ -127,13 +127,17 @@ module rbd_top
   logic                                  input_error;
   logic [NUM_CARRIERS-1:0][SCOUNT_W-1:0] sample_count_packed;
   logic [NUM_CARRIERS-1:0][METRIC_W-1:0] noise_ref_packed;
-  logic [    METRIC_W-1:0]               noise_ref           [NUM_CARRIERS];
   logic [NUM_CARRIERS-1:0]               noise_ref_valid;
 
   for (genvar carrier = 0; carrier < NUM_CARRIERS; carrier++) begin : g_carrier
     assign sample_count_packed[carrier] = sample_count[carrier];
-    assign noise_ref[carrier]           = noise_ref_packed[carrier];
   end
+
+  // The floor is held from window requests, and the detector no longer
+  // takes the last decoded burst's noise estimate
+  logic unused_noise_inputs;
+
+  assign unused_noise_inputs = ^{window_open, noise_ref_packed, noise_ref_valid};
 
   // Ring
   logic ring_wr_valid;
@@ -182,6 +186,7 @@ module rbd_top
   logic win_req_valid;
   logic win_req_ready;
   rbd_win_req_t win_req;
+  logic win_req_taken;
   logic detected_valid;
   rbd_detected_t detected;
   logic armed_valid;
@@ -393,6 +398,8 @@ module rbd_top
   // Ingress, ring, scheduler and contexts
   // ==========================================================================
 
+  assign win_req_taken = win_req_valid && win_req_ready;
+
   rbd_ingress #(
       .CFG(CFG)
   ) u_ingress (
@@ -405,7 +412,8 @@ module rbd_top
       .s_axis_tdata   (s_axis_tdata),
       .s_axis_tuser   (s_axis_tuser),
       .slot_count     (slot_count),
-      .window_open    (window_open),
+      .window_valid   (win_req_taken),
+      .window         (win_req),
       .ring_wr_valid  (ring_wr_valid),
       .ring_wr        (ring_wr),
       .sample_count   (sample_count),
@@ -538,8 +546,6 @@ module rbd_top
       .win_req           (win_req),
       .sample_count      (sample_count),
       .noise_floor       (noise_floor),
-      .noise_ref_valid   (noise_ref_valid),
-      .noise_ref         (noise_ref),
       .det_ring_req_valid(det_ring_req_valid),
       .det_ring_req_ready(det_ring_req_ready),
       .det_ring_req      (det_ring_req),

@@ -1,5 +1,5 @@
 // ============================================================================
-// tb_ingress.sv : grouping, flush, counts, slot base, drops, stall, noise
+// tb_ingress.sv : ingress grouping, counters, stall and noise floor
 // ============================================================================
 
 module tb_ingress;
@@ -19,6 +19,8 @@ module tb_ingress;
   localparam int SWEEP_CLOCKS = 50;
   localparam int WATCHDOG_CLOCKS = 200000;
   localparam int FLUSH_DELAY = 256;
+  localparam int FLOOR_REQUESTS = 300;
+  localparam int SHIFT_MAX = 12;
 
   // ==========================================================================
   // Clock, reset and DUT
@@ -37,7 +39,8 @@ module tb_ingress;
   logic         [     IQ_W-1:0] s_axis_tdata;
   logic         [CARRIER_W-1:0] s_axis_tuser;
   logic         [   SLOT_W-1:0] slot_count;
-  logic         [ CARRIERS-1:0] window_open;
+  logic                         window_valid;
+  rbd_win_req_t                 window;
   logic                         ring_wr_valid;
   rbd_ring_wr_t                 ring_wr;
   logic         [ SCOUNT_W-1:0] sample_count    [CARRIERS];
@@ -60,7 +63,8 @@ module tb_ingress;
       .s_axis_tdata   (s_axis_tdata),
       .s_axis_tuser   (s_axis_tuser),
       .slot_count     (slot_count),
-      .window_open    (window_open),
+      .window_valid   (window_valid),
+      .window         (window),
       .ring_wr_valid  (ring_wr_valid),
       .ring_wr        (ring_wr),
       .sample_count   (sample_count),
@@ -98,6 +102,103 @@ module tb_ingress;
   int                        errors;
   logic         [SLOT_W-1:0] slot_last;
 
+  // Floor model, one state and two checkpoints per carrier
+  typedef struct {
+    longint acc;
+    int     depth;
+    int     count;
+  } floor_state_t;
+
+  floor_state_t floor_state   [CARRIERS];
+  floor_state_t floor_slot    [CARRIERS] [2];
+  logic         floor_held    [CARRIERS];
+  logic [31:0]  floor_hold_end[CARRIERS];
+  int           floor_expected[CARRIERS];
+  int           floor_checked;
+  int           floor_restores;
+  int           floor_late;
+
+  task automatic floor_clear();
+    for (int c = 0; c < CARRIERS; c++) begin
+      floor_state[c]    = '{0, 0, 0};
+      floor_slot[c][0]  = '{0, 0, 0};
+      floor_slot[c][1]  = '{0, 0, 0};
+      floor_held[c]     = 1'b0;
+      floor_hold_end[c] = '0;
+      floor_expected[c] = 0;
+    end
+  endtask
+
+  function automatic int floor_of(input floor_state_t state);
+    return int'((state.acc >> state.depth) & 64'hffff);
+  endfunction
+
+  task automatic floor_sample(input int c, input logic [IQ_W-1:0] data, input int index);
+    int           shift;
+    int           power;
+    int           next_count;
+    logic         held;
+    floor_state_t state;
+    longint       base;
+    shift = ctrl.noise_shift > SHIFT_MAX ? SHIFT_MAX : int'(ctrl.noise_shift);
+    power = (int'($signed(data[SAMPLE_W-1:0])) ** 2 + int'($signed(data[IQ_W-1:SAMPLE_W])) ** 2) >> 8;
+    state = floor_state[c];
+    if (index % 64 == 0) floor_slot[c][(index/64)%2] = state;
+    held = floor_held[c] && signed'(32'(index) - floor_hold_end[c]) < 0;
+    if (floor_held[c] && !held) floor_held[c] = 1'b0;
+    if (held) return;
+    next_count = state.count == 16383 ? state.count : state.count + 1;
+    base       = state.acc;
+    if (state.depth < shift && next_count[state.depth+1]) begin
+      base = state.acc << 1;
+      floor_state[c].depth = state.depth + 1;
+    end else if (state.depth > shift) begin
+      base = state.acc >> 1;
+      floor_state[c].depth = state.depth - 1;
+    end
+    floor_state[c].acc   = (base + power - (state.acc >> state.depth)) & ((64'd1 << 28) - 1);
+    floor_state[c].count = next_count;
+  endtask
+
+  task automatic floor_request(input int c, input logic [31:0] nominal, input int length);
+    logic [31:0] checkpoint;
+    checkpoint = (nominal - 32'd32) & ~32'd63;
+    if (32'(accepted[c]) - checkpoint < 32'd128) begin
+      floor_state[c]   = floor_slot[c][checkpoint[6]];
+      floor_slot[c][0] = floor_state[c];
+      floor_slot[c][1] = floor_state[c];
+      floor_restores++;
+    end else begin
+      floor_late++;
+    end
+    floor_expected[c] = floor_of(floor_state[c]);
+    floor_held[c]     = 1'b1;
+    floor_hold_end[c] = nominal + 32'(2 * length) + 32'd32;
+  endtask
+
+  // A request while the stream is quiet, checked against the model
+  task automatic request_window(input int c, input logic [31:0] nominal, input int length);
+    @(negedge clk);
+    window_valid              = 1'b1;
+    window                    = '0;
+    window.desc.carrier       = CARRIER_W'(c);
+    window.desc.nominal_start = nominal;
+    window.desc.burst_len     = SYMLEN_W'(length);
+    floor_request(c, nominal, length);
+    @(negedge clk);
+    window_valid = 1'b0;
+    repeat (3) @(posedge clk);
+    check_floor(c);
+  endtask
+
+  task automatic check_floor(input int c);
+    floor_checked++;
+    if (int'(noise_floor[c]) != floor_expected[c]) begin
+      fail($sformatf("carrier %0d window floor %0d, model %0d", c, noise_floor[c],
+                     floor_expected[c]));
+    end
+  endtask
+
   task automatic fail(input string message);
     $display("ERROR: %s", message);
     errors++;
@@ -119,6 +220,7 @@ module tb_ingress;
     dropped      = 0;
     error_pulses = 0;
     write_seen   = 1'b0;
+    floor_clear();
   endtask
 
   // A write of word w moves the count to 4w plus the samples it holds. A
@@ -185,6 +287,7 @@ module tb_ingress;
             boundary[c]  = 1'b0;
           end
           history[c].push_back(s_axis_tdata);
+          floor_sample(c, s_axis_tdata, accepted[c]);
           accepted[c]++;
           prior_accept[c] = last_accept[c];
           last_accept[c]  = clock_count;
@@ -283,8 +386,9 @@ module tb_ingress;
   endtask
 
   initial begin
-    int expected_floor;
-    int step_floor;
+    int          expected_floor;
+    int          step_floor;
+    logic [31:0] nominal;
     errors              = 0;
     flushes             = 0;
     clock_count         = 0;
@@ -296,7 +400,11 @@ module tb_ingress;
     sweep_done          = 1'b0;
     slot_count          = 32'd7;
     slot_last           = 32'd7;
-    window_open         = '0;
+    window_valid        = 1'b0;
+    window              = '0;
+    floor_checked       = 0;
+    floor_restores      = 0;
+    floor_late          = 0;
     valid_percent       = 90;
     noise_only          = 1'b0;
     s_axis_tvalid       = 1'b0;
@@ -378,32 +486,42 @@ module tb_ingress;
     if (!stall[NOISE_CARRIER]) fail("no stall flag 36 clocks after the last sample");
     ctrl.stall_timeout = 16'(STALL_TIMEOUT);
 
-    // Idle noise floor of a constant sample, mean |x|^2 >> 8
+    // Idle noise floor of a constant sample, mean |x|^2 >> 8, read through a
+    // late request, which restores nothing
     expected_floor     = (300 * 300 + 400 * 400) >> 8;
     noise_only         = 1'b1;
     valid_percent      = 100;
     repeat (4000) @(posedge clk);
     quiet(4);
+    request_window(NOISE_CARRIER, 32'(accepted[NOISE_CARRIER] - 400), 0);
     if (int'(noise_floor[NOISE_CARRIER]) < expected_floor * 98 / 100
         || int'(noise_floor[NOISE_CARRIER]) > expected_floor) begin
       fail($sformatf("noise floor %0d, expected %0d", noise_floor[NOISE_CARRIER], expected_floor));
     end
 
-    // Samples inside a window leave the floor alone
-    window_open[NOISE_CARRIER] = 1'b1;
-    expected_floor             = int'(noise_floor[NOISE_CARRIER]);
-    noise_only                 = 1'b0;
-    valid_percent              = 100;
-    repeat (1000) @(posedge clk);
-    quiet(4);
-    window_open[NOISE_CARRIER] = 1'b0;
-    if (int'(noise_floor[NOISE_CARRIER]) != expected_floor) fail("noise floor moved in a window");
+    // Loud samples after the checkpoint and through the hold leave the floor
+    // alone, and the floor takes samples again from the hold end
+    expected_floor = int'(noise_floor[NOISE_CARRIER]);
+    nominal        = 32'(accepted[NOISE_CARRIER] + 32);
+    send_noise({12'sd1500, -12'sd1500}, 60);
+    request_window(NOISE_CARRIER, nominal, 100);
+    if (int'(noise_floor[NOISE_CARRIER]) != expected_floor) fail("restore kept loud samples");
+    send_noise({12'sd1500, -12'sd1500}, 150);
+    request_window(NOISE_CARRIER, 32'(accepted[NOISE_CARRIER] - 400), 0);
+    if (int'(noise_floor[NOISE_CARRIER]) != expected_floor) fail("noise floor moved in a hold");
+    send_noise({12'sd1500, -12'sd1500}, 100);
+    request_window(NOISE_CARRIER, 32'(accepted[NOISE_CARRIER] - 400), 0);
+    if (int'(noise_floor[NOISE_CARRIER]) <= expected_floor) fail("noise floor held past its end");
 
     // A step of the idle power moves the floor by 1 - (1 - 2^-8)^256 of the
     // step in 256 samples at a NOISE shift of 8
+    send_noise({12'sd300, -12'sd400}, 4000);
+    request_window(NOISE_CARRIER, 32'(accepted[NOISE_CARRIER] - 400), 0);
+    expected_floor = int'(noise_floor[NOISE_CARRIER]);
     step_floor     = ((600 * 600 + 800 * 800) >> 8) - expected_floor;
     expected_floor = expected_floor + step_floor * 633 / 1000;
     send_noise({12'sd800, -12'sd600}, 256);
+    request_window(NOISE_CARRIER, 32'(accepted[NOISE_CARRIER] - 400), 0);
     if (int'(noise_floor[NOISE_CARRIER]) < expected_floor - 40
         || int'(noise_floor[NOISE_CARRIER]) > expected_floor + 40) begin
       fail($sformatf(
@@ -415,11 +533,38 @@ module tb_ingress;
     ctrl.noise_shift = 8'd2;
     expected_floor   = (300 * 300 + 400 * 400) >> 8;
     send_noise({12'sd300, -12'sd400}, 40);
+    request_window(NOISE_CARRIER, 32'(accepted[NOISE_CARRIER] - 400), 0);
     if (int'(noise_floor[NOISE_CARRIER]) < expected_floor * 99 / 100
         || int'(noise_floor[NOISE_CARRIER]) > expected_floor) begin
       fail($sformatf(
            "noise floor %0d at shift 2, expected %0d", noise_floor[NOISE_CARRIER], expected_floor));
     end
+    ctrl.noise_shift = 8'd8;
+
+    // Requests in time on every carrier under random traffic, each floor
+    // equal to the model's
+    noise_only    = 1'b0;
+    valid_percent = 90;
+    repeat (3000) @(posedge clk);
+    for (int r = 0; r < FLOOR_REQUESTS; r++) begin
+      int c;
+      c = $urandom_range(0, CARRIERS - 1);
+      repeat ($urandom_range(1, 60)) @(posedge clk);
+      if (c == DISABLED_CARRIER || accepted[c] < 200) continue;
+      @(negedge clk);
+      window_valid              = 1'b1;
+      window                    = '0;
+      window.desc.carrier       = CARRIER_W'(c);
+      window.desc.nominal_start = 32'(accepted[c] - $urandom_range(0, 20));
+      window.desc.burst_len     = SYMLEN_W'($urandom_range(0, 200));
+      floor_request(c, window.desc.nominal_start, int'(window.desc.burst_len));
+      @(negedge clk);
+      window_valid = 1'b0;
+      repeat (3) @(posedge clk);
+      check_floor(c);
+    end
+    quiet(6);
+    if (floor_restores < FLOOR_REQUESTS / 2) fail($sformatf("only %0d restores", floor_restores));
     ctrl.noise_shift = 8'd8;
     check_state("final");
 
@@ -436,6 +581,8 @@ module tb_ingress;
     if (errors != 0) $fatal(1, "TEST FAILED with %0d errors", errors);
     $display("%0d samples dropped, words per carrier 0: %0d, partial words flushed: %0d", dropped,
              words[0], flushes);
+    $display("window floors checked: %0d, %0d restored from a checkpoint, %0d late", floor_checked,
+             floor_restores, floor_late);
     $display("TEST PASSED");
     $finish;
   end

@@ -28,7 +28,7 @@ SENSITIVITY_TRIALS = 3200
 LOW_TRIALS = 1600
 ERROR_TRIALS = 16
 KILL_TRIALS = 32
-REFERENCE_TRIALS = 2400
+FLOOR_TRIALS = 2400
 
 # Outcome categories, shared with the testbench
 CAT_EDGE = 0
@@ -41,7 +41,7 @@ CAT_SENSITIVITY = 6
 CAT_OVERRUN = 7
 CAT_ECC = 8
 CAT_KILL = 9
-CAT_NOISE_REFERENCES = 10
+CAT_NOISE_FLOOR = 10
 CAT_LOW = 11
 
 DETECT_FACTOR = 73 / 16
@@ -50,11 +50,9 @@ LOW_ESN0_DB = -0.5
 EDGE_ESN0_DB = 6.0
 STRONG_ESN0_DB = 10.0
 
-# Spread of the two noise references seen by the detector in an rbd_top run at
-# -0.15 dB: the idle floor, and a decoded burst's estimate, which reads low
+# Spread of the window floor about the true noise power, drawn for one group
+# of noise-only windows
 FLOOR_SPREAD = 0.12
-ESTIMATE_BIAS = 0.91
-ESTIMATE_SPREAD = 0.125
 
 # Pair phasor limit and the band around it left to either decision, degrees
 PHASOR_LIMIT = 45.0
@@ -69,11 +67,9 @@ def first_word(nominal):
     return ((window_start(nominal) - 1) % COUNT_MOD) >> 2
 
 
-def detection_ratio(x, w0, floor, reference, end_offset):
-    """Best eligible pair power over the threshold in floating point, and the
-    same ratio under the previous rule (burst estimate replacing the floor, no
-    phasor test). end_offset is the preceding burst's end relative to the
-    window start, and a reference of 0 is not valid."""
+def detection_ratio(x, w0, floor, end_offset):
+    """Best eligible pair power over the threshold in floating point.
+    end_offset is the preceding burst's end relative to the window start."""
     c = bm.correlations(x / 16.0, w0)
     power = np.abs(c) ** 2
     pairs = power[:-1] + power[1:]
@@ -82,17 +78,14 @@ def detection_ratio(x, w0, floor, reference, end_offset):
         pairs[:min(first, len(pairs))] = 0
     best = int(np.argmax(pairs))
     angle = abs(np.degrees(np.angle(c[best] + c[best + 1])))
-    previous = reference if reference else floor
-    used = max(floor, reference)
-    ratio = float(pairs[best]) / (DETECT_FACTOR * (used * 2 ** bm.REF_SHIFT) ** 2)
-    old_ratio = float(pairs[best]) / (DETECT_FACTOR * (previous * 2 ** bm.REF_SHIFT) ** 2)
+    ratio = float(pairs[best]) / (DETECT_FACTOR * (floor * 2 ** bm.REF_SHIFT) ** 2)
 
     # Near the phasor limit the fixed-point decision may go either way
     if angle > PHASOR_LIMIT + PHASOR_BAND:
         ratio = 0.0
     elif angle > PHASOR_LIMIT - PHASOR_BAND and ratio > 0.9:
         ratio = 1.0
-    return ratio, old_ratio
+    return ratio
 
 
 class Plan:
@@ -110,11 +103,11 @@ class Plan:
         self.turn += 1
         return c
 
-    def group(self, carrier, windows, sigma, floor_scale=1.0, estimate_scale=0.0):
+    def group(self, carrier, windows, sigma, floor_scale=1.0):
         """windows: list of (gap before in samples, bursts, category)
         bursts: list of (offset from nominal in samples, esn0 dB, freq,
         data symbols, modulation). Builds one continuous segment. The
-        references are the true noise power times the two scales."""
+        window floor is the true noise power times floor_scale."""
         nominal = []
         at = self.next_start[carrier]
         for gap, _, _ in windows:
@@ -137,7 +130,6 @@ class Plan:
         words = ((q & 0xFFF) << 12) | (i & 0xFFF)
         noise_power = sigma * sigma / 256
         floor = int(round(noise_power * floor_scale))
-        reference = int(round(noise_power * estimate_scale))
         previous_end = None
         for ns, (_, bursts, category), starts in zip(nominal, windows, truth):
             base = first_word(ns % COUNT_MOD) * WORD_SAMPLES
@@ -145,8 +137,8 @@ class Plan:
             lo -= (ns - bm.SPS * bm.EARLY - 1) % WORD_SAMPLES
             self.samples.append(words[lo:lo + WINDOW_SAMPLES])
             w0 = ns - bm.SPS * bm.EARLY
-            ratio, old_ratio = detection_ratio(i + 1j * q, w0 - origin, floor, reference,
-                                               None if previous_end is None else previous_end - w0)
+            ratio = detection_ratio(i + 1j * q, w0 - origin, floor,
+                                    None if previous_end is None else previous_end - w0)
             if starts:
                 true_start, symbols = starts[0]
                 hyp_q8 = int(round((true_start - w0) * 256))
@@ -157,8 +149,7 @@ class Plan:
                 hyp_q8, end, length_symbols = -1, 0, 0
                 previous_end = None
             self.jobs.append((carrier, ns % COUNT_MOD, floor, category, hyp_q8, end, length_symbols,
-                              base % COUNT_MOD, int(round(ratio * 256)), reference,
-                              int(round(min(old_ratio, 1000.0) * 256))))
+                              base % COUNT_MOD, int(round(ratio * 256))))
         self.next_start[carrier] = nominal[-1] + 4000
 
     def write(self, out):
@@ -192,7 +183,7 @@ def main(out):
               for _ in range(SENSITIVITY_TRIALS)]
     cases += [("overrun",)] * ERROR_TRIALS + [("ecc",)] * ERROR_TRIALS
     cases += [("kill", float(rng.uniform(-2, 2)))] * KILL_TRIALS
-    cases += [("references",)] * REFERENCE_TRIALS
+    cases += [("floor",)] * FLOOR_TRIALS
     cases += [("low", float(rng.uniform(-8, 8)), float(rng.uniform(-0.05, 0.05)))
               for _ in range(LOW_TRIALS)]
     order = rng.permutation(len(cases))
@@ -239,9 +230,7 @@ def main(out):
             plan.group(c, [(0, [(2 * tau, EDGE_ESN0_DB, 0.0, 32, "qpsk")], CAT_KILL)], 200.0)
         else:
             floor_scale = max(0.5, 1 + FLOOR_SPREAD * float(rng.standard_normal()))
-            estimate_scale = max(0.5, ESTIMATE_BIAS * (1 + ESTIMATE_SPREAD * float(rng.standard_normal())))
-            plan.group(c, [(0, [], CAT_NOISE_REFERENCES)], float(rng.uniform(100, 300)), floor_scale,
-                       estimate_scale)
+            plan.group(c, [(0, [], CAT_NOISE_FLOOR)], float(rng.uniform(100, 300)), floor_scale)
     plan.write(out)
 
 

@@ -34,7 +34,7 @@ module tb_preamble_detector;
   localparam int CAT_OVERRUN = 7;
   localparam int CAT_ECC = 8;
   localparam int CAT_KILL = 9;
-  localparam int CAT_NOISE_REFERENCES = 10;
+  localparam int CAT_NOISE_FLOOR = 10;
   localparam int CAT_LOW = 11;
   localparam int CATEGORIES = 12;
   localparam int MODEL_LOW = 230;
@@ -70,8 +70,6 @@ module tb_preamble_detector;
   rbd_win_req_t                      win_req;
   logic           [    SCOUNT_W-1:0] sample_count       [NC];
   logic           [     NOISE_W-1:0] noise_floor        [NC];
-  logic           [          NC-1:0] noise_ref_valid;
-  logic           [     NOISE_W-1:0] noise_ref          [NC];
   logic                              det_ring_req_valid;
   logic                              det_ring_req_ready;
   rbd_ring_req_t                     det_ring_req;
@@ -108,8 +106,6 @@ module tb_preamble_detector;
       .win_req           (win_req),
       .sample_count      (sample_count),
       .noise_floor       (noise_floor),
-      .noise_ref_valid   (noise_ref_valid),
-      .noise_ref         (noise_ref),
       .det_ring_req_valid(det_ring_req_valid),
       .det_ring_req_ready(det_ring_req_ready),
       .det_ring_req      (det_ring_req),
@@ -155,8 +151,6 @@ module tb_preamble_detector;
   int          job_length  [   MAX_JOBS];
   logic [31:0] job_base    [   MAX_JOBS];
   int          job_ratio   [   MAX_JOBS];
-  int          job_estimate[   MAX_JOBS];
-  int          job_previous[   MAX_JOBS];
   logic [23:0] samples     [MAX_SAMPLES];
 
   // Carrier queues in plan order
@@ -174,7 +168,7 @@ module tb_preamble_detector;
     for (int j = 0; j < job_count; j++) begin
       code = $fscanf(
           fd,
-          "%d %d %d %d %d %d %d %d %d %d %d",
+          "%d %d %d %d %d %d %d %d %d",
           job_carrier[j],
           job_ns[j],
           job_noise[j],
@@ -183,11 +177,9 @@ module tb_preamble_detector;
           job_end[j],
           job_length[j],
           job_base[j],
-          job_ratio[j],
-          job_estimate[j],
-          job_previous[j]
+          job_ratio[j]
       );
-      if (code != 11) $fatal(1, "bad job line %0d", j);
+      if (code != 9) $fatal(1, "bad job line %0d", j);
       queue[job_carrier[j]].push_back(j);
     end
     $fclose(fd);
@@ -209,7 +201,8 @@ module tb_preamble_detector;
   int lost;
   int injected         [INJECT_KINDS];
   int refused;
-  int shadowed;
+  int after_refused;
+  int after_refused_hits;
   int events_seen;
   int store_words_read;
 
@@ -228,7 +221,7 @@ module tb_preamble_detector;
 
   function automatic logic empty_window(input int category);
     return category == CAT_NOISE || category == CAT_AFTER_STRONG
-        || category == CAT_NOISE_REFERENCES;
+        || category == CAT_NOISE_FLOOR;
   endfunction
 
   task automatic fail(input string text);
@@ -262,7 +255,6 @@ module tb_preamble_detector;
   logic              job_done      [MAX_JOBS];
   logic              job_killed    [MAX_JOBS];
   rbd_desc_t         job_desc_sent [MAX_JOBS];
-  logic              job_shadowed  [MAX_JOBS];
 
   // Expected memory events
   typedef struct {
@@ -342,6 +334,10 @@ module tb_preamble_detector;
     cat = job_category[job];
     check_model(job, 1'b1);
     hits[cat]++;
+    if (after_refusal(job)) begin
+      after_refused++;
+      after_refused_hits++;
+    end
     if (wants_burst(cat)) begin
       distance = abs_int(hypothesis * 256 - job_hyp_q8[job]);
       if (distance <= (sensitivity(cat) ? 512 : 384)) near_hits[cat]++;
@@ -365,6 +361,11 @@ module tb_preamble_detector;
       fail($sformatf("job %0d with a ring error gave a hit", job));
     end
   endtask
+
+  // An empty window whose strong burst before it had its descriptor refused
+  function automatic logic after_refusal(input int job);
+    return job > 0 && job_category[job] == CAT_AFTER_STRONG && inject_kind(job - 1) == INJ_DESC_DOUBLE;
+  endfunction
 
   function automatic int inject_kind(input int job);
     if (job_category[job] != CAT_STRONG) return INJ_NONE;
@@ -410,6 +411,7 @@ module tb_preamble_detector;
     int cat;
     cat = job_category[job];
     check_model(job, 1'b0);
+    if (after_refusal(job)) after_refused++;
     if (cat == CAT_OVERRUN) begin
       if (value.outcome != OUT_LATE || value.reason != RSN_RING_OVERRUN)
         fail($sformatf("job %0d overrun claim %0d/%0d", job, value.outcome, value.reason));
@@ -523,15 +525,6 @@ module tb_preamble_detector;
           if (claim.outcome != OUT_MEM_ERROR || claim.reason != RSN_RING_ECC)
             fail($sformatf("job %0d refused claim %0d/%0d", job, claim.outcome, claim.reason));
           refused++;
-          // The refused burst sends no end, so the next window of its
-          // carrier can find its tail and is left out of the statistics
-          c = job_carrier[job];
-          if (queue[c].size() != 0 && job_category[queue[c][0]] == CAT_AFTER_STRONG)
-            job_shadowed[queue[c][0]] = 1'b1;
-          finish_job(job);
-        end else if (job_shadowed[job]) begin
-          issued[job_category[job]]--;
-          shadowed++;
           finish_job(job);
         end else begin
           record_claim(job, claim);
@@ -546,12 +539,7 @@ module tb_preamble_detector;
           if (hit.desc != job_desc_sent[job]) fail($sformatf("job %0d hit descriptor", job));
           if (inject_kind(job) == INJ_DESC_DOUBLE)
             fail($sformatf("job %0d hit with a bad descriptor", job));
-          if (job_shadowed[job]) begin
-            issued[job_category[job]]--;
-            shadowed++;
-          end else begin
-            record_hit(job, int'(hit.hypothesis));
-          end
+          record_hit(job, int'(hit.hypothesis));
           est_busy  = 1'b1;
           est_job   = job;
           est_bank  = hit.bank;
@@ -686,8 +674,6 @@ module tb_preamble_detector;
             car_hold_left[c] = $urandom_range(1, HOLD_ONE_IN) == 1 ? HOLD_CLOCKS : 0;
             sample_count[c] <= job_ns[job];
             noise_floor[c]  <= NOISE_W'(job_noise[job]);
-            noise_ref[c]    <= NOISE_W'(job_estimate[job]);
-            noise_ref_valid[c] <= job_estimate[job] != 0;
             issued[job_category[job]]++;
             offer_carrier = c;
             win_req_valid              <= 1'b1;
@@ -772,12 +758,10 @@ module tb_preamble_detector;
     ctrl.detect_factor = DETECT_FACTOR;
     rst_n              = 1'b0;
     for (int c = 0; c < NC; c++) begin
-      noise_ref[c]    = '0;
       noise_floor[c]  = '0;
       sample_count[c] = '0;
       car_state[c]    = CAR_IDLE;
     end
-    noise_ref_valid = '0;
     ctx_busy        = '0;
     for (int x = 0; x < 64; x++) ctx_gen[x] = '0;
     store_rd_en = 1'b0;
@@ -787,7 +771,8 @@ module tb_preamble_detector;
     read_word = 0;
     bad_word = -1;
     refused = 0;
-    shadowed = 0;
+    after_refused = 0;
+    after_refused_hits = 0;
     events_seen = 0;
     store_words_read = 0;
     for (int k = 0; k < INJECT_KINDS; k++) injected[k] = 0;
@@ -813,7 +798,6 @@ module tb_preamble_detector;
     for (int j = 0; j < job_count; j++) begin
       job_done[j]     = 1'b0;
       job_killed[j]   = 1'b0;
-      job_shadowed[j] = 1'b0;
     end
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
@@ -840,8 +824,6 @@ module tb_preamble_detector;
   task automatic report();
     int  empty;
     int  false_hits;
-    int  empty_jobs;
-    int  previous_hits;
     real false_rate;
     real miss_rate;
     $display("");
@@ -858,16 +840,8 @@ module tb_preamble_detector;
           exact_hits[k],
           misses[k]
       );
-    empty = issued[CAT_NOISE] + issued[CAT_AFTER_STRONG] + issued[CAT_NOISE_REFERENCES];
-    false_hits = hits[CAT_NOISE] + hits[CAT_AFTER_STRONG] + hits[CAT_NOISE_REFERENCES];
-    empty_jobs = 0;
-    previous_hits = 0;
-    for (int j = 0; j < job_count; j++) begin
-      if (empty_window(job_category[j])) begin
-        empty_jobs++;
-        if (job_previous[j] > 256) previous_hits++;
-      end
-    end
+    empty = issued[CAT_NOISE] + issued[CAT_AFTER_STRONG] + issued[CAT_NOISE_FLOOR];
+    false_hits = hits[CAT_NOISE] + hits[CAT_AFTER_STRONG] + hits[CAT_NOISE_FLOOR];
     false_rate = 100.0 * real'(false_hits) / real'(empty);
     miss_rate  = 100.0 * real'(issued[CAT_SENSITIVITY] - near_hits[CAT_SENSITIVITY])
         / real'(issued[CAT_SENSITIVITY]);
@@ -876,10 +850,9 @@ module tb_preamble_detector;
              empty, false_rate);
     $display("  after a strong burst             : %0d of %0d", hits[CAT_AFTER_STRONG],
              issued[CAT_AFTER_STRONG]);
-    $display("  floor and burst estimate apart   : %0d of %0d", hits[CAT_NOISE_REFERENCES],
-             issued[CAT_NOISE_REFERENCES]);
-    $display("  model, estimate replacing floor, no phasor test : %0d of %0d", previous_hits,
-             empty_jobs);
+    $display("  floor drawn apart                : %0d of %0d", hits[CAT_NOISE_FLOOR],
+             issued[CAT_NOISE_FLOOR]);
+    $display("  after a refused strong burst     : %0d of %0d", after_refused_hits, after_refused);
     $display("missed, or over 2 hypotheses off, at -0.15 dB : %0d of %0d, %0.3f %% (limit 1 %%)",
              issued[CAT_SENSITIVITY] - near_hits[CAT_SENSITIVITY], issued[CAT_SENSITIVITY],
              miss_rate);
@@ -889,7 +862,6 @@ module tb_preamble_detector;
     $display("windows lost to the reset         : %0d", lost);
     $display("descriptor errors injected        : %0d single, %0d double (%0d refused)",
              injected[INJ_DESC_SINGLE], injected[INJ_DESC_DOUBLE], refused);
-    $display("  windows after a refused burst, not counted : %0d", shadowed);
     $display("window store errors injected      : %0d single, %0d double in %0d words read",
              injected[INJ_STORE_SINGLE], injected[INJ_STORE_DOUBLE], store_words_read);
     $display("memory events                     : %0d, %0d expected and not seen", events_seen,
@@ -918,7 +890,7 @@ module tb_preamble_detector;
       CAT_LOW:              return "-0.5 dB";
       CAT_OVERRUN:          return "ring overrun";
       CAT_ECC:              return "ring ECC";
-      CAT_NOISE_REFERENCES: return "noise, references";
+      CAT_NOISE_FLOOR:      return "noise, floor apart";
       default:              return "killed";
     endcase
   endfunction

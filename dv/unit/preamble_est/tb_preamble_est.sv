@@ -46,8 +46,6 @@ module tb_preamble_est;
   rbd_win_req_t                     win_req;
   logic          [    SCOUNT_W-1:0] sample_count       [NC];
   logic          [     NOISE_W-1:0] noise_floor        [NC];
-  logic          [          NC-1:0] noise_ref_valid;
-  logic          [     NOISE_W-1:0] noise_ref          [NC];
   logic                             det_ring_req_valid;
   logic                             det_ring_req_ready;
   rbd_ring_req_t                    det_ring_req;
@@ -95,8 +93,6 @@ module tb_preamble_est;
       .win_req           (win_req),
       .sample_count      (sample_count),
       .noise_floor       (noise_floor),
-      .noise_ref_valid   (noise_ref_valid),
-      .noise_ref         (noise_ref),
       .det_ring_req_valid(det_ring_req_valid),
       .det_ring_req_ready(det_ring_req_ready),
       .det_ring_req      (det_ring_req),
@@ -264,6 +260,8 @@ module tb_preamble_est;
   logic                 ring_valid    [RING_LATENCY];
   rbd_ring_rsp_t        ring_data     [RING_LATENCY];
   int                   clock_count;
+  // The context manager kills every context whose outcome a unit claims
+  rbd_tag_t             claim_kills   [$];
   int                   idle_clocks;
   logic                 reset_done;
 
@@ -350,6 +348,7 @@ module tb_preamble_est;
   endtask
 
   task automatic drop_in_flight();
+    claim_kills.delete();
     for (int c = 0; c < NC; c++) begin
       if (car_state[c] != CAR_IDLE) begin
         job_done[car_job[c]]          = 1'b1;
@@ -393,6 +392,7 @@ module tb_preamble_est;
           if (est_claim.outcome != OUT_MEM_ERROR || est_claim.reason != RSN_RING_ECC)
             fail("estimator claim outcome");
           estimates[CAT_ECC]++;
+          claim_kills.push_back(est_claim.tag);
           finish_job(job);
         end
       end
@@ -484,8 +484,9 @@ module tb_preamble_est;
   end
 
   always @(posedge clk) begin
-    int job;
-    int c;
+    int   job;
+    int   c;
+    logic killed_now;
     // After the second reset a window is offered in its last clock, so the
     // first clock out of reset carries a request
     if (!rst_n && reset_done) begin
@@ -534,6 +535,7 @@ module tb_preamble_est;
       end
 
       // Sample counts advance while a window waits, and kills land mid-estimate
+      killed_now = 1'b0;
       for (int k = 0; k < NC; k++) begin
         if (car_state[k] == CAR_WAIT || car_state[k] == CAR_SETTLE) begin
           sample_count[k] <= sample_count[k] + 32'($urandom_range(0, 4));
@@ -546,10 +548,15 @@ module tb_preamble_est;
             job_killed[car_job[k]] = 1'b1;
             car_state[k]           = CAR_SETTLE;
             car_timer[k]           = 0;
+            killed_now             = 1'b1;
           end else if (car_state[k] == CAR_SETTLE && car_timer[k] == KILL_SETTLE) begin
             finish_job(car_job[k]);
           end
         end
+      end
+      if (!killed_now && claim_kills.size() != 0) begin
+        kill_valid <= 1'b1;
+        kill.tag   <= claim_kills.pop_front();
       end
     end
   end
@@ -709,12 +716,10 @@ module tb_preamble_est;
     ctrl.detect_factor = DETECT_FACTOR;
     rst_n              = 1'b0;
     for (int c = 0; c < NC; c++) begin
-      noise_ref[c]    = '0;
       noise_floor[c]  = '0;
       sample_count[c] = '0;
       car_state[c]    = CAR_IDLE;
     end
-    noise_ref_valid = '0;
     ctx_busy        = '0;
     for (int x = 0; x < 64; x++) ctx_gen[x] = '0;
     for (int s = 0; s < RING_LATENCY; s++) ring_valid[s] = 1'b0;
