@@ -177,3 +177,50 @@ The findings, their severity, their fix and their coverage are given in the foll
        sixth event source.
      - Unit tests of the LLR pool, the decoder and the symbol buffer with a stalled event queue.
        Top-level tests top_lost_events, top_detector_errors and top_counters.
+   * - F1
+     - The detection threshold took the larger of the idle floor and the last decoded burst's
+       noise estimate when the window was dispatched. Both change with load (the floor with the
+       clocks at which windows open and close, the estimate with when a decode finishes), so the
+       same burst could pass alone and fail among 15 others, and no bit-exact model could follow.
+     - high
+     - The decoded burst's estimate is no longer used. The ingress restores the floor from a
+       checkpoint 32 to 95 samples before the nominal start at each window request and holds it
+       to 32 samples past the nominal end, so the window floor depends only on the carrier's
+       samples and the window positions.
+     - Ingress unit test, 285 window floors equal to the model of the preamble specification.
+       Detector unit test for target 3. A burst that gets no context and a request more than
+       33 samples late are outside the rule, which the known issues list.
+   * - F2
+     - The idle floor took samples from the clock a burst's detected end was passed, so the RRC
+       tail of its last symbols and the early edge of a burst that arrived early entered the
+       average.
+     - medium
+     - The hold of F1 covers the 8-symbol timing range and an 8-symbol RRC tail on each side.
+       With dv/unit/ingress/floor_bias.py (1,000 slots, 132-symbol bursts, 24-symbol gaps, NOISE
+       8) the floor read 5.3 % high at 0 dB and 43 % high at 10 dB before, and 0.7 % high at both
+       after, with its rms spread down from 7.4 % and 32 % to 5.8 %.
+     - floor_bias.py, run by hand. Detector unit test, false and missed detection no worse.
+   * - F3
+     - A descriptor refused for an uncorrectable segment sent no end, so the next window on its
+       carrier could detect the refused burst's own tail. With the nominal end alone, 5 of 57
+       empty windows after a refused late 10 dB burst still passed.
+     - medium
+     - The refused window is still loaded and searched from the start and length held apart
+       from the descriptor table. Its end is the found start plus 2L, or the nominal end when
+       nothing passes, and it claims memory error.
+     - Detector unit test, the 57 windows after refused bursts counted as empty windows, none
+       detected.
+   * - F4
+     - The exclusion after a burst used the carrier's last end as it stood when the next window
+       was evaluated. Under load the estimator can lag, so the previous burst's end could be
+       missing and its tail searched.
+     - medium
+     - A window is not dispatched while an earlier hit on its carrier has neither sent its end
+       nor been killed.
+     - Detector and estimator unit tests, with the estimator's claims followed by kills.
+   * - F5
+     - A kill in the clock in which the detector loaded its hit register passed the dead
+       context's hit to the estimator, which then sent an estimate and an end for it.
+     - low
+     - A kill in the clock of the decision drops the result.
+     - Detector unit test with kills at random clocks. No test aims a kill at that clock.

@@ -404,18 +404,23 @@ symbols after the nominal start, and frequency offsets up to ±5% of the symbol 
 hypotheses form a pair whose power is the sum of their squared differential correlation
 magnitudes. The best pair passes when its power exceeds η·(16·N)² and its summed correlation lies
 within 45 degrees of the positive real axis, which is a frequency within 1/8 of the symbol rate.
-η is the detection factor (UQ4.4) and N is the carrier's noise reference, the mean sample power
-shifted right by 8 in LSB². The noise reference is the larger of the idle noise floor, measured on
-samples outside every detection window, and the noise estimate of the carrier's last decoded
-burst. The reset value of η is 4.5625. With it the preamble detector testbench (``make test
-TESTS=preamble_detector``) measured 5 false detections in 5,991 empty windows and 15 misses in
-3,196 bursts at Es/N0 of −0.15 dB. A slot whose window has no passing pair ends with outcome no
-burst.
+η is the detection factor (UQ4.4) and N is the carrier's idle noise floor, the mean sample power
+shifted right by 8 in LSB², as it stood before the window. The floor is a leaky average with the
+weight set by NOISE. It takes no sample from 32 to 95 samples before the nominal start of any
+requested window until 32 samples after its nominal end, so it never depends on how the windows
+of a carrier are timed against other traffic. A carrier whose windows follow each other without
+idle samples keeps the floor it had before them. The reset value of η is 4.5625. With it the
+preamble detector testbench (``make test TESTS=preamble_detector``) measured 4 false detections
+in 5,989 empty windows and 6 misses in 3,196 bursts at Es/N0 of −0.15 dB. A slot whose window has
+no passing pair ends with outcome no burst.
 
 Hypotheses that start more than half a symbol before the detected end of the previous burst on the
 same carrier are excluded. This keeps a strong data tail from passing the test in an empty slot
 that follows it. The margin is half a symbol, not more, so that a burst that follows another with
-the one-symbol guard is still found at its true start when the first burst arrived late.
+the one-symbol guard is still found at its true start when the first burst arrived late. A slot
+whose descriptor is refused ends with outcome memory error, and its window is still searched to
+give the end for this rule. A window is not evaluated until the previous burst of its carrier has
+given its end or ended.
 
 9. Outcomes
 ===========
@@ -798,7 +803,8 @@ registers are listed in the following table.
      - RW
      - 8
      - Shift of the leaky average of the idle noise floor, 0 to 12, and larger values act as 12.
-       Until a carrier has 2^shift idle samples after reset its floor is about their mean
+       Until a carrier has 2^shift idle samples after reset its floor is about their mean. A
+       change applies to the next idle sample
    * - 0x040
      - PLAN_CTRL
      - RW

@@ -41,7 +41,7 @@ register, with values above 12 acting as 12. An included sample updates the stat
    B = A >> 1 and d' = d − 1. Otherwise B = A and d' = d.
 3. A' = B + p(n) − (A >> d), modulo 2^28.
 
-The floor is F = A >> d, truncated to 16 bits. Until a carrier has 2^S included samples after reset,
+The floor is F = A >> d, reduced modulo 2^16 (it never exceeds 2^15 for 12-bit samples). Until a carrier has 2^S included samples after reset,
 its floor is close to their mean, and afterwards it is a leaky average with weight 2^−S. Reset sets
 A, d and m to zero.
 
@@ -146,9 +146,11 @@ so the limit refuses three quarters of them, while a burst at −0.15 dB gives a
 18 degrees plus an error of about 7 degrees rms.
 
 A window that passes sends a hit to the estimator with its hypothesis, the pair phasor D(h), the
-pair power Q(h) and N. A window that fails claims outcome no burst (RSN_DETECT). A ring response
-with status overrun claims late (RSN_RING_OVERRUN), and one with status ECC claims memory error
-(RSN_RING_ECC), whatever the correlation gives.
+pair power Q(h) and N. A window that fails claims outcome no burst (RSN_DETECT). A refused
+descriptor (section 5) claims memory error (RSN_RING_ECC), a ring response with status overrun
+claims late (RSN_RING_OVERRUN), and one with status ECC claims memory error (RSN_RING_ECC), in
+that order of priority and whatever the correlation gives. A kill that arrives in the clock of the
+decision drops the window's result.
 
 3.5 Burst ends
 --------------
@@ -156,8 +158,9 @@ with status overrun claims late (RSN_RING_OVERRUN), and one with status ECC clai
 The last burst end E of a carrier is set in two ways:
 
 * the estimator's detected end of each burst, end_sample of the detected port;
-* the nominal end ns + 2L of a burst whose descriptor is refused (section 5), taken from a copy of
-  ns + 2L held with the slot's tag apart from the descriptor table.
+* the end of a window whose descriptor is refused (section 5), set when the window leaves the
+  detector. When the window would pass the test of section 3.4, the end is ns − 16 + h' + 2L,
+  where h' is the reported hypothesis, and otherwise it is the nominal end ns + 2L.
 
 A window is not dispatched while a hit of an earlier window on its carrier has neither sent its
 detected end nor been killed. So E is always the end of the carrier's previous burst that was
@@ -325,7 +328,8 @@ frequency is freq = (f + 128) >> 8 in 16 bits (Q0.16, turns per symbol), wrappin
 ----------------------
 
 Symbol k (0 to 63) of the preamble is derotated by a phasor of angle −f·(k − 31.5), so that the
-correlation phase refers to the preamble centre. In 24 bits, A(0) = (63·f) >> 1 and
+correlation phase refers to the preamble centre. The product 63·f is formed at full width
+(31 bits), shifted right by one and then reduced modulo 2^24 to give A(0), and
 A(k + 1) = A(k) − f, modulo 2^24. The CORDIC angle is φ(k) = ((A(k) >> 8) + bit 7 of A(k)) mod
 2^16, in turns.
 
@@ -459,11 +463,12 @@ no estimate, metric or detected end.
 ================
 
 Both detector stores are read through a SECDED decoder. A single-bit error is corrected and
-logged. In the descriptor table an uncorrectable segment refuses the descriptor: its window is not
-loaded, its bank is freed, the carrier's last end is set to the slot's nominal end (section 3.5)
-and the detector claims memory error (RSN_RING_ECC) for the slot, whose tag is held apart from the
-table. An uncorrectable window store word is flagged to the estimator, which claims the same
-outcome.
+logged. In the descriptor table an uncorrectable segment refuses the descriptor. The window is
+still loaded and searched, because ns and L are held with the slot's tag apart from the table, but
+it sends no hit. It sets the carrier's last end (section 3.5), and the detector claims memory error
+(RSN_RING_ECC) for the slot. The found end is used rather than the nominal one because a refused
+burst that arrived late would otherwise leave up to 8 symbols of its tail in the next window. An
+uncorrectable window store word is flagged to the estimator, which claims the same outcome.
 
 Every corrected or uncorrectable word is sent as one event (rbd_mem_event_t) on the mem_event port,
 with the fields given in the following table. A descriptor read can give up to three events, and
@@ -553,8 +558,10 @@ and is then dropped, so no result of a killed burst leaves the estimator.
 Two unit tests run with fixed seeds from Python vectors (RRC roll-off 0.25, two samples per
 symbol, AWGN, timing and frequency offsets), with backpressure on every ready, kills, ring errors
 and a reset under traffic. In the detector test the floor of one group of noise-only windows is
-drawn with 12 % rms about the true noise power. The results of
-``make test TESTS="preamble_detector preamble_est"`` are given in the following table.
+drawn with 12 % rms about the true noise power, and the other windows use the true noise power.
+The ingress test compares every window floor with a model of section 2 under random traffic. The
+results of ``make test TESTS="ingress preamble_detector preamble_est"`` are given in the following
+table.
 
 .. list-table::
    :header-rows: 1
@@ -563,13 +570,20 @@ drawn with 12 % rms about the true noise power. The results of
    * - Measurement
      - Result
      - Limit
-   * - False detection, 5,937 empty windows (1,198 noise only, 2,340 after a 10 dB 16APSK burst
-       with a one-symbol guard, 2,399 noise only with the floor drawn apart)
-     - to be measured
+   * - False detection, 5,989 empty windows (1,200 noise only, 2,394 after a 10 dB 16APSK burst
+       with a one-symbol guard, of which 57 follow a refused descriptor, 2,395 noise only with
+       the floor drawn apart)
+     - 4, 0.067 % (none after a refused descriptor)
      - 0.1 %
-   * - Missed detection or start more than two hypotheses off at −0.15 dB, 3,190 windows
-     - to be measured
+   * - Missed detection or start more than two hypotheses off at −0.15 dB, 3,196 windows
+     - 6, 0.19 %
      - 1 %
+   * - The same at −0.5 dB, 1,599 windows
+     - 13, 0.81 %
+     - none
+   * - Window floors equal to the model, 285 requests (279 restored from a checkpoint)
+     - all
+     - all
    * - Timing error variance at −0.5 dB, 1,471 estimates
      - 1.28 × MCRB
      - 2 × MCRB
@@ -584,3 +598,22 @@ drawn with 12 % rms about the true noise power. The results of
 The detector test also checks every decision against the floating-point model outside a band of
 ±10 % around the threshold. Estimates whose timing error exceeds one sample come from a misplaced
 detection and are counted apart from the variance.
+
+The floor's bias was measured with ``python3 dv/unit/ingress/floor_bias.py --slots 1000 --esn0 E
+--data 64`` on one carrier of 132-symbol QPSK bursts in slots with 24-symbol gaps, 20 % of the
+slots unscheduled and 10 % of the rest empty, at NOISE 8. The results are given in the following
+table as the floor over the true noise power at each window.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Rule
+     - Es/N0 0 dB, mean and rms
+     - Es/N0 10 dB, mean and rms
+   * - Floor taken between window closes and opens (previous rule)
+     - 1.053, 0.074
+     - 1.432, 0.324
+   * - Floor held from the checkpoint to the nominal end plus 32 samples
+     - 1.007, 0.058
+     - 1.007, 0.058
