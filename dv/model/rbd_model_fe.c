@@ -648,3 +648,33 @@ int rbd_fe_timing(const int *samples, int count, int start_sample, int start_fra
   for (n = 0; n < length; n++) word[n] = out.word[n];
   return 0;
 }
+
+int rbd_fe_detect_estimate(const int *samples, int count, int nominal, int previous_end,
+                           int data_symbols, int detect_factor, int noise, int *fields) {
+  static rbd_fe_out_t out;
+
+  if (samples == NULL || fields == NULL || count <= 0) return -1;
+  if (data_symbols < 1 || data_symbols > MAX_DATA) return -1;
+  memset(&out, 0, sizeof(out));
+  memset(fields, 0, sizeof(int) * RBD_FE_FIELDS);
+  stream = samples;
+  stream_count = count;
+
+  {
+    rbd_fe_cfg_t cfg;
+    memset(&cfg, 0, sizeof(cfg));
+    cfg.detect_factor = detect_factor;
+    cfg.noise = noise;
+    if (!detect(nominal, previous_end, &cfg, &out)) return 0;
+  }
+  estimate(nominal, data_symbols, &out);
+  fields[RBD_FE_FIELD_DETECTED] = 1;
+  fields[RBD_FE_FIELD_HYPOTHESIS] = out.hypothesis;
+  fields[RBD_FE_FIELD_START] = out.start_sample;
+  fields[RBD_FE_FIELD_FRAC] = out.start_frac;
+  fields[RBD_FE_FIELD_FREQ] = out.freq;
+  fields[RBD_FE_FIELD_PHASE] = out.phase;
+  fields[RBD_FE_FIELD_END] = out.end_sample;
+  fields[RBD_FE_FIELD_TIMING] = out.met_timing;
+  return 0;
+}

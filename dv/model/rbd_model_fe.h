@@ -71,6 +71,21 @@ int rbd_fe_run(const int *samples, int count, int nominal, int previous_end, int
 int rbd_fe_estimate(const int *samples, int count, int nominal, int hypothesis, int phasor_re,
                     int phasor_im, int data_symbols, rbd_fe_out_t *out);
 
+/* Detector and estimator with flat arguments, for DPI. fields gets
+ * RBD_FE_FIELDS values, all zero when the window fails the test. */
+#define RBD_FE_FIELD_DETECTED   0
+#define RBD_FE_FIELD_HYPOTHESIS 1
+#define RBD_FE_FIELD_START      2
+#define RBD_FE_FIELD_FRAC       3
+#define RBD_FE_FIELD_FREQ       4
+#define RBD_FE_FIELD_PHASE      5
+#define RBD_FE_FIELD_END        6
+#define RBD_FE_FIELD_TIMING     7
+#define RBD_FE_FIELDS           8
+
+int rbd_fe_detect_estimate(const int *samples, int count, int nominal, int previous_end,
+                           int data_symbols, int detect_factor, int noise, int *fields);
+
 /* The timing engine alone, from an estimate, with desc.amplitude (UQ12.4)
  * and the loop shifts. word gets length symbol words. Returns -1 for bad
  * arguments. */
