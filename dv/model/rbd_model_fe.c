@@ -157,12 +157,13 @@ int rbd_fe_noise_floor(const int *samples, int count, const int *nominal, const 
       long long restore = ((long long)nominal[window] - RESTORE_LEAD) & ~(long long)CHECKPOINT_MASK;
       if (restore > n) break;
       floor[window] = (int)((state.accumulator >> state.depth) & 0xFFFF);
+      if (floor[window] < 1) floor[window] = 1;
       hold_end = (long long)nominal[window] + 2LL * length[window] + HOLD_TAIL;
       window++;
     }
     if (n < count && n >= hold_end) {
       cint_t x = sample_at(n);
-      floor_update(&state, (x.re * x.re + x.im * x.im) >> Z_SHIFT, shift);
+      floor_update(&state, (x.re * x.re + x.im * x.im + (1 << (Z_SHIFT - 1))) >> Z_SHIFT, shift);
     }
   }
   return 0;
@@ -245,6 +246,7 @@ static int detect(int nominal, int previous_end, const rbd_fe_cfg_t *cfg, rbd_fe
 #define ROTATE_INPUT     16000
 #define ROTATE_GAIN      159188
 #define EIGHTH_TURN_16   8192
+#define ISI_SLOPE        27
 
 static const int vector_table[VECTOR_ITER] = {524288, 309505, 163534, 83012, 41667, 20854,
                                               10430,  5215,   2608,   1304,  652,   326,
@@ -406,7 +408,6 @@ static int estimate(int nominal, int data_symbols, rbd_fe_out_t *out) {
     long long residual = wrap_signed(((long long)angle[t] << 8) - (f << lag_shifts[t]), 24);
     f = wrap_signed(f + (residual >> lag_shifts[t]), 24);
   }
-  out->freq = (int)wrap_signed((f + 128) >> 8, 16);
 
   /* Derotation phasors about the preamble centre */
   rotation = wrap_signed((63 * f) >> 1, 24);
@@ -461,6 +462,10 @@ static int estimate(int nominal, int data_symbols, rbd_fe_out_t *out) {
     offset = delta + (long long)(centre - 2) * 1024;
   }
   out->phase = (angle[centre] - EIGHTH_TURN_16) & 0xFFFF;
+
+  /* The lags were taken at the detected hypothesis, and the offset's
+     intersymbol interference turns their angles by a known slope */
+  out->freq = (int)wrap_signed(wrap_signed(f + ISI_SLOPE * offset + 128, 24) >> 8, 16);
 
   /* Results */
   out->start_sample = (int)(nominal - WINDOW_EARLY + out->hypothesis + (offset >> 10));
