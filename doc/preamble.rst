@@ -70,8 +70,8 @@ while the carrier is held moves the end of the hold.
 
 Here n is the number of the carrier's samples that the ingress has received when it takes the
 request. The condition n − P < 128 holds whenever the request arrives within 33 samples of the
-nominal start. The context manager sends the request at most two samples after it, unless the plan
-walk reaches the entry late. A later request restores nothing, and its floor is the one in use when
+nominal start. The context manager normally sends the request within a few samples of it, and
+later only when the plan walk reaches the entry late. A later request restores nothing, and its floor is the one in use when
 the request arrives. A burst that gets no context sends no request, so its samples enter the
 floor.
 
@@ -321,8 +321,17 @@ written as a 24-bit value Θ = θ·2^8:
 2. For (m, μ) = (4, 2), (16, 4) and (32, 5) in that order, r = Θ of R(m) − (f << μ) modulo 2^24
    as a signed value, and then f ← f + (r >> μ).
 
-The step removes the ambiguity of each lag with the estimate of the one before. The reported
-frequency is freq = (f + 128) >> 8 in 16 bits (Q0.16, turns per symbol), wrapping modulo 2^16.
+The step removes the ambiguity of each lag with the estimate of the one before. The lags are taken
+at the detected hypothesis before the timing is known, and at a timing offset of τ symbols the
+unique word's intersymbol interference turns their angles by about −3.3·10^−3·τ turns per symbol,
+which is −8.5·10^−4 at a quarter symbol. The reported frequency therefore adds 27·o, where o is
+the fine offset of section 4.7 in Q5.10 samples, which removes that bias to within 2·10^−5 turns
+per symbol for |τ| ≤ 0.25:
+
+freq = (f + 27·o + 128) >> 8 in 16 bits (Q0.16, turns per symbol),
+
+with the sum formed in 24 bits and the result wrapping modulo 2^16. The derotation of section 4.5
+uses f without the term.
 
 4.5 Derotation phasors
 ----------------------
@@ -442,7 +451,7 @@ the following table.
      - bits 9:2 of o
    * - est.freq
      - Q0.16 turns per symbol
-     - freq of section 4.4
+     - freq of section 4.4, with the timing term
    * - est.phase
      - UQ0.16 turns
      - phase of section 4.7

@@ -215,6 +215,7 @@ module tb_preamble_est;
   real phase_sum;
   real phase_square;
   real freq_square;
+  real high_freq_square;
   int  low_count;
 
   task automatic fail(input string text);
@@ -314,6 +315,7 @@ module tb_preamble_est;
     job_expect[job][1] = 16'({value.start_sample - job_ns[job], value.start_frac});
     estimates[cat]++;
     if (cat == CAT_HIGH) begin
+      high_freq_square += freq_error * freq_error;
       if (start_error > HIGH_TIMING || start_error < -HIGH_TIMING
           || phase_error > HIGH_PHASE || phase_error < -HIGH_PHASE
           || freq_error > HIGH_FREQ || freq_error < -HIGH_FREQ)
@@ -742,6 +744,7 @@ module tb_preamble_est;
     phase_sum     = 0.0;
     phase_square  = 0.0;
     freq_square   = 0.0;
+    high_freq_square = 0.0;
     clock_count   = 0;
     busy_clocks   = 0;
     idle_clocks   = 0;
@@ -797,6 +800,8 @@ module tb_preamble_est;
     $display("phase (rad^2)     %9.5f   %9.6f   %9.6f   %9.6f   %5.2f", phase_mean, phase_var,
              phase_bound, 2.0 * phase_bound, phase_var / phase_bound);
     $display("frequency rms error %0.6f turns per symbol", $sqrt(freq_square / real'(low_count)));
+    $display("frequency rms error at 20 dB %0.6f turns per symbol",
+             $sqrt(high_freq_square / real'(estimates[CAT_HIGH])));
     $display("");
     $display("20 dB estimates %0d, missed %0d, bursts lost to the reset %0d, clocks %0d",
              estimates[CAT_HIGH], missed[CAT_HIGH], lost, clock_count);
