@@ -224,3 +224,26 @@ The findings, their severity, their fix and their coverage are given in the foll
      - low
      - A kill in the clock of the decision drops the result.
      - Detector unit test with kills at random clocks. No test aims a kill at that clock.
+   * - F6
+     - The frequency cascade runs on the samples at the detected half-symbol hypothesis before the
+       timing is known. The unique word's intersymbol interference at a timing offset of τ
+       symbols biased the estimate by about −3.3·10^−3·τ turns per symbol, −8.5·10^−4 at a
+       quarter symbol. That is about 10 degrees per pilot stride, and the tracker, which starts
+       its drift from this estimate, declared false slips on clean 40 dB bursts in the
+       fixed-point model, where it was found.
+     - high
+     - The reported frequency adds 27 times the fine offset (Q5.10 samples) in Q0.24, which
+       leaves under 2·10^−5 turns per symbol for |τ| ≤ 0.25. The tap derotation keeps the
+       uncorrected value.
+     - Estimator unit test, rms frequency error at 20 dB (9.0·10^−5 turns per symbol) and at
+       −0.5 dB (2.09·10^−3, from 2.18·10^−3).
+   * - F7
+     - The specification did not say whether 63·f of the tap derotation is reduced to 24 bits
+       before or after its shift. The two readings differ by half a turn for offsets above about
+       0.8 % of the symbol rate. Found when the fixed-point model was written from the text.
+     - low
+     - The text now gives the RTL's order: the product at full width, the shift, then the
+       reduction modulo 2^24.
+     - Estimates equal to the model on every burst of top_qpsk_clean, top_qpsk_noisy,
+       top_edge_offsets and top_rate_offset before F6, compared by the model's author. The
+       comparison after F6 waits for the model to take the same term.
