@@ -599,6 +599,12 @@ table.
    * - Phase error variance at −0.5 dB
      - 1.58 × MCRB
      - 2 × MCRB
+   * - Frequency rms error, 119 estimates at 20 dB with offsets up to ±5 %
+     - 9.0·10^−5 turns per symbol (4.67·10^−4 without the timing term of section 4.4)
+     - 2·10^−3 for each estimate
+   * - Frequency rms error at −0.5 dB
+     - 2.09·10^−3 turns per symbol (2.18·10^−3 without the timing term)
+     - none
    * - Estimator rate, 16 hits offered at once to a second estimator, estimates equal to the
        main run
      - 84.0 clocks per burst, last estimate 1,478 clocks after the first hit
