@@ -32,7 +32,8 @@ wraps at 2^32.
 -----------
 
 The ingress keeps one noise floor per carrier. Sample n, with 12-bit parts i and q, has the power
-p(n) = (i² + q²) >> 8, an unsigned 17-bit value. The average is held as an accumulator A (28 bits),
+p(n) = (i² + q² + 128) >> 8, an unsigned 17-bit value, rounded so that the floor does not read
+half an LSB low. The average is held as an accumulator A (28 bits),
 a depth d (0 to 12) and a sample counter m (14 bits, saturating at 2^14 − 1). Let S be the NOISE
 register, with values above 12 acting as 12. An included sample updates the state in this order:
 
@@ -78,8 +79,10 @@ floor.
 2.3 Floor of a window
 ---------------------
 
-At the window request the ingress latches the floor of the restored state, F = A >> d, as the
-carrier's window floor, and outputs it as noise_floor. The detector reads it when it dispatches the
+At the window request the ingress latches the floor of the restored state, max(F, 1), as the
+carrier's window floor, and outputs it as noise_floor. The floor of one keeps a window on a carrier
+that has had no idle sample since reset, whose F is zero, from passing the power test of section
+3.4 with a zero threshold. The detector reads it when it dispatches the
 window, which is always before the next request of the same carrier can be accepted. N denotes this
 value below.
 

@@ -50,6 +50,7 @@ module rbd_ingress
   localparam int CARRIERS = int'(CFG.NUM_CARRIERS);
   localparam int POWER_W = 2 * SAMPLE_W;
   localparam int POWER_SHIFT = 8;
+  localparam logic [POWER_W:0] POWER_HALF = 128;
   localparam int NOISE_SHIFT_MAX = 12;
   localparam int NOISE_SHIFT_W = $clog2(NOISE_SHIFT_MAX + 1);
   localparam int NOISE_ACC_W = METRIC_W + NOISE_SHIFT_MAX;
@@ -317,7 +318,9 @@ module rbd_ingress
     power_q       <= $unsigned(POWER_W'(in_q) * POWER_W'(in_q));
   end
 
-  assign power_scaled = (POWER_W - POWER_SHIFT + 1)'(({1'b0, power_i} + {1'b0, power_q}) >> POWER_SHIFT);
+  // The power is rounded, so that the floor does not read half an LSB low
+  assign power_scaled = (POWER_W - POWER_SHIFT + 1)'(({1'b0, power_i} + {1'b0, power_q}
+      + POWER_HALF) >> POWER_SHIFT);
 
   // Window requests, registered with their checkpoint and hold end
   logic                 request_valid;
@@ -362,6 +365,15 @@ module rbd_ingress
   logic                             take_sample;
   logic                             checkpoint_sample;
   logic                             restore_same;
+
+  // A floor of zero, on a carrier with no idle samples yet, would let every
+  // window pass the power test, so the window floor is at least one
+  function automatic logic [METRIC_W-1:0] floor_of(input noise_acc_t acc,
+                                                    input noise_depth_t depth);
+    logic [METRIC_W-1:0] value;
+    value = METRIC_W'(acc >> depth);
+    return value == '0 ? METRIC_W'(1) : value;
+  endfunction
 
   assign noise_shift = ctrl.noise_shift > 8'(unsigned'(NOISE_SHIFT_MAX)) ?
       NOISE_SHIFT_W'(NOISE_SHIFT_MAX) : NOISE_SHIFT_W'(ctrl.noise_shift);
@@ -417,14 +429,13 @@ module rbd_ingress
       if (request_valid) begin
         hold_active[request_carrier] <= 1'b1;
         hold_end[request_carrier]    <= request_hold_end;
+        noise_floor[request_carrier] <= restore ?
+            floor_of(restore_state.acc, restore_state.depth) :
+            floor_of(noise_state[request_carrier].acc, noise_state[request_carrier].depth);
         if (restore) begin
           noise_state[request_carrier]   <= restore_state;
           checkpoint[0][request_carrier] <= restore_state;
           checkpoint[1][request_carrier] <= restore_state;
-          noise_floor[request_carrier]   <= METRIC_W'(restore_state.acc >> restore_state.depth);
-        end else begin
-          noise_floor[request_carrier] <= METRIC_W'(noise_state[request_carrier].acc
-              >> noise_state[request_carrier].depth);
         end
       end
     end

@@ -130,7 +130,9 @@ module tb_ingress;
   endtask
 
   function automatic int floor_of(input floor_state_t state);
-    return int'((state.acc >> state.depth) & 64'hffff);
+    int value;
+    value = int'((state.acc >> state.depth) & 64'hffff);
+    return value == 0 ? 1 : value;
   endfunction
 
   task automatic floor_sample(input int c, input logic [IQ_W-1:0] data, input int index);
@@ -141,7 +143,8 @@ module tb_ingress;
     floor_state_t state;
     longint       base;
     shift = ctrl.noise_shift > SHIFT_MAX ? SHIFT_MAX : int'(ctrl.noise_shift);
-    power = (int'($signed(data[SAMPLE_W-1:0])) ** 2 + int'($signed(data[IQ_W-1:SAMPLE_W])) ** 2) >> 8;
+    power = (int'($signed(data[SAMPLE_W-1:0])) ** 2 + int'($signed(data[IQ_W-1:SAMPLE_W])) ** 2
+        + 128) >> 8;
     state = floor_state[c];
     if (index % 64 == 0) floor_slot[c][(index/64)%2] = state;
     held = floor_held[c] && signed'(32'(index) - floor_hold_end[c]) < 0;
@@ -488,7 +491,7 @@ module tb_ingress;
 
     // Idle noise floor of a constant sample, mean |x|^2 >> 8, read through a
     // late request, which restores nothing
-    expected_floor     = (300 * 300 + 400 * 400) >> 8;
+    expected_floor     = (300 * 300 + 400 * 400 + 128) >> 8;
     noise_only         = 1'b1;
     valid_percent      = 100;
     repeat (4000) @(posedge clk);
@@ -518,7 +521,7 @@ module tb_ingress;
     send_noise({12'sd300, -12'sd400}, 4000);
     request_window(NOISE_CARRIER, 32'(accepted[NOISE_CARRIER] - 400), 0);
     expected_floor = int'(noise_floor[NOISE_CARRIER]);
-    step_floor     = ((600 * 600 + 800 * 800) >> 8) - expected_floor;
+    step_floor     = ((600 * 600 + 800 * 800 + 128) >> 8) - expected_floor;
     expected_floor = expected_floor + step_floor * 633 / 1000;
     send_noise({12'sd800, -12'sd600}, 256);
     request_window(NOISE_CARRIER, 32'(accepted[NOISE_CARRIER] - 400), 0);
@@ -531,7 +534,7 @@ module tb_ingress;
 
     // A shift of 2 settles within 40 samples
     ctrl.noise_shift = 8'd2;
-    expected_floor   = (300 * 300 + 400 * 400) >> 8;
+    expected_floor   = (300 * 300 + 400 * 400 + 128) >> 8;
     send_noise({12'sd300, -12'sd400}, 40);
     request_window(NOISE_CARRIER, 32'(accepted[NOISE_CARRIER] - 400), 0);
     if (int'(noise_floor[NOISE_CARRIER]) < expected_floor * 99 / 100
