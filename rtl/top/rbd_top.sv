@@ -133,8 +133,9 @@ module rbd_top
     assign sample_count_packed[carrier] = sample_count[carrier];
   end
 
-  // The floor is held from window requests, and the detector no longer
-  // takes the last decoded burst's noise estimate
+  // The ingress holds its floor from the window requests, and the detector
+  // scales its threshold from that floor alone, so the open windows and the
+  // report's noise reference have no reader
   logic unused_noise_inputs;
 
   assign unused_noise_inputs = ^{window_open, noise_ref_packed, noise_ref_valid};
