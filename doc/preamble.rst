@@ -32,19 +32,19 @@ wraps at 2^32.
 -----------
 
 The ingress keeps one noise floor per carrier. Sample n, with 12-bit parts i and q, has the power
-p(n) = (i² + q² + 128) >> 8, an unsigned 17-bit value, rounded so that the floor does not read
-half an LSB low. The average is held as an accumulator A (28 bits),
-a depth d (0 to 12) and a sample counter m (14 bits, saturating at 2^14 − 1). Let S be the NOISE
-register, with values above 12 acting as 12. An included sample updates the state in this order:
+p(n) = (i² + q² + 128) >> 8, an unsigned 17-bit value, rounded so that the floor does not read half
+an LSB low. The average is held as an accumulator A (28 bits), a depth d (0 to 12) and a sample
+counter m (14 bits, saturating at 2^14 − 1). Let S be the NOISE register, with values above 12
+acting as 12. An included sample updates the state in this order:
 
 1. m' = min(m + 1, 2^14 − 1).
 2. If d < S and bit d + 1 of m' is set, then B = 2·A and d' = d + 1. Otherwise, if d > S, then
    B = A >> 1 and d' = d − 1. Otherwise B = A and d' = d.
 3. A' = B + p(n) − (A >> d), modulo 2^28.
 
-The floor is F = A >> d, reduced modulo 2^16 (it never exceeds 2^15 for 12-bit samples). Until a carrier has 2^S included samples after reset,
-its floor is close to their mean, and afterwards it is a leaky average with weight 2^−S. Reset sets
-A, d and m to zero.
+The floor is F = A >> d, reduced modulo 2^16 (it never exceeds 2^15 for 12-bit samples). Until a
+carrier has 2^S included samples after reset, its floor is close to their mean, and afterwards it is
+a leaky average with weight 2^−S. Reset sets A, d and m to zero.
 
 2.2 Hold and checkpoints
 ------------------------
@@ -54,11 +54,11 @@ that the detector accepts, and it covers the window, the burst and the matched f
 
 * Checkpoints. When sample n with n mod 64 = 0 arrives, the state (A, d, m) before that sample is
   copied into checkpoint (n >> 6) mod 2, whether or not the sample is then included.
-* Window. When the detector accepts a window request (win_req_valid and win_req_ready) for carrier
-  c with nominal start ns and burst length L, let P = (ns − 32) with its six low bits cleared. If
-  n − P < 128 (modulo 2^32), the state is restored from
-  checkpoint (P >> 6) mod 2, and both checkpoints are set to that state. The carrier is held until
-  sample ns + 2L + 32, that is, every sample up to ns + 2L + 31 is excluded.
+* Window. When the detector accepts a window request (win_req_valid and win_req_ready) for
+  carrier c with nominal start ns and burst length L, let P = (ns − 32) with its six low bits
+  cleared. If n − P < 128 (modulo 2^32), the state is restored from checkpoint (P >> 6) mod 2, and
+  both checkpoints are set to that state. The carrier is held until sample ns + 2L + 32, that is,
+  every sample up to ns + 2L + 31 is excluded.
 * A sample that arrives in the clock of the restore is excluded, and if it is a checkpoint sample
   its checkpoint takes the restored state.
 
@@ -71,20 +71,19 @@ while the carrier is held moves the end of the hold.
 
 Here n is the number of the carrier's samples that the ingress has received when it takes the
 request. The condition n − P < 128 holds whenever the request arrives within 33 samples of the
-nominal start. The context manager normally sends the request within a few samples of it, and
-later only when the plan walk reaches the entry late. A later request restores nothing, and its floor is the one in use when
-the request arrives. A burst that gets no context sends no request, so its samples enter the
-floor.
+nominal start. The context manager normally sends the request within a few samples of it, and later
+only when the plan walk reaches the entry late. A later request restores nothing, and its floor is
+the one in use when the request arrives. A burst that gets no context sends no request, so its
+samples enter the floor.
 
 2.3 Floor of a window
 ---------------------
 
 At the window request the ingress latches the floor of the restored state, max(F, 1), as the
 carrier's window floor, and outputs it as noise_floor. The floor of one keeps a window on a carrier
-that has had no idle sample since reset, whose F is zero, from passing the power test of section
-3.4 with a zero threshold. The detector reads it when it dispatches the
-window, which is always before the next request of the same carrier can be accepted. N denotes this
-value below.
+that has had no idle sample since reset, whose F is zero, from passing the power test of section 3.4
+with a zero threshold. The detector reads it when it dispatches the window, which is always before
+the next request of the same carrier can be accepted. N denotes this value below.
 
 3. Detection
 ============
