@@ -224,6 +224,29 @@ The findings, their severity, their fix and their coverage are given in the foll
      - low
      - A kill in the clock of the decision drops the result.
      - Detector unit test with kills at random clocks. No test aims a kill at that clock.
+   * - F6
+     - The frequency cascade runs on the samples at the detected half-symbol hypothesis before the
+       timing is known. The unique word's intersymbol interference at a timing offset of τ
+       symbols biased the estimate by about −3.3·10^−3·τ turns per symbol, −8.5·10^−4 at a
+       quarter symbol. That is about 10 degrees per pilot stride, and the tracker, which starts
+       its drift from this estimate, declared false slips on clean 40 dB bursts in the
+       fixed-point model, where it was found.
+     - high
+     - The reported frequency adds 27 times the fine offset (Q5.10 samples) in Q0.24, which
+       leaves under 2·10^−5 turns per symbol for |τ| ≤ 0.25. The tap derotation keeps the
+       uncorrected value.
+     - Estimator unit test, rms frequency error at 20 dB 9.0·10^−5 turns per symbol (from
+       4.67·10^−4) and at −0.5 dB 2.09·10^−3 (from 2.18·10^−3).
+   * - F7
+     - The specification did not say whether 63·f of the tap derotation is reduced to 24 bits
+       before or after its shift. The two readings differ by half a turn for offsets above about
+       0.8 % of the symbol rate. Found when the fixed-point model was written from the text.
+     - low
+     - The text now gives the RTL's order: the product at full width, the shift, then the
+       reduction modulo 2^24.
+     - Estimates equal to the model on every burst of top_qpsk_clean, top_qpsk_noisy,
+       top_edge_offsets and top_rate_offset before F6, compared by the model's author. The
+       comparison after F6 waits for the model to take the same term.
 
 3. Front end against its model
 ==============================
@@ -263,11 +286,3 @@ covers it are given in the following table.
        of the demodulator specification now give every width, rounding and order of operations.
        The RTL is unchanged.
      - Same runs, every timing engine write of the 45 bursts equal.
-   * - M3
-     - The first derotation angle A(0) = (63·f) >> 1 can be read with the product reduced to 24
-       bits before the shift. For frequency offsets above about 0.8 % of the symbol rate that
-       reading turns every phasor, and so the reported phase, by half a turn.
-     - low
-     - Text changed. The preamble specification (section 4.5) now forms the product at full
-       width, as the RTL does.
-     - top_qpsk_noisy, top_edge_offsets and top_rate_offset, offsets up to 5 %.

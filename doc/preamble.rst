@@ -32,18 +32,19 @@ wraps at 2^32.
 -----------
 
 The ingress keeps one noise floor per carrier. Sample n, with 12-bit parts i and q, has the power
-p(n) = (i² + q²) >> 8, an unsigned 17-bit value. The average is held as an accumulator A (28 bits),
-a depth d (0 to 12) and a sample counter m (14 bits, saturating at 2^14 − 1). Let S be the NOISE
-register, with values above 12 acting as 12. An included sample updates the state in this order:
+p(n) = (i² + q² + 128) >> 8, an unsigned 17-bit value, rounded so that the floor does not read half
+an LSB low. The average is held as an accumulator A (28 bits), a depth d (0 to 12) and a sample
+counter m (14 bits, saturating at 2^14 − 1). Let S be the NOISE register, with values above 12
+acting as 12. An included sample updates the state in this order:
 
 1. m' = min(m + 1, 2^14 − 1).
 2. If d < S and bit d + 1 of m' is set, then B = 2·A and d' = d + 1. Otherwise, if d > S, then
    B = A >> 1 and d' = d − 1. Otherwise B = A and d' = d.
 3. A' = B + p(n) − (A >> d), modulo 2^28.
 
-The floor is F = A >> d, reduced modulo 2^16 (it never exceeds 2^15 for 12-bit samples). Until a carrier has 2^S included samples after reset,
-its floor is close to their mean, and afterwards it is a leaky average with weight 2^−S. Reset sets
-A, d and m to zero.
+The floor is F = A >> d, reduced modulo 2^16 (it never exceeds 2^15 for 12-bit samples). Until a
+carrier has 2^S included samples after reset, its floor is close to their mean, and afterwards it is
+a leaky average with weight 2^−S. Reset sets A, d and m to zero.
 
 2.2 Hold and checkpoints
 ------------------------
@@ -53,11 +54,11 @@ that the detector accepts, and it covers the window, the burst and the matched f
 
 * Checkpoints. When sample n with n mod 64 = 0 arrives, the state (A, d, m) before that sample is
   copied into checkpoint (n >> 6) mod 2, whether or not the sample is then included.
-* Window. When the detector accepts a window request (win_req_valid and win_req_ready) for carrier
-  c with nominal start ns and burst length L, let P = (ns − 32) with its six low bits cleared. If
-  n − P < 128 (modulo 2^32), the state is restored from
-  checkpoint (P >> 6) mod 2, and both checkpoints are set to that state. The carrier is held until
-  sample ns + 2L + 32, that is, every sample up to ns + 2L + 31 is excluded.
+* Window. When the detector accepts a window request (win_req_valid and win_req_ready) for
+  carrier c with nominal start ns and burst length L, let P = (ns − 32) with its six low bits
+  cleared. If n − P < 128 (modulo 2^32), the state is restored from checkpoint (P >> 6) mod 2, and
+  both checkpoints are set to that state. The carrier is held until sample ns + 2L + 32, that is,
+  every sample up to ns + 2L + 31 is excluded.
 * A sample that arrives in the clock of the restore is excluded, and if it is a checkpoint sample
   its checkpoint takes the restored state.
 
@@ -70,18 +71,19 @@ while the carrier is held moves the end of the hold.
 
 Here n is the number of the carrier's samples that the ingress has received when it takes the
 request. The condition n − P < 128 holds whenever the request arrives within 33 samples of the
-nominal start. The context manager sends the request at most two samples after it, unless the plan
-walk reaches the entry late. A later request restores nothing, and its floor is the one in use when
-the request arrives. A burst that gets no context sends no request, so its samples enter the
-floor.
+nominal start. The context manager normally sends the request within a few samples of it, and later
+only when the plan walk reaches the entry late. A later request restores nothing, and its floor is
+the one in use when the request arrives. A burst that gets no context sends no request, so its
+samples enter the floor.
 
 2.3 Floor of a window
 ---------------------
 
-At the window request the ingress latches the floor of the restored state, F = A >> d, as the
-carrier's window floor, and outputs it as noise_floor. The detector reads it when it dispatches the
-window, which is always before the next request of the same carrier can be accepted. N denotes this
-value below.
+At the window request the ingress latches the floor of the restored state, max(F, 1), as the
+carrier's window floor, and outputs it as noise_floor. The floor of one keeps a window on a carrier
+that has had no idle sample since reset, whose F is zero, from passing the power test of section 3.4
+with a zero threshold. The detector reads it when it dispatches the window, which is always before
+the next request of the same carrier can be accepted. N denotes this value below.
 
 3. Detection
 ============
@@ -321,8 +323,17 @@ written as a 24-bit value Θ = θ·2^8:
 2. For (m, μ) = (4, 2), (16, 4) and (32, 5) in that order, r = Θ of R(m) − (f << μ) modulo 2^24
    as a signed value, and then f ← f + (r >> μ).
 
-The step removes the ambiguity of each lag with the estimate of the one before. The reported
-frequency is freq = (f + 128) >> 8 in 16 bits (Q0.16, turns per symbol), wrapping modulo 2^16.
+The step removes the ambiguity of each lag with the estimate of the one before. The lags are taken
+at the detected hypothesis before the timing is known, and at a timing offset of τ symbols the
+unique word's intersymbol interference turns their angles by about −3.3·10^−3·τ turns per symbol,
+which is −8.5·10^−4 at a quarter symbol. The reported frequency therefore adds 27·o, where o is
+the fine offset of section 4.7 in Q5.10 samples, which removes that bias to within 2·10^−5 turns
+per symbol for |τ| ≤ 0.25:
+
+freq = (f + 27·o + 128) >> 8 in 16 bits (Q0.16, turns per symbol),
+
+with the sum formed in 24 bits and the result wrapping modulo 2^16. The derotation of section 4.5
+uses f without the term.
 
 4.5 Derotation phasors
 ----------------------
@@ -442,7 +453,7 @@ the following table.
      - bits 9:2 of o
    * - est.freq
      - Q0.16 turns per symbol
-     - freq of section 4.4
+     - freq of section 4.4, with the timing term
    * - est.phase
      - UQ0.16 turns
      - phase of section 4.7
@@ -590,6 +601,12 @@ table.
    * - Phase error variance at −0.5 dB
      - 1.58 × MCRB
      - 2 × MCRB
+   * - Frequency rms error, 119 estimates at 20 dB with offsets up to ±5 %
+     - 9.0·10^−5 turns per symbol (4.67·10^−4 without the timing term of section 4.4)
+     - 2·10^−3 for each estimate
+   * - Frequency rms error at −0.5 dB
+     - 2.09·10^−3 turns per symbol (2.18·10^−3 without the timing term)
+     - none
    * - Estimator rate, 16 hits offered at once to a second estimator, estimates equal to the
        main run
      - 84.0 clocks per burst, last estimate 1,478 clocks after the first hit
