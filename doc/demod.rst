@@ -97,32 +97,164 @@ symbol region when it accepts the estimate, a few clocks ahead of the first symb
 3. Timing engine
 ================
 
-The on-time strobe of symbol k starts at ``start_sample + start_frac / 256`` and the mid-point
-strobe lies one sample earlier. Both are cubic Lagrange interpolants of four ring samples in Farrow
-form. The square of the fraction is formed as the loop state is written and the cube beside the
-coefficients, and the three products are summed and rounded once, so the polynomial takes one
-pipeline stage. The Gardner error is
-Re{y*(k - 1/2) (y(k) - y(k - 1))}, positive when the strobes are late, and the next strobe is
-placed two samples on, less the loop output. The error is first divided by 16, so that the reset
-values of the loop register give a stable loop in noise. The loop output is the scaled error
-shifted right by ``ctrl.loop_kp_shift`` plus an integrator fed by the scaled error shifted by
-``ctrl.loop_ki_shift``, and it is limited to half a sample. A shift of 15 turns its path off, so
-the strobes then follow the feedforward estimate exactly.
+3.1 Operation
+-------------
 
-The LOOP reset value sets a proportional shift of 7 and turns the integral path off, because with
+The timing engine turns a burst's samples in the ring into one symbol per symbol period. Symbol k
+of a burst is interpolated at its on-time strobe, and a second interpolant is taken one sample
+earlier, half a symbol before it, for the Gardner detector. Both are cubic Lagrange interpolants
+in Farrow form. The interpolants are scaled by a gain from the descriptor's expected amplitude,
+so that symbols reach SYMBOL_RMS (512 LSB). A proportional-integral loop moves the strobe of the
+next symbol from the Gardner error. Symbol k is written to position k of the burst's region in
+the symbol buffer.
+
+Every value written depends only on the burst's samples, its estimate, its descriptor and the
+loop shifts latched when the estimate is accepted, never on traffic. The arithmetic is given below
+in the order it is done, and a model that follows it is bit-exact. Every shift right is arithmetic
+and rounds toward minus infinity, so a rounding term is added where rounding to nearest is
+wanted. Products and sums are formed at full width unless a width is given.
+
+3.2 Gain
+--------
+
+The gain is formed once per burst from ``desc.amplitude`` (a, UQ12.4) by rbd_reciprocal and a
+scale by one sixth, which removes the factor six of the Farrow coefficients. Its steps are given
+in the following table. The result is a 16-bit mantissa G and a right shift S, and an
+interpolant v (six times the sample value) is scaled to about v x 512 / (6 x amplitude).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Value
+     - Rule
+   * - L
+     - Position of the leading one of a (0 to 15). For a = 0, the mantissa M is 65,535 and L is 0.
+   * - n
+     - a shifted left by 15 − L (16 bits, bit 15 set)
+   * - D
+     - 4n (18 bits, UQ1.17)
+   * - T[j]
+     - floor((2^20 + floor(d_j / 2)) / d_j) with d_j = 257 + 2j, for j = 0 to 127 (12 bits, UQ0.12)
+   * - s
+     - T[n bits 14 to 8]
+   * - P
+     - D x s (30 bits, UQ1.29)
+   * - E
+     - Bits 29 to 10 of the ones' complement of P (20 bits, UQ1.19)
+   * - R
+     - s x E (32 bits, UQ1.31)
+   * - M
+     - Bits 31 to 16 of (R + 2^15 + 2^13) modulo 2^32
+   * - G
+     - floor(M x 10,923 / 2^14), kept to 16 bits
+   * - S
+     - L + 4
+
+3.3 Samples and strobes
+-----------------------
+
+Sample n of a carrier is the carrier's n-th sample as counted by ``sample_count``. It sits in ring
+word floor(n / 4), lane n mod 4, with I in bits 24·lane to 24·lane + 11 and Q in the 12 bits
+above, both signed. x(n) below stands for either component, and the I and Q chains are computed
+alike.
+
+The strobe of a symbol is a sample number p (32 bits, modulo 2^32) and a fraction f (16 bits).
+Symbol 0 has p = ``est.start_sample`` and f = 256 x ``est.start_frac``. The fraction used by the
+interpolator is μ = floor(f / 16) (12 bits). The on-time interpolant uses the samples
+x(p − 1), x(p), x(p + 1) and x(p + 2), and the mid-point interpolant x(p − 2), x(p − 1), x(p)
+and x(p + 1), at the same μ.
+
+3.4 Farrow interpolator
+-----------------------
+
+For the four samples (b, x0, x1, x2) of a chain, the coefficients are formed exactly (17 bits,
+signed) as follows:
+
+- c0 = 6·x0
+- c1 = −2·b − 3·x0 + 6·x1 − x2
+- c2 = 3·b − 6·x0 + 3·x1
+- c3 = −b + 3·x0 − 3·x1 + x2
+
+The powers of the fraction are kept with 16 fractional bits. They are m1 = 16·μ,
+m2 = floor(μ² / 2^8) and m3 = floor(m2·μ / 2^12), each 16 bits and unsigned. The interpolant, six
+times the sample value, is
+
+   v = (2^16·c0 + c1·m1 + c2·m2 + c3·m3 + 2^15) >> 16
+
+which fits in 19 bits signed. The four interpolants of a symbol are v_on_i, v_on_q, v_mid_i and
+v_mid_q.
+
+3.5 Scaling
+-----------
+
+Each interpolant is scaled by the burst's gain and saturated to 12 bits:
+
+   y = clip((((v·G) >> (S − 1)) + 1) >> 1, −2047, 2047)
+
+The product v·G is 36 bits signed. The value −2048 is never produced. This gives y_on_i, y_on_q,
+y_mid_i and y_mid_q.
+
+3.6 Gardner detector and loop
+-----------------------------
+
+The loop state of a burst is the strobe (p, f), an integrator I (24 bits signed), the previous
+on-time symbol (w_i, w_q) and the symbol count k. At symbol 0, I, w_i and w_q are zero. The
+proportional shift Kp and the integral shift Ki are ``ctrl.loop_kp_shift`` and
+``ctrl.loop_ki_shift`` as latched when the burst's estimate is accepted.
+
+The Gardner error of symbol k is zero for k = 0 and otherwise
+
+   e = ((y_on_i − w_i)·y_mid_i + (y_on_q − w_q)·y_mid_q) >> 4
+
+It is positive when the strobes are late. The division by 16 gives a narrow loop at the reset
+shifts. The loop filter rounds each shift to nearest by adding half of its divisor, with
+h(K) = 2^(K−1) for K from 1 to 14 and h(0) = 0.
+
+- The proportional term is p_term = (e + h(Kp)) >> Kp, or zero when Kp is 15.
+- The integrator becomes I' = I + ((e + h(Ki)) >> Ki) modulo 2^24, or stays I when Ki is 15.
+- The step is u = clip(p_term + I', −2^15, 2^15), with the sum taken modulo 2^24 first.
+
+The next strobe is (p, f) + 2 samples − u/2^16, computed as the 48-bit word 2^16·p + f plus 2^17
+minus u (sign-extended), modulo 2^48. The loop state becomes that strobe, I', (y_on_i, y_on_q) and
+k + 1. A limit of half a sample on u keeps the advance between 1.5 and 2.5 samples a symbol.
+
+The LOOP reset value sets Kp to 7 and Ki to 15, which turns the integral path off, because with
 any integral path the timing wanders over a long burst at Es/N0 of 0 to 3 dB. Without it, a symbol
 rate offset leaves a timing error that grows with the offset (about 0.04 samples at 20 ppm by the
 end of a 2,538-symbol burst in a model of the loop arithmetic). Software can set an integral shift
-where terminals have larger clock offsets.
+where terminals have larger clock offsets. With both shifts at 15 the strobes follow the
+feedforward estimate exactly.
 
-The gain is 512 x 16 / ``desc.amplitude``, formed once per burst from rbd_reciprocal. A job handles
-one symbol of one context and may read one ring word, which it requests only when the carrier's
-``sample_count`` covers the samples the burst will take from it. That is the whole word except for
-the last words of a burst, so a burst whose carrier stops in the middle of a word still ends. The
-engine issues one job per clock over all contexts, and a context waits for its previous job, which
-writes its loop state seven clocks after issue, so one context is served every eight clocks. A ring
-response with status overrun or ECC ends the context with a claim (late with ring overrun, or
-memory error with ring ECC).
+3.7 Symbol output
+-----------------
+
+Symbol k is written as one ``rbd_symbuf_wr_t`` with the burst's tag, its symbol buffer region,
+index k and data {y_on_q, y_on_i}, Q in bits 23 to 12 and I in bits 11 to 0. After each accepted
+write, ``sym_written`` carries the burst's tag and the count k + 1. A burst of L symbols
+(``desc.burst_len``) gives symbols 0 to L − 1, in order.
+
+3.8 Ring reads and the burst end
+--------------------------------
+
+The engine reads a ring word only when the carrier's ``sample_count`` covers every sample the
+burst can still take from it. That is the whole word, except near the burst end, where the bound
+is p + 3·(L − k) for the next symbol k, because the strobe moves at most 2.5 samples a symbol and
+the last tap of the burst lies below it. A burst whose carrier stops in the middle of a word
+therefore still ends. Samples of a word beyond ``sample_count`` are never used by a tap, so their
+contents do not reach the output.
+
+A ring response with status overrun or ECC ends the context with a claim (late with ring overrun,
+or memory error with ring ECC), and no further symbol of the burst is written. A kill ends the
+context, and symbols of a killed burst still queued are dropped.
+
+3.9 Scheduling
+--------------
+
+A job handles one symbol of one context and may read one ring word. The engine issues one job per
+clock over all contexts, and a context waits for its previous job, which writes its loop state
+seven clocks after issue, so one context is served every eight clocks. A context's gain is formed
+within five clocks of the estimate, before its first job.
 
 4. Symbol buffer
 ================

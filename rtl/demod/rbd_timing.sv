@@ -79,6 +79,8 @@ module rbd_timing
   count_t                   ctx_freed          [CONTEXTS];
   word_t                    ctx_next_word      [CONTEXTS];
   logic     [          2:0] ctx_next_fill      [CONTEXTS];
+  logic     [          3:0] ctx_kp_shift       [CONTEXTS];
+  logic     [          3:0] ctx_ki_shift       [CONTEXTS];
 
   // ==========================================================================
   // Gain from the expected amplitude
@@ -250,6 +252,8 @@ module rbd_timing
   rbd_tag_t                    s_tag;
   logic                        s_fetch;
   logic                        s_fresh;
+  logic     [             3:0] s_kp_shift;
+  logic     [             3:0] s_ki_shift;
   logic     [    WINDOW_W-1:0] window_rd_data;
   logic     [LOOP_STATE_W-1:0] loop_rd_data;
   window_t                     s_window;
@@ -312,6 +316,8 @@ module rbd_timing
     s_tag   <= ctx_tag[issue_ctx];
     s_fetch <= issue_fetch;
     s_fresh <= fresh[issue_ctx];
+    s_kp_shift <= ctx_kp_shift[issue_ctx];
+    s_ki_shift <= ctx_ki_shift[issue_ctx];
   end
 
   // A fresh context starts at the estimated preamble start
@@ -348,6 +354,8 @@ module rbd_timing
   always_ff @(posedge clk) begin
     f_side.tag    <= s_tag;
     f_side.symbol <= s_window.loaded == 2'd2;
+    f_side.kp_shift <= s_kp_shift;
+    f_side.ki_shift <= s_ki_shift;
     f_side.loop   <= s_loop;
     f_fetch       <= s_fetch;
     f_base        <= s_window;
@@ -509,31 +517,15 @@ module rbd_timing
   // Timing loop and state write-back
   // ==========================================================================
 
-  logic e_valid;
+  logic     e_valid;
   rbd_tag_t e_tag;
-  loop_t e_loop;
-  logic [3:0] loop_kp_shift;
-  logic [3:0] loop_ki_shift;
-
-  // The loop gains are registered at the port to keep the settings input
-  // off the loop filter's shift and add
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      loop_kp_shift <= '1;
-      loop_ki_shift <= '1;
-    end else begin
-      loop_kp_shift <= ctrl.loop_kp_shift;
-      loop_ki_shift <= ctrl.loop_ki_shift;
-    end
-  end
+  loop_t    e_loop;
 
   rbd_timing_loop #(
       .side_t(side_t)
   ) u_loop_filter (
       .clk      (clk),
       .rst_n    (rst_n),
-      .kp_shift (loop_kp_shift),
-      .ki_shift (loop_ki_shift),
       .in_valid (z_valid),
       .in_side  (z_side),
       .in_on_i  (z_on_i),
@@ -692,6 +684,8 @@ module rbd_timing
       ctx_next_fill[est_ctx]  <= 3'(RING_WORD_SAMPLES);
       ctx_first_word[est_ctx] <= word_t'((est.start_sample - BASE_BACK) >> 2);
       ctx_loaded[est_ctx]     <= '0;
+      ctx_kp_shift[est_ctx]   <= ctrl.loop_kp_shift;
+      ctx_ki_shift[est_ctx]   <= ctrl.loop_ki_shift;
     end
 
     // Gain 512 * 16 / (6 * amplitude) as a mantissa and a right shift

@@ -10,8 +10,6 @@ module rbd_timing_loop
 ) (
     input  logic           clk,
     input  logic           rst_n,
-    input  logic     [3:0] kp_shift,
-    input  logic     [3:0] ki_shift,
     input  logic           in_valid,
     input  side_t          in_side,
     input  sample_t        in_on_i,
@@ -85,8 +83,8 @@ module rbd_timing_loop
     d_side    <= in_side;
     d_on_i    <= in_on_i;
     d_on_q    <= in_on_q;
-    d_round_p <= round_half(error, kp_shift);
-    d_round_i <= round_half(error, ki_shift);
+    d_round_p <= round_half(error, in_side.kp_shift);
+    d_round_i <= round_half(error, in_side.ki_shift);
     d_strobe  <= {in_side.loop.position, in_side.loop.fraction} + SYMBOL_STEP;
   end
 
@@ -101,9 +99,10 @@ module rbd_timing_loop
 
   // The largest shift turns its path off, which leaves the strobes on the
   // feedforward estimate
-  assign proportional = kp_shift == SHIFT_OFF ? LOOP_ZERO : LOOP_W'(d_round_p >>> kp_shift);
-  assign integral     = ki_shift == SHIFT_OFF ? d_side.loop.integrator :
-      d_side.loop.integrator + LOOP_W'(d_round_i >>> ki_shift);
+  assign proportional = d_side.kp_shift == SHIFT_OFF ? LOOP_ZERO :
+      LOOP_W'(d_round_p >>> d_side.kp_shift);
+  assign integral = d_side.ki_shift == SHIFT_OFF ? d_side.loop.integrator :
+      d_side.loop.integrator + LOOP_W'(d_round_i >>> d_side.ki_shift);
 
   always_comb begin
     logic signed [LOOP_W-1:0] raw;

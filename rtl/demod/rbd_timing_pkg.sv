@@ -63,9 +63,11 @@ package rbd_timing_pkg;
 
   // Job fields that travel down the pipeline
   typedef struct packed {
-    rbd_tag_t tag;
-    logic     symbol;
-    loop_t    loop;
+    rbd_tag_t   tag;
+    logic       symbol;
+    logic [3:0] kp_shift;
+    logic [3:0] ki_shift;
+    loop_t      loop;
   } side_t;
 
 endpackage
