@@ -8,17 +8,17 @@ module rbd_timing_farrow
 #(
     parameter type side_t = rbd_timing_pkg::side_t
 ) (
-    input  logic                               clk,
-    input  logic                               rst_n,
-    input  logic                               in_valid,
-    input  side_t                              in_side,
-    input  logic   [     1:0][RING_WORD_W-1:0] in_words,
-    input  logic   [     2:0]                  in_first,
-    input  logic   [MU_W-1:0]                  in_mu,
-    input  power_t                             in_square,
-    output logic                               out_valid,
-    output side_t                              out_side,
-    output y6_t                                out_six  [CHAINS]
+    input  logic               clk,
+    input  logic               rst_n,
+    input  logic               in_valid,
+    input  side_t              in_side,
+    input  sample_t            in_tap_i [  TAPS],
+    input  sample_t            in_tap_q [  TAPS],
+    input  logic    [MU_W-1:0] in_mu,
+    input  power_t             in_square,
+    output logic               out_valid,
+    output side_t              out_side,
+    output y6_t                out_six  [CHAINS]
 );
 
   // ==========================================================================
@@ -31,23 +31,8 @@ module rbd_timing_farrow
   localparam logic signed [SUM_W-1:0] HALF = SUM_W'(1) <<< (POW_FRAC - 1);
 
   // ==========================================================================
-  // Stage F: taps, coefficients and powers of the fraction
+  // Stage F: coefficients and powers of the fraction
   // ==========================================================================
-
-  // Five samples m-2 .. m+2 around the on-time base sample m
-  sample_t tap_i[TAPS];
-  sample_t tap_q[TAPS];
-
-  always_comb begin
-    for (int k = 0; k < TAPS; k++) begin
-      logic [     2:0] index;
-      logic [IQ_W-1:0] iq;
-      index    = in_first + 3'(unsigned'(k));
-      iq       = in_words[index[2]][IQ_W*int'(index[1:0])+:IQ_W];
-      tap_i[k] = sample_t'(iq[SAMPLE_W-1:0]);
-      tap_q[k] = sample_t'(iq[IQ_W-1:SAMPLE_W]);
-    end
-  end
 
   // Cubic Lagrange in Farrow form, all coefficients times six
   typedef struct packed {
@@ -79,10 +64,10 @@ module rbd_timing_farrow
   power_t mu_two;
   power_t mu_three;
 
-  assign coef[0] = farrow(tap_i[1], tap_i[2], tap_i[3], tap_i[4]);
-  assign coef[1] = farrow(tap_q[1], tap_q[2], tap_q[3], tap_q[4]);
-  assign coef[2] = farrow(tap_i[0], tap_i[1], tap_i[2], tap_i[3]);
-  assign coef[3] = farrow(tap_q[0], tap_q[1], tap_q[2], tap_q[3]);
+  assign coef[0] = farrow(in_tap_i[1], in_tap_i[2], in_tap_i[3], in_tap_i[4]);
+  assign coef[1] = farrow(in_tap_q[1], in_tap_q[2], in_tap_q[3], in_tap_q[4]);
+  assign coef[2] = farrow(in_tap_i[0], in_tap_i[1], in_tap_i[2], in_tap_i[3]);
+  assign coef[3] = farrow(in_tap_q[0], in_tap_q[1], in_tap_q[2], in_tap_q[3]);
 
   // The square comes with the loop state, so only one product is formed here
   always_comb begin
@@ -141,8 +126,8 @@ module rbd_timing_farrow
   // ==========================================================================
 
 `ifndef SYNTHESIS
-  a_taps_in_window :
-  assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> in_first <= 3'd3);
+  a_valid_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(out_valid));
 `endif
 
 endmodule

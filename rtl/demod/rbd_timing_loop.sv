@@ -18,6 +18,7 @@ module rbd_timing_loop
     input  sample_t        in_mid_q,
     output logic           out_valid,
     output rbd_tag_t       out_tag,
+    output logic     [1:0] out_previous,
     output loop_t          out_loop
 );
 
@@ -70,13 +71,13 @@ module rbd_timing_loop
   // The rounding halves and the nominal strobe step are added here, which
   // leaves only the shifts and the loop sums to stage L
   always_ff @(posedge clk) begin
-    logic signed [SAMPLE_W:0]  step_i;
-    logic signed [SAMPLE_W:0]  step_q;
+    logic signed [ SAMPLE_W:0] step_i;
+    logic signed [ SAMPLE_W:0] step_q;
     logic signed [ERROR_W-1:0] error;
     step_i = (SAMPLE_W + 1)'(in_on_i) - (SAMPLE_W + 1)'(in_side.loop.prev_i);
     step_q = (SAMPLE_W + 1)'(in_on_q) - (SAMPLE_W + 1)'(in_side.loop.prev_q);
     error  = '0;
-    if (in_side.symbol && in_side.loop.count != '0) begin
+    if (in_side.loop.count != '0) begin
       error = (ERROR_W'(step_i * (SAMPLE_W + 1)'(in_mid_i)) +
           ERROR_W'(step_q * (SAMPLE_W + 1)'(in_mid_q))) >>> ERROR_SHIFT;
     end
@@ -112,20 +113,22 @@ module rbd_timing_loop
     else step = raw;
   end
 
-  assign strobe_next = d_strobe - unsigned'(STROBE_W'(step));
+  assign strobe_next  = d_strobe - unsigned'(STROBE_W'(step));
 
-  assign out_valid   = d_valid;
-  assign out_tag     = d_side.tag;
+  assign out_valid    = d_valid;
+  assign out_tag      = d_side.tag;
+
+  // Two bits of the strobe just used tell the write-back whether the first
+  // tap moved to the next ring word
+  assign out_previous = d_side.loop.position[2:1];
 
   always_comb begin
-    out_loop = d_side.loop;
-    if (d_side.symbol) begin
-      {out_loop.position, out_loop.fraction} = strobe_next;
-      out_loop.integrator                    = integral;
-      out_loop.prev_i                        = d_on_i;
-      out_loop.prev_q                        = d_on_q;
-      out_loop.count                         = d_side.loop.count + 1'b1;
-    end
+    out_loop                               = d_side.loop;
+    {out_loop.position, out_loop.fraction} = strobe_next;
+    out_loop.integrator                    = integral;
+    out_loop.prev_i                        = d_on_i;
+    out_loop.prev_q                        = d_on_q;
+    out_loop.count                         = d_side.loop.count + 1'b1;
   end
 
   // ==========================================================================

@@ -24,6 +24,7 @@ module tb_timing;
   localparam int RATE_SYMBOLS = 250;
   localparam int RATE_SKIP = 16;  // symbols left out while the window fills
   localparam int PARALLEL = 8;
+  localparam real BUSY_RATE = 0.95;  // symbols per clock with the detector busy
 
   // Returned for samples the ring does not hold yet
   localparam logic [SAMPLE_W-1:0] JUNK = 12'h7A5;
@@ -109,10 +110,10 @@ module tb_timing;
   int         amplitude;
   int         kp_shift;
   int         ki_shift;
-  int         ring_i              [MAX_SAMPLES];
-  int         ring_q              [MAX_SAMPLES];
-  real        want_i              [MAX_SYMBOLS];
-  real        want_q              [MAX_SYMBOLS];
+  int         ring_i               [MAX_SAMPLES];
+  int         ring_q               [MAX_SAMPLES];
+  real        want_i               [MAX_SYMBOLS];
+  real        want_q               [MAX_SYMBOLS];
   int         errors = 0;
   int         cycles = 0;
   int         received = 0;
@@ -126,14 +127,16 @@ module tb_timing;
   bit         stop_armed = 1'b0;
   bit         overrun_mode = 1'b0;
   int         other_writes = 0;
-  rbd_claim_t claims              [          $];
+  rbd_claim_t claims               [          $];
   bit         full_speed = 1'b0;
   bit         granting = 1'b0;
-  int         tag_written         [   CONTEXTS];
-  int         tag_skip_clock      [   CONTEXTS];
-  int         tag_last_clock      [   CONTEXTS];
-  bit         filled              [   CARRIERS];
+  int         tag_written          [   CONTEXTS];
+  int         tag_skip_clock       [   CONTEXTS];
+  int         tag_last_clock       [   CONTEXTS];
+  bit         filled               [   CARRIERS];
   bit         stop_at_end = 1'b0;
+  bit         detector_busy = 1'b0;
+  bit         ring_turn = 1'b0;
   int         tail_samples;
 
   task automatic check(input bit condition, input string message);
@@ -202,9 +205,15 @@ module tb_timing;
   // Symbol buffer and tracker stand-in
   // ==========================================================================
 
+  // A busy detector asks for the ring in every clock, and the ring's turn
+  // passes to the engine only after each detector read
+  always @(posedge clk) begin
+    ring_turn <= !(tim_ring_req_valid && tim_ring_req_ready);
+  end
+
   always @(negedge clk) begin
     symbuf_wr_ready    <= full_speed || ($urandom % 4) != 0;
-    tim_ring_req_ready <= full_speed || ($urandom % 5) != 0;
+    tim_ring_req_ready <= detector_busy ? ring_turn : full_speed || ($urandom % 5) != 0;
     claim_ready        <= 1'b1;
     region_req_ready   <= !granting && ($urandom % 2) != 0;
   end
@@ -383,13 +392,42 @@ module tb_timing;
     $display("tail: carrier stopped after %0d samples", tail_samples);
   endtask
 
+  // Eight bursts on their own carriers with every sample held, from the
+  // first estimate to the last write
+  task automatic run_parallel(input int number, output real aggregate);
+    int first_clock;
+    int last_clock;
+    int total;
+    int first_ctx;
+    first_ctx = 9 + number;
+    for (int n = 0; n < PARALLEL; n++) begin
+      tag_written[first_ctx+n] = 0;
+      filled[8+n] = 1'b1;
+    end
+    repeat (2) @(negedge clk);
+    first_clock = cycles;
+    for (int n = 0; n < PARALLEL; n++) begin
+      carrier = 8 + n;
+      send_estimate(number + n);
+    end
+    total = 0;
+    while (total < PARALLEL * RATE_SYMBOLS) begin
+      @(negedge clk);
+      total = 0;
+      for (int n = 0; n < PARALLEL; n++) total += tag_written[first_ctx+n];
+    end
+    last_clock = 0;
+    for (int n = 0; n < PARALLEL; n++) begin
+      if (tag_last_clock[first_ctx+n] > last_clock) last_clock = tag_last_clock[first_ctx+n];
+    end
+    aggregate = real'(total) / real'(last_clock - first_clock);
+    repeat (20) @(negedge clk);
+  endtask
+
   // With every sample held and no back-pressure, one context shows the
   // engine's own interval and eight contexts its aggregate rate
   task automatic run_rate_cases();
     int  first_ctx;
-    int  first_clock;
-    int  last_clock;
-    int  total;
     real interval;
     real aggregate;
 
@@ -412,25 +450,16 @@ module tb_timing;
     check(interval <= CONTEXT_INTERVAL, $sformatf(
           "one context takes %.2f clocks per symbol", interval));
 
-    for (int n = 0; n < PARALLEL; n++) filled[8+n] = 1'b1;
-    repeat (2) @(negedge clk);
-    first_clock = cycles;
-    for (int n = 0; n < PARALLEL; n++) begin
-      carrier = 8 + n;
-      send_estimate(20 + n);
-    end
-    total = 0;
-    while (total < PARALLEL * RATE_SYMBOLS) begin
-      @(negedge clk);
-      total = 0;
-      for (int n = 0; n < PARALLEL; n++) total += tag_written[9+20+n];
-    end
-    last_clock = 0;
-    for (int n = 0; n < PARALLEL; n++) begin
-      if (tag_last_clock[9+20+n] > last_clock) last_clock = tag_last_clock[9+20+n];
-    end
-    aggregate = real'(total) / real'(last_clock - first_clock);
+    run_parallel(20, aggregate);
     $display("rate: %.3f symbols per clock over %0d contexts", aggregate, PARALLEL);
+
+    detector_busy = 1'b1;
+    run_parallel(30, aggregate);
+    detector_busy = 1'b0;
+    $display("rate: %.3f symbols per clock over %0d contexts with the detector busy", aggregate,
+             PARALLEL);
+    check(aggregate >= BUSY_RATE, $sformatf(
+          "%.3f symbols per clock with the detector busy", aggregate));
     full_speed = 1'b0;
   endtask
 
