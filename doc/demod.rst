@@ -22,11 +22,17 @@ tracker's state words and burst geometry, and rbd_timing_pkg the timing engine's
    * - Module
      - Function
    * - rbd_timing
-     - Job issue, ring reads, per-context state, gain to SYMBOL_RMS, symbol output
+     - Job issue, per-context state, loop state RAM and taps
+   * - rbd_timing_fetch
+     - Ring word prefetch, registered ring request and per-context word store
    * - rbd_timing_farrow
      - Cubic Farrow interpolation of the on-time and mid-point strobes
+   * - rbd_timing_gain
+     - Per-burst gain to SYMBOL_RMS and scaling of the interpolants
    * - rbd_timing_loop
      - Gardner detector, proportional-integral loop and next strobe
+   * - rbd_timing_output
+     - Symbol queue with kill filtering, output credit and ring error claims
    * - rbd_symbuf
      - 32 regions of 256 symbols with SECDED, owner check, scrubbing and sweep
    * - rbd_phase_tracker
@@ -237,24 +243,102 @@ write, ``sym_written`` carries the burst's tag and the count k + 1. A burst of L
 3.8 Ring reads and the burst end
 --------------------------------
 
-The engine reads a ring word only when the carrier's ``sample_count`` covers every sample the
-burst can still take from it. That is the whole word, except near the burst end, where the bound
-is p + 3·(L − k) for the next symbol k, because the strobe moves at most 2.5 samples a symbol and
-the last tap of the burst lies below it. A burst whose carrier stops in the middle of a word
-therefore still ends. Samples of a word beyond ``sample_count`` are never used by a tap, so their
-contents do not reach the output.
+Ring words are read ahead of the symbols into a store of four words per context, where word w
+sits in slot w mod 4. Counted from the word that holds the first tap (p − 2) of the context's next
+strobe, up to four words may be in the store or requested. A word is requested only when the
+carrier's ``sample_count`` covers every sample the burst can still take from it. That is the whole
+word, except near the burst end, where the bound (the reach) is p + 3·(L − k) for the next symbol
+k, because the strobe moves at most 2.5 samples a symbol and the last tap of the burst lies below
+it. A word that starts at or past the reach is never requested. Samples of a word beyond
+``sample_count`` are never used by a tap, so their contents do not reach the output.
 
-A ring response with status overrun or ECC ends the context with a claim (late with ring overrun,
-or memory error with ring ECC), and no further symbol of the burst is written. A kill ends the
-context, and symbols of a killed burst still queued are dropped.
+The reach of the last symbol is one sample past its last tap, so a burst whose carrier stops just
+after its last tap still ends, provided the word holding that tap is not needed by an earlier
+symbol. Otherwise the burst waits until ``sample_count`` reaches the reach of the symbol before
+the last.
+
+A ring response with status overrun or ECC for a live context ends the context with a claim (late
+with ring overrun, or memory error with ring ECC). Because words are read ahead of the symbols,
+the symbols of the burst still in the pipeline or queue are dropped, and none is written after
+the claim. A kill ends the context in the same way.
 
 3.9 Scheduling
 --------------
 
-A job handles one symbol of one context and may read one ring word. The engine issues one job per
-clock over all contexts, and a context waits for its previous job, which writes its loop state
-seven clocks after issue, so one context is served every eight clocks. A context's gain is formed
-within five clocks of the estimate, before its first job.
+A job computes one symbol of one context. The engine issues at most one job a clock, chosen
+round-robin among the contexts that are active and not busy, and that hold their gain, the words
+of the job in the store, room in their symbol buffer region and an entry in the symbol queue. The
+job stages are listed in the following table, in clocks from issue.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 10 80
+
+   * - Clock
+     - Stage
+     - Work
+   * - 0
+     - I
+     - Job choice, loop state and word store read
+   * - 1
+     - S
+     - State of a fresh context, state being written back, or state read, and the five taps
+   * - 2
+     - F
+     - Farrow coefficients and cube of the fraction
+   * - 3
+     - P
+     - Polynomial in the fraction
+   * - 4
+     - Y
+     - Gain product
+   * - 5
+     - Z
+     - Rounding shift and saturation, symbol queued
+   * - 6
+     - D
+     - Gardner error, rounding halves and nominal strobe step
+   * - 7
+     - L
+     - Loop filter and next strobe
+   * - 8
+     - G
+     - Loop state written back with the square of the next fraction
+
+The next job of a context may issue in the write-back clock, and it then takes the state being
+written instead of the stored one. One context is served every eight clocks. After the write-back
+a job needs two words in the store from the first word of its strobe. In the write-back clock
+the store still counts from the previous strobe, so three words are needed, which cover both
+words wherever the strobe moved. A job also issues when every word up to the reach is in the
+store. Issue never waits for the ring.
+
+Ring requests leave a register, one a clock at most, chosen round-robin among the contexts that
+may read a word. A context is left out of the choice in the clock after each request and in its
+write-back clock and the clock after, because its bounds are then being updated. The ring
+answers two clocks after it takes a request, and the word is written to the store one clock
+later. A context's gain is formed within six clocks of the estimate, before its first job.
+
+The issue rates measured by ``make test TESTS=timing`` are given in the following table. Every
+sample is held in the ring and the symbol buffer never holds a write back. The detector is busy
+when it asks for the ring in every clock, so that the ring serves the engine at most every other
+clock.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 20 20
+
+   * - Measurement
+     - This release
+     - Previous release
+   * - Clocks per symbol for one context
+     - 8.00
+     - 8.00
+   * - Symbols per clock over eight contexts
+     - 0.976
+     - 0.975
+   * - Symbols per clock over eight contexts, detector busy
+     - 0.964
+     - 0.747
 
 4. Symbol buffer
 ================

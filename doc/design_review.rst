@@ -177,3 +177,35 @@ The findings, their severity, their fix and their coverage are given in the foll
        sixth event source.
      - Unit tests of the LLR pool, the decoder and the symbol buffer with a stalled event queue.
        Top-level tests top_lost_events, top_detector_errors and top_counters.
+   * - E1
+     - When the timing engine's chosen job needed a ring word in a clock where the ring served
+       the detector, no job issued. With the detector asking for the ring in every clock, eight
+       contexts got 0.747 symbols a clock.
+     - medium
+     - Ring words are read ahead into a store of four words per context, and a job issues only
+       when its words are in the store, so issue never waits for the ring.
+     - Timing unit test, eight bursts with the detector busy, 0.964 symbols a clock against a
+       bound of 0.95.
+   * - E2
+     - The timing engine's gain stage missed 96 MHz by 0.23 ns, and its ring request left 7.24 ns
+       after the clock against the 6.99 ns of the port budget. Registering the request or
+       splitting the stage each added a clock to the eight-clock loop of a context.
+     - high
+     - The request leaves a register, and the gain takes a product stage and a rounding stage.
+       The ring is off the job loop since E1, and a context's next job issues in the clock its
+       state is written back and takes that state, so a context is still served every eight
+       clocks.
+     - syn/units.sh on rbd_timing, and the timing unit test (8.00 clocks a symbol for one
+       context).
+   * - E3
+     - Each timing engine job read the loop shifts from the LOOP register, so a write to LOOP
+       during a burst took effect at a symbol set by traffic.
+     - low
+     - The shifts are latched per context when the estimate is accepted.
+     - Not covered. No test writes LOOP during a burst.
+   * - E4
+     - With words read ahead, a ring error is found up to three words before the symbols that
+       need them, and the symbols of the burst still in flight would be written after its claim.
+     - low
+     - A ring error marks the context killed, which drops those symbols at the queue's head.
+     - Timing unit test, ring overrun case, which fails on any write after the claim.

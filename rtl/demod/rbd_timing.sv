@@ -168,7 +168,9 @@ module rbd_timing
   // which gives one symbol every eight clocks. The ring is never consulted
   // here, because the words a job reads are already in the store.
   for (genvar c = 0; c < CONTEXTS; c++) begin : g_request
-    assign words_ready[c] = g_write && g_ctx == CTX_BITS'(unsigned'(c)) ? words_far[c] : words_near[c];
+    logic writing;
+    assign writing = g_write && g_ctx == CTX_BITS'(unsigned'(c));
+    assign words_ready[c] = writing ? words_far[c] : words_near[c];
     assign request[c] = active[c] && !busy[c] && gain_ready[c] && words_ready[c] &&
         room_ready[c] && credit_ok;
   end
