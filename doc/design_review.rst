@@ -284,10 +284,15 @@ The findings, their severity, their fix and their coverage are given in the foll
 ==============================
 
 The fixed-point model of the noise floor, preamble detector, preamble estimator and timing engine
-(dv/model/rbd_model_fe.c) was written from the specification alone and run on the samples of
-top-level tests. Its estimates and symbol writes were compared with the records that the
-top-level probe logs. Each difference found, the side that was changed and the run that now
-covers it are given in the following table.
+(dv/model/rbd_model_fe.c) was written from the specification alone. It was run on the samples of
+top_qpsk_clean, top_qpsk_noisy, top_edge_offsets and top_rate_offset (45 bursts on 16 carriers),
+and its window floors, detector hits, estimates and timing engine writes were compared with the
+design's records of the same bursts (the stage dump and probe log of the top-level environment).
+With the front-end changes F1 to F7 and E1 to E4 in the RTL, all of them are equal. Copies of the
+estimator and timing engine unit tests with an exact comparison against the model were also run,
+with 1,595 estimates and every checked write equal, but that comparison is not yet part of those
+tests. Each difference found on the way, the side that was changed and the run that covers it are
+given in the following table.
 
 .. list-table::
    :header-rows: 1
@@ -306,8 +311,7 @@ covers it are given in the following table.
      - low
      - Text changed. The preamble specification (section 4.7) now subtracts 1/8 turn from the
        angle of the centre tap. The RTL is unchanged.
-     - Model against the probe records of top_qpsk_clean, top_qpsk_noisy, top_edge_offsets and
-       top_rate_offset, every estimate of the 45 bursts equal.
+     - The four top-level tests above, every estimate equal.
    * - M2
      - The specification gave the front end's algorithms but not their arithmetic (rounding of
        the differential products, tie-breaks of the pair search, both CORDICs, the frequency
@@ -317,4 +321,5 @@ covers it are given in the following table.
      - Text changed. The preamble specification (sections 2 to 4) and the timing engine section
        of the demodulator specification now give every width, rounding and order of operations.
        The RTL is unchanged.
-     - Same runs, every timing engine write of the 45 bursts equal.
+     - The four top-level tests above, every detector hit, estimate and timing engine write
+       equal.
