@@ -16,7 +16,7 @@ extern "C" {
  * ============================================================================ */
 typedef struct {
   int detect_factor; /* DETECT, UQ4.4 */
-  int noise;         /* N, LSB^2 after the shift by 8, floor and noise_ref already combined */
+  int noise;         /* N, the window floor from rbd_fe_noise_floor */
   int loop_kp_shift; /* LOOP bits 3:0 */
   int loop_ki_shift; /* LOOP bits 7:4 */
   int amplitude;     /* desc.amplitude, UQ12.4 LSB */
@@ -61,8 +61,12 @@ typedef struct {
 /* Runs the detector, the estimator and the timing engine over one burst.
  * samples are packed like s_axis_tdata (I in bits 11:0, Q in bits 23:12),
  * sample `nominal` is the nominal start and previous_end is the carrier's
- * last detected end, negative for none. A window that fails the test
- * returns 0 with out->detected clear. Returns -1 for bad arguments. */
+ * last burst end E, negative for none. A window that fails the test
+ * returns 0 with out->detected clear. Returns -1 for bad arguments.
+ *
+ * The caller keeps E. After a refused descriptor it is
+ * nominal - 16 + hypothesis + 2L when this call finds the window passing,
+ * and nominal + 2L otherwise. */
 int rbd_fe_run(const int *samples, int count, int nominal, int previous_end, int data_symbols,
                const rbd_fe_cfg_t *cfg, rbd_fe_out_t *out);
 
