@@ -22,11 +22,17 @@ tracker's state words and burst geometry, and rbd_timing_pkg the timing engine's
    * - Module
      - Function
    * - rbd_timing
-     - Job issue, ring reads, per-context state, gain to SYMBOL_RMS, symbol output
+     - Job issue, per-context state, loop state RAM and taps
+   * - rbd_timing_fetch
+     - Ring word prefetch, registered ring request and per-context word store
    * - rbd_timing_farrow
      - Cubic Farrow interpolation of the on-time and mid-point strobes
+   * - rbd_timing_gain
+     - Per-burst gain to SYMBOL_RMS and scaling of the interpolants
    * - rbd_timing_loop
      - Gardner detector, proportional-integral loop and next strobe
+   * - rbd_timing_output
+     - Symbol queue with kill filtering, output credit and ring error claims
    * - rbd_symbuf
      - 32 regions of 256 symbols with SECDED, owner check, scrubbing and sweep
    * - rbd_phase_tracker
@@ -97,32 +103,242 @@ symbol region when it accepts the estimate, a few clocks ahead of the first symb
 3. Timing engine
 ================
 
-The on-time strobe of symbol k starts at ``start_sample + start_frac / 256`` and the mid-point
-strobe lies one sample earlier. Both are cubic Lagrange interpolants of four ring samples in Farrow
-form. The square of the fraction is formed as the loop state is written and the cube beside the
-coefficients, and the three products are summed and rounded once, so the polynomial takes one
-pipeline stage. The Gardner error is
-Re{y*(k - 1/2) (y(k) - y(k - 1))}, positive when the strobes are late, and the next strobe is
-placed two samples on, less the loop output. The error is first divided by 16, so that the reset
-values of the loop register give a stable loop in noise. The loop output is the scaled error
-shifted right by ``ctrl.loop_kp_shift`` plus an integrator fed by the scaled error shifted by
-``ctrl.loop_ki_shift``, and it is limited to half a sample. A shift of 15 turns its path off, so
-the strobes then follow the feedforward estimate exactly.
+3.1 Operation
+-------------
 
-The LOOP reset value sets a proportional shift of 7 and turns the integral path off, because with
+The timing engine turns a burst's samples in the ring into one symbol per symbol period. Symbol k
+of a burst is interpolated at its on-time strobe, and a second interpolant is taken one sample
+earlier, half a symbol before it, for the Gardner detector. Both are cubic Lagrange interpolants
+in Farrow form. The interpolants are scaled by a gain from the descriptor's expected amplitude,
+so that symbols reach SYMBOL_RMS (512 LSB). A proportional-integral loop moves the strobe of the
+next symbol from the Gardner error. Symbol k is written to position k of the burst's region in
+the symbol buffer.
+
+Every value written depends only on the burst's samples, its estimate, its descriptor and the
+loop shifts latched when the estimate is accepted, never on traffic. The arithmetic is given below
+in the order it is done, and a model that follows it is bit-exact. Every shift right is arithmetic
+and rounds toward minus infinity, so a rounding term is added where rounding to nearest is
+wanted. Products and sums are formed at full width unless a width is given.
+
+3.2 Gain
+--------
+
+The gain is formed once per burst from ``desc.amplitude`` (a, UQ12.4) by rbd_reciprocal and a
+scale by one sixth, which removes the factor six of the Farrow coefficients. Its steps are given
+in the following table. The result is a 16-bit mantissa G and a right shift S, and an
+interpolant v (six times the sample value) is scaled to about v x 512 / (6 x amplitude).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Value
+     - Rule
+   * - L
+     - Position of the leading one of a (0 to 15). For a = 0, the mantissa M is 65,535 and L is 0.
+   * - n
+     - a shifted left by 15 − L (16 bits, bit 15 set)
+   * - D
+     - 4n (18 bits, UQ1.17)
+   * - T[j]
+     - floor((2^20 + floor(d_j / 2)) / d_j) with d_j = 257 + 2j, for j = 0 to 127 (12 bits, UQ0.12)
+   * - s
+     - T[n bits 14 to 8]
+   * - P
+     - D x s (30 bits, UQ1.29)
+   * - E
+     - Bits 29 to 10 of the ones' complement of P (20 bits, UQ1.19)
+   * - R
+     - s x E (32 bits, UQ1.31)
+   * - M
+     - Bits 31 to 16 of (R + 2^15 + 2^13) modulo 2^32
+   * - G
+     - floor(M x 10,923 / 2^14), kept to 16 bits
+   * - S
+     - L + 4
+
+3.3 Samples and strobes
+-----------------------
+
+Sample n of a carrier is the carrier's n-th sample as counted by ``sample_count``. It sits in ring
+word floor(n / 4), lane n mod 4, with I in bits 24·lane to 24·lane + 11 and Q in the 12 bits
+above, both signed. x(n) below stands for either component, and the I and Q chains are computed
+alike.
+
+The strobe of a symbol is a sample number p (32 bits, modulo 2^32) and a fraction f (16 bits).
+Symbol 0 has p = ``est.start_sample`` and f = 256 x ``est.start_frac``. The fraction used by the
+interpolator is μ = floor(f / 16) (12 bits). The on-time interpolant uses the samples
+x(p − 1), x(p), x(p + 1) and x(p + 2), and the mid-point interpolant x(p − 2), x(p − 1), x(p)
+and x(p + 1), at the same μ.
+
+3.4 Farrow interpolator
+-----------------------
+
+For the four samples (b, x0, x1, x2) of a chain, the coefficients are formed exactly (17 bits,
+signed) as follows:
+
+- c0 = 6·x0
+- c1 = −2·b − 3·x0 + 6·x1 − x2
+- c2 = 3·b − 6·x0 + 3·x1
+- c3 = −b + 3·x0 − 3·x1 + x2
+
+The powers of the fraction are kept with 16 fractional bits. They are m1 = 16·μ,
+m2 = floor(μ² / 2^8) and m3 = floor(m2·μ / 2^12), each 16 bits and unsigned. The interpolant, six
+times the sample value, is
+
+   v = (2^16·c0 + c1·m1 + c2·m2 + c3·m3 + 2^15) >> 16
+
+which fits in 19 bits signed. The four interpolants of a symbol are v_on_i, v_on_q, v_mid_i and
+v_mid_q.
+
+3.5 Scaling
+-----------
+
+Each interpolant is scaled by the burst's gain and saturated to 12 bits:
+
+   y = clip((((v·G) >> (S − 1)) + 1) >> 1, −2047, 2047)
+
+The product v·G is 36 bits signed. The value −2048 is never produced. This gives y_on_i, y_on_q,
+y_mid_i and y_mid_q.
+
+3.6 Gardner detector and loop
+-----------------------------
+
+The loop state of a burst is the strobe (p, f), an integrator I (24 bits signed), the previous
+on-time symbol (w_i, w_q) and the symbol count k. At symbol 0, I, w_i and w_q are zero. The
+proportional shift Kp and the integral shift Ki are ``ctrl.loop_kp_shift`` and
+``ctrl.loop_ki_shift`` as latched when the burst's estimate is accepted.
+
+The Gardner error of symbol k is zero for k = 0 and otherwise
+
+   e = ((y_on_i − w_i)·y_mid_i + (y_on_q − w_q)·y_mid_q) >> 4
+
+It is positive when the strobes are late. The division by 16 gives a narrow loop at the reset
+shifts. The loop filter rounds each shift to nearest by adding half of its divisor, with
+h(K) = 2^(K−1) for K from 1 to 14 and h(0) = 0.
+
+- The proportional term is p_term = (e + h(Kp)) >> Kp, or zero when Kp is 15.
+- The integrator becomes I' = I + ((e + h(Ki)) >> Ki) modulo 2^24, or stays I when Ki is 15.
+- The step is u = clip(p_term + I', −2^15, 2^15), with the sum taken modulo 2^24 first.
+
+The next strobe is (p, f) + 2 samples − u/2^16, computed as the 48-bit word 2^16·p + f plus 2^17
+minus u (sign-extended), modulo 2^48. The loop state becomes that strobe, I', (y_on_i, y_on_q) and
+k + 1. A limit of half a sample on u keeps the advance between 1.5 and 2.5 samples a symbol.
+
+The LOOP reset value sets Kp to 7 and Ki to 15, which turns the integral path off, because with
 any integral path the timing wanders over a long burst at Es/N0 of 0 to 3 dB. Without it, a symbol
 rate offset leaves a timing error that grows with the offset (about 0.04 samples at 20 ppm by the
 end of a 2,538-symbol burst in a model of the loop arithmetic). Software can set an integral shift
-where terminals have larger clock offsets.
+where terminals have larger clock offsets. With both shifts at 15 the strobes follow the
+feedforward estimate exactly.
 
-The gain is 512 x 16 / ``desc.amplitude``, formed once per burst from rbd_reciprocal. A job handles
-one symbol of one context and may read one ring word, which it requests only when the carrier's
-``sample_count`` covers the samples the burst will take from it. That is the whole word except for
-the last words of a burst, so a burst whose carrier stops in the middle of a word still ends. The
-engine issues one job per clock over all contexts, and a context waits for its previous job, which
-writes its loop state seven clocks after issue, so one context is served every eight clocks. A ring
-response with status overrun or ECC ends the context with a claim (late with ring overrun, or
-memory error with ring ECC).
+3.7 Symbol output
+-----------------
+
+Symbol k is written as one ``rbd_symbuf_wr_t`` with the burst's tag, its symbol buffer region,
+index k and data {y_on_q, y_on_i}, Q in bits 23 to 12 and I in bits 11 to 0. After each accepted
+write, ``sym_written`` carries the burst's tag and the count k + 1. A burst of L symbols
+(``desc.burst_len``) gives symbols 0 to L − 1, in order.
+
+3.8 Ring reads and the burst end
+--------------------------------
+
+Ring words are read ahead of the symbols into a store of four words per context, where word w
+sits in slot w mod 4. Counted from the word that holds the first tap (p − 2) of the context's next
+strobe, up to four words may be in the store or requested. A word is requested only when the
+carrier's ``sample_count`` covers every sample the burst can still take from it. That is the whole
+word, except near the burst end, where the bound (the reach) is p + 3·(L − k) for the next symbol
+k, because the strobe moves at most 2.5 samples a symbol and the last tap of the burst lies below
+it. A word that starts at or past the reach is never requested. Samples of a word beyond
+``sample_count`` are never used by a tap, so their contents do not reach the output.
+
+The reach of the last symbol is one sample past its last tap, so a burst whose carrier stops just
+after its last tap still ends, provided the word holding that tap is not needed by an earlier
+symbol. Otherwise the burst waits until ``sample_count`` reaches the reach of the symbol before
+the last.
+
+A ring response with status overrun or ECC for a live context ends the context with a claim (late
+with ring overrun, or memory error with ring ECC). Because words are read ahead of the symbols,
+the symbols of the burst still in the pipeline or queue are dropped, and none is written after
+the claim. A kill ends the context in the same way.
+
+3.9 Scheduling
+--------------
+
+A job computes one symbol of one context. The engine issues at most one job a clock, chosen
+round-robin among the contexts that are active and not busy, and that hold their gain, the words
+of the job in the store, room in their symbol buffer region and an entry in the symbol queue. The
+job stages are listed in the following table, in clocks from issue.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 10 80
+
+   * - Clock
+     - Stage
+     - Work
+   * - 0
+     - I
+     - Job choice, loop state and word store read
+   * - 1
+     - S
+     - State of a fresh context, state being written back, or state read, and the five taps
+   * - 2
+     - F
+     - Farrow coefficients and cube of the fraction
+   * - 3
+     - P
+     - Polynomial in the fraction
+   * - 4
+     - Y
+     - Gain product
+   * - 5
+     - Z
+     - Rounding shift and saturation, symbol queued
+   * - 6
+     - D
+     - Gardner error, rounding halves and nominal strobe step
+   * - 7
+     - L
+     - Loop filter and next strobe
+   * - 8
+     - G
+     - Loop state written back with the square of the next fraction
+
+The next job of a context may issue in the write-back clock, and it then takes the state being
+written instead of the stored one. One context is served every eight clocks. After the write-back
+a job needs two words in the store from the first word of its strobe. In the write-back clock
+the store still counts from the previous strobe, so three words are needed, which cover both
+words wherever the strobe moved. A job also issues when every word up to the reach is in the
+store. Issue never waits for the ring.
+
+Ring requests leave a register, one a clock at most, chosen round-robin among the contexts that
+may read a word. A context is left out of the choice in the clock after each request and in its
+write-back clock and the clock after, because its bounds are then being updated. The ring
+answers two clocks after it takes a request, and the word is written to the store one clock
+later. A context's gain is formed within six clocks of the estimate, before its first job.
+
+The issue rates measured by ``make test TESTS=timing`` are given in the following table. Every
+sample is held in the ring and the symbol buffer never holds a write back. The detector is busy
+when it asks for the ring in every clock, so that the ring serves the engine at most every other
+clock.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 20 20
+
+   * - Measurement
+     - This release
+     - Previous release
+   * - Clocks per symbol for one context
+     - 8.00
+     - 8.00
+   * - Symbols per clock over eight contexts
+     - 0.976
+     - 0.975
+   * - Symbols per clock over eight contexts, detector busy
+     - 0.964
+     - 0.747
 
 4. Symbol buffer
 ================

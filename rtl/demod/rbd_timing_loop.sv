@@ -10,8 +10,6 @@ module rbd_timing_loop
 ) (
     input  logic           clk,
     input  logic           rst_n,
-    input  logic     [3:0] kp_shift,
-    input  logic     [3:0] ki_shift,
     input  logic           in_valid,
     input  side_t          in_side,
     input  sample_t        in_on_i,
@@ -20,6 +18,7 @@ module rbd_timing_loop
     input  sample_t        in_mid_q,
     output logic           out_valid,
     output rbd_tag_t       out_tag,
+    output logic     [1:0] out_previous,
     output loop_t          out_loop
 );
 
@@ -72,21 +71,21 @@ module rbd_timing_loop
   // The rounding halves and the nominal strobe step are added here, which
   // leaves only the shifts and the loop sums to stage L
   always_ff @(posedge clk) begin
-    logic signed [SAMPLE_W:0]  step_i;
-    logic signed [SAMPLE_W:0]  step_q;
+    logic signed [ SAMPLE_W:0] step_i;
+    logic signed [ SAMPLE_W:0] step_q;
     logic signed [ERROR_W-1:0] error;
     step_i = (SAMPLE_W + 1)'(in_on_i) - (SAMPLE_W + 1)'(in_side.loop.prev_i);
     step_q = (SAMPLE_W + 1)'(in_on_q) - (SAMPLE_W + 1)'(in_side.loop.prev_q);
     error  = '0;
-    if (in_side.symbol && in_side.loop.count != '0) begin
+    if (in_side.loop.count != '0) begin
       error = (ERROR_W'(step_i * (SAMPLE_W + 1)'(in_mid_i)) +
           ERROR_W'(step_q * (SAMPLE_W + 1)'(in_mid_q))) >>> ERROR_SHIFT;
     end
     d_side    <= in_side;
     d_on_i    <= in_on_i;
     d_on_q    <= in_on_q;
-    d_round_p <= round_half(error, kp_shift);
-    d_round_i <= round_half(error, ki_shift);
+    d_round_p <= round_half(error, in_side.kp_shift);
+    d_round_i <= round_half(error, in_side.ki_shift);
     d_strobe  <= {in_side.loop.position, in_side.loop.fraction} + SYMBOL_STEP;
   end
 
@@ -101,9 +100,10 @@ module rbd_timing_loop
 
   // The largest shift turns its path off, which leaves the strobes on the
   // feedforward estimate
-  assign proportional = kp_shift == SHIFT_OFF ? LOOP_ZERO : LOOP_W'(d_round_p >>> kp_shift);
-  assign integral     = ki_shift == SHIFT_OFF ? d_side.loop.integrator :
-      d_side.loop.integrator + LOOP_W'(d_round_i >>> ki_shift);
+  assign proportional = d_side.kp_shift == SHIFT_OFF ? LOOP_ZERO :
+      LOOP_W'(d_round_p >>> d_side.kp_shift);
+  assign integral = d_side.ki_shift == SHIFT_OFF ? d_side.loop.integrator :
+      d_side.loop.integrator + LOOP_W'(d_round_i >>> d_side.ki_shift);
 
   always_comb begin
     logic signed [LOOP_W-1:0] raw;
@@ -113,20 +113,22 @@ module rbd_timing_loop
     else step = raw;
   end
 
-  assign strobe_next = d_strobe - unsigned'(STROBE_W'(step));
+  assign strobe_next  = d_strobe - unsigned'(STROBE_W'(step));
 
-  assign out_valid   = d_valid;
-  assign out_tag     = d_side.tag;
+  assign out_valid    = d_valid;
+  assign out_tag      = d_side.tag;
+
+  // Two bits of the strobe just used tell the write-back whether the first
+  // tap moved to the next ring word
+  assign out_previous = d_side.loop.position[2:1];
 
   always_comb begin
-    out_loop = d_side.loop;
-    if (d_side.symbol) begin
-      {out_loop.position, out_loop.fraction} = strobe_next;
-      out_loop.integrator                    = integral;
-      out_loop.prev_i                        = d_on_i;
-      out_loop.prev_q                        = d_on_q;
-      out_loop.count                         = d_side.loop.count + 1'b1;
-    end
+    out_loop                               = d_side.loop;
+    {out_loop.position, out_loop.fraction} = strobe_next;
+    out_loop.integrator                    = integral;
+    out_loop.prev_i                        = d_on_i;
+    out_loop.prev_q                        = d_on_q;
+    out_loop.count                         = d_side.loop.count + 1'b1;
   end
 
   // ==========================================================================

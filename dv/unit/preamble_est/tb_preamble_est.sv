@@ -46,8 +46,6 @@ module tb_preamble_est;
   rbd_win_req_t                     win_req;
   logic          [    SCOUNT_W-1:0] sample_count       [NC];
   logic          [     NOISE_W-1:0] noise_floor        [NC];
-  logic          [          NC-1:0] noise_ref_valid;
-  logic          [     NOISE_W-1:0] noise_ref          [NC];
   logic                             det_ring_req_valid;
   logic                             det_ring_req_ready;
   rbd_ring_req_t                    det_ring_req;
@@ -95,8 +93,6 @@ module tb_preamble_est;
       .win_req           (win_req),
       .sample_count      (sample_count),
       .noise_floor       (noise_floor),
-      .noise_ref_valid   (noise_ref_valid),
-      .noise_ref         (noise_ref),
       .det_ring_req_valid(det_ring_req_valid),
       .det_ring_req_ready(det_ring_req_ready),
       .det_ring_req      (det_ring_req),
@@ -219,6 +215,7 @@ module tb_preamble_est;
   real phase_sum;
   real phase_square;
   real freq_square;
+  real high_freq_square;
   int  low_count;
 
   task automatic fail(input string text);
@@ -264,6 +261,8 @@ module tb_preamble_est;
   logic                 ring_valid    [RING_LATENCY];
   rbd_ring_rsp_t        ring_data     [RING_LATENCY];
   int                   clock_count;
+  // The context manager kills every context whose outcome a unit claims
+  rbd_tag_t             claim_kills   [$];
   int                   idle_clocks;
   logic                 reset_done;
 
@@ -316,6 +315,7 @@ module tb_preamble_est;
     job_expect[job][1] = 16'({value.start_sample - job_ns[job], value.start_frac});
     estimates[cat]++;
     if (cat == CAT_HIGH) begin
+      high_freq_square += freq_error * freq_error;
       if (start_error > HIGH_TIMING || start_error < -HIGH_TIMING
           || phase_error > HIGH_PHASE || phase_error < -HIGH_PHASE
           || freq_error > HIGH_FREQ || freq_error < -HIGH_FREQ)
@@ -350,6 +350,7 @@ module tb_preamble_est;
   endtask
 
   task automatic drop_in_flight();
+    claim_kills.delete();
     for (int c = 0; c < NC; c++) begin
       if (car_state[c] != CAR_IDLE) begin
         job_done[car_job[c]]          = 1'b1;
@@ -393,6 +394,7 @@ module tb_preamble_est;
           if (est_claim.outcome != OUT_MEM_ERROR || est_claim.reason != RSN_RING_ECC)
             fail("estimator claim outcome");
           estimates[CAT_ECC]++;
+          claim_kills.push_back(est_claim.tag);
           finish_job(job);
         end
       end
@@ -484,8 +486,9 @@ module tb_preamble_est;
   end
 
   always @(posedge clk) begin
-    int job;
-    int c;
+    int   job;
+    int   c;
+    logic killed_now;
     // After the second reset a window is offered in its last clock, so the
     // first clock out of reset carries a request
     if (!rst_n && reset_done) begin
@@ -534,6 +537,7 @@ module tb_preamble_est;
       end
 
       // Sample counts advance while a window waits, and kills land mid-estimate
+      killed_now = 1'b0;
       for (int k = 0; k < NC; k++) begin
         if (car_state[k] == CAR_WAIT || car_state[k] == CAR_SETTLE) begin
           sample_count[k] <= sample_count[k] + 32'($urandom_range(0, 4));
@@ -546,10 +550,15 @@ module tb_preamble_est;
             job_killed[car_job[k]] = 1'b1;
             car_state[k]           = CAR_SETTLE;
             car_timer[k]           = 0;
+            killed_now             = 1'b1;
           end else if (car_state[k] == CAR_SETTLE && car_timer[k] == KILL_SETTLE) begin
             finish_job(car_job[k]);
           end
         end
+      end
+      if (!killed_now && claim_kills.size() != 0) begin
+        kill_valid <= 1'b1;
+        kill.tag   <= claim_kills.pop_front();
       end
     end
   end
@@ -709,12 +718,10 @@ module tb_preamble_est;
     ctrl.detect_factor = DETECT_FACTOR;
     rst_n              = 1'b0;
     for (int c = 0; c < NC; c++) begin
-      noise_ref[c]    = '0;
       noise_floor[c]  = '0;
       sample_count[c] = '0;
       car_state[c]    = CAR_IDLE;
     end
-    noise_ref_valid = '0;
     ctx_busy        = '0;
     for (int x = 0; x < 64; x++) ctx_gen[x] = '0;
     for (int s = 0; s < RING_LATENCY; s++) ring_valid[s] = 1'b0;
@@ -737,6 +744,7 @@ module tb_preamble_est;
     phase_sum     = 0.0;
     phase_square  = 0.0;
     freq_square   = 0.0;
+    high_freq_square = 0.0;
     clock_count   = 0;
     busy_clocks   = 0;
     idle_clocks   = 0;
@@ -792,6 +800,8 @@ module tb_preamble_est;
     $display("phase (rad^2)     %9.5f   %9.6f   %9.6f   %9.6f   %5.2f", phase_mean, phase_var,
              phase_bound, 2.0 * phase_bound, phase_var / phase_bound);
     $display("frequency rms error %0.6f turns per symbol", $sqrt(freq_square / real'(low_count)));
+    $display("frequency rms error at 20 dB %0.6f turns per symbol",
+             $sqrt(high_freq_square / real'(estimates[CAT_HIGH])));
     $display("");
     $display("20 dB estimates %0d, missed %0d, bursts lost to the reset %0d, clocks %0d",
              estimates[CAT_HIGH], missed[CAT_HIGH], lost, clock_count);
