@@ -241,7 +241,29 @@ def parse_fields(line, names):
     return values
 
 
+def cached(build, name, plan, run):
+    """Rows of a sweep, read back when the same plan has already run."""
+    saved = os.path.join(build, f"{name}.json")
+    if os.path.exists(saved):
+        with open(saved) as handle:
+            result = json.load(handle)
+        if result["plan"] == plan:
+            return result["rows"]
+    rows = run()
+    with open(saved, "w") as handle:
+        json.dump({"plan": plan, "rows": rows}, handle, indent=1)
+    return rows
+
+
 def tracker_sweep(build, plan, workers):
+    return cached(build, "tracker", plan, lambda: _tracker_sweep(build, plan, workers))
+
+
+def width_sweep(build, plan, workers):
+    return cached(build, "widths", plan, lambda: _width_sweep(build, plan, workers))
+
+
+def _tracker_sweep(build, plan, workers):
     """False slips per boundary of the tracker model on slip-free bursts of
     synthetic timing engine words, each point split over seeds."""
     program = build_program(build, "track_sweep", TRACK_SOURCES)
@@ -276,7 +298,7 @@ def print_tracker(rows):
               f"{row['false_slips'] / row['boundaries']:.2e}, 95% upper bound {row['upper95']:.2e}")
 
 
-def width_sweep(build, plan, workers):
+def _width_sweep(build, plan, workers):
     """Frame errors of the fixed decoder against the double twin on an ideal
     channel, for each width set, on the same noise."""
     program = build_program(build, "width_sweep", WIDTH_SOURCES)
