@@ -124,7 +124,7 @@ def load_model(build):
     return model
 
 
-def run_burst(model, twin, burst, i, q, noise, detect_factor):
+def run_burst(model, twin, burst, i, q, noise, detect_factor, norm=NORM_EIGHTHS):
     nominal = 2 * OFFSET_SYMBOLS
     start = nominal - 2 * 8 - WINDOW_MARGIN
     count = 2 * burst.length + 2 * (2 * 8 + WINDOW_MARGIN)
@@ -138,7 +138,7 @@ def run_burst(model, twin, burst, i, q, noise, detect_factor):
     status = model.rbd_model_rx_burst(
         twin, window.ctypes.data_as(ctypes.POINTER(ctypes.c_int)), len(window), nominal - start, -1,
         burst.data_symbols, rbd_burst.MODULATION_CODE[burst.modulation], burst.rate_index, burst.payload_bytes,
-        max(1, int(noise)), detect_factor, NORM_EIGHTHS, ITERATION_MAX, payload, ctypes.byref(outcome),
+        max(1, int(noise)), detect_factor, norm, ITERATION_MAX, payload, ctypes.byref(outcome),
         ctypes.byref(iterations), metrics)
     if status != 0:
         raise RuntimeError("model rejected a burst")
@@ -153,8 +153,9 @@ def run_burst(model, twin, burst, i, q, noise, detect_factor):
 def _model_point(job):
     """Trials at one Es/N0. A pool of encoded bursts is reused with fresh
     offsets, phase and noise, because the encoder costs more than the model."""
-    build, mode, payload_bytes, esn0_db, trials, seed = job
-    saved = os.path.join(build, f"{mode}_{esn0_db:+.2f}_{trials}_{seed}.json")
+    build, mode, payload_bytes, esn0_db, trials, seed, norm = job
+    suffix = "" if norm == NORM_EIGHTHS else f"_norm{norm}"
+    saved = os.path.join(build, f"{mode}_{esn0_db:+.2f}_{trials}_{seed}{suffix}.json")
     if os.path.exists(saved):
         with open(saved) as handle:
             return json.load(handle)
@@ -173,7 +174,7 @@ def _model_point(job):
         burst.freq = float(rng.uniform(-FREQ_LIMIT, FREQ_LIMIT))
         burst.phase = float(rng.uniform(0, 2 * math.pi))
         i, q = rbd_burst.carrier_stream(rng, [burst], slot_symbols, 1, esn0_db, AMPLITUDE)
-        good, outcome = run_burst(model, 0, burst, i, q, noise, DETECT_RESET_UQ44)
+        good, outcome = run_burst(model, 0, burst, i, q, noise, DETECT_RESET_UQ44, norm)
         errors[0] += not good
         missed += outcome == OUT_NO_BURST
         # The double twin has no threshold, so its errors are decoding and estimation only
@@ -187,9 +188,9 @@ def _model_point(job):
     return row
 
 
-def model_sweep(build, mode, points, trials, seed, workers):
+def model_sweep(build, mode, points, trials, seed, workers, norm=NORM_EIGHTHS):
     os.makedirs(build, exist_ok=True)
-    jobs = [(build, mode, REFERENCE_BYTES, float(x), trials, seed * 100_000 + int(round((x + 50) * 100)))
+    jobs = [(build, mode, REFERENCE_BYTES, float(x), trials, seed * 100_000 + int(round((x + 50) * 100)), norm)
             for x in points]
     with multiprocessing.Pool(workers) as pool:
         rows = pool.map(_model_point, jobs)
@@ -912,6 +913,7 @@ def main(argv):
     parser.add_argument("--esn0", type=float, default=10.0)
     parser.add_argument("--slots", type=int, default=4)
     parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--norm", type=int, default=NORM_EIGHTHS, help="fixed decoder normalization, eighths")
     parser.add_argument("--processes", type=int, default=3)
     parser.add_argument("--finished", action="store_true", help="read back finished runs only")
     args = parser.parse_args(argv)
@@ -929,7 +931,7 @@ def main(argv):
     if args.command == "sweeps":
         return model_only(args)
     if args.command == "model":
-        rows = model_sweep(args.out, args.mode, args.points, args.trials, args.seed, args.processes)
+        rows = model_sweep(args.out, args.mode, args.points, args.trials, args.seed, args.processes, args.norm)
         with open(os.path.join(args.out, f"model_{args.mode}.json"), "w") as handle:
             json.dump(rows, handle, indent=1)
         return 0
