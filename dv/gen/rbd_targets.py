@@ -153,13 +153,15 @@ def run_burst(model, twin, burst, i, q, noise, detect_factor, norm=NORM_EIGHTHS)
 def _model_point(job):
     """Trials at one Es/N0. A pool of encoded bursts is reused with fresh
     offsets, phase and noise, because the encoder costs more than the model."""
-    build, mode, payload_bytes, esn0_db, trials, seed, norm = job
-    suffix = "" if norm == NORM_EIGHTHS else f"_norm{norm}"
+    build, mode, payload_bytes, esn0_db, trials, seed, norm, w_drift = job
+    suffix = ("" if norm == NORM_EIGHTHS else f"_norm{norm}") + ("" if w_drift is None else f"_w{w_drift}")
     saved = os.path.join(build, f"{mode}_{esn0_db:+.2f}_{trials}_{seed}{suffix}.json")
     if os.path.exists(saved):
         with open(saved) as handle:
             return json.load(handle)
     model = load_model(build)
+    if w_drift is not None:
+        model.rbd_model_set_tracker(w_drift, ctypes.c_double(4.42), ctypes.c_double(2.33), ctypes.c_double(0.106))
     modulation, rate_index = MODES[mode]
     rng = np.random.default_rng(seed)
     pool = [rbd_burst.Burst(rng, 0, OFFSET_SYMBOLS, payload_bytes, modulation, rate_index, amplitude=AMPLITUDE)
@@ -188,9 +190,9 @@ def _model_point(job):
     return row
 
 
-def model_sweep(build, mode, points, trials, seed, workers, norm=NORM_EIGHTHS):
+def model_sweep(build, mode, points, trials, seed, workers, norm=NORM_EIGHTHS, w_drift=None):
     os.makedirs(build, exist_ok=True)
-    jobs = [(build, mode, REFERENCE_BYTES, float(x), trials, seed * 100_000 + int(round((x + 50) * 100)), norm)
+    jobs = [(build, mode, REFERENCE_BYTES, float(x), trials, seed * 100_000 + int(round((x + 50) * 100)), norm, w_drift)
             for x in points]
     with multiprocessing.Pool(workers) as pool:
         rows = pool.map(_model_point, jobs)
@@ -914,6 +916,7 @@ def main(argv):
     parser.add_argument("--slots", type=int, default=4)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--norm", type=int, default=NORM_EIGHTHS, help="fixed decoder normalization, eighths")
+    parser.add_argument("--w-drift", type=int, default=None, help="tracker drift prior weight of the fixed twin")
     parser.add_argument("--processes", type=int, default=3)
     parser.add_argument("--finished", action="store_true", help="read back finished runs only")
     args = parser.parse_args(argv)
@@ -931,7 +934,8 @@ def main(argv):
     if args.command == "sweeps":
         return model_only(args)
     if args.command == "model":
-        rows = model_sweep(args.out, args.mode, args.points, args.trials, args.seed, args.processes, args.norm)
+        rows = model_sweep(args.out, args.mode, args.points, args.trials, args.seed, args.processes, args.norm,
+                           args.w_drift)
         with open(os.path.join(args.out, f"model_{args.mode}.json"), "w") as handle:
             json.dump(rows, handle, indent=1)
         return 0

@@ -551,6 +551,18 @@ static struct {
   int noise_floor;
 } burst_config = {AMPLITUDE_DEFAULT, LOOP_KP_DEFAULT, LOOP_KI_DEFAULT, -1};
 
+static rbd_track_param_t track_param;
+static int track_param_set;
+
+void rbd_model_set_tracker(int w_drift, double z_false, double z_miss, double v_prior) {
+  rbd_track_default(&track_param);
+  track_param.w_drift = w_drift;
+  track_param.z_false = z_false;
+  track_param.z_miss = z_miss;
+  track_param.v_prior = v_prior;
+  track_param_set = 1;
+}
+
 void rbd_model_set_burst_config(int amplitude, int loop_kp_shift, int loop_ki_shift, int noise_floor) {
   burst_config.amplitude = amplitude;
   burst_config.loop_kp_shift = loop_kp_shift;
@@ -613,7 +625,11 @@ static int rx_fixed(const int *samples, int count, int nominal, int previous_end
   stage_counts[RBD_STAGE_WRITTEN] = n;
 
   /* Tracker */
-  rbd_track_default(&param);
+  if (track_param_set) {
+    param = track_param;
+  } else {
+    rbd_track_default(&param);
+  }
   if (rbd_track_burst(&param, modulation, data_symbols, front_end.freq, front_end.phase, front_end.word, &tracker) != 0)
     return -1;
   for (n = 0; n < tracker.count; n++) {

@@ -98,6 +98,10 @@ int rbd_model_rx_burst(int twin, const int *samples, int count, int nominal, int
  * The defaults are 256 LSB, 7, 15 and -1. */
 void rbd_model_set_burst_config(int amplitude, int loop_kp_shift, int loop_ki_shift, int noise_floor);
 
+/* Tracker constants of the fixed twin, for sweeps only. The design's are
+ * taken until this is called. */
+void rbd_model_set_tracker(int w_drift, double z_false, double z_miss, double v_prior);
+
 /* Symbols of the last burst run, by burst position. For the double twin
  * they are taken after the preamble estimate, derotation and gain
  * (RBD_STAGE_TIMED) or after pilot tracking (RBD_STAGE_TRACKED). For the
