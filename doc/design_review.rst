@@ -177,3 +177,36 @@ The findings, their severity, their fix and their coverage are given in the foll
        sixth event source.
      - Unit tests of the LLR pool, the decoder and the symbol buffer with a stalled event queue.
        Top-level tests top_lost_events, top_detector_errors and top_counters.
+   * - M1
+     - A true slip at boundary j of a burst is declared three times by the revised tracker's slip
+       test. The final test of boundary j - 2 has a right window of four blocks of which two are
+       past the slip, that of j - 1 has three, and the last set-up job also declares the
+       boundaries after a slip found in it, because its left windows end only at earlier slips.
+       QPSK at 15 dB with 408 data symbols and a 90 degree slip at boundary 6 gives slips at 4, 5
+       and 6 in every burst.
+     - high
+     - Proposed to the tracker's specification: in each set-up job the test with the largest
+       excess over its margin is taken first, and each find bounds the windows of the others
+       before they are tested again. The model gives one slip per burst with it.
+     - Tracker model sweep (dv/model/rbd_track_sweep.c) and top_cycle_slip.
+   * - M2
+     - The preamble frequency estimate depends on the fractional timing. At 40 dB with no
+       frequency offset it reads -8.5e-4 cycles per symbol at 0.25 and 0.75 symbols, +4.0e-4 at
+       0.375 and 0.875, and 0 at whole and half symbols, in both model twins. That is 10 degrees
+       per pilot stride, and a tracker that takes its drift prior from the preamble then declares
+       false slips at high Es/N0 (4 to 17 in a 19-block 16APSK burst at 40 dB).
+     - high
+     - Open. The lag cascade runs on samples at the detected half-symbol hypothesis, before the
+       timing estimate, so the intersymbol interference of an off-peak sample against the fixed
+       unique word biases it.
+     - Fixed twin on generated bursts (rbd_targets.py model). No test fails on it yet.
+   * - M3
+     - The decoder's normalization of 6 eighths with a floor takes the whole of a check message
+       of 1 LSB and half of one of 2 LSB. On an ideal channel the fixed decoder then needs about
+       0.1 dB more than the double twin at 16APSK 2/3 (211 against 40 frame errors in 4,000 at
+       9.5 dB).
+     - medium
+     - Normalization of 7 eighths with the same floor, at the same widths (LLR unit 1/2 nat,
+       LLR_W 6, Q_W 8, R_W 6): 42 errors at 16APSK and 10 against the double twin's 78 at QPSK
+       1/3, -0.8 dB.
+     - Width step of make accuracy (dv/tests/cases/accuracy.json, "widths").

@@ -107,8 +107,10 @@ are those of the requirements.
 | Target 2, implementation loss at 1% packet error, QPSK 1/3, 1,536 bits, random offsets | under 0.5 dB | 2.16 dB: 1% point 2.01 dB (95% interval 1.91 to 2.14 dB), 6,144 bursts, seeds 140 to 151, design at 3905c53, not repeated after the slip test change | `python3 dv/gen/rbd_targets.py top <folder> --cases dv/tests/cases/accuracy_bracket.json` |
 | Target 2, implementation loss at 1% packet error, 16APSK 2/3, 1,536 bits, random offsets | under 0.5 dB | 0.37 dB: 1% point 10.31 dB by logistic fit (10.26 to 10.39 dB), 10,240 bursts, seeds 200 to 207 and 240 to 251, design at ad4af2a. On 3905c53, before the slip test change, 0.74 dB (10.68 dB, 6,144 bursts) | same, with `accuracy_slips.json` |
 | Bursts reporting a repaired slip where none was sent, 16APSK 2/3 at 14, 17 and 20 dB | none | 23, 10 and 3 of 512 on ad4af2a, against 117, 81 and 86 on 3905c53, seeds 200 to 207 | same |
-| Double-precision model 1% points, QPSK 1/3 and 16APSK 2/3, 1,536 bits | reference | −0.15 dB and 9.94 dB (8,400 and 7,200 bursts, seed 1, model of 8890301) | `make accuracy` |
-| Fixed-point model 1% points, same sweeps | none | +0.02 dB and 10.51 dB | `make accuracy` |
+| False slips per boundary, tracker model of the specification, slip-free bursts of 3,794 data symbols built from synthetic timing engine words (drift error at the preamble bound, no estimator bias), 40,000 bursts per point, seeds 41 to 44 | about 1e-5 (architecture) | QPSK 0 dB: 0 of 4,720,000 (test off at every boundary). 16APSK 12.8 dB: 0 of 4,720,000 (test off). 16APSK 20 dB: 66 of 4,720,000, 1.4e-5 (95% upper bound 1.7e-5), test on at 99.6% of boundaries. On 9d98ec5 | `make accuracy`, or `rbd_targets.py sweeps <folder>` |
+| Fixed decoder widths against the double twin, ideal channel (all-zero codeword through a random scrambler), 1,536 bits, 4,000 frames, seed 51 | within 0.3 dB | Frame errors at QPSK 1/3 −0.8 dB and 16APSK 2/3 9.5 dB: double twin 75 and 40, design widths with normalization 6/8 80 and 211 (about 0.13 dB lost at 16APSK), with 7/8 6 and 42 | same |
+| Double-precision model 1% points, QPSK 1/3 and 16APSK 2/3, 1,536 bits, random offsets | reference | −0.16 dB (95% interval −0.20 to −0.06 dB) and 9.94 dB (9.90 to 10.07 dB), 7,000 bursts each, seed 1, on 9d98ec5 | `make accuracy`, or `rbd_targets.py sweeps <folder>` |
+| Fixed-point model 1% points, same bursts: front-end model, revised tracker, demapper and fixed decoder at the register reset values (normalization 6/8) | none | +0.07 dB (−0.01 to 0.18 dB), 0.23 dB above the double twin, with 5 and 1 failures in 1,000 at 0.6 and 1.0 dB. 10.63 dB (10.56 to 10.77 dB), 0.69 dB above | same |
 | Target 3, missed detection through rbd_top at −0.15 dB, register reset values | under 1% | 24 of 6,144 (0.39%, upper 95% bound 0.55%), seeds 300 to 323, design at 017256d. One run of 256 bursts on ad4af2a missed 3 (1.2%) | `rbd_targets.py top --cases dv/tests/cases/accuracy_detect_more.json`, `accuracy_detect_added.json` |
 | Target 3, false detection on empty windows through rbd_top at −0.15 dB | under 0.1% | 2 of 6,144 (0.033%, upper 95% bound 0.102%) on 017256d, and 0 of 256 on ad4af2a (pooled 2 of 6,400, bound 0.098%, over two trees with the same decision logic) | same |
 | False detection on empty windows, detector unit | under 0.1% | 5 of 5,937 (0.084%) | `make test TESTS=preamble_detector` |
@@ -196,28 +198,44 @@ listed in `dv/known_failures.txt` fail and do not fail CI.
    two trees whose detection logic is the same but whose descriptor table differs. One run of 256
    bursts on ad4af2a missed 3 (1.2%). The detector unit test passes its false detection limit
    with little room (0.084%).
-4. The fixed-point model twin loses 0.56 dB against the double twin at 16APSK 2/3, so a design
-   that only matches it would still miss target 2 in that mode.
-5. `make load` (dv/long/load_full) meets target 1 but fails its check against the model on
+4. The fixed-point model twin, now built from the front-end model, the revised tracker and the
+   demapper of the specification, loses 0.69 dB against the double twin at 16APSK 2/3 and 0.23 dB
+   at QPSK 1/3, so a design that only matches it would miss target 2 at 16APSK. On an ideal
+   channel the decoder's normalization of 6/8 with its floor costs about 0.13 dB of this at
+   16APSK, and 7/8 removes it (design review M3), but the NORM reset value is still 6. The one
+   failing burst examined (of 80 at 10.2 dB) had a segment phase error of 20 degrees, against 9
+   in the double twin, which points at the drift prior and the estimator bias of item 5.
+5. The preamble frequency estimate is biased by up to 8.5e-4 cycles per symbol, depending on the
+   fractional timing, in both model twins and so in the design (design review M2). The revised
+   tracker takes its drift prior from it and declares 3 to 5 false slips in a 19-block 16APSK
+   burst at 40 dB in the fixed twin.
+6. The tracker model's false slip rate at 16APSK 20 dB is 1.4e-5 per boundary, above the
+   architecture's 1e-5, because only the largest of up to four steps in a set-up job can be
+   found. Short QPSK bursts (408 data symbols) at 15 dB show 1e-4 to 1.7e-4 per boundary.
+7. The revised tracker's model finds none of 4,000 top_cycle_slip-like 16APSK slips (30 degrees
+   at 15 dB, boundary 3 of a 7-block burst), because its test is off there under the 99% rule,
+   so top_cycle_slip will still fail after the tracker is rebuilt. It finds 97.5% of the 8PSK
+   slips and every QPSK slip.
+8. `make load` (dv/long/load_full) meets target 1 but fails its check against the model on
    ad4af2a: all 448 bursts decode, but burst 386 needs 10 iterations against the model's 5.
-6. top_cycle_slip fails: the +30 degree 16APSK slip at block 3 of 7 at 15 dB is not reported (0
+9. top_cycle_slip fails: the +30 degree 16APSK slip at block 3 of 7 at 15 dB is not reported (0
    slips against 1), although every burst decodes. One early block 12 degrees off lifts the
    measured spread to 7.9 degrees after two blocks, which closes the slip test before the slip
    arrives. A starting noise estimate from the preamble would be needed and is not built. In the
    slip model, 55% of true 16APSK slips are found at 15 dB and 10% of QPSK slips at 0 dB, where the
    new test is no better than the old one.
-7. The tracker still repairs slips that were never sent: 23, 10 and 3 of 512 16APSK 2/3 bursts at
+10. The tracker still repairs slips that were never sent: 23, 10 and 3 of 512 16APSK 2/3 bursts at
    14, 17 and 20 dB on ad4af2a (117, 81 and 86 before 8734be6). top_mixed fails on one such burst
    (terminal 53, 16APSK at 17 dB, one slip reported, decoded), because the scoreboard requires the
    slips field to equal the slips sent.
-8. The phase tracker passes at most 0.92 symbols per clock over all contexts, because each
+11. The phase tracker passes at most 0.92 symbols per clock over all contexts, because each
    34-symbol segment also takes two pilot reads and a set-up job through one issue slot and the
    symbol buffer's one read port. A burst's last symbol leaves it 656 clocks after its last write,
    against the architecture's 150 clocks for tracker and demapper together. The last six segments
    wait for the last pilot block, so about 240 symbols remain after the last write and even one
    symbol per clock would miss 150 clocks. A measurement pass takes 34 clocks since the vector
    CORDIC does one iteration a stage.
-9. Timing at 96 MHz misses in the timing engine before placement: −0.23 ns in the Farrow gain
+12. Timing at 96 MHz misses in the timing engine before placement: −0.23 ns in the Farrow gain
    stage and its ring request port 7.24 ns after the clock against the 6.99 ns that the SDC
    allows (ef21156). Registering the request would add a clock to the 8-clock per-context loop.
    These figures move by about 0.4 ns between runs of near-identical logic. The phase tracker
@@ -225,56 +243,56 @@ listed in `dv/known_failures.txt` fail and do not fail CI.
    little margin, which placement may use up. The whole LDPC decoder was not re-timed after its
    lane group changes (a run on 3905c53 stopped after 2 hours 48 minutes in Yosys when the
    build disk filled).
-10. `rbd_top` has not been synthesized as one design, so the paths between units are timed only
+13. `rbd_top` has not been synthesized as one design, so the paths between units are timed only
     against the SDC port budgets, and the paths from the layer controllers into the lane groups
     only in the decoder's own run of ce8af27. No layout, gate-level check or coverage run exists.
-11. The LOOP reset value 0xF7 turns the timing loop's integral path off. A symbol rate offset of
+14. The LOOP reset value 0xF7 turns the timing loop's integral path off. A symbol rate offset of
     ±100 ppm leaves 0.21 to 0.32 samples of timing error at the end of a 2,538-symbol burst (about
     0.3 dB of timing SNR at 6 dB, no burst lost in top_rate_offset). Long bursts at high Es/N0 were
     not run with a rate offset.
-12. When the timing engine's chosen job needs a ring word in a clock where the ring serves the
+15. When the timing engine's chosen job needs a ring word in a clock where the ring serves the
     detector, no job issues in that clock. The unit rate is unchanged (0.975 symbols per clock),
     and the effect at full load was checked by top_r1_apsk, top_back_to_back and top_long_bursts,
     not by `make load`.
-13. The stray LLR beat with `last` set before a first burst, seen in earlier probe runs, was not
+16. The stray LLR beat with `last` set before a first burst, seen in earlier probe runs, was not
     seen in any top-level test or in load_full with the environment's check of every beat into
     the dematcher and the decoder. The check lets a beat of a just-ended context through for 64
     clocks after its commit, because beats inside a pipeline at a kill still arrive.
-14. Late with ring overrun is reached at the ports only with the output stalled, the LLR regions
+17. Late with ring overrun is reached at the ports only with the output stalled, the LLR regions
     exhausted by eight short bursts a carrier on 14 carriers, and the decode deadline raised to
     19,000 clocks (top_ring_overrun). Overrun of the detector's window read was not reached.
-15. Decoder memory errors are injected into jobs on one lane group and on a pair, not into jobs on
+18. Decoder memory errors are injected into jobs on one lane group and on a pair, not into jobs on
     all four or into the loader. Where a watchdog kill lands inside a decoder load or output is
     observed in the run, not set, because a burst's arm moves by up to 40 clocks.
-16. The decoder logs one memory event per read of a lane group, so a second bad word in the same
+19. The decoder logs one memory event per read of a lane group, so a second bad word in the same
     APP, check message or hard decision read is neither logged nor counted in MEM_LOST. An event
     lost behind a source's held event is counted in the unit tests, but no top-level test
     produces one (every error placed close together there was logged). Symbol buffer errors are
     checked at the buffer's event port, not read back from the error log.
-17. A plan entry with an uncorrectable word 0 is reported with the slot read from the bad word
+20. A plan entry with an uncorrectable word 0 is reported with the slot read from the bad word
     (slot 25 for an entry of slot 1 in a probe run), and a bad word 2 can name a wrong terminal
     in the same way. The specification does not say which slot, carrier and terminal such an
     entry reports, so the tests place plan double-bit errors in words 1 and 3.
-18. A descriptor refused for an uncorrectable segment sends no detected end, so the next window
+21. A descriptor refused for an uncorrectable segment sends no detected end, so the next window
     on its carrier can detect the refused burst's own tail (the detector unit test leaves those
     57 windows out of its false detection count).
-19. The dematcher's park holds eight chunks and its tail queue four tails, so a context that waits
+22. The dematcher's park holds eight chunks and its tail queue four tails, so a context that waits
     for its LLR region with more chunks than that still holds up the other contexts' writes, and
     when every region is held by those contexts the writes resume only after a watchdog kill.
-20. Errors of two memories in one clock, which the log enters in memory code order, are not
+23. Errors of two memories in one clock, which the log enters in memory code order, are not
     checked at the top level, because only plan errors can be aimed at a clock without traffic.
     A reset in the middle of traffic with RAM reads and writes in flight is not tested.
-21. The idle noise floor takes samples from the clock a burst's last sample arrives, so the RRC
+24. The idle noise floor takes samples from the clock a burst's last sample arrives, so the RRC
     tail of its last symbols enters the average and biases the floor slightly high. The size of
     the bias was not measured.
-22. Formal proofs run at 2 contexts, the job queue's kill and dispatch properties are bounded at
+25. Formal proofs run at 2 contexts, the job queue's kill and dispatch properties are bounded at
     depth 17 and both progress properties are bounded. Jobs do not arrive before their arm in
     the proof. Yosys reads the units with SYNTHESIS defined, so their own assertions are not in
     the proofs. Under heavy load the context manager's progress task can reach its 480 s limit.
-23. Mutant M14 (extra check message reads in the LDPC lane group) survives and has no finished
+26. Mutant M14 (extra check message reads in the LDPC lane group) survives and has no finished
     equivalence proof, because the reads change the macro's read enable and only unused read
     data differs. It is in `dv/mutants/open.tsv`.
-24. top_long_bursts takes about 4 minutes on a free core against the 5-minute budget of a CI
+27. top_long_bursts takes about 4 minutes on a free core against the 5-minute budget of a CI
     test. Its 0.25 Msym/s 4,096-symbol burst alone spans 1.57 of the 1.60 million clocks
     simulated, so fewer slots would not shorten it.
 
