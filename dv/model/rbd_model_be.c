@@ -178,7 +178,7 @@ static int pilot_position(int k, int blocks, int data_symbols) {
 
 /* Centre of block k in half symbols, the preamble's for k = -1 */
 static int block_centre(int k, int blocks, int data_symbols) {
-  return k < 0 ? 2 * PREAMBLE_SYMBOLS - 1 : 2 * pilot_position(k, blocks, data_symbols) + 1;
+  return k < 0 ? PREAMBLE_SYMBOLS - 1 : 2 * pilot_position(k, blocks, data_symbols) + 1;
 }
 
 /* ============================================================================
