@@ -196,10 +196,12 @@ The findings, their severity, their fix and their coverage are given in the foll
        per pilot stride, and a tracker that takes its drift prior from the preamble then declares
        false slips at high Es/N0 (4 to 17 in a 19-block 16APSK burst at 40 dB).
      - high
-     - Open. The lag cascade runs on samples at the detected half-symbol hypothesis, before the
-       timing estimate, so the intersymbol interference of an off-peak sample against the fixed
-       unique word biases it.
-     - Fixed twin on generated bursts (rbd_targets.py model). No test fails on it yet.
+     - Open in this branch. The lag cascade runs on samples at the detected half-symbol
+       hypothesis, before the timing estimate, so the intersymbol interference of an off-peak
+       sample against the fixed unique word biases it. A correction by the estimated timing is
+       being added to the preamble estimator's specification.
+     - Fixed twin on generated bursts (rbd_targets.py model), where a smaller drift prior weight
+       halves the 16APSK failures. No test fails on it yet.
    * - M3
      - The decoder's normalization of 6 eighths with a floor takes the whole of a check message
        of 1 LSB and half of one of 2 LSB. On an ideal channel the fixed decoder then needs about

@@ -204,7 +204,11 @@ listed in `dv/known_failures.txt` fail and do not fail CI.
    channel the decoder's normalization of 6/8 with its floor costs about 0.13 dB of this at
    16APSK, and 7/8 removes it (design review M3), but the NORM reset value is still 6. The one
    failing burst examined (of 80 at 10.2 dB) had a segment phase error of 20 degrees, against 9
-   in the double twin, which points at the drift prior and the estimator bias of item 5.
+   in the double twin, which points at the drift prior and the estimator bias of item 5. On the
+   same 1,000 bursts per point, a drift prior weight of 128 with normalization 7/8 cuts the fixed
+   twin's failures at 16APSK 10.0 dB from 92 to 21 (double twin 7), about 0.1 dB from the double
+   twin, but raises QPSK failures at -0.1 dB from 14 to 24 (`rbd_targets.py model` with
+   `--w-drift 128 --norm 7`).
 5. The preamble frequency estimate is biased by up to 8.5e-4 cycles per symbol, depending on the
    fractional timing, in both model twins and so in the design (design review M2). The revised
    tracker takes its drift prior from it and declares 3 to 5 false slips in a 19-block 16APSK
