@@ -78,10 +78,10 @@ static void make_cordic(void) {
   cordic_ready = 1;
 }
 
-/* Every form used here works in 2^-22 turns */
-static long long arctangent(int i, int bits) {
+/* ROT_12, ROT_14 and VEC all work in 2^-22 turns */
+static long long arctangent(int i) {
   if (!cordic_ready) make_cordic();
-  return bits == ATAN_BITS ? atan_table[i] : (long long)floor(atan(ldexp(1.0, -i)) / (2 * PI) * ldexp(1.0, bits) + 0.5);
+  return atan_table[i];
 }
 
 static int ceil_log2(int value) {
@@ -116,11 +116,11 @@ static cint_t rotate(int width, long long x, long long y, int theta) {
     if (z >= 0) {
       x -= y_shift;
       y += x_shift;
-      z -= arctangent(i, bits);
+      z -= arctangent(i);
     } else {
       x += y_shift;
       y -= x_shift;
-      z += arctangent(i, bits);
+      z += arctangent(i);
     }
   }
 
@@ -154,11 +154,11 @@ static int vector_angle(long long x, long long y) {
     if (y >= 0) {
       x += y_shift;
       y -= x_shift;
-      z += arctangent(i, VEC_BITS);
+      z += arctangent(i);
     } else {
       x -= y_shift;
       y += x_shift;
-      z -= arctangent(i, VEC_BITS);
+      z -= arctangent(i);
     }
     z &= mask;
   }
