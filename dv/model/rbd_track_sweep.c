@@ -1,5 +1,5 @@
 /* ============================================================================
- * rbd_track_sweep.c : slip test and drift sweeps on block phasors
+ * rbd_track_sweep.c : tracker slip test on synthetic bursts
  * ============================================================================ */
 #include <math.h>
 #include <stdint.h>
