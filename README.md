@@ -208,7 +208,11 @@ listed in `dv/known_failures.txt` fail and do not fail CI.
    same 1,000 bursts per point, a drift prior weight of 128 with normalization 7/8 cuts the fixed
    twin's failures at 16APSK 10.0 dB from 92 to 21 (double twin 7), about 0.1 dB from the double
    twin, but raises QPSK failures at -0.1 dB from 14 to 24 (`rbd_targets.py model` with
-   `--w-drift 128 --norm 7`).
+   `--w-drift 128 --norm 7`). With the front-end model of the estimator's timing correction
+   (not merged in this branch) and the drift prior weight of 512, the failures fall to 43 at
+   16APSK 10.0 dB, 16 with normalization 7/8 (double twin 7), and QPSK is unchanged (15 at
+   -0.1 dB against the double twin's 4), which puts both modes within about 0.2 dB of the double
+   twin. These two changes are not in this branch.
 5. The preamble frequency estimate is biased by up to 8.5e-4 cycles per symbol, depending on the
    fractional timing, in both model twins and so in the design (design review M2). The revised
    tracker takes its drift prior from it and declares 3 to 5 false slips in a 19-block 16APSK
