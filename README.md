@@ -76,7 +76,7 @@ the following table.
 | mutants | The deliberate test bugs of dv/mutants/mutants.tsv whose unit test passes, each applied to a copy and run against its test |
 | formal | SymbiYosys proofs of the job queue and the context manager, and eqy proofs of equivalent mutants, outside CI |
 | load | Requirement target 1, 16 carriers of 16APSK 2/3 at full load (dv/long/load_full), outside CI |
-| accuracy | Requirement targets 2 and 3, packet-error and detection sweeps through rbd_top and the model twins, outside CI |
+| accuracy | Requirement targets 2 and 3, packet-error and detection sweeps through rbd_top and the model twins, the tracker model's false-slip count and the decoder width check, outside CI. `python3 dv/gen/rbd_targets.py sweeps <folder>` runs the model steps alone |
 | synth | Yosys synthesis of SYN_TOP for IHP SG13G2 in the stock OpenROAD flow, outside CI |
 | synth-units | Synthesis of every unit of rbd_top on its own from the same config and SDC, with slow-corner timing (syn/units.sh), outside CI |
 | pnr | Layout of one unit in the stock OpenROAD flow, outside CI |
