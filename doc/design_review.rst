@@ -198,8 +198,8 @@ The findings, their severity, their fix and their coverage are given in the foll
      - high
      - Open in this branch. The lag cascade runs on samples at the detected half-symbol
        hypothesis, before the timing estimate, so the intersymbol interference of an off-peak
-       sample against the fixed unique word biases it. A correction by the estimated timing is
-       being added to the preamble estimator's specification.
+       sample against the fixed unique word biases it. A correction by the estimated timing has
+       been worked out for the preamble estimator but is not in this release.
      - Fixed twin on generated bursts (rbd_targets.py model), where a smaller drift prior weight
        halves the 16APSK failures. No test fails on it yet.
    * - M3
