@@ -124,7 +124,7 @@ def load_model(build):
     return model
 
 
-def run_burst(model, twin, burst, i, q, noise, detect_factor):
+def run_burst(model, twin, burst, i, q, noise, detect_factor, norm=NORM_EIGHTHS):
     nominal = 2 * OFFSET_SYMBOLS
     start = nominal - 2 * 8 - WINDOW_MARGIN
     count = 2 * burst.length + 2 * (2 * 8 + WINDOW_MARGIN)
@@ -138,7 +138,7 @@ def run_burst(model, twin, burst, i, q, noise, detect_factor):
     status = model.rbd_model_rx_burst(
         twin, window.ctypes.data_as(ctypes.POINTER(ctypes.c_int)), len(window), nominal - start, -1,
         burst.data_symbols, rbd_burst.MODULATION_CODE[burst.modulation], burst.rate_index, burst.payload_bytes,
-        max(1, int(noise)), detect_factor, NORM_EIGHTHS, ITERATION_MAX, payload, ctypes.byref(outcome),
+        max(1, int(noise)), detect_factor, norm, ITERATION_MAX, payload, ctypes.byref(outcome),
         ctypes.byref(iterations), metrics)
     if status != 0:
         raise RuntimeError("model rejected a burst")
@@ -153,12 +153,15 @@ def run_burst(model, twin, burst, i, q, noise, detect_factor):
 def _model_point(job):
     """Trials at one Es/N0. A pool of encoded bursts is reused with fresh
     offsets, phase and noise, because the encoder costs more than the model."""
-    build, mode, payload_bytes, esn0_db, trials, seed = job
-    saved = os.path.join(build, f"{mode}_{esn0_db:+.2f}_{trials}_{seed}.json")
+    build, mode, payload_bytes, esn0_db, trials, seed, norm, w_drift = job
+    suffix = ("" if norm == NORM_EIGHTHS else f"_norm{norm}") + ("" if w_drift is None else f"_w{w_drift}")
+    saved = os.path.join(build, f"{mode}_{esn0_db:+.2f}_{trials}_{seed}{suffix}.json")
     if os.path.exists(saved):
         with open(saved) as handle:
             return json.load(handle)
     model = load_model(build)
+    if w_drift is not None:
+        model.rbd_model_set_tracker(w_drift, ctypes.c_double(4.42), ctypes.c_double(2.33), ctypes.c_double(0.106))
     modulation, rate_index = MODES[mode]
     rng = np.random.default_rng(seed)
     pool = [rbd_burst.Burst(rng, 0, OFFSET_SYMBOLS, payload_bytes, modulation, rate_index, amplitude=AMPLITUDE)
@@ -173,7 +176,7 @@ def _model_point(job):
         burst.freq = float(rng.uniform(-FREQ_LIMIT, FREQ_LIMIT))
         burst.phase = float(rng.uniform(0, 2 * math.pi))
         i, q = rbd_burst.carrier_stream(rng, [burst], slot_symbols, 1, esn0_db, AMPLITUDE)
-        good, outcome = run_burst(model, 0, burst, i, q, noise, DETECT_RESET_UQ44)
+        good, outcome = run_burst(model, 0, burst, i, q, noise, DETECT_RESET_UQ44, norm)
         errors[0] += not good
         missed += outcome == OUT_NO_BURST
         # The double twin has no threshold, so its errors are decoding and estimation only
@@ -187,9 +190,9 @@ def _model_point(job):
     return row
 
 
-def model_sweep(build, mode, points, trials, seed, workers):
+def model_sweep(build, mode, points, trials, seed, workers, norm=NORM_EIGHTHS, w_drift=None):
     os.makedirs(build, exist_ok=True)
-    jobs = [(build, mode, REFERENCE_BYTES, float(x), trials, seed * 100_000 + int(round((x + 50) * 100)))
+    jobs = [(build, mode, REFERENCE_BYTES, float(x), trials, seed * 100_000 + int(round((x + 50) * 100)), norm, w_drift)
             for x in points]
     with multiprocessing.Pool(workers) as pool:
         rows = pool.map(_model_point, jobs)
@@ -241,7 +244,29 @@ def parse_fields(line, names):
     return values
 
 
+def cached(build, name, plan, run):
+    """Rows of a sweep, read back when the same plan has already run."""
+    saved = os.path.join(build, f"{name}.json")
+    if os.path.exists(saved):
+        with open(saved) as handle:
+            result = json.load(handle)
+        if result["plan"] == plan:
+            return result["rows"]
+    rows = run()
+    with open(saved, "w") as handle:
+        json.dump({"plan": plan, "rows": rows}, handle, indent=1)
+    return rows
+
+
 def tracker_sweep(build, plan, workers):
+    return cached(build, "tracker", plan, lambda: _tracker_sweep(build, plan, workers))
+
+
+def width_sweep(build, plan, workers):
+    return cached(build, "widths", plan, lambda: _width_sweep(build, plan, workers))
+
+
+def _tracker_sweep(build, plan, workers):
     """False slips per boundary of the tracker model on slip-free bursts of
     synthetic timing engine words, each point split over seeds."""
     program = build_program(build, "track_sweep", TRACK_SOURCES)
@@ -276,7 +301,7 @@ def print_tracker(rows):
               f"{row['false_slips'] / row['boundaries']:.2e}, 95% upper bound {row['upper95']:.2e}")
 
 
-def width_sweep(build, plan, workers):
+def _width_sweep(build, plan, workers):
     """Frame errors of the fixed decoder against the double twin on an ideal
     channel, for each width set, on the same noise."""
     program = build_program(build, "width_sweep", WIDTH_SOURCES)
@@ -890,6 +915,8 @@ def main(argv):
     parser.add_argument("--esn0", type=float, default=10.0)
     parser.add_argument("--slots", type=int, default=4)
     parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--norm", type=int, default=NORM_EIGHTHS, help="fixed decoder normalization, eighths")
+    parser.add_argument("--w-drift", type=int, default=None, help="tracker drift prior weight of the fixed twin")
     parser.add_argument("--processes", type=int, default=3)
     parser.add_argument("--finished", action="store_true", help="read back finished runs only")
     args = parser.parse_args(argv)
@@ -907,7 +934,8 @@ def main(argv):
     if args.command == "sweeps":
         return model_only(args)
     if args.command == "model":
-        rows = model_sweep(args.out, args.mode, args.points, args.trials, args.seed, args.processes)
+        rows = model_sweep(args.out, args.mode, args.points, args.trials, args.seed, args.processes, args.norm,
+                           args.w_drift)
         with open(os.path.join(args.out, f"model_{args.mode}.json"), "w") as handle:
             json.dump(rows, handle, indent=1)
         return 0
