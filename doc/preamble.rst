@@ -139,7 +139,7 @@ best eligible pair passes when all of the following hold:
 
 * Q(h) > T;
 * Re D(h) > 0;
-* |Im D(h)| ≤ Re D(h).
+* abs(Im D(h)) ≤ Re D(h).
 
 The last two conditions keep the phasor within 45 degrees of the positive real axis. The phasor
 angle is 2π times the frequency offset in turns per symbol, so the limit of 1/8 turn per symbol is
@@ -249,7 +249,7 @@ for m = 4, 16 and 32. Every product is exact, and the sums are kept in 32-bit si
 -------------
 
 Phasors are vectored in groups that share one scaling shift, so that their magnitudes stay
-comparable. For a group, M is the bitwise OR of |Re| and |Im| of its members, each as a 32-bit
+comparable. For a group, M is the bitwise OR of abs(Re) and abs(Im) of its members, each as a 32-bit
 value. If the highest set bit of M is at position b ≥ 13, the shift is σ = b − 12, and otherwise
 σ = 0. Each member enters the CORDIC as X = (Re >> σ) and Y = (Im >> σ), kept in 16 bits.
 
@@ -328,7 +328,7 @@ at the detected hypothesis before the timing is known, and at a timing offset of
 unique word's intersymbol interference turns their angles by about −3.3·10^−3·τ turns per symbol,
 which is −8.5·10^−4 at a quarter symbol. The reported frequency therefore adds 27·o, where o is
 the fine offset of section 4.7 in Q5.10 samples, which removes that bias to within 2·10^−5 turns
-per symbol for |τ| ≤ 0.25:
+per symbol for τ within ±0.25:
 
 freq = (f + 27·o + 128) >> 8 in 16 bits (Q0.16, turns per symbol),
 
@@ -423,7 +423,7 @@ The centre c is 1 when m(1) > m(2) and m(1) ≥ m(3), otherwise 3 when m(3) > m(
 With l = m(c − 1), q = m(c) and r = m(c + 1):
 
 * numerator ν = r − l and denominator δ = 4q − 2l − 2r, as signed values;
-* if δ ≤ 0 or 2|ν| ≥ δ, the fraction is ρ = 512, and otherwise ρ = floor(|ν|·2^10 / δ);
+* if δ ≤ 0 or 2·abs(ν) ≥ δ, the fraction is ρ = 512, and otherwise ρ = floor(abs(ν)·2^10 / δ);
 * ρ2 = (ρ·ρ) >> 10, slope κ = 1,184 − ((ρ2·678) >> 10);
 * Δ = (ρ·κ) >> 10, negated when ν < 0;
 * the offset is o = Δ + (c − 2)·2^10 in samples, Q5.10.
