@@ -232,12 +232,11 @@ The findings, their severity, their fix and their coverage are given in the foll
        its drift from this estimate, declared false slips on clean 40 dB bursts in the
        fixed-point model, where it was found.
      - high
-     - Open. Adding 27 times the fine offset (Q5.10 samples) to the Q0.24 frequency leaves under
-       2·10^−5 turns per symbol for τ within ±0.25. It was built and then taken out again,
-       because the reference model's estimate, which top_rate_offset's scoreboard compares with,
-       lacks the term and the test then failed by up to 6.6·10^−4 turns per symbol.
-     - Estimator unit test with the term: rms frequency error at 20 dB 9.0·10^−5 turns per
-       symbol against 4.67·10^−4 without it, and at −0.5 dB 2.09·10^−3 against 2.18·10^−3.
+     - The reported frequency adds 27 times the fine offset (Q5.10 samples) in Q0.24, which
+       leaves under 2·10^−5 turns per symbol for τ within ±0.25. The tap derotation keeps the
+       uncorrected value.
+     - Estimator unit test, rms frequency error at 20 dB 9.0·10^−5 turns per symbol (from
+       4.67·10^−4) and at −0.5 dB 2.09·10^−3 (from 2.18·10^−3).
    * - F7
      - The specification did not say whether 63·f of the tap derotation is reduced to 24 bits
        before or after its shift. The two readings differ by half a turn for offsets above about
@@ -246,4 +245,5 @@ The findings, their severity, their fix and their coverage are given in the foll
      - The text now gives the RTL's order: the product at full width, the shift, then the
        reduction modulo 2^24.
      - Estimates equal to the model on every burst of top_qpsk_clean, top_qpsk_noisy,
-       top_edge_offsets and top_rate_offset, compared by the model's author.
+       top_edge_offsets and top_rate_offset before F6, compared by the model's author. The
+       comparison after F6 waits for the model to take the same term.

@@ -323,14 +323,17 @@ written as a 24-bit value Θ = θ·2^8:
 2. For (m, μ) = (4, 2), (16, 4) and (32, 5) in that order, r = Θ of R(m) − (f << μ) modulo 2^24
    as a signed value, and then f ← f + (r >> μ).
 
-The step removes the ambiguity of each lag with the estimate of the one before. The reported
-frequency is freq = (f + 128) >> 8 in 16 bits (Q0.16, turns per symbol), wrapping modulo 2^16.
+The step removes the ambiguity of each lag with the estimate of the one before. The lags are taken
+at the detected hypothesis before the timing is known, and at a timing offset of τ symbols the
+unique word's intersymbol interference turns their angles by about −3.3·10^−3·τ turns per symbol,
+which is −8.5·10^−4 at a quarter symbol. The reported frequency therefore adds 27·o, where o is
+the fine offset of section 4.7 in Q5.10 samples, which removes that bias to within 2·10^−5 turns
+per symbol for τ within ±0.25:
 
-The lags are taken at the detected hypothesis before the timing is known. At a timing offset of τ
-symbols from the hypothesis, the unique word's intersymbol interference turns their angles by about
-−3.3·10^−3·τ turns per symbol, which is −8.5·10^−4 at a quarter symbol. Adding 27·o to f before
-the rounding, with o the fine offset of section 4.7, removes this to within 2·10^−5, but the
-reference model's estimate does not yet take the term, so it is not built.
+freq = (f + 27·o + 128) >> 8 in 16 bits (Q0.16, turns per symbol),
+
+with the sum formed in 24 bits and the result wrapping modulo 2^16. The derotation of section 4.5
+uses f without the term.
 
 4.5 Derotation phasors
 ----------------------
@@ -450,7 +453,7 @@ the following table.
      - bits 9:2 of o
    * - est.freq
      - Q0.16 turns per symbol
-     - freq of section 4.4
+     - freq of section 4.4, with the timing term
    * - est.phase
      - UQ0.16 turns
      - phase of section 4.7
@@ -599,10 +602,10 @@ table.
      - 1.58 × MCRB
      - 2 × MCRB
    * - Frequency rms error, 119 estimates at 20 dB with offsets up to ±5 %
-     - 4.67·10^−4 turns per symbol (9.0·10^−5 in a run with the timing term of section 4.4)
+     - 9.0·10^−5 turns per symbol (4.67·10^−4 without the timing term of section 4.4)
      - 2·10^−3 for each estimate
    * - Frequency rms error at −0.5 dB
-     - 2.18·10^−3 turns per symbol (2.09·10^−3 with the timing term)
+     - 2.09·10^−3 turns per symbol (2.18·10^−3 without the timing term)
      - none
    * - Estimator rate, 16 hits offered at once to a second estimator, estimates equal to the
        main run

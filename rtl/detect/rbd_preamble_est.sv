@@ -58,6 +58,12 @@ module rbd_preamble_est
   localparam int Q_FRAC = EST_TIME_FRAC;
   localparam int FREQ_DROP = EST_FREQ_W - FREQ_W;
 
+  // The lags are taken at the detected hypothesis before the timing is known,
+  // and the unique word's intersymbol interference at an offset of tau
+  // symbols turns their angles by about -3.3e-3 * tau cycles per symbol. The
+  // fine offset (Q.10 samples) times this gain in Q0.24 removes it.
+  localparam int FREQ_TIMING_GAIN = 27;
+
   typedef logic signed [EST_ACC_W-1:0] acc_t;
   typedef est_freq_t freq_t;
   typedef logic [SCOUNT_W-1:0] count_t;
@@ -548,13 +554,15 @@ module rbd_preamble_est
   count_t                     start_sample;
   logic signed [METRIC_W-1:0] timing_metric;
   logic signed [  FREQ_W-1:0] freq_out;
+  freq_t                      freq_corrected;
 
   assign hypothesis_start = fine_job.desc.nominal_start - count_t'(WINDOW_EARLY_SAMPLES)
       + count_t'(fine_job.hypothesis);
   assign start_sample = hypothesis_start + count_t'(SCOUNT_W'(offset_q10 >>> Q_FRAC));
   assign timing_metric = ((METRIC_W'(signed'({1'b0, fine_job.hypothesis}))
       - METRIC_W'(WINDOW_EARLY_SAMPLES)) <<< FRAC_W) + METRIC_W'(offset_q10 >>> (Q_FRAC - FRAC_W));
-  assign freq_out = FREQ_W'((fine_freq + freq_t'(1 << (FREQ_DROP - 1))) >>> FREQ_DROP);
+  assign freq_corrected = fine_freq + freq_t'(offset_q10) * freq_t'(FREQ_TIMING_GAIN);
+  assign freq_out = FREQ_W'((freq_corrected + freq_t'(1 << (FREQ_DROP - 1))) >>> FREQ_DROP);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
