@@ -244,6 +244,6 @@ The findings, their severity, their fix and their coverage are given in the foll
      - low
      - The text now gives the RTL's order: the product at full width, the shift, then the
        reduction modulo 2^24.
-     - Estimates equal to the model on every burst of top_qpsk_clean, top_qpsk_noisy,
-       top_edge_offsets and top_rate_offset before F6, compared by the model's author. The
-       comparison after F6 waits for the model to take the same term.
+     - Estimates equal to the model, with the term of F6 on both sides, on every burst of
+       top_qpsk_clean, top_qpsk_noisy, top_edge_offsets and top_rate_offset (45 bursts) and on
+       the 1,595 estimates of the estimator unit test, compared by the model's author.
