@@ -265,7 +265,7 @@ The findings, their severity, their fix and their coverage are given in the foll
        fixed-point model, where it was found.
      - high
      - The reported frequency adds 27 times the fine offset (Q5.10 samples) in Q0.24, which
-       leaves under 2·10^−5 turns per symbol for |τ| ≤ 0.25. The tap derotation keeps the
+       leaves under 2·10^−5 turns per symbol for τ within ±0.25. The tap derotation keeps the
        uncorrected value.
      - Estimator unit test, rms frequency error at 20 dB 9.0·10^−5 turns per symbol (from
        4.67·10^−4) and at −0.5 dB 2.09·10^−3 (from 2.18·10^−3).
@@ -322,7 +322,6 @@ given in the following table.
        The RTL is unchanged.
      - The four top-level tests above, every detector hit, estimate and timing engine write
        equal.
-=======
    * - M1
      - A true slip at boundary j of a burst is declared three times by the revised tracker's slip
        test. The final test of boundary j - 2 has a right window of four blocks of which two are
@@ -358,3 +357,7 @@ given in the following table.
        LLR_W 6, Q_W 8, R_W 6): 42 errors at 16APSK and 10 against the double twin's 78 at QPSK
        1/3, -0.8 dB.
      - Width step of make accuracy (dv/tests/cases/accuracy.json, "widths").
+=======
+     - Estimates equal to the model, with the term of F6 on both sides, on every burst of
+       top_qpsk_clean, top_qpsk_noisy, top_edge_offsets and top_rate_offset (45 bursts) and on
+       the 1,595 estimates of the estimator unit test, compared by the model's author.
