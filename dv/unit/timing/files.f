@@ -5,3 +5,4 @@ rtl/demod/rbd_timing_fetch.sv
 rtl/demod/rbd_timing_gain.sv
 rtl/demod/rbd_timing_output.sv
 rtl/demod/rbd_timing.sv
+dv/model/rbd_model_fe.c

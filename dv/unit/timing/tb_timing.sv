@@ -1,5 +1,5 @@
 // ============================================================================
-// tb_timing.sv : Farrow, drift tracking, region stall and issue rate
+// tb_timing.sv : model compare, drift tracking, region stall and issue rate
 // ============================================================================
 
 module tb_timing;
@@ -146,6 +146,24 @@ module tb_timing;
     end
   endtask
 
+  // Exact symbols from the fixed-point model
+  import "DPI-C" function int rbd_fe_timing(
+    input int samples[MAX_SAMPLES],
+    input int count,
+    input int start_sample,
+    input int start_frac,
+    input int length,
+    input int amplitude,
+    input int kp_shift,
+    input int ki_shift,
+    output int word[MAX_SYMBOLS]
+  );
+
+  int packed_samples[MAX_SAMPLES];
+  int exact_word[MAX_SYMBOLS];
+  int exact_checked = 0;
+  int exact_errors = 0;
+
   task automatic load_case(input int file);
     int data;
     void'($fscanf(
@@ -167,6 +185,20 @@ module tb_timing;
     for (int k = 0; k < symbols; k++) void'($fscanf(data, "%f %f", want_i[k], want_q[k]));
     $fclose(data);
     farrow_case = case_name == "farrow";
+    foreach (packed_samples[n]) packed_samples[n] = 0;
+    for (int n = 0; n < samples; n++)
+      packed_samples[n] = int'({8'h00, SAMPLE_W'(ring_q[n]), SAMPLE_W'(ring_i[n])});
+    void'(rbd_fe_timing(
+        packed_samples,
+        samples,
+        start_sample,
+        start_frac,
+        symbols,
+        amplitude,
+        kp_shift,
+        ki_shift,
+        exact_word
+    ));
   endtask
 
   // ==========================================================================
@@ -228,6 +260,17 @@ module tb_timing;
       check(symbuf_wr.tag == case_tag && int'(symbuf_wr.region) == 7, "write tag or region");
       check(k == received, $sformatf("symbol %0d written, %0d expected", k, received));
       check(k < freed_count + REGION_SYMBOLS, "write beyond the free part of the region");
+      if (k < symbols) exact_checked++;
+      if (k < symbols && symbuf_wr.data != IQ_W'(exact_word[k])) begin
+        exact_errors++;
+        check(1'b0, $sformatf(
+              "%s symbol %0d written %06h, model %06h",
+              case_name,
+              k,
+              symbuf_wr.data,
+              IQ_W'(exact_word[k])
+              ));
+      end
       if (k < symbols) begin
         error = $sqrt(
             (real'($signed(
@@ -497,6 +540,8 @@ module tb_timing;
     run_stop_cases();
     run_rate_cases();
 
+    $display("model: %0d writes compared, %0d differ", exact_checked, exact_errors);
+    check(exact_checked > 0, "no write compared with the model");
     if (errors == 0) $display("TEST PASSED");
     else $fatal(1, "TEST FAILED with %0d errors", errors);
     $finish;
