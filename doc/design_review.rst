@@ -202,7 +202,8 @@ The findings, their severity, their fix and their coverage are given in the foll
        during a burst took effect at a symbol set by traffic.
      - low
      - The shifts are latched per context when the estimate is accepted.
-     - Not covered. No test writes LOOP during a burst.
+     - Timing unit test, which writes LOOP after each estimate and compares every write with
+       the fixed-point model.
    * - E4
      - With words read ahead, a ring error is found up to three words before the symbols that
        need them, and the symbols of the burst still in flight would be written after its claim.

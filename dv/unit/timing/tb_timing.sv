@@ -374,6 +374,11 @@ module tb_timing;
     hold_freed         = 1'b1;
     worst              = 0.0;
     send_estimate(number);
+
+    // The loop shifts are latched with the estimate, so a write to LOOP
+    // during the burst must not change a symbol
+    ctrl.loop_kp_shift = 4'(kp_shift) ^ 4'd5;
+    ctrl.loop_ki_shift = 4'(ki_shift) ^ 4'd9;
     wait (received >= REGION_SYMBOLS || received >= symbols);
     repeat (200) @(negedge clk);
     check(received == REGION_SYMBOLS || symbols < REGION_SYMBOLS, "full region did not stall");
