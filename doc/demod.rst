@@ -307,14 +307,15 @@ job stages are listed in the following table, in clocks from issue.
 
 The next job of a context may issue in the write-back clock, and it then takes the state being
 written instead of the stored one. One context is served every eight clocks. After the write-back
-a job needs two words in the store from the first word of its strobe. In the write-back clock
-the store still counts from the previous strobe, so three words are needed, which cover both
-words wherever the strobe moved. A job also issues when every word up to the reach is in the
+a job needs two words in the store from the first word of its strobe. The store's counts take
+the write-back one clock later, so in the write-back clock and the next they still count from
+the previous strobe, and three words are needed, which cover both words wherever the strobe
+moved. A job also issues when every word up to the reach is in the
 store. Issue never waits for the ring.
 
 Ring requests leave a register, one a clock at most, chosen round-robin among the contexts that
-may read a word. A context is left out of the choice in the clock after each request and in its
-write-back clock and the clock after, because its bounds are then being updated. The ring
+may read a word. A context is left out of the choice in the clock after each request and in the two
+clocks after its write-back, because its bounds are then being updated. The ring
 answers two clocks after it takes a request, and the word is written to the store one clock
 later. A context's gain is formed within six clocks of the estimate, before its first job.
 

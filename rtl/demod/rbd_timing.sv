@@ -118,6 +118,10 @@ module rbd_timing
   logic             [         1:0]                  g_previous;
   logic                                             g_advance;
   logic             [SCOUNT_W-1:0]                  g_reach;
+  logic                                             a_valid;
+  logic             [CTX_BITS-1:0]                  a_ctx;
+  logic                                             a_advance;
+  logic             [SCOUNT_W-1:0]                  a_reach;
   logic                                             error_valid;
   rbd_tag_t                                         error_tag;
   rbd_ring_status_e                                 error_status;
@@ -135,10 +139,10 @@ module rbd_timing
       .start_ctx         (est_ctx),
       .start_position    (est.start_sample),
       .start_length      (est.desc.burst_len),
-      .advance_valid     (g_write),
-      .advance_ctx       (g_ctx),
-      .advance_word      (g_advance),
-      .advance_reach     (g_reach),
+      .advance_valid     (a_valid),
+      .advance_ctx       (a_ctx),
+      .advance_word      (a_advance),
+      .advance_reach     (a_reach),
       .tim_ring_req_valid(tim_ring_req_valid),
       .tim_ring_req_ready(tim_ring_req_ready),
       .tim_ring_req      (tim_ring_req),
@@ -169,7 +173,8 @@ module rbd_timing
   // here, because the words a job reads are already in the store.
   for (genvar c = 0; c < CONTEXTS; c++) begin : g_request
     logic writing;
-    assign writing = g_write && g_ctx == CTX_BITS'(unsigned'(c));
+    assign writing = g_write && g_ctx == CTX_BITS'(unsigned'(c)) ||
+        a_valid && a_ctx == CTX_BITS'(unsigned'(c));
     assign words_ready[c] = writing ? words_far[c] : words_near[c];
     assign request[c] = active[c] && !busy[c] && gain_ready[c] && words_ready[c] &&
         room_ready[c] && credit_ok;
@@ -440,6 +445,20 @@ module rbd_timing
     remaining = ctx_length[g_ctx] - g_loop.count;
     g_advance = (g_loop.position[2] ^ g_loop.position[1]) != (g_previous[1] ^ g_previous[0]);
     g_reach   = g_loop.position + SCOUNT_W'(remaining) + SCOUNT_W'({remaining, 1'b0});
+  end
+
+  // The fetch bounds take the write-back one clock later, because the reach
+  // and the new word limit do not fit in one clock behind the length lookup.
+  // Until then a job of the context needs the wider margin of three words.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) a_valid <= 1'b0;
+    else a_valid <= g_write;
+  end
+
+  always_ff @(posedge clk) begin
+    a_ctx     <= g_ctx;
+    a_advance <= g_advance;
+    a_reach   <= g_reach;
   end
 
   // ==========================================================================
