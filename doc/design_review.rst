@@ -203,6 +203,8 @@ The findings, their severity, their fix and their coverage are given in the foll
      - low
      - The shifts are latched per context when the estimate is accepted.
      - Not covered. No test writes LOOP during a burst.
+     - Timing unit test, which writes LOOP after each estimate and compares every write with
+       the fixed-point model.
    * - E4
      - With words read ahead, a ring error is found up to three words before the symbols that
        need them, and the symbols of the burst still in flight would be written after its claim.
@@ -357,7 +359,8 @@ given in the following table.
        LLR_W 6, Q_W 8, R_W 6): 42 errors at 16APSK and 10 against the double twin's 78 at QPSK
        1/3, -0.8 dB.
      - Width step of make accuracy (dv/tests/cases/accuracy.json, "widths").
-=======
      - Estimates equal to the model, with the term of F6 on both sides, on every burst of
        top_qpsk_clean, top_qpsk_noisy, top_edge_offsets and top_rate_offset (45 bursts) and on
        the 1,595 estimates of the estimator unit test, compared by the model's author.
+=======
+     - Same runs, every timing engine write of the 45 bursts equal.
