@@ -297,28 +297,213 @@ given with its test results in section 7.
 6. Demapper
 ===========
 
-Over the preamble and every pilot before the first data symbol (N symbols, known symbols s) the
-demapper sums C = sqrt(2) sum Re(y s*) and E = sum abs(y)^2. The estimates are A = C / (sqrt(2) N),
-noise power (2NE - C^2) / (2N^2) and Es/N0 = C^2 / (2NE - C^2), formed with two reciprocals at the
-first data symbol. Data symbols are scaled to the unit constellation, and each LLR is the
-difference of the smallest squared distances to the points with the bit at 1 and at 0, times
-Es/N0. The LLR unit is 1/2, so an LLR of 2 is one nat, and values saturate at +-31. A finer unit
-saturates most LLRs above 10 dB, and a wrong-sign LLR at the limit on a degree-1 parity column
-then outweighs the largest message of its one check, so the codeword cannot converge. Entries above
-qm are zero.
+6.1 Estimation symbols
+----------------------
 
-The 16APSK radii come from ``desc.ring_ratio`` through a 256-entry table built at elaboration.
+The demapper estimates the amplitude and Es/N0 of a burst from its known symbols and then forms one
+LLR beat per data symbol. The known symbols are the 64 preamble symbols and the first ten pilot
+symbols (pilot blocks 0 to 4), or every pilot of a burst with fewer than five pilot blocks, so
+the count is N = 64 + 2 min(5, ceil(D/32)). The tracker sends them all ahead of the burst's first
+data symbol (section 5). Pilots that arrive after the first ten, or after the first data symbol,
+are ignored, so the estimate depends on the burst alone and never on how far the tracker has run
+ahead.
 
-The estimator state of each context sits in a RAM, which is read a clock before the update.
-The read is registered before the accumulation, and writes to the same context that land after
-the read are forwarded into that register. The LLRs then leave a pipeline of nine stages that
-takes one symbol per clock. The symbol and its gains are registered, normalized, multiplied by the
-point cosines, projected on every point and turned into distance metrics. Each metric is placed at
-its label shifted up to four bits, so the minima for label bit b are always taken over the eight
-indices with bit 3 − b clear and the eight with it set, in trees of two levels and one level. The
-last two stages multiply the difference by Es/N0 and then round and saturate it.
+The reference of preamble symbol n (n = 0 to 63) is the QPSK index q = ``UNIQUE_WORD[2n+1:2n]``,
+and the reference of every pilot symbol is q = 0. The reference symbol is exp(j(pi/4 + q pi/2)).
 
-The metrics are sent once per burst, in the order listed in the following table.
+6.2 Sums
+--------
+
+For each known symbol y = i + jq (signed 12-bit) the demapper adds a correlation term and the
+symbol energy. The correlation term is sqrt(2) Re(y s*), which is exact in integers and is given in
+the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - q
+     - Correlation term
+   * - 0
+     - i + q
+   * - 1
+     - q - i
+   * - 2
+     - -i - q
+   * - 3
+     - i - q
+
+The sums and their widths are listed in the following table. None of them can overflow over 74
+symbols.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 16 68
+
+   * - Sum
+     - Width
+     - Definition
+   * - C
+     - signed 22
+     - Sum of the correlation terms
+   * - E
+     - unsigned 32
+     - Sum of i^2 + q^2
+   * - N
+     - unsigned 8
+     - Number of known symbols taken
+
+6.3 Estimates
+-------------
+
+The estimates are formed once, when the first data symbol of the burst reaches the estimator, and
+the data symbols of that context wait until they are written. All the
+intermediate values below are unsigned 48-bit integers. The function lead(x) is the position of
+the most significant set bit of x (0 for x = 0), and top(x) is the 16-bit mantissa of x with its leading one at
+bit 15. It is x >> (lead(x) - 15) when lead(x) >= 15 and x << (15 - lead(x)) otherwise, so low
+bits are truncated.
+
+1. Cp = C if C > 0, else 1. S = C^2 (the square of the signed sum). P = 2 N E.
+2. W = P - S if P > S, else 1.
+3. The reciprocals rc = recip(top(Cp)) and rw = recip(top(W)) are taken (section 6.4).
+4. G = N rc 23170. The constant 23170 is sqrt(2) in Q2.14.
+5. Q = (top(S) rw) >> 16, kept as 16 bits.
+6. The gain is (top(G), 32 + lead(Cp) - lead(G)) and the scale is (Q, 25 + lead(W) - lead(S)).
+
+Each pair is a 16-bit mantissa and a 6-bit right shift. A shift below 0 saturates the pair to
+mantissa 0xFFFF and shift 0, and a shift of 64 or more sets mantissa 0 and shift 63. In real terms the
+gain is 4096 sqrt(2) N / C, which takes the burst to the unit constellation in Q3.12, and the scale
+is 2^-11 C^2 / (2NE - C^2), which is Es/N0 in units that give two LLR steps per nat.
+
+6.4 Reciprocal
+--------------
+
+The reciprocal takes a 16-bit input v with bit 15 set and returns a 16-bit mantissa close to
+2^30 / v. The table index is k = v[14:8], and the table holds seed(k) = floor((2^20 + d/2) / d)
+with d = 257 + 2k, a 12-bit value. The Newton step is then as follows.
+
+1. x = v << 2 (18 bits) and p = x seed(k) (30 bits).
+2. c = (~p)[29:10], the top 20 bits of the ones' complement of p.
+3. r = seed(k) c (32 bits).
+4. The result is bits 31 to 16 of r + 2^15 + 2^13.
+
+The added 2^13 offsets the Newton step, which always lands below the true reciprocal. The unit
+(rbd_reciprocal) also returns a shift, which is 15 for every input used here and is included in
+the constants of section 6.3.
+
+6.5 Normalization and distances
+-------------------------------
+
+Each data component x (i or q) is normalized as z = (x gm) >> gs with the gain mantissa gm and
+shift gs, an arithmetic shift, and saturated to the signed 16-bit range (Q3.12, 4096 is the unit
+radius).
+
+The point directions use five cosines in Q1.14, given in the following table with their angles
+in units of pi/24.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - Angle
+     - Degrees
+     - Cosine, Q1.14
+   * - 2
+     - 15
+     - 15826
+   * - 3
+     - 22.5
+     - 15137
+   * - 6
+     - 45
+     - 11585
+   * - 9
+     - 67.5
+     - 6270
+   * - 10
+     - 75
+     - 4240
+
+For a point at angle a, cos(a) and sin(a) = cos(a - 12) are each folded into the table as a
+magnitude and a sign. The projection of z on the direction is
+p = sc ((zi c1) >> 14) + ss ((zq c2) >> 14), where c1 and c2 are the folded cosines, sc and ss their
+signs, and each shift is arithmetic (a floor) applied before the sign. The projection is signed 18
+bits.
+
+The distance metric of a point is m = r^2 - 2 r p, which is the squared distance from z to the point
+less |z|^2, in Q.12. For QPSK and 8PSK m = 4096 - 2p. For 16APSK m = R2 - 2 ((p R) >> 14), with the
+radius R (Q2.14) and its square R2 (Q.12) of the point's ring. Metrics are signed 24 bits.
+
+The point angles by label, in units of pi/24, are given in the following table. Label bit b0 is
+the most significant.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Modulation
+     - Angles of labels 0, 1, 2 and on
+   * - QPSK
+     - 6, 42, 18, 30
+   * - 8PSK
+     - 3, 9, 21, 15, 45, 39, 27, 33
+   * - 16APSK
+     - Outer ring, labels 0 to 11: 6, 42, 18, 30, 2, 46, 22, 26, 10, 38, 14, 34. Inner ring,
+       labels 12 to 15: 6, 42, 18, 30
+
+For each label bit b below Qm, the metric difference is
+delta_b = min(m over labels with b = 1) - min(m over labels with b = 0), a signed 24-bit value.
+It is positive when the bit is more likely 0.
+
+6.6 LLR scaling
+---------------
+
+The LLR of bit b is the product t = delta_b sm, with the scale mantissa sm, in 41 bits. With the
+scale shift ss = 0 the value is t itself, and otherwise it is ((t >> (ss - 1)) + 1) >> 1, with
+arithmetic shifts, which rounds half up. The value is then saturated to +-31, the symmetric range of
+LLR_W = 6 bits. The LLR unit is 1/2 nat, so an LLR of 2 is one nat. A finer unit saturates most
+LLRs above 10 dB, and a wrong-sign LLR at the limit on a degree-1 parity column then outweighs the
+largest message of its one check, so the codeword cannot converge. The beat carries the LLR of
+label bit b0 in ``llr[0]``, and the entries from Qm up are zero.
+
+6.7 16APSK radii
+----------------
+
+The two 16APSK radii are taken from the ring ratio code c = ``desc.ring_ratio`` (UQ3.5) through a
+256-entry table that is computed at elaboration. For each c the entries are as follows, with
+isqrt the integer square root and all divisions rounding down.
+
+1. root = isqrt((1024 + 3c^2) 2^16).
+2. Inner radius R1 = (2^28 + root / 2) / root, in Q2.14.
+3. Outer radius R2 = (R1 c + 16) / 32, in Q2.14.
+4. Squares (R^2 + 2^15) >> 16, in Q.12.
+
+These radii give the constellation unit mean energy.
+
+6.8 Reports
+-----------
+
+The demapper sends three metrics once per burst, after its estimate. They are formed from S, W,
+N and the expected amplitude ``desc.amplitude`` (UQ12.4) through a base-2 logarithm in Q.12.
+For a value x the logarithm is lg(x) = 4096 lead(x) + L(k), where k is the seven bits below the
+leading one (x >> (lead(x) - 7), or x << (7 - lead(x)) for small x, taken modulo 128). The table L
+is computed at elaboration by repeated squaring with 30 fraction bits: u = (128 + k) 2^30 / 128,
+then 14 times u = (u u) >> 30, a result bit of 1 and u = u >> 1 when u >= 2^31, and finally
+L(k) = (result + 2) >> 2.
+
+The three differences, signed, are
+
+1. de = lg(S) - lg(W),
+2. dp = lg(S) - lg(N^2) - 19 x 4096,
+3. dn = lg(W) + lg(a^2) - lg(N^2) - 35 x 4096, where a is ``desc.amplitude``.
+
+A dB value is (d 12330 + 32768) >> 16, saturated to the signed 16-bit range, where 12330 is
+10 log10(2) in Q.12. The noise value is 0 when dn >> 12 is below 0 and 0xFFFF when it is 16 or
+more. Otherwise it is (X(f) << (dn >> 12)) >> 15, where f is bits 11 to 5 of dn and X is a
+128-entry Q1.15 table. X is computed as X(k) = (u + 2^14) >> 15 with u = 2^30 at k = 0 and
+u = (u 1079572136) >> 30 from one entry to the next.
+
+The metrics are sent in the order listed in the following table.
 
 .. list-table::
    :header-rows: 1
@@ -329,13 +514,26 @@ The metrics are sent once per burst, in the order listed in the following table.
      - Value
    * - MET_ESN0
      - Q8.8 dB
-     - 10 log10(C^2 / (2NE - C^2))
+     - From de, 10 log10(C^2 / (2NE - C^2))
    * - MET_POWER
      - Q8.8 dB
-     - 10 log10(A^2 / 512^2)
+     - From dp, 10 log10(A^2 / 512^2) with A = C / (sqrt(2) N)
    * - MET_NOISE
      - LSB^2
-     - Noise power referred to the input samples by (amplitude / 512)^2, shifted right by 8
+     - From dn, the noise power (2NE - C^2) / (2N^2) referred to the input samples by
+       (amplitude / 512)^2 and shifted right by 8
+
+6.9 Pipeline
+------------
+
+The estimator state of each context sits in a RAM, which is read a clock before the update.
+The read is registered before the accumulation, and writes to the same context that land after
+the read are forwarded into that register. The LLRs then leave a pipeline of nine stages that
+takes one symbol per clock. The symbol and its gains are registered, normalized, multiplied by the
+point cosines, projected on every point and turned into distance metrics. Each metric is placed at
+its label shifted up to four bits, so the minima for label bit b are always taken over the eight
+indices with bit 3 - b clear and the eight with it set, in trees of two levels and one level. The
+last two stages multiply the difference by the scale and then round and saturate it.
 
 7. Verification
 ===============
