@@ -35,6 +35,8 @@ module rbd_demapper
   localparam int CORR_W = 22;
   localparam int ENERGY_W = 32;
   localparam int EST_COUNT_W = 8;
+  localparam int EST_PILOT_BLOCKS = 5;
+  localparam int EST_SYMBOLS = PREAMBLE_SYMBOLS + EST_PILOT_BLOCKS * PILOT_SYMBOLS;
   localparam int MANT_W = 16;
   localparam int SHIFT_W = 6;
   localparam int WIDE_W = 48;
@@ -216,7 +218,7 @@ module rbd_demapper
     else b_state = b_read;
   end
 
-  // Accumulate the preamble and pilots seen before the first data symbol
+  // Accumulate the preamble and the first five pilot blocks
   always_comb begin
     logic  [1:0] reference;
     corr_t       dot;
@@ -231,7 +233,7 @@ module rbd_demapper
       2'd2: dot = -corr_t'(b_sym.i) - corr_t'(b_sym.q);
       default: dot = corr_t'(b_sym.i) - corr_t'(b_sym.q);
     endcase
-    if (!b_data && !b_state.ready && b_state.count != '1) begin
+    if (!b_data && !b_state.ready && int'(b_state.count) < EST_SYMBOLS) begin
       b_next.corr   = b_state.corr + dot;
       b_next.energy = b_state.energy + b_power;
       b_next.count  = b_state.count + 1'b1;

@@ -74,6 +74,7 @@ plans = [
     (0, 0, 6.0, 1.0, 10, 120),
     (1, 0, 14.0, 0.0, 10, 120),
     (2, 85, 18.0, 0.0, 10, 120),
+    (1, 0, 7.0, 0.0, 16, 90),    # pilots past the fifth block are ignored
     (0, 0, 5.0, 0.0, 4, 80),     # killed part way
 ]
 KILLED = len(plans) - 1
@@ -115,6 +116,7 @@ for number, (mod, ratio, esn0_db, offset_db, pilots, data) in enumerate(plans):
 
 def model(burst):
     known = [(complex(i, q), s) for (kind, i, q, _), (_, s) in zip(burst["rx"], burst["refs"])]
+    known = known[:PREAMBLE + 10]
     n = len(known)
     amp = sum((y * np.conj(s)).real for y, s in known) / n
     power = sum(abs(y) ** 2 for y, _ in known) / n
@@ -176,7 +178,7 @@ while True:
                 started[n] = True
                 llrs, esn0, power_db, noise_in = models[n]
                 expected_metric.append(f"{b['ctx']} {b['gen']} {esn0:.4f} {power_db:.4f} "
-                                       f"{noise_in:.4f} {b['esn0']:.4f} {len(b['refs'])}")
+                                       f"{noise_in:.4f} {b['esn0']:.4f} {min(len(b['refs']), PREAMBLE + 10)}")
             row = models[n][0][emitted[n]]
             emitted[n] += 1
             expected_llr.append(f"{b['ctx']} {b['gen']} {QM[b['mod']]} "
