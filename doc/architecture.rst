@@ -194,6 +194,22 @@ contents, and later writes to the chunk read, merge and write back. After the la
 of the last column is written with zeros, and the job is queued only after that write has been
 committed.
 
+The placement is exact and is stated here for the decoder's input. A burst has D data symbols of
+Qm bits, E = Qm D, F = K - K' filler bits and P = Ncb - F non-filler positions. LLR i of data
+symbol j (``llr[i]``, label bit b_i) is rate-matched bit k = i D + j. Its non-filler index is n = k
+mod P, and its position in the LLR region is r = n when n < K' - 2Zc and r = n + F otherwise.
+Region position r holds codeword bit r + 2Zc. Because the effective code rate is at least 1/5,
+E never exceeds P, so every position receives at most one LLR and is stored as the demapper sent
+it. A repetition, which the plan validation rules out, would be added to the stored value and
+saturated to +-31.
+
+The zero fill sets the F filler positions, K' - 2Zc to K' - 2Zc + F - 1, to zero. It also sets to
+zero every position after the last one written (position r of k = E - 1, counted to the end of its
+chunk) up to the end of the loader row of 32 that holds the end of the last column in use. The
+last column ends at the smallest multiple of Zc that is at least 12Zc and above that position.
+Every position that the loader reads therefore holds either this burst's LLR or zero, whatever the
+region held before.
+
 The dematcher holds up to four LLR region requests in order. A chunk whose context has no region
 yet is moved to an eight-entry park, and the writer takes the oldest parked chunk whose context is
 ready before the head of its queue, so the chunks of contexts that hold their regions pass it. The
