@@ -59,24 +59,25 @@ def preamble_symbol(k):
 # Bursts
 # ============================================================================
 
-# (modulation, ring ratio code, Es/N0 dB, power offset dB, pilots before data, data symbols)
+# (modulation, ring ratio code, Es/N0 dB, power offset dB, data symbols)
 plans = [
-    (0, 0, 40.0, 0.0, 0, 64),    # every QPSK label, saturated
-    (1, 0, 40.0, 0.0, 2, 64),    # every 8PSK label, saturated
-    (2, 88, 40.0, 0.0, 4, 96),   # every 16APSK label, ratio 2.75
-    (0, 0, 2.0, -1.0, 10, 200),
-    (1, 0, 8.0, 0.5, 6, 200),
-    (2, 90, 12.0, 0.0, 8, 200),
-    (2, 72, 9.0, -2.0, 2, 120),
-    (0, 0, -2.0, 0.0, 10, 120),
-    (0, 0, 0.0, 0.0, 10, 120),
-    (1, 0, 4.0, 0.0, 10, 120),
-    (0, 0, 6.0, 1.0, 10, 120),
-    (1, 0, 14.0, 0.0, 10, 120),
-    (2, 85, 18.0, 0.0, 10, 120),
-    (1, 0, 7.0, 0.0, 16, 90),    # pilots past the fifth block are ignored
-    (0, 0, 5.0, 0.0, 4, 80),     # killed part way
+    (0, 0, 40.0, 0.0, 64),    # every QPSK label, saturated
+    (1, 0, 40.0, 0.0, 64),    # every 8PSK label, saturated
+    (2, 88, 40.0, 0.0, 96),   # every 16APSK label, ratio 2.75
+    (0, 0, 2.0, -1.0, 200),
+    (1, 0, 8.0, 0.5, 200),
+    (2, 90, 12.0, 0.0, 200),
+    (2, 72, 9.0, -2.0, 20),   # one pilot block
+    (0, 0, -2.0, 0.0, 300),
+    (0, 0, 0.0, 0.0, 160),
+    (1, 0, 4.0, 0.0, 120),
+    (0, 0, 6.0, 1.0, 150),
+    (1, 0, 14.0, 0.0, 120),
+    (2, 85, 18.0, 0.0, 161),
+    (0, 0, 5.0, 0.0, 80),     # killed part way
 ]
+SEGMENT = 32
+ESTIMATE_BLOCKS = 5
 KILLED = len(plans) - 1
 
 
@@ -85,7 +86,7 @@ def quantize(value):
 
 
 bursts = []
-for number, (mod, ratio, esn0_db, offset_db, pilots, data) in enumerate(plans):
+for number, (mod, ratio, esn0_db, offset_db, data) in enumerate(plans):
     ctx = (7 * number + 3) % 64
     gen = number % 16
     amplitude = int(rng.integers(200, 4000))  # UQ12.4, reported only
@@ -94,13 +95,18 @@ for number, (mod, ratio, esn0_db, offset_db, pilots, data) in enumerate(plans):
     sigma = gain * 10 ** (-esn0_db / 20)
     labels = [n % (1 << QM[mod]) for n in range(data)] if esn0_db >= 40 else \
         list(rng.integers(0, 1 << QM[mod], data))
+    # Tracker order: preamble, pilots of the first five blocks, then each
+    # segment's data followed by the pilots of the block five segments on
+    blocks = -(-data // SEGMENT)
+    pilot = np.exp(1j * np.pi / 4)
     refs = [("pre", preamble_symbol(k)) for k in range(PREAMBLE)]
-    refs += [("pil", np.exp(1j * np.pi / 4)) for _ in range(pilots)]
-    symbols = []
-    for kind, s in refs:
-        symbols.append((kind, s, None))
-    for label in labels:
-        symbols.append(("dat", points[label], label))
+    refs += [("pil", pilot)] * (2 * min(blocks, ESTIMATE_BLOCKS))
+    symbols = [(kind, s, None) for kind, s in refs]
+    for segment in range(blocks):
+        for label in labels[SEGMENT * segment:SEGMENT * (segment + 1)]:
+            symbols.append(("dat", points[label], label))
+        if segment + ESTIMATE_BLOCKS < blocks:
+            symbols += [("pil", pilot, None)] * 2
     rx = []
     for kind, s, label in symbols:
         noise = sigma / np.sqrt(2) * (rng.standard_normal() + 1j * rng.standard_normal())
@@ -116,7 +122,6 @@ for number, (mod, ratio, esn0_db, offset_db, pilots, data) in enumerate(plans):
 
 def model(burst):
     known = [(complex(i, q), s) for (kind, i, q, _), (_, s) in zip(burst["rx"], burst["refs"])]
-    known = known[:PREAMBLE + 10]
     n = len(known)
     amp = sum((y * np.conj(s)).real for y, s in known) / n
     power = sum(abs(y) ** 2 for y, _ in known) / n
@@ -178,7 +183,7 @@ while True:
                 started[n] = True
                 llrs, esn0, power_db, noise_in = models[n]
                 expected_metric.append(f"{b['ctx']} {b['gen']} {esn0:.4f} {power_db:.4f} "
-                                       f"{noise_in:.4f} {b['esn0']:.4f} {min(len(b['refs']), PREAMBLE + 10)}")
+                                       f"{noise_in:.4f} {b['esn0']:.4f} {len(b['refs'])}")
             row = models[n][0][emitted[n]]
             emitted[n] += 1
             expected_llr.append(f"{b['ctx']} {b['gen']} {QM[b['mod']]} "
@@ -196,3 +201,11 @@ with open(f"{out}/killed.txt", "w") as f:
     f.write(f"{bursts[KILLED]['ctx']} {bursts[KILLED]['gen']}\n")
 with open(f"{out}/expected_metric.txt", "w") as f:
     f.write("\n".join(expected_metric) + "\n")
+with open(f"{out}/model_in.txt", "w") as f:
+    for b in bursts:
+        codes = [{"pre": 0, "pil": 1, "dat": 2}[kind] for kind, _, _, _ in b["rx"]]
+        data = codes.count(2)
+        f.write(f"{b['ctx']} {b['gen']} {b['mod']} {b['ratio']} {b['amplitude']} {data} "
+                f"{len(b['rx'])}\n")
+        for code, (_, i, q, _) in zip(codes, b["rx"]):
+            f.write(f"{code} {((q & 0xFFF) << 12) | (i & 0xFFF)}\n")
