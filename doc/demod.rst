@@ -539,7 +539,8 @@ last two stages multiply the difference by the scale and then round and saturate
 ===============
 
 Each unit has a self-checking testbench with expected values from a Python model written from the
-burst format and the algorithms above. Every testbench applies backpressure, a reset under
+burst format and the algorithms above. The demapper's testbench also takes every LLR and report
+from the fixed-point model of the reference model over DPI. Every testbench applies backpressure, a reset under
 traffic and an access in the first clock after reset. The results of
 ``make test TESTS="symbuf demapper phase_tracker timing"`` are given in the following table.
 
@@ -556,10 +557,11 @@ traffic and an access in the first clock after reset. The results of
        kill of a read in flight, sweep after reset
      - pass
    * - demapper
-     - Every label of the three constellations at 40 dB, LLRs of 1,664 symbols within 1 LSB plus
-       6 %, Es/N0 within 0.15 dB of the model and within four standard deviations of the true
-       value from -2 to 40 dB, power and noise reports, kill, no output after a reset that
-       leaves a data symbol of a ready context in the input stage
+     - Every label of the three constellations at 40 dB, 1,855 LLR beats and the three reports of
+       13 bursts from -2 to 40 dB equal bit for bit to the fixed-point model over DPI, symbols in
+       the tracker's order with the later pilots among the data, Es/N0 within four standard
+       deviations of the true value, kill, no output after a reset that leaves a data symbol of
+       a ready context in the input stage
      - pass
    * - phase_tracker
      - Frequency and phase residuals removed, a slip of pi/2 (QPSK) and of pi/4 (8PSK) midway

@@ -19,6 +19,8 @@ module tb_demapper;
   localparam real NOISE_RELATIVE = 0.05;
   localparam int RESET_LINES = 400;
   localparam int QUIET_CLOCKS = 60;
+  localparam int MODEL_SYMBOLS = 4096;
+  localparam int MODEL_DATA = 3794;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -59,6 +61,62 @@ module tb_demapper;
       .metric_ready   (metric_ready),
       .metric         (metric)
   );
+
+  // ==========================================================================
+  // Fixed-point model
+  // ==========================================================================
+
+  import "DPI-C" function int rbd_model_demap(
+    input int modulation,
+    input int ring_ratio,
+    input int amplitude,
+    input int data_symbols,
+    input int kind[MODEL_SYMBOLS],
+    input int word[MODEL_SYMBOLS],
+    input int count,
+    output int llr[MODEL_DATA],
+    output int metrics[3]
+  );
+
+  // Expected beats and metrics of each burst, by context and generation
+  int exact_llr   [int][$];
+  int exact_metric[int][3];
+
+  function automatic int burst_key(rbd_tag_t tag);
+    return int'(tag.ctx) * (1 << GEN_W) + int'(tag.gen);
+  endfunction
+
+  task automatic load_model();
+    int       file;
+    int       ctx;
+    int       gen;
+    int       modulation;
+    int       ratio;
+    int       amplitude;
+    int       data;
+    int       count;
+    int       kind     [MODEL_SYMBOLS];
+    int       word     [MODEL_SYMBOLS];
+    int       llr      [MODEL_DATA];
+    int       metrics  [3];
+    int       beats;
+    rbd_tag_t tag;
+    file = $fopen({case_dir, "/model_in.txt"}, "r");
+    if (file == 0) $fatal(1, "no model_in.txt");
+    while ($fscanf(
+        file, "%d %d %d %d %d %d %d", ctx, gen, modulation, ratio, amplitude, data, count
+    ) == 7) begin
+      for (int n = 0; n < count; n++) void'($fscanf(file, "%d %d", kind[n], word[n]));
+      beats = rbd_model_demap(modulation, ratio, amplitude, data, kind, word, count, llr, metrics);
+      if (beats != data) $fatal(1, "model returned %0d beats for %0d data symbols", beats, data);
+      tag.ctx = CTX_W'(ctx);
+      tag.gen = GEN_W'(gen);
+      exact_llr[burst_key(tag)] = {};
+      for (int n = 0; n < beats; n++) exact_llr[burst_key(tag)].push_back(llr[n]);
+      exact_metric[burst_key(tag)] = metrics;
+    end
+    $fclose(file);
+  endtask
 
   // ==========================================================================
   // Expected values
@@ -174,6 +232,20 @@ module tb_demapper;
           row = llr_rows.pop_front();
           check(int'(llr.tag.ctx) == row.ctx && int'(llr.tag.gen) == row.gen, "LLR tag");
           check(int'(llr.last) == row.last, "LLR last");
+          if (exact_llr.exists(burst_key(llr.tag)) && exact_llr[burst_key(llr.tag)].size() > 0) begin
+            int exact;
+            exact = exact_llr[burst_key(llr.tag)].pop_front();
+            for (int b = 0; b < QM_MAX; b++) begin
+              logic signed [CH_LLR_W-1:0] got;
+              logic signed [CH_LLR_W-1:0] want;
+              got  = llr.llr[b];
+              want = b < row.qm ? CH_LLR_W'(exact >> (CH_LLR_W * b)) : '0;
+              check(got == want, $sformatf("ctx %0d beat %0d LLR %0d got %0d, model %0d", row.ctx,
+                                           llr_seen, b, int'(got), int'(want)));
+            end
+          end else begin
+            check(1'b0, "LLR beat beyond the model's");
+          end
           for (int b = 0; b < QM_MAX; b++) begin
             int  got;
             real want;
@@ -213,6 +285,13 @@ module tb_demapper;
             metric_beats[3*n+2].kind == MET_NOISE,
           "metric kinds");
       check(int'(metric_beats[3*n].tag.ctx) == row.ctx, "metric tag");
+      for (int m = 0; m < 3; m++) begin
+        logic [METRIC_W-1:0] want;
+        want = METRIC_W'(exact_metric[burst_key(metric_beats[3*n].tag)][m]);
+        check(metric_beats[3*n+m].value == want, $sformatf(
+              "ctx %0d metric %0d got 0x%04h, model 0x%04h", row.ctx, m,
+              metric_beats[3*n+m].value, want));
+      end
       esn0  = real'($signed(metric_beats[3*n].value)) / 256.0;
       power = real'($signed(metric_beats[3*n+1].value)) / 256.0;
       noise = real'(metric_beats[3*n+2].value);
@@ -314,6 +393,7 @@ module tb_demapper;
     void'($urandom(SEED));
     if (!$value$plusargs("CASE_DIR=%s", case_dir)) $fatal(1, "no CASE_DIR");
     load_expected();
+    load_model();
     ctx_start_valid = 1'b0;
     kill_valid      = 1'b0;
     sym_valid       = 1'b0;
