@@ -2,8 +2,17 @@
 # ============================================================================
 # mutants_draw.py : draw mutant lines with shuf and pick faults
 # ============================================================================
-"""Adds rows to dv/mutants/mutants.tsv. Existing rows are never changed."""
+"""Adds rows to dv/mutants/mutants.tsv. Existing rows are never changed.
 
+  mutants_draw.py [COUNT]
+      COUNT rows across every unit, half control and half data.
+  mutants_draw.py --seed NAME --unit TEST=FILE[,FILE] --kinds KIND[,KIND]
+      One row of each KIND (control, data, error) from the unit's files,
+      killed by TEST. Error rows lie on an ECC, kill, watchdog or overflow
+      path. Repeat --unit for more units.
+"""
+
+import argparse
 import pathlib
 import re
 import subprocess
@@ -33,6 +42,10 @@ OPERATORS = [
     (r"\+(?!\+)", "-"),
     (r"\bif \(", "if (!"),
 ]
+
+ERROR_WORDS = re.compile(
+    r"(ecc|secded|syndrome|correct|kill|watchdog|overflow|overrun|lost|error|scrub|mem_event|"
+    r"bad|poison)", re.IGNORECASE)
 
 CONTROL_WORDS = re.compile(
     r"\b(if|case|state|valid|ready|enable|grant|kill|claim|busy|full|empty|pending|"
@@ -103,18 +116,67 @@ def test_for(rel):
     return "none"
 
 
-def shuf(lines, count):
+def shuf(lines, count, seed=SEED):
     proc = subprocess.run(
-        ["bash", "-c", f"shuf -n {count} --random-source=<(yes '{SEED}')"],
+        ["bash", "-c", f"shuf -n {count} --random-source=<(yes '{seed}')"],
         input="\n".join(lines) + "\n", capture_output=True, text=True, check=True)
     return [line for line in proc.stdout.splitlines() if line]
 
 
-def main():
-    count = int(sys.argv[1]) if len(sys.argv) > 1 else 30
+def read_table():
     existing = TABLE.read_text().splitlines() if TABLE.exists() else []
-    header = [NOTE, "id\tfile\tline\tkind\ttest\told\tnew"]
+    notes = [row for row in existing if row.startswith("#")] or [NOTE]
+    header = notes + ["id\tfile\tline\tkind\ttest\told\tnew"]
     body = [row for row in existing if row.startswith("M")]
+    return header, body
+
+
+def write_table(header, body):
+    TABLE.parent.mkdir(parents=True, exist_ok=True)
+    TABLE.write_text("\n".join(header + body) + "\n")
+
+
+def draw_units(seed, units, kinds):
+    header, body = read_table()
+    taken = {(row.split("\t")[1], row.split("\t")[2]) for row in body}
+    next_id = max((int(row.split("\t")[0][1:]) for row in body), default=0) + 1
+    added = 0
+    for unit in units:
+        test, files = unit.split("=", 1)
+        files = set(files.split(","))
+        pool = {}
+        for rel, number, old, new, kind in candidates():
+            if rel not in files or (rel, str(number)) in taken:
+                continue
+            if ERROR_WORDS.search(old):
+                kind = "error"
+            pool.setdefault(kind, {})[f"{rel}:{number}"] = (rel, number, old, new, kind)
+        for kind in kinds:
+            keys = sorted(pool.get(kind, {}))
+            if not keys:
+                sys.exit(f"no {kind} line left in {test}")
+            rel, number, old, new, kind = pool[kind][shuf(keys, 1, seed)[0]]
+            body.append(f"M{next_id:02d}\t{rel}\t{number}\t{kind}\t{test}\t{old}\t{new}")
+            taken.add((rel, str(number)))
+            next_id += 1
+            added += 1
+    write_table(header, body)
+    print(f"{added} rows added, {len(body)} in the table")
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("count", nargs="?", type=int, default=30)
+    parser.add_argument("--seed", default=SEED)
+    parser.add_argument("--unit", action="append", default=[])
+    parser.add_argument("--kinds", default="control,data,error")
+    args = parser.parse_args()
+    if args.unit:
+        draw_units(args.seed, args.unit, args.kinds.split(","))
+        return
+
+    count = args.count
+    header, body = read_table()
     taken = {(row.split("\t")[1], row.split("\t")[2]) for row in body}
     pool = [row for row in candidates() if (row[0], str(row[1])) not in taken]
     keyed = {f"{rel}:{number}": (rel, number, old, new, kind)
@@ -122,14 +184,13 @@ def main():
     drawn = []
     for kind in ("control", "data"):
         keys = sorted(k for k, v in keyed.items() if v[4] == kind)
-        drawn += shuf(keys, count // 2)
+        drawn += shuf(keys, count // 2, args.seed)
     next_id = max((int(row.split("\t")[0][1:]) for row in body), default=0) + 1
     for key in drawn:
         rel, number, old, new, kind = keyed[key]
         body.append(f"M{next_id:02d}\t{rel}\t{number}\t{kind}\t{test_for(rel)}\t{old}\t{new}")
         next_id += 1
-    TABLE.parent.mkdir(parents=True, exist_ok=True)
-    TABLE.write_text("\n".join(header + body) + "\n")
+    write_table(header, body)
     print(f"{len(drawn)} rows added, {len(body)} in the table")
 
 
