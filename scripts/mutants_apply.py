@@ -6,7 +6,16 @@ import sys
 
 path, number, old, new = sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4]
 lines = open(path).read().split("\n")
-if number > len(lines) or old not in lines[number - 1]:
-    sys.exit(1)
-lines[number - 1] = lines[number - 1].replace(old, new, 1)
+
+# A row whose text moved when lines were added above it follows the text to
+# its nearest occurrence, and says so
+if number <= len(lines) and old in lines[number - 1]:
+    index = number - 1
+else:
+    found = [n for n, line in enumerate(lines) if old in line]
+    if not found:
+        sys.exit(1)
+    index = min(found, key=lambda n: abs(n + 1 - number))
+    print(f"{path}: row text moved from line {number} to line {index + 1}", file=sys.stderr)
+lines[index] = lines[index].replace(old, new, 1)
 open(path, "w").write("\n".join(lines))

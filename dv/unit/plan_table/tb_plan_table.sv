@@ -151,6 +151,22 @@ module tb_plan_table;
     end
   end
 
+  // A response only answers a request taken, and none comes in reset
+  int responses_owed = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      if (plan_rsp_valid) fail("plan response in reset");
+      responses_owed = 0;
+    end else begin
+      if (plan_rsp_valid) begin
+        if (responses_owed == 0) fail("plan response without a request");
+        else responses_owed--;
+      end
+      if (plan_req_valid && plan_req_ready) responses_owed++;
+    end
+  end
+
   // ==========================================================================
   // Register file side
   // ==========================================================================
