@@ -6,7 +6,7 @@ module rbd_context_mgr_proof
   import rbd_pkg::*;
 #(
     // At most four, the harness names contexts with two bits
-    parameter int CONTEXT_COUNT = 2,
+    parameter int CONTEXT_COUNT = 4,
     parameter int CLAIM_PORTS   = 2,
     parameter int REGION_PORTS  = 2
 ) (
@@ -61,8 +61,10 @@ module rbd_context_mgr_proof
   localparam logic [14:0] WATCHDOG_REDUCED = 15'd7;
 
   // Clocks an armed context may stay live while the commit port is ready:
-  // the watchdog, one clock per other expiry or claim ahead of it, margin
-  localparam logic [AGE_W-1:0] PROGRESS_BOUND = AGE_W'(24);
+  // the watchdog, then one clock per other context and claim port ahead of
+  // it, as the interface specification counts the 72 clocks of the product
+  localparam logic [AGE_W-1:0] PROGRESS_BOUND =
+      AGE_W'(int'(WATCHDOG_REDUCED) + CONTEXT_COUNT + CLAIM_PORTS + 1);
 
   // ==========================================================================
   // Unit under proof
@@ -176,6 +178,7 @@ module rbd_context_mgr_proof
   logic         [CONTEXTS-1:0] fresh;
   logic         [   GEN_W-1:0] current_gen             [CONTEXTS];
   logic         [CONTEXTS-1:0] busy_before;
+  logic         [CARRIER_W-1:0] instance_carrier       [CONTEXTS];
 
   rbd_outcome_e                commit_outcome_expected;
   rbd_reason_e                 commit_reason_expected;
@@ -221,11 +224,15 @@ module rbd_context_mgr_proof
       kill_seen     <= '0;
       expect_valid  <= '0;
       expect_port0  <= '0;
-      for (int index = 0; index < CONTEXTS; index++) instance_gen[index] <= '0;
+      for (int index = 0; index < CONTEXTS; index++) begin
+        instance_gen[index]     <= '0;
+        instance_carrier[index] <= '0;
+      end
     end else begin
       if (kill_valid) kill_seen[kill_ctx[1:0]] <= 1'b1;
       if (commit_done && commit.has_context) commit_seen[commit_ctx[1:0]] <= 1'b1;
       if (ctx_start_valid) begin
+        instance_carrier[start_ctx[1:0]] <= ctx_start.desc.carrier;
         instance_gen[start_ctx[1:0]]  <= ctx_start.tag.gen;
         instance_used[start_ctx[1:0]] <= 1'b1;
         commit_seen[start_ctx[1:0]]   <= 1'b0;
@@ -341,6 +348,17 @@ module rbd_context_mgr_proof
   assume property (@(posedge clk) !detected_valid || (detected.tag.ctx < CTX_W'(unsigned'(CONTEXTS)) &&
                    detected.carrier < CARRIER_W'(unsigned'(CARRIERS))));
 
+  // A detected end names its instance's own carrier, from the broadcast
+  // clock on
+  logic [CARRIER_W-1:0] detected_carrier;
+
+  assign detected_carrier = fresh[detected.tag.ctx[1:0]] ? ctx_start.desc.carrier :
+      instance_carrier[detected.tag.ctx[1:0]];
+
+  assume property (@(posedge clk) !detected_valid ||
+                   current_gen[detected.tag.ctx[1:0]] != detected.tag.gen ||
+                   detected.carrier == detected_carrier);
+
   for (genvar port = 0; port < CLAIM_PORTS; port++) begin : g_claim_range
     assume property (@(posedge clk) !claim_valid[port] || claim[port].tag.ctx < CTX_W'(unsigned'(CONTEXTS)));
   end
@@ -435,6 +453,12 @@ module rbd_context_mgr_proof
       (expect_valid[commit_ctx[1:0]] && expect_port0[commit_ctx[1:0]]) ||
       kill_seen[commit_ctx[1:0]]);
 
+  // An arm names the current instance, never one already killed, as the job
+  // queue proof assumes
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !armed_valid || (instance_used[armed.ctx[1:0]] &&
+      instance_gen[armed.ctx[1:0]] == armed.gen && !kill_seen[armed.ctx[1:0]]));
+
   // A kill names the current instance once, never after a port 0 claim
   assert property (@(posedge clk) disable iff (!rst_n)
       !kill_valid || (instance_used[kill_ctx[1:0]] && instance_gen[kill_ctx[1:0]] == kill.tag.gen &&
@@ -471,6 +495,12 @@ module rbd_context_mgr_proof
   assert property (@(posedge clk) disable iff (!rst_n) oldest_age < PROGRESS_BOUND);
 `endif
 
+`ifdef FORMAL_RELEASE
+  // The unit's own release bound counts stalled clocks too, so it is proved
+  // with the commit port held ready
+  assume property (@(posedge clk) commit_ready);
+`endif
+
 `ifdef FORMAL_COVER
   // Reachable cases
   logic claim_meets_watchdog;
@@ -493,7 +523,7 @@ module rbd_context_mgr_proof
   cover property (@(posedge clk) disable iff (!rst_n) oldest_age == AGE_W'(WATCHDOG_REDUCED) + 1'b1);
 `endif
 
-`ifndef SYNTHESIS
+`ifndef FORMAL
   // ==========================================================================
   // Simulation copies
   // ==========================================================================

@@ -3,37 +3,44 @@
 # ============================================================================
 
 [tasks]
+unit
 order
 kill
 dispatch
 progress
+leave
 cover
 
 [options]
-order: mode prove
-kill: mode bmc
-kill: depth 17
-dispatch: mode bmc
-dispatch: depth 17
-progress: mode bmc
-progress: depth 60
+~cover: mode prove
 cover: mode cover
-cover: depth 30
-timeout 480
+cover: depth 40
+kill: depth 4
+dispatch: depth 4
+timeout 1200
 
+# The kill and dispatch tasks close by k-induction with the harness's
+# invariants, which PDR does not find within the time-out at four contexts
 [engines]
+unit: abc pdr
 order: abc pdr
-kill: abc bmc3
-dispatch: abc bmc3
-progress: abc bmc3
+kill: smtbmc yices
+dispatch: smtbmc yices
+progress: abc pdr
+leave: abc pdr
 cover: smtbmc yices
 
 [script]
-order: read_slang -f rtl/rbd.f formal/rbd_job_queue_proof.sv --top rbd_job_queue_proof -DFORMAL -DFORMAL_ORDER
-kill: read_slang -f rtl/rbd.f formal/rbd_job_queue_proof.sv --top rbd_job_queue_proof -DFORMAL -DFORMAL_KILL
-dispatch: read_slang -f rtl/rbd.f formal/rbd_job_queue_proof.sv --top rbd_job_queue_proof -DFORMAL -DFORMAL_DISPATCH
-progress: read_slang -f rtl/rbd.f formal/rbd_job_queue_proof.sv --top rbd_job_queue_proof -DFORMAL -DFORMAL_PROGRESS
-cover: read_slang -f rtl/rbd.f formal/rbd_job_queue_proof.sv --top rbd_job_queue_proof -DFORMAL -DFORMAL_COVER
+unit: read_slang -f rtl/rbd.f formal/rbd_job_queue_proof.sv --top rbd_job_queue_proof -USYNTHESIS -DFORMAL
+order: read_slang -f rtl/rbd.f formal/rbd_job_queue_proof.sv --top rbd_job_queue_proof -USYNTHESIS -DFORMAL -DFORMAL_ORDER
+kill: read_slang -f rtl/rbd.f formal/rbd_job_queue_proof.sv --top rbd_job_queue_proof -USYNTHESIS -DFORMAL -DFORMAL_KILL -DFORMAL_LEMMAS
+dispatch: read_slang -f rtl/rbd.f formal/rbd_job_queue_proof.sv --top rbd_job_queue_proof -USYNTHESIS -DFORMAL -DFORMAL_DISPATCH -DFORMAL_LEMMAS
+progress: read_slang -f rtl/rbd.f formal/rbd_job_queue_proof.sv --top rbd_job_queue_proof -USYNTHESIS -DFORMAL -DFORMAL_PROGRESS -DFORMAL_LEMMAS -DFORMAL_LEMMAS_ASSUMED
+leave: read_slang -f rtl/rbd.f formal/rbd_job_queue_proof.sv --top rbd_job_queue_proof -USYNTHESIS -DFORMAL -DFORMAL_LEAVE -DFORMAL_LEMMAS -DFORMAL_LEMMAS_ASSUMED
+cover: read_slang -f rtl/rbd.f formal/rbd_job_queue_proof.sv --top rbd_job_queue_proof -USYNTHESIS -DFORMAL -DFORMAL_COVER
+# The unit's own assertions are proved in the unit task and assumed in the
+# others
+~unit: chformal -assert2assume t:$check a:src=rtl/* %i
 prep -top rbd_job_queue_proof
 flatten
 # Deadline and budget arithmetic become free values each clock. This

@@ -6,7 +6,7 @@ module rbd_job_queue_proof
   import rbd_pkg::*;
 #(
     // At most four, the harness names contexts with two bits
-    parameter int CONTEXT_COUNT = 2
+    parameter int CONTEXT_COUNT = 4
 ) (
     input logic                clk,
     input logic                rst_n,
@@ -187,9 +187,9 @@ module rbd_job_queue_proof
   // Context instances seen by the queue
   // ==========================================================================
 
-  // An instance is armed before its job arrives, killed at most once with
-  // its own generation, and replaced only once it was killed or its job has
-  // left the queue. Port 0 commits carry no kill, and they come only after
+  // An instance queues at most one job, before or after its arm, is never
+  // armed after its kill, and is replaced only once it was killed or its job
+  // has left the queue. Port 0 commits carry no kill, and they come only after
   // the decoder has taken the job.
   assign instance_over = instance_free | instance_killed | (instance_job & ~ref_holds);
   assign push_killed   = instance_killed[job.tag.ctx[1:0]] || (kill_valid && kill.tag == job.tag);
@@ -317,6 +317,29 @@ module rbd_job_queue_proof
     else head_wait <= '0;
   end
 
+  // A queued job waits for at most every job ahead of it, counted in clocks
+  // in which the decoder, the claim port and all four lane groups are ready
+  localparam int QUEUE_WAIT_W = 8;
+  localparam logic [QUEUE_WAIT_W-1:0] QUEUE_BOUND = QUEUE_WAIT_W'(DEPTH * int'(PROGRESS_BOUND));
+
+  logic                    all_ready;
+  logic [QUEUE_WAIT_W-1:0] job_wait  [DEPTH];
+
+  assign all_ready = dispatch_ready && claim_ready && group_free == '1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int index = 0; index < DEPTH; index++) job_wait[index] <= '0;
+    end else begin
+      for (int index = 0; index < DEPTH; index++) begin
+        if (ref_valid[index] && !(leave && ref_head == REF_INDEX_W'(index)) && all_ready &&
+            job_wait[index] != '1)
+          job_wait[index] <= job_wait[index] + 1'b1;
+        else job_wait[index] <= '0;
+      end
+    end
+  end
+
   // ==========================================================================
   // Environment
   // ==========================================================================
@@ -338,8 +361,8 @@ module rbd_job_queue_proof
 
   // Instance rules
   assume property (@(posedge clk) !job_valid ||
-      (job.tag.gen == instance_gen[job.tag.ctx[1:0]] && instance_armed[job.tag.ctx[1:0]] &&
-       !instance_job[job.tag.ctx[1:0]] && !instance_free[job.tag.ctx[1:0]]));
+      (job.tag.gen == instance_gen[job.tag.ctx[1:0]] && !instance_job[job.tag.ctx[1:0]] &&
+       !instance_free[job.tag.ctx[1:0]]));
   assume property (@(posedge clk) !armed_valid ||
       (armed.gen == instance_gen[armed.ctx[1:0]] && !instance_killed[armed.ctx[1:0]] &&
        !instance_free[armed.ctx[1:0]]));
@@ -367,6 +390,79 @@ module rbd_job_queue_proof
   // ==========================================================================
   // Properties
   // ==========================================================================
+
+`ifdef FORMAL_LEMMAS
+  // Invariants that make the kill and dispatch properties inductive. They are
+  // proved with those, and assumed in the progress tasks.
+`ifdef FORMAL_LEMMAS_ASSUMED
+`define LEMMA assume
+`else
+`define LEMMA assert
+`endif
+
+  `LEMMA property (@(posedge clk) disable iff (!rst_n)
+      u_dut.head == ref_head && u_dut.tail == ref_tail && u_dut.count == ref_count &&
+      u_dut.slot_valid == ref_valid);
+
+  `LEMMA property (@(posedge clk) disable iff (!rst_n)
+      ref_count <= REF_COUNT_W'(DEPTH) && ref_tail == ref_head + REF_INDEX_W'(ref_count));
+
+  for (genvar index = 0; index < DEPTH; index++) begin : g_slot_lemma
+    logic     [REF_INDEX_W-1:0] offset;
+    rbd_job_t                   dut_job;
+    rbd_job_t                   model_job;
+    logic     [REF_INDEX_W-1:0] dut_slot;
+    logic     [   GEN_W-1:0] model_gen;
+
+    assign offset    = REF_INDEX_W'(index) - ref_head;
+    assign dut_job   = u_dut.slot_job[index];
+    assign model_job = ref_job[index];
+    assign dut_slot  = u_dut.ctx_slot[model_job.tag.ctx];
+    assign model_gen = instance_gen[model_job.tag.ctx[1:0]];
+
+    `LEMMA property (@(posedge clk) disable iff (!rst_n)
+        ref_valid[index] == (REF_COUNT_W'(offset) < ref_count));
+    `LEMMA property (@(posedge clk) disable iff (!rst_n) !ref_valid[index] ||
+        (dut_job == model_job && u_dut.slot_killed[index] == ref_killed[index] &&
+         model_job.tag.ctx < CTX_W'(unsigned'(CONTEXTS))));
+    // A job not killed belongs to its context's current instance, which
+    // holds no other job. A killed job can outlive its instance.
+    `LEMMA property (@(posedge clk) disable iff (!rst_n) !ref_valid[index] || ref_killed[index] ||
+        (model_job.tag.gen == model_gen && instance_job[model_job.tag.ctx[1:0]] &&
+         !instance_free[model_job.tag.ctx[1:0]] && !instance_killed[model_job.tag.ctx[1:0]] &&
+         u_dut.ctx_queued[model_job.tag.ctx] && dut_slot == REF_INDEX_W'(index)));
+  end
+
+  for (genvar index = 0; index < CONTEXTS; index++) begin : g_context_lemma
+    logic     [      GEN_W-1:0] dut_gen;
+    logic     [      GEN_W-1:0] model_gen;
+    logic     [REF_INDEX_W-1:0] queued_slot;
+    rbd_job_t                   queued_job;
+
+    assign dut_gen     = u_dut.ctx_killed_gen[index];
+    assign model_gen   = instance_gen[index];
+    assign queued_slot = u_dut.ctx_slot[index];
+    assign queued_job  = ref_job[queued_slot];
+
+    // A queued mark points at a job of its own context
+    `LEMMA property (@(posedge clk) disable iff (!rst_n) !u_dut.ctx_queued[index] ||
+        (ref_valid[queued_slot] && queued_job.tag.ctx == CTX_W'(unsigned'(index))));
+
+    `LEMMA property (@(posedge clk) disable iff (!rst_n)
+        !(instance_killed[index] && !instance_job[index]) ||
+        (u_dut.ctx_killed[index] && dut_gen == model_gen));
+    // A kill mark names the current instance once it was killed, or the
+    // one before while the current one has neither job nor kill
+    `LEMMA property (@(posedge clk) disable iff (!rst_n) !u_dut.ctx_killed[index] ||
+        (dut_gen == model_gen && instance_killed[index]) ||
+        (dut_gen + 1'b1 == model_gen && !instance_killed[index] && !instance_job[index] &&
+         !instance_free[index]));
+  end
+
+  `LEMMA property (@(posedge clk) disable iff (!rst_n)
+      !dispatch_valid || (dispatch.job.tag == start_job.tag &&
+      dispatch.job.code.zc == start_job.code.zc));
+`endif
 
 `ifdef FORMAL_ORDER
   // Jobs leave in arrival order, each exactly once
@@ -406,6 +502,13 @@ module rbd_job_queue_proof
   assert property (@(posedge clk) disable iff (!rst_n) head_wait < PROGRESS_BOUND);
 `endif
 
+`ifdef FORMAL_LEAVE
+  // Every queued job leaves within the bound
+  for (genvar index = 0; index < DEPTH; index++) begin : g_leave
+    assert property (@(posedge clk) disable iff (!rst_n) job_wait[index] < QUEUE_BOUND);
+  end
+`endif
+
 `ifdef FORMAL_COVER
   // Reachable cases
   cover property (@(posedge clk) disable iff (!rst_n) dispatch_new);
@@ -416,7 +519,7 @@ module rbd_job_queue_proof
   cover property (@(posedge clk) disable iff (!rst_n) head_wait == PROGRESS_BOUND - WAIT_W'(4));
 `endif
 
-`ifndef SYNTHESIS
+`ifndef FORMAL
   // ==========================================================================
   // Simulation copies
   // ==========================================================================

@@ -1,46 +1,107 @@
 #!/usr/bin/env bash
 # ============================================================================
-# formal.sh : run every SymbiYosys task under formal/
+# formal.sh : run every SymbiYosys task and mutant equivalence check
 # ============================================================================
 set -u
 out=${1:-build/formal}
+jobs=${2:-2}
 mkdir -p "$out"
 out=$(cd "$out" && pwd)
 root=$(pwd)
 status=0
-pids=()
-names=()
 
-# Every task of every proof runs in parallel, one solver each
+# ============================================================================
+# Proofs
+# ============================================================================
+
+# The proofs read a copy of rtl/ in which every assertion that Yosys can read
+# is kept (a one-clock A |-> B as !(A) || (B)) and the rest are blanked
+src=$out/src
+rm -rf "$src"
+mkdir -p "$src"
+if ! python3 formal/rbd_sva_copy.py rtl "$src/rtl" "$out/unread.txt"; then
+  echo "FAIL formal: assertion copy of rtl/ not made"
+  exit 1
+fi
+ln -s "$root/formal" "$src/formal"
+
+run_task() {
+  local proof=$1 task=$2
+  rm -rf "$out/${proof}_$task"
+  (cd "$src" && timeout 1800 sby -f -d "$out/${proof}_$task" "formal/$proof.sby" "$task") \
+    >"$out/${proof}_$task.log" 2>&1
+  echo $? >"$out/${proof}_$task.rc"
+}
+export -f run_task
+export out src
+
+tasks=()
 for sby_file in formal/*.sby; do
   [ -e "$sby_file" ] || continue
   proof=$(basename "$sby_file" .sby)
   for task in $(sby --dumptasks "$sby_file"); do
-    sby -f -d "$out/${proof}_$task" "$sby_file" "$task" >"$out/${proof}_$task.log" 2>&1 &
-    pids+=($!)
-    names+=("${proof}_$task")
+    tasks+=("$proof $task")
   done
 done
+printf '%s\n' "${tasks[@]}" | xargs -P "$jobs" -L 1 bash -c 'run_task "$@"' _
 
-# A bounded pass names its depth, and anything but PASS fails
-for index in "${!pids[@]}"; do
-  wait "${pids[$index]}"
-  rc=$?
-  name=${names[$index]}
-  mode=$(sed -n 's/^mode[[:space:]]*//p' "$out/$name/config.sby" 2>/dev/null | head -n 1)
-  depth=$(sed -n 's/^depth[[:space:]]*//p' "$out/$name/config.sby" 2>/dev/null | head -n 1)
-  if [ $rc -eq 0 ] && [ "$mode" = prove ]; then
-    echo "PROVEN $name"
-  elif [ $rc -eq 0 ] && [ "$mode" = bmc ]; then
-    echo "BOUNDED $name depth $depth"
-  elif [ $rc -eq 0 ] && [ "$mode" = cover ]; then
-    echo "COVERED $name within depth $depth"
+# Each property with its result. A proof holds at every depth, a bounded
+# check names its depth, and anything but PASS fails.
+for entry in "${tasks[@]}"; do
+  read -r proof task <<<"$entry"
+  name=${proof}_$task
+  rc=$(cat "$out/$name.rc" 2>/dev/null || echo none)
+  config=$out/$name/config.sby
+  mode=$(sed -n "s/^mode[[:space:]]*//p" "$config" 2>/dev/null | head -n 1)
+  depth=$(sed -n "s/^depth[[:space:]]*//p" "$config" 2>/dev/null | head -n 1)
+  engine=$(sed -n '/^\[engines\]/{n;p}' "$config" 2>/dev/null)
+  if [ "$rc" = 0 ] && [ "$mode" = prove ] && [ "${engine%% *}" = smtbmc ]; then
+    result="PROVEN unbounded (k-induction at depth $depth, $engine)"
+  elif [ "$rc" = 0 ] && [ "$mode" = prove ]; then
+    result="PROVEN unbounded ($engine)"
+  elif [ "$rc" = 0 ] && [ "$mode" = bmc ]; then
+    result="BOUNDED depth $depth ($engine)"
+  elif [ "$rc" = 0 ] && [ "$mode" = cover ]; then
+    result="COVERED within depth $depth"
   else
-    echo "FAIL $name (sby rc $rc)"
-    grep -E 'summary|DONE' "$out/$name.log" | tail -n 8
+    result="FAIL (sby rc $rc)"
     status=1
   fi
+  echo "$result $name"
+  if ! python3 - "$out/$name/status.sqlite" "$src" "$result" <<'EOF'; then
+import pathlib, sqlite3, sys
+database, source, result = sys.argv[1:4]
+rows = sqlite3.connect(database).execute(
+    "select distinct location, kind from task_property order by location").fetchall()
+if not rows:
+    sys.exit(1)
+for location, kind in rows:
+    path, span = location.rsplit(":", 1)
+    line = int(span.split(".")[0])
+    text = (pathlib.Path(source) / path).read_text().splitlines()[line - 1].strip()
+    print(f"  {result.split()[0]:<8} {kind:<6} {path}:{line}  {text[:90]}")
+EOF
+    echo "  FAIL $name: no property list"
+    status=1
+  fi
+  if [ "$rc" != 0 ]; then
+    grep -E 'summary|DONE' "$out/$name.log" | tail -n 8
+  fi
 done
+
+# Assertions of the proved units that Yosys cannot read
+python3 - "$out" <<'EOF'
+import glob, sqlite3, sys
+out = sys.argv[1]
+read = set()
+for database in glob.glob(f"{out}/*/status.sqlite"):
+    for (location,) in sqlite3.connect(database).execute("select location from task_property"):
+        if location.startswith("rtl/"):
+            read.add(location.split(":")[0])
+for line in open(f"{out}/unread.txt"):
+    if line.split(":")[0] in read:
+        print(f"NOT READ {line.rstrip()}")
+EOF
 
 # ============================================================================
 # Mutant equivalence checks
@@ -51,8 +112,7 @@ done
 # the repository and gate/ holds the mutated file at its repository path,
 # so the .eqy file names both copies by relative paths.
 table=dv/mutants/mutants.tsv
-eqy_pids=()
-eqy_names=()
+checks=()
 for eqy_file in formal/equiv/*.eqy; do
   [ -e "$eqy_file" ] || continue
   check=$(basename "$eqy_file" .eqy)
@@ -78,19 +138,23 @@ for eqy_file in formal/equiv/*.eqy; do
     status=1
     continue
   fi
-
-  # A check that runs past 15 minutes is undecided, so it fails
-  (cd "$run" && timeout 900 eqy -f -d work "$root/$eqy_file" >eqy.log 2>&1) &
-  eqy_pids+=($!)
-  eqy_names+=("$check")
+  checks+=("$check")
 done
 
-# Anything but a PASS fails
-for index in "${!eqy_pids[@]}"; do
-  wait "${eqy_pids[$index]}"
-  rc=$?
-  check=${eqy_names[$index]}
-  if [ $rc -eq 0 ] && grep -q 'DONE (PASS' "$out/equiv/$check/eqy.log"; then
+# A check that runs past 30 minutes is undecided, so it fails
+run_check() {
+  local check=$1
+  (cd "$out/equiv/$check" && timeout 1800 eqy -f -d work "$root/formal/equiv/$check.eqy" \
+    >eqy.log 2>&1)
+  echo $? >"$out/equiv/$check.rc"
+}
+export -f run_check
+export root
+[ ${#checks[@]} -gt 0 ] && printf '%s\n' "${checks[@]}" | xargs -P "$jobs" -I{} bash -c 'run_check {}'
+
+for check in "${checks[@]}"; do
+  rc=$(cat "$out/equiv/$check.rc" 2>/dev/null || echo none)
+  if [ "$rc" = 0 ] && grep -q 'DONE (PASS' "$out/equiv/$check/eqy.log"; then
     echo "EQUIVALENT $check"
   else
     echo "FAIL $check (eqy rc $rc)"

@@ -74,7 +74,8 @@ the following table.
 | test | Every self-checking unit test (dv/unit) and top-level test (dv/top), Verilator with assertions on |
 | elab | Yosys (read_slang) over the design, failing on a latch, loop, undriven or multiply driven net |
 | mutants | The deliberate test bugs of dv/mutants/mutants.tsv whose unit test passes, each applied to a copy and run against its test |
-| formal | SymbiYosys proofs of the job queue and the context manager, and eqy proofs of equivalent mutants, outside CI |
+| formal | SymbiYosys proofs of the job queue and the context manager at four contexts, and eqy proofs of equivalent mutants (formal/README.md), outside CI |
+| coverage | Every unit and top-level test with line, branch and toggle coverage and the top-level covergroups, merged, with figures per module of rbd_top (scripts/coverage.sh), outside CI |
 | load | Requirement target 1, 16 carriers of 16APSK 2/3 at full load (dv/long/load_full), outside CI |
 | accuracy | Requirement targets 2 and 3, packet-error and detection sweeps through rbd_top and the model twins, outside CI |
 | synth | Yosys synthesis of SYN_TOP for IHP SG13G2 in the stock OpenROAD flow, outside CI |
@@ -121,8 +122,8 @@ are those of the requirements.
 | Decoder clocks per iteration, 16APSK 2/3 256 bits (Zc 36), clean | 68 | 64.0 | `make test TESTS=ldpc_decoder` |
 | Decoder clocks per iteration, 16APSK 2/3 1,536 bits, clean | 75 | 72.0 | `make test TESTS=ldpc_decoder` |
 | Decoder clocks per iteration, QPSK 1/3 1,536 bits, clean | 162 | 150.5 | `make test TESTS=ldpc_decoder` |
-| Formal: context ownership and commit, job queue order (2 contexts) | proven | commit, outcome, region and job order proven; context progress bounded at depth 110, job kill and dispatch at 17, job progress at 60; every cover reached; on 936ef48 | `make formal` |
-| Mutants: 31 rows | every one killed or proved equivalent | 25 killed, 5 proved equivalent by eqy (M01, M04, M13, M25, M30), 1 open (M14); M05 retired when its line was rewritten and planted again as M35 on the new line | `make mutants`, `make formal` |
+| Formal: job queue and context manager at four contexts, safety for all depths (formal/README.md) | proven | job queue unit assertions, order, kill and dispatch (k-induction, depth 4) and head progress proven, every-job progress not decided; context manager unit assertions proven, commit, outcome, region, progress and release timed out at 1,200 s; on the vclose branch under heavy load | `make formal` |
+| Mutants: 52 rows, 21 added from seed roanne-bdm-closure in the stable units | every one killed or proved equivalent | new rows: 17 killed (M40 after the plan table test was strengthened), M47 proved equivalent by eqy, M37 eqy check not finished, M48 and M56 waived; the 31 earlier rows were not run again (25 killed, 5 equivalent, M14 open, on a7d5a93) | `make mutants`, `make formal` |
 | Synthesis of every unit of rbd_top, 96 MHz, slow corner, worst register-to-register setup slack | ≥ 0 | −0.23 ns (timing engine); every other unit meets on its latest run (table below) | `make synth-units` |
 | `.ci/run` on a clean clone, 8 cores | under 45 minutes | 18.3 minutes (1,098 s) on a7d5a93 | `.ci/run` |
 
@@ -267,13 +268,23 @@ listed in `dv/known_failures.txt` fail and do not fail CI.
 21. The idle noise floor takes samples from the clock a burst's last sample arrives, so the RRC
     tail of its last symbols enters the average and biases the floor slightly high. The size of
     the bias was not measured.
-22. Formal proofs run at 2 contexts, the job queue's kill and dispatch properties are bounded at
-    depth 17 and both progress properties are bounded. Jobs do not arrive before their arm in
-    the proof. Yosys reads the units with SYNTHESIS defined, so their own assertions are not in
-    the proofs. Under heavy load the context manager's progress task can reach its 480 s limit.
+22. `make formal` fails. At four contexts the context manager's commit, outcome, region,
+    progress and release tasks time out at 1,200 s under PDR, and the job queue's every-job
+    progress task was not decided. The job queue's kill and dispatch tasks close only by
+    k-induction with the harness's invariants, and the context manager has no such invariants
+    yet. The proofs cover four contexts by the symmetry argument of formal/README.md, but the
+    queue depth, region count and claim ports only at their reduced sizes. Yosys cannot read
+    the `|=>` and `$isunknown` assertions of the proved units, so the commit and window
+    request hold checks are not proved. The harnesses' concurrent copies of their properties
+    are not run in Verilator by any test.
 23. Mutant M14 (extra check message reads in the LDPC lane group) survives and has no finished
     equivalence proof, because the reads change the macro's read enable and only unused read
-    data differs. It is in `dv/mutants/open.tsv`.
+    data differs. It is in `dv/mutants/open.tsv`. The eqy check of M37 (a wider cast in the job
+    queue's budget sum) did not finish in 30 minutes. M48 and M56 are waived, which uses both
+    waivers that the sign-off allows, because each changes the reset value of a register that is
+    written before it is read (dv/mutants/waivers.tsv). The rows of the phase tracker, demapper,
+    dematcher, preamble detector, preamble estimator, ingress and timing engine were not added,
+    because those units are being rewritten.
 24. top_long_bursts takes about 4 minutes on a free core against the 5-minute budget of a CI
     test. Its 0.25 Msym/s 4,096-symbol burst alone spans 1.57 of the 1.60 million clocks
     simulated, so fewer slots would not shorten it.
