@@ -27,7 +27,11 @@ elab:
 	scripts/elab.sh $(BUILD)/elab $(FILELIST) $(TOP)
 
 formal:
-	scripts/formal.sh $(BUILD)/formal
+	scripts/formal.sh $(BUILD)/formal $(JOBS)
+
+# Line, branch, toggle and covergroup figures over every test, outside CI
+coverage:
+	scripts/coverage.sh $(BUILD)/coverage $(JOBS) $(TESTS)
 
 # Synthesis of SYN_TOP with a timing report, layout of one unit PNR_UNIT
 SYN_TOP    ?= rbd_top

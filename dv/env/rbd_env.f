@@ -5,3 +5,4 @@ dv/env/rbd_tb_channelizer.sv
 dv/env/rbd_tb_switch.sv
 dv/env/rbd_tb_probe.sv
 dv/env/rbd_tb_top_env.sv
+dv/env/rbd_tb_cover.sv

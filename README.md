@@ -131,6 +131,45 @@ The 16APSK figure on ad4af2a is coarse, because every point of its bracket lay b
 lowest point (10.2 dB) holds 512 bursts. The QPSK bracket was not repeated after the slip test
 change, and no QPSK point above 2.25 dB was run in it.
 
+### Coverage
+
+`make coverage` builds every unit and top-level test with Verilator line, branch and toggle
+coverage and the top-level covergroups of dv/env/rbd_tb_cover.sv, merges the files with
+verilator_coverage and prints the figures of every module of rbd_top. On the vclose branch it
+ran for the 26 unit tests that finished (every unit test but timing) and for no top-level test,
+on a machine loaded far beyond its cores. A top-level build with coverage (top_outcomes) was
+still compiling its C++ after 50 minutes at one job and was stopped. The covergroups were
+therefore never sampled, and every one of their bins is unhit for that reason alone. The line
+and branch figures of the stable units from the unit tests are given in the following table.
+
+| Unit | Lines | Branches |
+|---|---|---|
+| rbd_apb_regs | 80 of 82 (97.6%) | 52 of 54 (96.3%) |
+| rbd_plan_table | 24 of 24 (100%) | 38 of 38 (100%) |
+| rbd_sample_ring | 19 of 19 (100%) | 20 of 20 (100%) |
+| rbd_scheduler | 69 of 90 (76.7%) | 54 of 54 (100%) |
+| rbd_context_mgr | 50 of 50 (100%) | 63 of 64 (98.4%) |
+| rbd_region_pool | 21 of 21 (100%) | 34 of 34 (100%) |
+| rbd_symbuf | 24 of 25 (96.0%) | 39 of 40 (97.5%) |
+| rbd_llr_pool | 33 of 33 (100%) | 38 of 38 (100%) |
+| rbd_job_queue | 54 of 55 (98.2%) | 90 of 98 (91.8%) |
+| rbd_ldpc_decoder and its six submodules | 125 of 127 (98.4%) | 236 of 240 (98.3%) |
+| rbd_crc_framer | 22 of 24 (91.7%) | 52 of 52 (100%) |
+| rbd_report | 28 of 28 (100%) | 52 of 52 (100%) |
+| rbd_fifo | 5 of 5 (100%) | 18 of 18 (100%) |
+
+The lines that stay uncovered fall in the following groups. The uncovered lines of the SECDED
+coders (0 of 5 each), the CORDICs, the reciprocal and the RAM wrappers are constant functions
+that build tables and choose macro shapes during elaboration, so they never run in simulation.
+They need a `verilator coverage_off` pragma with that reason in the RTL, which was not added.
+The scheduler's 21 lines are the bodies of its lifting size and ring ratio functions, which its
+validation calls on every entry but which the coverage file reports as never reached. The cause
+was not examined. rbd_reset_sync, rbd_top and the SRAM cell wrappers have no line
+points in any unit test's file, and the timing engine's modules have none because its unit test
+did not finish, so `make coverage` fails on those modules. The units being rewritten (phase
+tracker, demapper, dematcher, detector, estimator, timing engine) were measured on their present
+code only. The other uncovered lines were not examined.
+
 ### Synthesis by unit
 
 `make synth-units` synthesizes each unit of rbd_top as its own top in the stock OpenROAD flow
@@ -175,7 +214,7 @@ decoder, and the demapper and tracker tables) map to logic.
 
 Not measured in this release: synthesis of `rbd_top` as one design (a flat run stopped after
 71 minutes at the flow's memory check in the last release, and was not repeated), any layout,
-the gate-level check and coverage.
+the gate-level check, and coverage of the top-level tests.
 
 ## Known issues
 
@@ -288,6 +327,13 @@ listed in `dv/known_failures.txt` fail and do not fail CI.
 24. top_long_bursts takes about 4 minutes on a free core against the 5-minute budget of a CI
     test. Its 0.25 Msym/s 4,096-symbol burst alone spans 1.57 of the 1.60 million clocks
     simulated, so fewer slots would not shorten it.
+25. Coverage was measured from the unit tests only, and 90% line coverage is not met in the
+    scheduler (76.7%, function bodies reported as never reached), the SECDED coders, the
+    CORDICs, the reciprocal and the RAM wrappers, whose uncovered lines are elaboration-time
+    functions without an exclusion pragma. No
+    top-level covergroup bin was hit, because no top-level test ran with coverage. `make
+    coverage` fails while rbd_reset_sync, rbd_top, the SRAM cell wrappers or the timing
+    engine's modules have no figure.
 
 ## Tool notes
 
