@@ -136,8 +136,8 @@ change, and no QPSK point above 2.25 dB was run in it.
 `make coverage` builds every unit and top-level test with Verilator line, branch and toggle
 coverage and the top-level covergroups of dv/env/rbd_tb_cover.sv, merges the files with
 verilator_coverage and prints the figures of every module of rbd_top. On the vclose branch it
-ran for the 26 unit tests that finished (every unit test but timing) and for no top-level test,
-on a machine loaded far beyond its cores. A top-level build with coverage (top_outcomes) was
+ran for all 27 unit tests, which passed, and for no top-level test, on a machine loaded far
+beyond its cores. A top-level build with coverage (top_outcomes) was
 still compiling its C++ after 50 minutes at one job and was stopped. The covergroups were
 therefore never sampled, and every one of their bins is unhit for that reason alone. The line
 and branch figures of the stable units from the unit tests are given in the following table.
@@ -164,9 +164,9 @@ that build tables and choose macro shapes during elaboration, so they never run 
 They need a `verilator coverage_off` pragma with that reason in the RTL, which was not added.
 The scheduler's 21 lines are the bodies of its lifting size and ring ratio functions, which its
 validation calls on every entry but which the coverage file reports as never reached. The cause
-was not examined. rbd_reset_sync, rbd_top and the SRAM cell wrappers have no line
-points in any unit test's file, and the timing engine's modules have none because its unit test
-did not finish, so `make coverage` fails on those modules. The units being rewritten (phase
+was not examined. rbd_reset_sync, rbd_top, the SRAM cell wrappers, rbd_phase_tracker_output,
+rbd_timing_farrow and rbd_timing_loop have no line points in any unit test's file, so `make
+coverage` fails on those modules. The reason for the last three was not examined. The units being rewritten (phase
 tracker, demapper, dematcher, detector, estimator, timing engine) were measured on their present
 code only. The other uncovered lines were not examined.
 
@@ -332,8 +332,8 @@ listed in `dv/known_failures.txt` fail and do not fail CI.
     CORDICs, the reciprocal and the RAM wrappers, whose uncovered lines are elaboration-time
     functions without an exclusion pragma. No
     top-level covergroup bin was hit, because no top-level test ran with coverage. `make
-    coverage` fails while rbd_reset_sync, rbd_top, the SRAM cell wrappers or the timing
-    engine's modules have no figure.
+    coverage` fails while rbd_reset_sync, rbd_top, the SRAM cell wrappers, the tracker's output
+    stage or the timing engine's Farrow and loop modules have no line figure.
 
 ## Tool notes
 
