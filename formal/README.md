@@ -31,12 +31,15 @@ solver time.
 | Job queue | cover | six reachable cases | smtbmc, depth 40 | not run |
 | Context manager | unit | the unit's own readable assertions but its release bound | abc pdr | proven (1,192 s) |
 | Context manager | commit, outcome, region | one commit per instance, first claim wins, kill rules, arm never after kill, one owner per region | abc pdr | time-out at 1,200 s at four contexts |
-| Context manager | commit2, outcome2, region2 | the same at two contexts | abc pdr | not decided when this table was written |
+| Context manager | commit2, outcome2 | the same at two contexts | abc pdr | time-out at 1,300 s in runs of their own |
+| Context manager | region2 | the same at two contexts | abc pdr | not run |
 | Context manager | progress | an armed context commits within 14 ready clocks | abc pdr | time-out at 1,200 s |
 | Context manager | release | the unit's own release bound | abc pdr | time-out at 1,200 s |
-| Context manager | cover | six reachable cases | smtbmc, depth 50 | not decided when this table was written |
+| Context manager | cover | six reachable cases | smtbmc, depth 50 | every case reached |
 
-A time-out is a failure, so `make formal` fails on this branch.
+The commit, outcome and region tasks of the earlier harness, at two contexts and without the
+units' own assertions, were proved by PDR within 480 s on 936ef48. A time-out is a failure, so
+`make formal` fails on this branch.
 
 ## 2. Sizes and symmetry
 
