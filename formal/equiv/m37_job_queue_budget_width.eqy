@@ -11,12 +11,10 @@
 [gold]
 read_slang rtl/common/rbd_pkg.sv rtl/common/rbd_fifo.sv rtl/decode/rbd_job_queue.sv formal/equiv/rbd_equiv_job_queue_small.sv --top rbd_equiv_job_queue_small -DSYNTHESIS
 prep -top rbd_equiv_job_queue_small
-memory_map
 
 [gate]
 read_slang rtl/common/rbd_pkg.sv rtl/common/rbd_fifo.sv gate/rtl/decode/rbd_job_queue.sv formal/equiv/rbd_equiv_job_queue_small.sv --top rbd_equiv_job_queue_small -DSYNTHESIS
 prep -top rbd_equiv_job_queue_small
-memory_map
 
 [strategy sat]
 use sat

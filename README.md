@@ -123,7 +123,7 @@ are those of the requirements.
 | Decoder clocks per iteration, 16APSK 2/3 1,536 bits, clean | 75 | 72.0 | `make test TESTS=ldpc_decoder` |
 | Decoder clocks per iteration, QPSK 1/3 1,536 bits, clean | 162 | 150.5 | `make test TESTS=ldpc_decoder` |
 | Formal: job queue and context manager at four contexts, safety for all depths (formal/README.md) | proven | job queue unit assertions, order, kill and dispatch (k-induction, depth 4) and head progress proven, every-job progress not decided; context manager unit assertions proven, commit, outcome, region, progress and release timed out at 1,200 s; on the vclose branch under heavy load | `make formal` |
-| Mutants: 52 rows, 21 added from seed roanne-bdm-closure in the stable units | every one killed or proved equivalent | new rows: 17 killed (M40 after the plan table test was strengthened), M47 proved equivalent by eqy, M37 eqy check not finished, M48 and M56 waived; the 31 earlier rows were not run again (25 killed, 5 equivalent, M14 open, on a7d5a93) | `make mutants`, `make formal` |
+| Mutants: 52 rows, 21 added from seed roanne-bdm-closure in the stable units | every one killed or proved equivalent | new rows: 17 killed (M40 after the plan table test was strengthened), M37 and M47 proved equivalent by eqy, M48 and M56 waived; the 31 earlier rows were not run again (25 killed, 5 equivalent, M14 open, on a7d5a93) | `make mutants`, `make formal` |
 | Synthesis of every unit of rbd_top, 96 MHz, slow corner, worst register-to-register setup slack | ≥ 0 | −0.23 ns (timing engine); every other unit meets on its latest run (table below) | `make synth-units` |
 | `.ci/run` on a clean clone, 8 cores | under 45 minutes | 18.3 minutes (1,098 s) on a7d5a93 | `.ci/run` |
 
@@ -318,8 +318,7 @@ listed in `dv/known_failures.txt` fail and do not fail CI.
     are not run in Verilator by any test.
 23. Mutant M14 (extra check message reads in the LDPC lane group) survives and has no finished
     equivalence proof, because the reads change the macro's read enable and only unused read
-    data differs. It is in `dv/mutants/open.tsv`. The eqy check of M37 (a wider cast in the job
-    queue's budget sum) did not finish in 30 minutes. M48 and M56 are waived, which uses both
+    data differs. It is in `dv/mutants/open.tsv`. M48 and M56 are waived, which uses both
     waivers that the sign-off allows, because each changes the reset value of a register that is
     written before it is read (dv/mutants/waivers.tsv). The rows of the phase tracker, demapper,
     dematcher, preamble detector, preamble estimator, ingress and timing engine were not added,

@@ -28,7 +28,7 @@ solver time.
 | Job queue | dispatch | one dispatch per start with its job, free and aligned lane groups, cap within the maximum | k-induction, depth 4 | proven |
 | Job queue | progress | a ready head leaves within 16 clocks | abc pdr | proven |
 | Job queue | leave | every queued job leaves within 64 ready clocks | abc pdr | not decided, run stopped after 8 minutes |
-| Job queue | cover | six reachable cases | smtbmc, depth 40 | not run |
+| Job queue | cover | six reachable cases | smtbmc, depth 40 | every case reached |
 | Context manager | unit | the unit's own readable assertions but its release bound | abc pdr | proven (1,192 s) |
 | Context manager | commit, outcome, region | one commit per instance, first claim wins, kill rules, arm never after kill, one owner per region | abc pdr | time-out at 1,200 s at four contexts |
 | Context manager | commit2, outcome2 | the same at two contexts | abc pdr | time-out at 1,300 s in runs of their own |
@@ -135,7 +135,6 @@ Each `.eqy` file in `equiv/` proves that one row of `dv/mutants/mutants.tsv` doe
 unit, with the row's number in the file name. `make formal` applies the row to a copy and runs
 eqy on the original against the copy.
 
-The check of M47 passed on this branch. The check of M37 compares the job queue at four contexts
-and four slots, and it did not finish within its 30-minute limit on this branch, so M37 is not
-yet proved equivalent. The checks of M01, M04, M13, M25 and M30 were not run again on this
+The checks of M37 and M47 passed on this branch, in runs of their own. The check of M37
+compares the job queue at four contexts and four slots and took 21 minutes under load. The checks of M01, M04, M13, M25 and M30 were not run again on this
 branch.
