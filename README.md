@@ -74,7 +74,8 @@ the following table.
 | test | Every self-checking unit test (dv/unit) and top-level test (dv/top), Verilator with assertions on |
 | elab | Yosys (read_slang) over the design, failing on a latch, loop, undriven or multiply driven net |
 | mutants | The deliberate test bugs of dv/mutants/mutants.tsv whose unit test passes, each applied to a copy and run against its test |
-| formal | SymbiYosys proofs of the job queue and the context manager, and eqy proofs of equivalent mutants, outside CI |
+| formal | SymbiYosys proofs of the job queue and the context manager at four contexts, and eqy proofs of equivalent mutants (formal/README.md), outside CI |
+| coverage | Every unit and top-level test with line, branch and toggle coverage and the top-level covergroups, merged, with figures per module of rbd_top (scripts/coverage.sh), outside CI |
 | load | Requirement target 1, 16 carriers of 16APSK 2/3 at full load (dv/long/load_full), outside CI |
 | accuracy | Requirement targets 2 and 3, packet-error and detection sweeps through rbd_top and the model twins, the tracker model's false-slip count and the decoder width check, outside CI. `python3 dv/gen/rbd_targets.py sweeps <folder>` runs the model steps alone |
 | synth | Yosys synthesis of SYN_TOP for IHP SG13G2 in the stock OpenROAD flow, outside CI |
@@ -123,14 +124,53 @@ are those of the requirements.
 | Decoder clocks per iteration, 16APSK 2/3 256 bits (Zc 36), clean | 68 | 64.0 | `make test TESTS=ldpc_decoder` |
 | Decoder clocks per iteration, 16APSK 2/3 1,536 bits, clean | 75 | 72.0 | `make test TESTS=ldpc_decoder` |
 | Decoder clocks per iteration, QPSK 1/3 1,536 bits, clean | 162 | 150.5 | `make test TESTS=ldpc_decoder` |
-| Formal: context ownership and commit, job queue order (2 contexts) | proven | commit, outcome, region and job order proven; context progress bounded at depth 110, job kill and dispatch at 17, job progress at 60; every cover reached; on 936ef48 | `make formal` |
-| Mutants: 31 rows | every one killed or proved equivalent | 25 killed, 5 proved equivalent by eqy (M01, M04, M13, M25, M30), 1 open (M14); M05 retired when its line was rewritten and planted again as M35 on the new line | `make mutants`, `make formal` |
+| Formal: job queue and context manager at four contexts, safety for all depths (formal/README.md) | proven | job queue unit assertions, order, kill and dispatch (k-induction, depth 4) and head progress proven, every-job progress not decided; context manager unit assertions proven, commit, outcome, region, progress and release timed out at 1,200 s; on the vclose branch under heavy load | `make formal` |
+| Mutants: 52 rows, 21 added from seed roanne-bdm-closure in the stable units | every one killed or proved equivalent | new rows: 17 killed (M40 after the plan table test was strengthened), M37 and M47 proved equivalent by eqy, M48 and M56 waived; the 31 earlier rows were not run again (25 killed, 5 equivalent, M14 open, on a7d5a93) | `make mutants`, `make formal` |
 | Synthesis of every unit of rbd_top, 96 MHz, slow corner, worst register-to-register setup slack | ≥ 0 | −0.23 ns (timing engine); every other unit meets on its latest run (table below) | `make synth-units` |
 | `.ci/run` on a clean clone, 8 cores | under 45 minutes | 18.3 minutes (1,098 s) on a7d5a93 | `.ci/run` |
 
 The 16APSK figure on ad4af2a is coarse, because every point of its bracket lay below 1% and the
 lowest point (10.2 dB) holds 512 bursts. The QPSK bracket was not repeated after the slip test
 change, and no QPSK point above 2.25 dB was run in it.
+
+### Coverage
+
+`make coverage` builds every unit and top-level test with Verilator line, branch and toggle
+coverage and the top-level covergroups of dv/env/rbd_tb_cover.sv, merges the files with
+verilator_coverage and prints the figures of every module of rbd_top. On the vclose branch it
+ran for all 27 unit tests, which passed, and for no top-level test, on a machine loaded far
+beyond its cores. A top-level build with coverage (top_outcomes) was
+still compiling its C++ after 50 minutes at one job and was stopped. The covergroups were
+therefore never sampled, and every one of their bins is unhit for that reason alone. The line
+and branch figures of the stable units from the unit tests are given in the following table.
+
+| Unit | Lines | Branches |
+|---|---|---|
+| rbd_apb_regs | 80 of 82 (97.6%) | 52 of 54 (96.3%) |
+| rbd_plan_table | 24 of 24 (100%) | 38 of 38 (100%) |
+| rbd_sample_ring | 19 of 19 (100%) | 20 of 20 (100%) |
+| rbd_scheduler | 69 of 90 (76.7%) | 54 of 54 (100%) |
+| rbd_context_mgr | 50 of 50 (100%) | 63 of 64 (98.4%) |
+| rbd_region_pool | 21 of 21 (100%) | 34 of 34 (100%) |
+| rbd_symbuf | 24 of 25 (96.0%) | 39 of 40 (97.5%) |
+| rbd_llr_pool | 33 of 33 (100%) | 38 of 38 (100%) |
+| rbd_job_queue | 54 of 55 (98.2%) | 90 of 98 (91.8%) |
+| rbd_ldpc_decoder and its six submodules | 125 of 127 (98.4%) | 236 of 240 (98.3%) |
+| rbd_crc_framer | 22 of 24 (91.7%) | 52 of 52 (100%) |
+| rbd_report | 28 of 28 (100%) | 52 of 52 (100%) |
+| rbd_fifo | 5 of 5 (100%) | 18 of 18 (100%) |
+
+The lines that stay uncovered fall in the following groups. The uncovered lines of the SECDED
+coders (0 of 5 each), the CORDICs, the reciprocal and the RAM wrappers are constant functions
+that build tables and choose macro shapes during elaboration, so they never run in simulation.
+They need a `verilator coverage_off` pragma with that reason in the RTL, which was not added.
+The scheduler's 21 lines are the bodies of its lifting size and ring ratio functions, which its
+validation calls on every entry but which the coverage file reports as never reached. The cause
+was not examined. rbd_reset_sync, rbd_top, the SRAM cell wrappers, rbd_phase_tracker_output,
+rbd_timing_farrow and rbd_timing_loop have no line points in any unit test's file, so `make
+coverage` fails on those modules. The reason for the last three was not examined. The units being rewritten (phase
+tracker, demapper, dematcher, detector, estimator, timing engine) were measured on their present
+code only. The other uncovered lines were not examined.
 
 ### Synthesis by unit
 
@@ -176,7 +216,7 @@ decoder, and the demapper and tracker tables) map to logic.
 
 Not measured in this release: synthesis of `rbd_top` as one design (a flat run stopped after
 71 minutes at the flow's memory check in the last release, and was not repeated), any layout,
-the gate-level check and coverage.
+the gate-level check, and coverage of the top-level tests.
 
 ## Known issues
 
@@ -330,6 +370,32 @@ listed in `dv/known_failures.txt` fail and do not fail CI.
     1/3 bursts at 1 dB, since the twin follows the revised tracker and this tree does not yet
     have it. Estimates, timing engine writes and slip counts are equal, every burst decodes and
     the outcomes agree with the twin.
+22. `make formal` fails. At four contexts the context manager's commit, outcome, region,
+    progress and release tasks time out at 1,200 s under PDR, and the job queue's every-job
+    progress task was not decided. The job queue's kill and dispatch tasks close only by
+    k-induction with the harness's invariants, and the context manager has no such invariants
+    yet. The proofs cover four contexts by the symmetry argument of formal/README.md, but the
+    queue depth, region count and claim ports only at their reduced sizes. Yosys cannot read
+    the `|=>` and `$isunknown` assertions of the proved units, so the commit and window
+    request hold checks are not proved. The harnesses' concurrent copies of their properties
+    are not run in Verilator by any test.
+23. Mutant M14 (extra check message reads in the LDPC lane group) survives and has no finished
+    equivalence proof, because the reads change the macro's read enable and only unused read
+    data differs. It is in `dv/mutants/open.tsv`. M48 and M56 are waived, which uses both
+    waivers that the sign-off allows, because each changes the reset value of a register that is
+    written before it is read (dv/mutants/waivers.tsv). The rows of the phase tracker, demapper,
+    dematcher, preamble detector, preamble estimator, ingress and timing engine were not added,
+    because those units are being rewritten.
+24. top_long_bursts takes about 4 minutes on a free core against the 5-minute budget of a CI
+    test. Its 0.25 Msym/s 4,096-symbol burst alone spans 1.57 of the 1.60 million clocks
+    simulated, so fewer slots would not shorten it.
+25. Coverage was measured from the unit tests only, and 90% line coverage is not met in the
+    scheduler (76.7%, function bodies reported as never reached), the SECDED coders, the
+    CORDICs, the reciprocal and the RAM wrappers, whose uncovered lines are elaboration-time
+    functions without an exclusion pragma. No
+    top-level covergroup bin was hit, because no top-level test ran with coverage. `make
+    coverage` fails while rbd_reset_sync, rbd_top, the SRAM cell wrappers, the tracker's output
+    stage or the timing engine's Farrow and loop modules have no line figure.
 
 ## Tool notes
 
