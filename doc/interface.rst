@@ -786,7 +786,7 @@ registers are listed in the following table.
    * - 0x028
      - NORM
      - RW
-     - 6
+     - 7
      - Min-sum normalization factor in eighths, 1 to 7, with 0 meaning 8/8
    * - 0x02C
      - LOOP

@@ -20,7 +20,7 @@ package rbd_env_pkg;
   localparam logic [31:0] DETECT_FACTOR_UQ44 = 32'd73;
   localparam logic [31:0] WATCHDOG_CLOCKS = 32'd19_500;
   localparam logic [31:0] ITERATION_MAX = 32'd20;
-  localparam logic [31:0] NORM_EIGHTHS = 32'd6;
+  localparam logic [31:0] NORM_EIGHTHS = 32'd7;
 
   // Plan entry word holding the terminal and its amplitude (UQ12.4)
   localparam int PLAN_AMPLITUDE_WORD = 2;

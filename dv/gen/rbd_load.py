@@ -37,7 +37,7 @@ PERIODS = {0.25: 192, 0.5: 96, 1.0: 48, 2.0: 24, 3.0: 16}
 
 # Model run settings, the register reset values
 DETECT_FACTOR_UQ44 = 73
-NORM_EIGHTHS = 6
+NORM_EIGHTHS = 7
 ITERATION_MAX = 20
 MODEL_MARGIN = 40
 MODEL_WINDOW = 8704

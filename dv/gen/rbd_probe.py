@@ -33,7 +33,7 @@ MODEL_LLR_PER_NAT  = 2.0
 LLR_LIMIT          = 31
 LLR_BITS           = 6
 DETECT_FACTOR_UQ44 = 73
-NORM_EIGHTHS       = 6
+NORM_EIGHTHS       = 7
 ITERATION_MAX      = 20
 SEGMENT            = rbd_burst.SEGMENT_SYMBOLS + rbd_burst.PILOT_SYMBOLS
 

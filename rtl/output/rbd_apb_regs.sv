@@ -101,7 +101,7 @@ module rbd_apb_regs
     value.max_iterations   = $bits(value.max_iterations)'(20);
     value.iteration_budget = '1;
     value.carrier_share    = '1;
-    value.norm_factor      = 3'd6;  // 0.75
+    value.norm_factor      = 3'd7;  // 0.875
     value.loop_kp_shift    = 4'd7;
     value.loop_ki_shift    = 4'd15;  // integral path off, it wanders below 3 dB
     value.noise_shift      = 8'd8;

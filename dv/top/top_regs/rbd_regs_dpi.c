@@ -53,7 +53,7 @@ static const map_entry_t map[] = {
    RBD_ITER_BUDGET_MASK, 0, RBD_ITER_BUDGET_MASK},
   {"ITER_SHARE",        RBD_REG_ITER_SHARE,        0x024, ACCESS_RW,  0xFFFFu,
    RBD_ITER_SHARE_MASK, 0, RBD_ITER_SHARE_MASK},
-  {"NORM",              RBD_REG_NORM,              0x028, ACCESS_RW,  6u,
+  {"NORM",              RBD_REG_NORM,              0x028, ACCESS_RW,  7u,
    RBD_NORM_MASK, 0, 7},
   {"LOOP",              RBD_REG_LOOP,              0x02C, ACCESS_RW,  0xF7u,
    RBD_LOOP_KP_MASK | RBD_LOOP_KI_MASK, 0, RBD_LOOP_KP_MASK | RBD_LOOP_KI_MASK},

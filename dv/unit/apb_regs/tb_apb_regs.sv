@@ -148,7 +148,7 @@ module tb_apb_regs;
       '{REG_ITER_MAX, 32'd20, 32'h3F},
       '{REG_ITER_BUDGET, 32'hFFFFF, 32'hFFFFF},
       '{REG_ITER_SHARE, 32'hFFFF, 32'hFFFF},
-      '{REG_NORM, 32'd6, 32'h7},
+      '{REG_NORM, 32'd7, 32'h7},
       '{REG_LOOP, 32'hF7, 32'hFF},
       '{REG_NOISE, 32'd8, 32'hFF},
       '{REG_PLAN_COUNT, 32'd0, 32'h3FF},
@@ -351,7 +351,7 @@ module tb_apb_regs;
     read_expect(REG_IRQ_STATUS, 32'h0, 1'b0);
     if (ctrl.enable !== 1'b0 || ctrl.carrier_enable !== '0 || ctrl.watchdog !== 15'd19500 ||
         ctrl.stall_timeout !== 16'd2048 || ctrl.decode_deadline !== 16'd16000 ||
-        ctrl.max_iterations !== 6'd20 || ctrl.norm_factor !== 3'd6 ||
+        ctrl.max_iterations !== 6'd20 || ctrl.norm_factor !== 3'd7 ||
         ctrl.detect_factor !== 8'h49) begin
       fail($sformatf("ctrl reset value %p", ctrl));
     end
