@@ -203,8 +203,6 @@ The findings, their severity, their fix and their coverage are given in the foll
      - low
      - The shifts are latched per context when the estimate is accepted.
      - Not covered. No test writes LOOP during a burst.
-     - Timing unit test, which writes LOOP after each estimate and compares every write with
-       the fixed-point model.
    * - E4
      - With words read ahead, a ring error is found up to three words before the symbols that
        need them, and the symbols of the burst still in flight would be written after its claim.
@@ -278,11 +276,76 @@ The findings, their severity, their fix and their coverage are given in the foll
      - low
      - The text now gives the RTL's order: the product at full width, the shift, then the
        reduction modulo 2^24.
-     - Estimates equal to the model on every burst of top_qpsk_clean, top_qpsk_noisy,
-       top_edge_offsets and top_rate_offset before F6, compared by the model's author. The
-       comparison after F6 waits for the model to take the same term.
+     - Estimates equal to the model, with the term of F6 on both sides, on every burst of
+       top_qpsk_clean, top_qpsk_noisy, top_edge_offsets and top_rate_offset (45 bursts) and on
+       the 1,595 estimates of the estimator unit test, compared by the model's author.
+   * - F8
+     - The decoder's normalization of 6 eighths with a floor takes the whole of a check message
+       of 1 LSB and half of one of 2 LSB. On an ideal channel the fixed decoder then needs about
+       0.1 dB more than the double twin at 16APSK 2/3 (211 against 40 frame errors in 4,000 at
+       9.5 dB).
+     - medium
+     - Normalization of 7 eighths with the same floor, at the same widths (LLR unit 1/2 nat,
+       LLR_W 6, Q_W 8, R_W 6): 42 errors at 16APSK and 10 against the double twin's 78 at QPSK
+       1/3, -0.8 dB.
+     - Width step of make accuracy (dv/tests/cases/accuracy.json, "widths").
+   * - T1
+     - A slip test that stops the smoothing at slips needs block k + 7 before block k is final,
+       272 symbols ahead, but a symbol region holds 256, so the context stalls until the ring
+       overruns.
+     - high
+     - Block k is set up when block k + 4 is measured, and each boundary up to it is judged with
+       the blocks then present on its right (demodulator specification, section 8).
+     - Not covered. The revised tracker's RTL is not in this release. top_long_slips runs the
+       longest QPSK bursts at 12 dB with slips on the tracker of section 5.
+   * - T2
+     - A margin for one false slip in 10,000 longest bursts, switched off above the half-angle
+       threshold, turns the test off for 16APSK at 15 dB.
+     - high
+     - The margin is set for about 10^-5 false slips per boundary from the preamble's Es/N0
+       class, the window sizes and the drift's error, and the test is off where a true slip
+       would be found less than 99% of the time. See T6 for short bursts.
+     - Tracker step of ``make accuracy`` on the fixed-point model only: 66 false slips in
+       4,720,000 boundaries at 16APSK 20 dB (1.4e-5, above the 1e-5 aimed at), none at QPSK
+       0 dB and 16APSK 12.8 dB, where the test is off.
+   * - T3
+     - A running drift that includes the product across the boundary under test absorbs part of
+       the slip.
+     - medium
+     - Each test leaves out the product across its own boundary, and the drift sum leaves out
+       declared slips.
+     - Not covered in this release's RTL. top_long_slips places slips at early, middle and late
+       boundaries.
+   * - T4
+     - A drift summed over every block measured so far depends on how far the writes run ahead
+       of the emission, so the same burst gives different LLRs alone and among others.
+     - high
+     - Every set-up value follows from the block index. The demapper's estimate takes the
+       preamble and the first five pilot blocks, which is in this release.
+     - top_alone_crowded: every stage of the burst alone equals the same burst among 15 others.
+       Its LLRs differ from the twin's, whose tracker is the revised one.
+   * - T5
+     - The dematcher took the LLR region at the first LLR, and the shared pipeline stalled behind
+       the first context without one.
+     - medium
+     - The revised tracker asks for the LLR region before a context's first data symbol and
+       passes other contexts while it waits. Not in this release, where the dematcher's park of
+       D7 remains.
+     - top_llr_regions, a known failure in this release.
+   * - T6
+     - top_cycle_slip's 16APSK bursts hold seven blocks, with 30 degree slips at boundaries 3
+       and 4 at 15 dB. With 5.1 degrees on one block phase, even a joint fit of phase, drift and
+       step over all seven blocks leaves 5.9 degrees on the step, where 10^-5 false slips and 99%
+       detection need 4.4. No margin meets both rates there.
+     - medium
+     - None in the rule. The revised test stays off at those boundaries, so such a slip only
+       widens the smoothing and is not reported.
+     - Fixed-point model: 0 of 2,000 found at boundary 3 of 7 at 15 dB. top_cycle_slip stays a
+       known failure.
+
 
 3. Front end against its model
+==============================
 
 The fixed-point model of the noise floor, preamble detector, preamble estimator and timing engine
 (dv/model/rbd_model_fe.c) was written from the specification alone. It was run on the samples of
@@ -324,43 +387,3 @@ given in the following table.
        The RTL is unchanged.
      - The four top-level tests above, every detector hit, estimate and timing engine write
        equal.
-   * - M1
-     - A true slip at boundary j of a burst is declared three times by the revised tracker's slip
-       test. The final test of boundary j - 2 has a right window of four blocks of which two are
-       past the slip, that of j - 1 has three, and the last set-up job also declares the
-       boundaries after a slip found in it, because its left windows end only at earlier slips.
-       QPSK at 15 dB with 408 data symbols and a 90 degree slip at boundary 6 gives slips at 4, 5
-       and 6 in every burst.
-     - high
-     - Proposed to the tracker's specification: in each set-up job the test with the largest
-       excess over its margin is taken first, and each find bounds the windows of the others
-       before they are tested again. The model gives one slip per burst with it.
-     - Tracker model sweep (dv/model/rbd_track_sweep.c) and top_cycle_slip.
-   * - M2
-     - The preamble frequency estimate depends on the fractional timing. At 40 dB with no
-       frequency offset it reads -8.5e-4 cycles per symbol at 0.25 and 0.75 symbols, +4.0e-4 at
-       0.375 and 0.875, and 0 at whole and half symbols, in both model twins. That is 10 degrees
-       per pilot stride, and a tracker that takes its drift prior from the preamble then declares
-       false slips at high Es/N0 (4 to 17 in a 19-block 16APSK burst at 40 dB).
-     - high
-     - Open in this branch. The lag cascade runs on samples at the detected half-symbol
-       hypothesis, before the timing estimate, so the intersymbol interference of an off-peak
-       sample against the fixed unique word biases it. A correction by the estimated timing has
-       been worked out for the preamble estimator but is not in this release.
-     - Fixed twin on generated bursts (rbd_targets.py model), where a smaller drift prior weight
-       halves the 16APSK failures. No test fails on it yet.
-   * - M3
-     - The decoder's normalization of 6 eighths with a floor takes the whole of a check message
-       of 1 LSB and half of one of 2 LSB. On an ideal channel the fixed decoder then needs about
-       0.1 dB more than the double twin at 16APSK 2/3 (211 against 40 frame errors in 4,000 at
-       9.5 dB).
-     - medium
-     - Normalization of 7 eighths with the same floor, at the same widths (LLR unit 1/2 nat,
-       LLR_W 6, Q_W 8, R_W 6): 42 errors at 16APSK and 10 against the double twin's 78 at QPSK
-       1/3, -0.8 dB.
-     - Width step of make accuracy (dv/tests/cases/accuracy.json, "widths").
-     - Estimates equal to the model, with the term of F6 on both sides, on every burst of
-       top_qpsk_clean, top_qpsk_noisy, top_edge_offsets and top_rate_offset (45 bursts) and on
-       the 1,595 estimates of the estimator unit test, compared by the model's author.
-=======
-     - Same runs, every timing engine write of the 45 bursts equal.

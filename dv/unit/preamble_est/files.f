@@ -1,1 +1,2 @@
 -f rtl/detect.f
+dv/model/rbd_model_fe.c

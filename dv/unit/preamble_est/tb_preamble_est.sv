@@ -297,11 +297,46 @@ module tb_preamble_est;
     idle_clocks = 0;
   endtask
 
+  // Exact detection and estimate from the fixed-point model
+  import "DPI-C" function int rbd_fe_detect_estimate(
+    input int samples[WINDOW_SAMPLES],
+    input int count,
+    input int nominal,
+    input int previous_end,
+    input int data_symbols,
+    input int detect_factor,
+    input int noise,
+    output int fields[8]
+  );
+
+  int exact_checked = 0;
+
+  task automatic check_exact(input int job, input rbd_est_t value);
+    int window[WINDOW_SAMPLES];
+    int fields[8];
+    int data = 1;
+    logic [31:0] base = job_base[job];
+    while (64 + data + 2 * ((data + 31) / 32) < job_length[job]) data++;
+    for (int n = 0; n < WINDOW_SAMPLES; n++) window[n] = int'(samples[job*WINDOW_SAMPLES+n]);
+    void'(rbd_fe_detect_estimate(window, WINDOW_SAMPLES, int'(32'(job_ns[job]) - base), -1, data,
+                                 int'(DETECT_FACTOR), job_noise[job], fields));
+    exact_checked++;
+    if (fields[0] == 0 || value.start_sample - base != 32'(fields[2])
+        || int'(value.start_frac) != fields[3] || value.freq != 16'(fields[4])
+        || int'(value.phase) != fields[5] || value.end_sample - base != 32'(fields[6]))
+      fail($sformatf(
+           "job %0d estimate %0d.%0d freq %04h phase %04h end %0d, model %0d %0d.%0d %04h %04h %0d",
+           job, value.start_sample - base, value.start_frac, 16'(value.freq), 16'(value.phase),
+           value.end_sample - base, fields[0], fields[2], fields[3], 16'(fields[4]), fields[5],
+           fields[6]));
+  endtask
+
   task automatic check_estimate(input int job, input rbd_est_t value);
     real start_error;
     real phase_error;
     real freq_error;
     int  cat;
+    check_exact(job, value);
     cat = job_category[job];
     start_error = real'(signed'(value.start_sample - job_ns[job])) + real'(value.start_frac) / 256.0
         - real'(job_offset[job]) / 65536.0;
@@ -791,6 +826,7 @@ module tb_preamble_est;
     phase_mean  = phase_sum / real'(low_count);
     phase_var   = phase_square / real'(low_count) - phase_mean * phase_mean;
     $display("");
+    $display("%0d estimates compared with the fixed-point model", exact_checked);
     $display("Es/N0 -0.5 dB, %0d estimates, %0d missed, %0d timing outliers over 1 sample",
              low_count, missed[CAT_LOW], outliers);
     $display("");
