@@ -173,8 +173,8 @@ module rbd_timing
   // here, because the words a job reads are already in the store.
   for (genvar c = 0; c < CONTEXTS; c++) begin : g_request
     logic writing;
-    assign writing = g_write && g_ctx == CTX_BITS'(unsigned'(c)) ||
-        a_valid && a_ctx == CTX_BITS'(unsigned'(c));
+    assign writing = (g_write && g_ctx == CTX_BITS'(unsigned'(c))) ||
+        (a_valid && a_ctx == CTX_BITS'(unsigned'(c)));
     assign words_ready[c] = writing ? words_far[c] : words_near[c];
     assign request[c] = active[c] && !busy[c] && gain_ready[c] && words_ready[c] &&
         room_ready[c] && credit_ok;
