@@ -249,7 +249,7 @@ strobe, up to four words may be in the store or requested. A word is requested o
 carrier's ``sample_count`` covers every sample the burst can still take from it. That is the whole
 word, except near the burst end, where the bound (the reach) is p + 3·(L − k) for the next symbol
 k, because the strobe moves at most 2.5 samples a symbol and the last tap of the burst lies below
-it. A word that starts at or past the reach is never requested. Samples of a word beyond
+it. The reach is set at each state write-back and is open before the first one. A word that starts at or past the reach is never requested. Samples of a word beyond
 ``sample_count`` are never used by a tap, so their contents do not reach the output.
 
 The reach of the last symbol is one sample past its last tap, so a burst whose carrier stops just

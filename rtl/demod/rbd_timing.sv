@@ -138,7 +138,6 @@ module rbd_timing
       .start_valid       (est_fire),
       .start_ctx         (est_ctx),
       .start_position    (est.start_sample),
-      .start_length      (est.desc.burst_len),
       .advance_valid     (a_valid),
       .advance_ctx       (a_ctx),
       .advance_word      (a_advance),

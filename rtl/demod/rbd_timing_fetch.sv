@@ -19,7 +19,6 @@ module rbd_timing_fetch
     input  logic                                                     start_valid,
     input  logic             [        CTX_BITS-1:0]                  start_ctx,
     input  logic             [        SCOUNT_W-1:0]                  start_position,
-    input  count_t                                                   start_length,
     input  logic                                                     advance_valid,
     input  logic             [        CTX_BITS-1:0]                  advance_ctx,
     input  logic                                                     advance_word,
@@ -44,6 +43,7 @@ module rbd_timing_fetch
   // ==========================================================================
 
   localparam logic [SCOUNT_W-1:0] WORD_SAMPLES = RING_WORD_SAMPLES;
+  localparam logic [SCOUNT_W-1:0] OPEN_REACH = SCOUNT_W'(1) << (SCOUNT_W - 2);
   localparam ahead_t SLOTS_FULL = AHEAD_W'(SLOTS);
   localparam ahead_t NEAR_WORDS = AHEAD_W'(2);
   localparam ahead_t FAR_WORDS = AHEAD_W'(3);
@@ -89,7 +89,10 @@ module rbd_timing_fetch
   // A burst is longer than one symbol, so the reach never limits the first
   // word it reads
   assign start_word  = first_word(start_position);
-  assign start_reach = start_position + SCOUNT_W'(start_length) + SCOUNT_W'({start_length, 1'b0});
+  // The reach starts open and is set by the first write-back. A burst is
+  // far longer than the few words read before it, and the open reach keeps
+  // the length add off the estimate's input path.
+  assign start_reach = start_position + OPEN_REACH;
 
   for (genvar c = 0; c < CONTEXTS; c++) begin : g_hit
     assign start_hit[c]   = start_valid && start_ctx == CTX_BITS'(unsigned'(c));
