@@ -43,7 +43,7 @@ module rbd_timing_fetch
   // ==========================================================================
 
   localparam logic [SCOUNT_W-1:0] WORD_SAMPLES = RING_WORD_SAMPLES;
-  localparam logic [SCOUNT_W-1:0] OPEN_REACH = SCOUNT_W'(1) << (SCOUNT_W - 2);
+  localparam logic [SCOUNT_W-1:0] OPEN_REACH = {2'b01, (SCOUNT_W - 2)'(0)};
   localparam ahead_t SLOTS_FULL = AHEAD_W'(SLOTS);
   localparam ahead_t NEAR_WORDS = AHEAD_W'(2);
   localparam ahead_t FAR_WORDS = AHEAD_W'(3);
