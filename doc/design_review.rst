@@ -195,8 +195,10 @@ The findings, their severity, their fix and their coverage are given in the foll
        The ring is off the job loop since E1, and a context's next job issues in the clock its
        state is written back and takes that state, so a context is still served every eight
        clocks.
-     - syn/units.sh on rbd_timing, and the timing unit test (8.00 clocks a symbol for one
-       context).
+     - Timing unit test (8.00 clocks a symbol for one context). syn/units.sh on rbd_timing at
+       bc5b64f met the gain stage and the request port (register to output +2.88 ns) but found
+       −1.34 ns from the write-back's length lookup into the fetch bounds and −0.68 ns from the
+       estimate into the reach. Both were cut in later commits, which were not synthesized again.
    * - E3
      - Each timing engine job read the loop shifts from the LOOP register, so a write to LOOP
        during a burst took effect at a symbol set by traffic.
