@@ -756,9 +756,9 @@ last two stages multiply the difference by the scale and then round and saturate
 ===============
 
 Each unit has a self-checking testbench with expected values from a Python model written from the
-burst format and the algorithms above. The demapper's testbench also takes every LLR and report
-from the fixed-point model of the reference model over DPI. Every testbench applies backpressure, a reset under
-traffic and an access in the first clock after reset. The results of
+burst format and the algorithms above. The demapper's and the timing engine's testbenches also
+compare every output with the fixed-point model over DPI. Every testbench applies backpressure, a
+reset under traffic and an access in the first clock after reset. The results of
 ``make test TESTS="symbuf demapper phase_tracker timing"`` are given in the following table.
 
 .. list-table::
@@ -786,9 +786,11 @@ traffic and an access in the first clock after reset. The results of
        six bursts again at the timing engine's full rate and again ending together
      - pass, largest symbol error 19.8 LSB
    * - timing
-     - Farrow response against the cubic model with a fractional start, a drift of 1,500 ppm
-       tracked from a start 0.3 samples off, full-region stall, ring overrun claim, kill
-     - pass, 1.15 LSB and 53.7 LSB
+     - Every write equal bit for bit to the fixed-point model over DPI, with LOOP written during
+       each burst, Farrow response against the cubic model with a fractional start, a drift of
+       1,500 ppm tracked from a start 0.3 samples off, rate with the detector reading the ring,
+       full-region stall, ring overrun claim, kill
+     - pass, 0.76 LSB and 49.5 LSB
 
 The phase tracker test repeats its six bursts (1,714 symbols) twice more with no backpressure.
 The writes come at up to one symbol per clock over the bursts and one every eight clocks for each

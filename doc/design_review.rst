@@ -7,8 +7,10 @@ Roanne-BDM design review
 
 The architecture plan was reviewed against the requirements before design work began. Each finding
 is a concrete case worked through the plan, with the fix taken into the design. A second reading
-of the plan added cases D1 to D4. The column "Covered by" names the test or run that covers the
-case and says whether it exists in this release.
+of the plan added cases D1 to D4. Cases E1 to E4 and F1 to F8 were found when the timing engine
+and the preamble units were specified bit for bit and a fixed-point model was written from the
+text, and T1 to T6 come from the review of the revised phase tracker. The column "Covered by"
+names the test or run that covers the case and says whether it exists in this release.
 
 2. Findings
 ===========
@@ -354,11 +356,10 @@ The fixed-point model of the noise floor, preamble detector, preamble estimator 
 top_qpsk_clean, top_qpsk_noisy, top_edge_offsets and top_rate_offset (45 bursts on 16 carriers),
 and its window floors, detector hits, estimates and timing engine writes were compared with the
 design's records of the same bursts (the stage dump and probe log of the top-level environment).
-With the front-end changes F1 to F7 and E1 to E4 in the RTL, all of them are equal. Copies of the
-estimator and timing engine unit tests with an exact comparison against the model were also run,
-with 1,595 estimates and every checked write equal, but that comparison is not yet part of those
-tests. Each difference found on the way, the side that was changed and the run that covers it are
-given in the following table.
+With the front-end changes F1 to F7 and E1 to E4 in the RTL, all of them are equal. The
+estimator and timing engine unit tests compare every estimate and every write with the model
+(1,595 estimates and 1,000 writes). Each difference found on the way, the side that was changed
+and the run that covers it are given in the following table.
 
 .. list-table::
    :header-rows: 1

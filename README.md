@@ -46,7 +46,14 @@ The following work in this release, each shown by the tests named in the results
   reset values
 - detection over ±8 symbols and ±5% frequency, data-aided frequency, timing and phase in a
   pipelined estimator, Farrow interpolation with Gardner tracking at one symbol per eight clocks
-  per context, pilot phase tracking with confirmed slip repair, max-log demapping
+  per context with ring words read ahead, pilot phase tracking with confirmed slip repair, and
+  max-log demapping with its estimate over the preamble and the first five pilot blocks
+- a detection threshold from a window floor that depends only on the carrier's samples and the
+  window positions, and a detector that searches a refused window for its burst's end
+- a fixed-point model of the noise floor, detector, estimator, timing engine, demapper and
+  dematcher written from the specification, equal bit for bit to the RTL in the estimator, timing
+  engine and demapper unit tests and in the estimate and timing engine stages of the top-level
+  tests that enforce them
 - NR base graph 2 decoding for all 18 lifting sizes in four lane groups within the iteration
   bound, bit-exact with the fixed-point reference model
 - every outcome and reason at the ports, including late with ring overrun and the decoder's
@@ -104,21 +111,22 @@ are those of the requirements.
 | Unit and top-level tests | all pass but the listed known failures | 59 passed, 0 failed, 2 listed known failures (top_cycle_slip, top_mixed), on a7d5a93 | `make test` |
 | Top-level tests in CI: 34 in dv/top, covering 16 carriers at mixed rates, R1 to R3, R5 to R9, D1 to D3, D5, D8, every outcome and reason, the corner cases, symbol rate offsets, error injection in every protected memory, lost memory events, registers, counter saturation, status FIFO and output stream | all pass | 32 pass, 2 listed known failures (top_cycle_slip, top_mixed) | `make test` |
 | Target 4, largest outcome latency after the burst end, over every top-level test | under 20,000 clocks | 19,534 clocks (top_no_context, output stalled until contexts run out) on bb2f171, 8,204 clocks with no stall (top_rate_offset) | `make test` |
-| Target 1, late bursts with 16 carriers of 256-bit 16APSK 2/3 at 3 Msym/s, Es/N0 12.8 dB (1 dB above the double-precision model's 1% point of 11.8 dB), 448 bursts | none late | 0 late, largest outcome latency 3,751 clocks, deepest job queue 4, all 448 decoded, no slip reported, on ad4af2a (one burst takes more iterations than the model allows, known issue) | `make load` |
-| Target 2, implementation loss at 1% packet error, QPSK 1/3, 1,536 bits, random offsets | under 0.5 dB | 2.16 dB: 1% point 2.01 dB (95% interval 1.91 to 2.14 dB), 6,144 bursts, seeds 140 to 151, design at 3905c53, not repeated after the slip test change | `python3 dv/gen/rbd_targets.py top <folder> --cases dv/tests/cases/accuracy_bracket.json` |
+| Target 1, late bursts with 16 carriers of 256-bit 16APSK 2/3 at 3 Msym/s, Es/N0 12.8 dB (1 dB above the double-precision model's 1% point of 11.8 dB), 448 bursts | none late | 0 late, largest outcome latency 3,751 clocks, deepest job queue 4, all 448 decoded, on ad4af2a. Not run in this release, for lack of machine time | `make load` |
+| Target 2, implementation loss at 1% packet error, QPSK 1/3, 1,536 bits, random offsets | under 0.5 dB | 2.16 dB: 1% point 2.01 dB (95% interval 1.91 to 2.14 dB), 6,144 bursts, seeds 140 to 151, design at 3905c53, not repeated since | `python3 dv/gen/rbd_targets.py top <folder> --cases dv/tests/cases/accuracy_bracket.json` |
 | Target 2, implementation loss at 1% packet error, 16APSK 2/3, 1,536 bits, random offsets | under 0.5 dB | 0.37 dB: 1% point 10.31 dB by logistic fit (10.26 to 10.39 dB), 10,240 bursts, seeds 200 to 207 and 240 to 251, design at ad4af2a. On 3905c53, before the slip test change, 0.74 dB (10.68 dB, 6,144 bursts) | same, with `accuracy_slips.json` |
 | Bursts reporting a repaired slip where none was sent, 16APSK 2/3 at 14, 17 and 20 dB | none | 23, 10 and 3 of 512 on ad4af2a, against 117, 81 and 86 on 3905c53, seeds 200 to 207 | same |
 | False slips per boundary, tracker model of the specification, slip-free bursts of 3,794 data symbols built from synthetic timing engine words (drift error at the preamble bound, no estimator bias), 40,000 bursts per point, seeds 41 to 44 | about 1e-5 (architecture) | QPSK 0 dB: 0 of 4,720,000 (test off at every boundary). 16APSK 12.8 dB: 0 of 4,720,000 (test off). 16APSK 20 dB: 66 of 4,720,000, 1.4e-5 (95% upper bound 1.7e-5), test on at 99.6% of boundaries. On 9d98ec5 | `make accuracy`, or `rbd_targets.py sweeps <folder>` |
 | Fixed decoder widths against the double twin, ideal channel (all-zero codeword through a random scrambler), 1,536 bits, 4,000 frames, seed 51 | within 0.3 dB | Frame errors at QPSK 1/3 −0.8 dB and 16APSK 2/3 9.5 dB: double twin 75 and 40, design widths with normalization 6/8 80 and 211 (about 0.13 dB lost at 16APSK), with 7/8 6 and 42 | same |
 | Double-precision model 1% points, QPSK 1/3 and 16APSK 2/3, 1,536 bits, random offsets | reference | −0.16 dB (95% interval −0.20 to −0.06 dB) and 9.94 dB (9.90 to 10.07 dB), 7,000 bursts each, seed 1, on 9d98ec5 | `make accuracy`, or `rbd_targets.py sweeps <folder>` |
 | Fixed-point model 1% points, same bursts: front-end model, revised tracker, demapper and fixed decoder at the register reset values (normalization 6/8) | none | +0.07 dB (−0.01 to 0.18 dB), 0.23 dB above the double twin, with 5 and 1 failures in 1,000 at 0.6 and 1.0 dB. 10.63 dB (10.56 to 10.77 dB), 0.69 dB above | same |
-| Target 3, missed detection through rbd_top at −0.15 dB, register reset values | under 1% | 24 of 6,144 (0.39%, upper 95% bound 0.55%), seeds 300 to 323, design at 017256d. One run of 256 bursts on ad4af2a missed 3 (1.2%) | `rbd_targets.py top --cases dv/tests/cases/accuracy_detect_more.json`, `accuracy_detect_added.json` |
-| Target 3, false detection on empty windows through rbd_top at −0.15 dB | under 0.1% | 2 of 6,144 (0.033%, upper 95% bound 0.102%) on 017256d, and 0 of 256 on ad4af2a (pooled 2 of 6,400, bound 0.098%, over two trees with the same decision logic) | same |
-| False detection on empty windows, detector unit | under 0.1% | 5 of 5,937 (0.084%) | `make test TESTS=preamble_detector` |
-| Missed detection at Es/N0 −0.15 dB, ±8 symbols, ±5%, detector unit | under 1% | 15 of 3,196 (0.47%) | `make test TESTS=preamble_detector` |
+| Target 3, missed detection through rbd_top at −0.15 dB, register reset values | under 1% | 24 of 6,144 (0.39%, upper 95% bound 0.55%), seeds 300 to 323, design at 017256d, with the previous threshold. Not measured after the window floor change | `rbd_targets.py top --cases dv/tests/cases/accuracy_detect_more.json`, `accuracy_detect_added.json` |
+| Target 3, false detection on empty windows through rbd_top at −0.15 dB | under 0.1% | 2 of 6,144 (0.033%, upper 95% bound 0.102%) on 017256d, with the previous threshold. Not measured after the window floor change | same |
+| False detection on empty windows, detector unit, including the 57 windows after refused bursts | under 0.1% | 4 of 5,989 (0.067%) | `make test TESTS=preamble_detector` |
+| Missed detection at Es/N0 −0.15 dB, ±8 symbols, ±5%, detector unit | under 1% | 6 of 3,196 (0.19%) | `make test TESTS=preamble_detector` |
 | Timing and phase error variance at −0.5 dB, estimator unit | under 2 × MCRB | 1.28 and 1.58 × MCRB | `make test TESTS=preamble_est` |
 | Preamble estimator rate, 16 hits back to back | 90 clocks per burst | 84.0 clocks per burst | `make test TESTS=preamble_est` |
-| Timing engine interval for one context | 8 clocks per symbol | 8.00 clocks, 0.975 symbols per clock over 8 contexts | `make test TESTS=timing` |
+| Front end against the fixed-point model, bit for bit | every record equal | Estimator unit test 1,595 of 1,595 estimates, timing unit test every write, demapper unit test 1,855 LLR beats and 39 reports. Top level: estimates and timing engine writes of all 45 bursts of top_qpsk_clean, top_qpsk_noisy, top_edge_offsets and top_rate_offset, enforced. Detector hits equal on those tests, not enforced | `make test` |
+| Timing engine interval for one context | 8 clocks per symbol | 8.00 clocks, 0.976 symbols per clock over 8 contexts, 0.965 with the detector reading the ring (0.747 before the read-ahead) | `make test TESTS=timing` |
 | Symbol rate offset of 0, ±20 and ±100 ppm, 2,538-symbol QPSK and 8PSK bursts at 6 dB and short 16APSK 4/5 bursts at 30 dB | every burst within ±20 ppm decodes | 30 of 30 decoded (6 at each offset), timing error at the end of a long burst up to 0.10 samples at ±20 ppm and 0.32 samples at ±100 ppm, on 9230f93 | `make test TESTS=top_rate_offset` |
 | Phase tracker rate over all contexts | 1 symbol per clock | 0.92 symbols per clock, last symbol 656 clocks after its last write | `make test TESTS=phase_tracker` |
 | Decoder clocks per iteration, 16APSK 2/3 256 bits (Zc 36), clean | 68 | 64.0 | `make test TESTS=ldpc_decoder` |
@@ -126,7 +134,7 @@ are those of the requirements.
 | Decoder clocks per iteration, QPSK 1/3 1,536 bits, clean | 162 | 150.5 | `make test TESTS=ldpc_decoder` |
 | Formal: job queue and context manager at four contexts, safety for all depths (formal/README.md) | proven | job queue unit assertions, order, kill and dispatch (k-induction, depth 4) and head progress proven, every-job progress not decided; context manager unit assertions proven, commit, outcome, region, progress and release timed out at 1,200 s; on the vclose branch under heavy load | `make formal` |
 | Mutants: 52 rows, 21 added from seed roanne-bdm-closure in the stable units | every one killed or proved equivalent | new rows: 17 killed (M40 after the plan table test was strengthened), M37 and M47 proved equivalent by eqy, M48 and M56 waived; the 31 earlier rows were not run again (25 killed, 5 equivalent, M14 open, on a7d5a93) | `make mutants`, `make formal` |
-| Synthesis of every unit of rbd_top, 96 MHz, slow corner, worst register-to-register setup slack | ≥ 0 | −0.23 ns (timing engine); every other unit meets on its latest run (table below) | `make synth-units` |
+| Synthesis of every unit of rbd_top, 96 MHz, slow corner, worst register-to-register setup slack | ≥ 0 | −1.34 ns register to register and −0.68 ns input to register (timing engine on bc5b64f, both paths cut afterwards and not synthesized again); every other unit meets on its latest run (table below) | `make synth-units` |
 | `.ci/run` on a clean clone, 8 cores | under 45 minutes | 18.3 minutes (1,098 s) on a7d5a93 | `.ci/run` |
 
 The 16APSK figure on ad4af2a is coarse, because every point of its bracket lay below 1% and the
@@ -187,7 +195,7 @@ own after the change. The following table gives the figures, with cells and area
 |---|---|---|---|---|
 | rbd_ldpc_decoder | 1,079,813 | 28,101,478 | −0.89 (lane group memory event after an APP macro read) | whole decoder not re-timed; lane group alone +1.54 and dematcher +1.45 on 3123df4 and 90a8a42, layer controller +5.53 on 79b8ca5 |
 | rbd_llr_pool | 10,125 | 9,820,766 | +0.61 | |
-| rbd_timing | 291,466 | 4,079,900 | −0.36 (Farrow Z stage after the gain lookup) | 3905c53: −1.11 / −3.63 / −3.77; ef21156: −0.23 (Farrow gain stage) / +0.07 / −0.24 (ring request, 7.24 ns against 6.99) |
+| rbd_timing | 291,466 | 4,079,900 | −0.36 (Farrow Z stage after the gain lookup) | ef21156: −0.23 (Farrow gain stage) / +0.07 / −0.24 (ring request, 7.24 ns against 6.99); bc5b64f: −1.34 (burst length lookup into the fetch bounds) / −0.68 (estimate into the fetch reach) / +2.88, 303,606 cells, 4.64 mm² |
 | rbd_phase_tracker | 206,282 | 4,042,257 | −7.40 (ring macro read into the window sum and multiply) | ccf9a8e: +0.61 / +0.79 / +3.02, area 4.35 mm² |
 | rbd_preamble_est | 319,932 | 3,570,116 | +1.80 | |
 | rbd_preamble_detector | 148,850 | 2,527,611 | +0.35 | eb6e927: +3.81 / +2.47 / +2.07 |
@@ -223,179 +231,109 @@ the gate-level check, and coverage of the top-level tests.
 Each line is an open defect, a missed target or a feature not yet built, with its reason. Tests
 listed in `dv/known_failures.txt` fail and do not fail CI.
 
-1. Target 2 misses for QPSK 1/3: the 1% point is 2.01 dB on 3905c53, a loss of 2.16 dB, and the
-   fixed and double models fail none of the bursts that rbd_top loses. The loss sits below 3 dB,
-   where the tracker leaves more phase error than the model's tracker, and its cause is not
-   located. The sweep was not repeated after the slip test change of 8734be6, and no point above
-   2.25 dB was run, so a floor near 0.5% is not ruled out (5 of 600 bursts lost at 3 dB in an
-   earlier sweep). This release made two design attempts (the tracker's slip test, its timing
-   stages), after four in earlier releases.
-2. Target 2 for 16APSK 2/3 is met on ad4af2a at 0.37 dB only by a coarse fit, because every point
-   of its bracket lay below 1%. It was 0.74 dB on 3905c53, where 125 of 129 failures reported a
-   false slip repair.
-3. Target 3 is met only at its point estimates. False detection is 2 of 6,144 empty windows on
-   017256d (bound 0.102%); pooled with 256 windows on ad4af2a it is 2 of 6,400 (bound 0.098%), over
-   two trees whose detection logic is the same but whose descriptor table differs. One run of 256
-   bursts on ad4af2a missed 3 (1.2%). The detector unit test passes its false detection limit
-   with little room (0.084%).
-4. The fixed-point model twin, now built from the front-end model, the revised tracker and the
-   demapper of the specification, loses 0.69 dB against the double twin at 16APSK 2/3 and 0.23 dB
-   at QPSK 1/3, so a design that only matches it would miss target 2 at 16APSK. On an ideal
-   channel the decoder's normalization of 6/8 with its floor costs about 0.13 dB of this at
-   16APSK, and 7/8 removes it (design review M3), but the NORM reset value is still 6. The one
-   failing burst examined (of 80 at 10.2 dB) had a segment phase error of 20 degrees, against 9
-   in the double twin, which points at the drift prior and the estimator bias of item 5. On the
-   same 1,000 bursts per point, a drift prior weight of 128 with normalization 7/8 cuts the fixed
-   twin's failures at 16APSK 10.0 dB from 92 to 21 (double twin 7), about 0.1 dB from the double
-   twin, but raises QPSK failures at -0.1 dB from 14 to 24 (`rbd_targets.py model` with
-   `--w-drift 128 --norm 7`). With the front-end model of the estimator's timing correction
-   (not merged in this branch) and the drift prior weight of 512, the failures fall to 43 at
-   16APSK 10.0 dB, 16 with normalization 7/8 (double twin 7), and QPSK is unchanged (15 at
-   -0.1 dB against the double twin's 4), which puts both modes within about 0.2 dB of the double
-   twin. These two changes are not in this branch.
-5. The preamble frequency estimate is biased by up to 8.5e-4 cycles per symbol, depending on the
-   fractional timing, in both model twins and so in the design (design review M2). The revised
-   tracker takes its drift prior from it and declares 3 to 5 false slips in a 19-block 16APSK
-   burst at 40 dB in the fixed twin.
-6. The tracker model's false slip rate at 16APSK 20 dB is 1.4e-5 per boundary, above the
-   architecture's 1e-5, because only the largest of up to four steps in a set-up job can be
-   found. Short QPSK bursts (408 data symbols) at 15 dB show 1e-4 to 1.7e-4 per boundary.
-7. The revised tracker's model finds none of 4,000 top_cycle_slip-like 16APSK slips (30 degrees
-   at 15 dB, boundary 3 of a 7-block burst), because its test is off there under the 99% rule,
-   so top_cycle_slip will still fail after the tracker is rebuilt. It finds 97.5% of the 8PSK
-   slips and every QPSK slip.
-8. `make load` (dv/long/load_full) meets target 1 but fails its check against the model on
-   ad4af2a: all 448 bursts decode, but burst 386 needs 10 iterations against the model's 5.
-9. top_cycle_slip fails: the +30 degree 16APSK slip at block 3 of 7 at 15 dB is not reported (0
-   slips against 1), although every burst decodes. One early block 12 degrees off lifts the
-   measured spread to 7.9 degrees after two blocks, which closes the slip test before the slip
-   arrives. A starting noise estimate from the preamble would be needed and is not built. In the
-   slip model, 55% of true 16APSK slips are found at 15 dB and 10% of QPSK slips at 0 dB, where the
-   new test is no better than the old one.
-10. The tracker still repairs slips that were never sent: 23, 10 and 3 of 512 16APSK 2/3 bursts at
-   14, 17 and 20 dB on ad4af2a (117, 81 and 86 before 8734be6). top_mixed fails on one such burst
-   (terminal 53, 16APSK at 17 dB, one slip reported, decoded), because the scoreboard requires the
-   slips field to equal the slips sent.
-11. The phase tracker passes at most 0.92 symbols per clock over all contexts, because each
-   34-symbol segment also takes two pilot reads and a set-up job through one issue slot and the
-   symbol buffer's one read port. A burst's last symbol leaves it 656 clocks after its last write,
-   against the architecture's 150 clocks for tracker and demapper together. The last six segments
-   wait for the last pilot block, so about 240 symbols remain after the last write and even one
-   symbol per clock would miss 150 clocks. A measurement pass takes 34 clocks since the vector
-   CORDIC does one iteration a stage.
-12. Timing at 96 MHz misses in the timing engine before placement: −0.23 ns in the Farrow gain
-   stage and its ring request port 7.24 ns after the clock against the 6.99 ns that the SDC
-   allows (ef21156). Registering the request would add a clock to the 8-clock per-context loop.
-   These figures move by about 0.4 ns between runs of near-identical logic. The phase tracker
-   (+0.61 ns), symbol buffer (+0.33 ns), plan table (+0.15 ns) and sample ring (0.00 ns) meet with
-   little margin, which placement may use up. The whole LDPC decoder was not re-timed after its
-   lane group changes (a run on 3905c53 stopped after 2 hours 48 minutes in Yosys when the
-   build disk filled).
-13. `rbd_top` has not been synthesized as one design, so the paths between units are timed only
-    against the SDC port budgets, and the paths from the layer controllers into the lane groups
-    only in the decoder's own run of ce8af27. No layout, gate-level check or coverage run exists.
-14. The LOOP reset value 0xF7 turns the timing loop's integral path off. A symbol rate offset of
-    ±100 ppm leaves 0.21 to 0.32 samples of timing error at the end of a 2,538-symbol burst (about
-    0.3 dB of timing SNR at 6 dB, no burst lost in top_rate_offset). Long bursts at high Es/N0 were
-    not run with a rate offset.
-15. When the timing engine's chosen job needs a ring word in a clock where the ring serves the
-    detector, no job issues in that clock. The unit rate is unchanged (0.975 symbols per clock),
-    and the effect at full load was checked by top_r1_apsk, top_back_to_back and top_long_bursts,
-    not by `make load`.
-16. The stray LLR beat with `last` set before a first burst, seen in earlier probe runs, was not
-    seen in any top-level test or in load_full with the environment's check of every beat into
-    the dematcher and the decoder. The check lets a beat of a just-ended context through for 64
-    clocks after its commit, because beats inside a pipeline at a kill still arrive.
-17. Late with ring overrun is reached at the ports only with the output stalled, the LLR regions
-    exhausted by eight short bursts a carrier on 14 carriers, and the decode deadline raised to
-    19,000 clocks (top_ring_overrun). Overrun of the detector's window read was not reached.
-18. Decoder memory errors are injected into jobs on one lane group and on a pair, not into jobs on
-    all four or into the loader. Where a watchdog kill lands inside a decoder load or output is
-    observed in the run, not set, because a burst's arm moves by up to 40 clocks.
-19. The decoder logs one memory event per read of a lane group, so a second bad word in the same
-    APP, check message or hard decision read is neither logged nor counted in MEM_LOST. An event
-    lost behind a source's held event is counted in the unit tests, but no top-level test
-    produces one (every error placed close together there was logged). Symbol buffer errors are
-    checked at the buffer's event port, not read back from the error log.
-20. A plan entry with an uncorrectable word 0 is reported with the slot read from the bad word
-    (slot 25 for an entry of slot 1 in a probe run), and a bad word 2 can name a wrong terminal
-    in the same way. The specification does not say which slot, carrier and terminal such an
-    entry reports, so the tests place plan double-bit errors in words 1 and 3.
-21. A descriptor refused for an uncorrectable segment sends no detected end, so the next window
-    on its carrier can detect the refused burst's own tail (the detector unit test leaves those
-    57 windows out of its false detection count).
-22. The dematcher's park holds eight chunks and its tail queue four tails, so a context that waits
-    for its LLR region with more chunks than that still holds up the other contexts' writes, and
-    when every region is held by those contexts the writes resume only after a watchdog kill.
-20. top_log_order places scrub errors of the symbol buffer and the LLR pool in the same clocks,
-    and top_reset_traffic resets with ring, symbol, LLR and decoder accesses in flight. After that
-    reset the test reads back every word of the symbol buffer, LLR pool and plan table, but not
-    the ring, detector or decoder memories, whose sweeps are seen only by their done flags. The
-    decoder's flag rises 4 clocks after the release.
-21. The idle noise floor takes samples from the clock a burst's last sample arrives, so the RRC
-23. Errors of two memories in one clock, which the log enters in memory code order, are not
-    checked at the top level, because only plan errors can be aimed at a clock without traffic.
-    A reset in the middle of traffic with RAM reads and writes in flight is not tested.
-24. The idle noise floor takes samples from the clock a burst's last sample arrives, so the RRC
-    tail of its last symbols enters the average and biases the floor slightly high. The size of
-    the bias was not measured.
-25. Formal proofs run at 2 contexts, the job queue's kill and dispatch properties are bounded at
-    depth 17 and both progress properties are bounded. Jobs do not arrive before their arm in
-    the proof. Yosys reads the units with SYNTHESIS defined, so their own assertions are not in
-    the proofs. Under heavy load the context manager's progress task can reach its 480 s limit.
-26. Mutant M14 (extra check message reads in the LDPC lane group) survives and has no finished
-    equivalence proof, because the reads change the macro's read enable and only unused read
-    data differs. It is in `dv/mutants/open.tsv`.
-27. top_long_bursts takes about 4 minutes on a free core against the 5-minute budget of a CI
-    test. Its 0.25 Msym/s 4,096-symbol burst alone spans 1.57 of the 1.60 million clocks
-    simulated, so fewer slots would not shorten it.
-25. top_alone_crowded fails because its LLRs differ from the fixed twin's on all 17 bursts, since
-    the twin follows the revised tracker and this tree does not yet have it. The watched burst's
-    detector hit, estimate, symbol writes, tracker output, LLRs and slip count are equal when it
-    runs alone and among 15 bursts that end within 16 clocks of it, all 17 bursts decode, and
-    estimates, writes and slip counts equal the twin's.
-26. top_llr_regions fails: with every LLR region held by jobs queued behind the stalled output,
-    the tracker passed no symbol for 2,376 clocks while a context that holds its region had
-    symbols ready (limit 2,048). No request waited past a free region. A context waiting for its
-    region in the dematcher still holds up the others. The 8 bursts that end late by the watchdog
-    are the first short bursts of carriers 5 to 12, about 19,400 clocks after their ends, and none
-    of them waited past a free region.
-27. top_long_slips fails: every 90 degree QPSK slip at boundary 1 (symbol 114) at 12 dB is lost,
-    in 4,096-symbol and in 498-symbol bursts alike. Of those 12 bursts, 7 decode with no slip
-    reported and 5 end not converged, and the fixed twin's slip count differs from the design's
-    on exactly these 12. Slips at
-    the middle and late boundaries (59 and 116 of 118, 6 and 11 of 12) are found, and the 4,096-symbol
-    bursts on 12 carriers caused no ring overrun and no late outcome.
-28. top_qpsk_long fails because its LLRs differ from the fixed twin's on all 16 4,096-symbol QPSK
-    1/3 bursts at 1 dB, since the twin follows the revised tracker and this tree does not yet
-    have it. Estimates, timing engine writes and slip counts are equal, every burst decodes and
-    the outcomes agree with the twin.
-22. `make formal` fails. At four contexts the context manager's commit, outcome, region,
-    progress and release tasks time out at 1,200 s under PDR, and the job queue's every-job
-    progress task was not decided. The job queue's kill and dispatch tasks close only by
-    k-induction with the harness's invariants, and the context manager has no such invariants
-    yet. The proofs cover four contexts by the symmetry argument of formal/README.md, but the
-    queue depth, region count and claim ports only at their reduced sizes. Yosys cannot read
-    the `|=>` and `$isunknown` assertions of the proved units, so the commit and window
-    request hold checks are not proved. The harnesses' concurrent copies of their properties
-    are not run in Verilator by any test.
-23. Mutant M14 (extra check message reads in the LDPC lane group) survives and has no finished
-    equivalence proof, because the reads change the macro's read enable and only unused read
-    data differs. It is in `dv/mutants/open.tsv`. M48 and M56 are waived, which uses both
-    waivers that the sign-off allows, because each changes the reset value of a register that is
-    written before it is read (dv/mutants/waivers.tsv). The rows of the phase tracker, demapper,
-    dematcher, preamble detector, preamble estimator, ingress and timing engine were not added,
-    because those units are being rewritten.
-24. top_long_bursts takes about 4 minutes on a free core against the 5-minute budget of a CI
-    test. Its 0.25 Msym/s 4,096-symbol burst alone spans 1.57 of the 1.60 million clocks
-    simulated, so fewer slots would not shorten it.
-25. Coverage was measured from the unit tests only, and 90% line coverage is not met in the
-    scheduler (76.7%, function bodies reported as never reached), the SECDED coders, the
-    CORDICs, the reciprocal and the RAM wrappers, whose uncovered lines are elaboration-time
-    functions without an exclusion pragma. No
-    top-level covergroup bin was hit, because no top-level test ran with coverage. `make
-    coverage` fails while rbd_reset_sync, rbd_top, the SRAM cell wrappers, the tracker's output
-    stage or the timing engine's Farrow and loop modules have no line figure.
+1. Target 2 misses for QPSK 1/3 through rbd_top: 2.16 dB on 3905c53, not measured again. The
+   phase tracker in rbd_top is still the previous design. The revised tracker of the demodulator
+   specification (section 8), which the fixed twin follows and which loses 0.23 dB there against
+   the double twin, was built in RTL this release and matched the model bit for bit in its unit
+   test, but it ended 7 of 16 long QPSK bursts late in top_r2_qpsk (5 ring overrun, 2 queue
+   deadline) and bursts late in top_long_slips, with the cause not located, so it is not in this
+   release. This release made one design attempt (the revised tracker) after six earlier ones.
+2. Target 2 for 16APSK 2/3 is met through rbd_top on ad4af2a at 0.37 dB only by a coarse fit,
+   and was not measured again. The fixed twin lost 0.69 dB against the double twin before the
+   estimator's frequency correction (design review F6) and the normalization of 7/8 (F8), both in
+   this release.
+3. Target 3 was not measured through rbd_top after the detection threshold changed to the window
+   floor alone (design review F1). The detector unit test gives 4 of 5,989 false detections
+   (0.067%) and 6 of 3,196 missed (0.19%). The figures through rbd_top in the results are those
+   of the previous threshold.
+4. The top-level tests enforce the estimate and timing engine stages against the fixed twin only
+   in top_qpsk_clean, top_qpsk_noisy, top_edge_offsets and top_rate_offset. The detector stage
+   was found equal on those tests but is not enforced. The tracker output, LLR and slip stages
+   differ in every test, because the twin follows the revised tracker. The outcome allowances
+   against the model are not zero in load_full and top_rate_offset.
+5. top_alone_crowded and top_qpsk_long fail only because their LLRs differ from the fixed
+   twin's, for the reason of item 4. In top_alone_crowded every stage of the watched burst is
+   equal alone and among 15 bursts ending within 16 clocks of it.
+6. top_llr_regions fails: with every LLR region held behind the stalled output, the tracker
+   passed no symbol for 2,376 clocks (limit 2,048) while a context holding its region had
+   symbols ready, and 8 short bursts ended late by the watchdog, none after waiting past a free
+   region. The dematcher's park of eight chunks and tail queue of four remain, so a context with
+   more chunks waiting for its region still holds up the others. Taking the region in the
+   tracker (design review T5) comes with the revised tracker.
+7. top_long_slips fails: every 90 degree QPSK slip at boundary 1 at 12 dB is lost, in long and
+   short bursts alike (7 of 12 decode with no slip reported, 5 end not converged). Slips at the
+   middle and late boundaries are found, and no ring overrun or late outcome occurs.
+8. top_cycle_slip fails: the +30 degree 16APSK slip at block 3 of 7 at 15 dB is not reported.
+   Under the revised tracker's rule the test is off at those boundaries (design review T6), so
+   it would still fail.
+9. top_mixed fails on false slip repairs of the previous tracker (23, 10 and 3 of 512 16APSK 2/3
+   bursts at 14, 17 and 20 dB on ad4af2a).
+10. `make load` was not run. On ad4af2a it met target 1 but failed its check against the model,
+    one burst needing 10 iterations against the model's 5.
+11. The revised tracker's model gives 1.4e-5 false slips per boundary at 16APSK 20 dB, above the
+    architecture's 1e-5, and 1e-4 to 1.7e-4 in short QPSK bursts at 15 dB. Its 16APSK test at
+    15 dB is on at only 5% of the boundaries of the longest burst.
+12. The phase tracker passes at most 0.92 symbols per clock over all contexts, and a burst's
+    last symbol leaves it 656 clocks after its last write, against the architecture's 150 clocks
+    for tracker and demapper together.
+13. Timing at 96 MHz is not shown for the timing engine. On bc5b64f it gave −1.34 ns register to
+    register (the write-back's length lookup into the fetch bounds) and −0.68 ns input to
+    register (the estimate into the fetch reach). Both paths were cut afterwards, the first by a
+    clock and the second by starting the reach open, and the design was not synthesized again,
+    because a run took about an hour and a half on the loaded machine. The symbol buffer
+    (+0.33 ns), plan table (+0.15 ns) and sample ring (0.00 ns) meet with little margin. The whole
+    LDPC decoder was not re-timed after its lane group changes: a run of this release was still
+    in Yosys after 2 hours 50 minutes when it was stopped.
+14. `rbd_top` has not been synthesized or timed as one design, and no layout and no gate-level
+    check exist.
+15. The LOOP reset value 0xF7 turns the timing loop's integral path off, so a symbol rate offset
+    of ±100 ppm leaves 0.21 to 0.32 samples of timing error at the end of a 2,538-symbol burst.
+16. The timing engine reads ring words ahead. A burst whose carrier stops right after its last
+    sample, where that sample's ring word is also needed by the symbol before, waits for samples
+    that never come and ends by the watchdog. A ring error on a word read ahead beyond a burst's
+    end could end it late, which needs the context to be nearly a whole ring behind. With the
+    detector reading the ring in every other clock the engine is capped at 0.965 symbols per
+    clock.
+17. The window floor depends only on the carrier's samples and window positions when the window
+    request arrives within 33 samples of the nominal start. A burst that gets no context is not
+    held off the floor, and a carrier whose windows follow each other with no idle samples keeps
+    the floor it had before its first window. No test makes the end wait block a window, and no
+    test aims a kill at the detector's decision clock. The frequency correction is linear and
+    leaves up to 3e-4 turns per symbol at timing offsets between a quarter and half a symbol from
+    the hypothesis. The report unit's noise reference output is no longer read.
+18. The stray LLR beat with `last` set before a first burst, seen in earlier probe runs, was not
+    seen in any top-level test.
+19. Late with ring overrun is reached at the ports only with the output stalled, the LLR regions
+    exhausted and the decode deadline raised (top_ring_overrun). Overrun of the detector's window
+    read was not reached.
+20. Decoder memory errors are injected into jobs on one lane group and on a pair, not on all four
+    or into the loader. The decoder logs one memory event per read of a lane group, so a second
+    bad word in the same read is neither logged nor counted in MEM_LOST.
+21. A plan entry with an uncorrectable word 0 is reported with the slot read from the bad word,
+    and a bad word 2 can name a wrong terminal. The specification does not say what such an entry
+    reports, so the tests place plan double-bit errors in words 1 and 3.
+22. After the reset of top_reset_traffic the test reads back the symbol buffer, LLR pool and plan
+    table, but not the ring, detector or decoder memories, whose sweeps are seen only by their
+    done flags. Error log entries of scrub errors carry context and generation fields that are
+    not reset (context 62 generation 9 in one run).
+23. `make formal` fails. At four contexts the context manager's commit, outcome, region, progress
+    and release tasks time out at 1,200 s, and the job queue's every-job progress task is not
+    decided. The context manager has no induction invariants yet. Yosys cannot read the `|=>` and
+    `$isunknown` assertions, so the commit and window request hold checks are not proved, and the
+    harnesses' concurrent copies of their properties are not run in Verilator.
+24. Mutant M14 (extra check message reads in the LDPC lane group) survives with no finished
+    equivalence proof (`dv/mutants/open.tsv`). M48 and M56 are waived, which uses both waivers
+    that the sign-off allows. The rows of the phase tracker, demapper, dematcher, detector,
+    estimator, ingress and timing engine were not added, because those units were being
+    rewritten.
+25. Coverage was measured from the unit tests only. Line coverage is below 90% in the scheduler
+    (76.7%, function bodies reported as never reached) and in the SECDED coders, CORDICs,
+    reciprocal and RAM wrappers, whose uncovered lines are elaboration-time functions without an
+    exclusion pragma. No top-level covergroup bin was hit, and `make coverage` fails while
+    rbd_reset_sync, rbd_top, the SRAM cell wrappers, rbd_phase_tracker_output and the timing
+    engine's Farrow and loop modules have no line figure.
+26. top_long_bursts takes about 4 minutes on a free core against the 5-minute budget of a CI
+    test.
 
 ## Tool notes
 
