@@ -73,6 +73,7 @@ module rbd_det_search
   phasor_t                       s4_re;
   phasor_t                       s4_im;
   logic       [       HYP_W-1:0] best_index;
+  logic                          best_take;
   logic                          best_pick;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -116,17 +117,23 @@ module rbd_det_search
 
     // Stage 5: best eligible pair, the first on a tie
     if (setup) begin
-      best_valid <= 1'b0;
       best_power <= '0;
-    end else if (pipe_valid[3] && pipe_index[3] != '0 && s4_eligible
-                 && (!best_valid || s4_sum > best_power)) begin
-      best_valid <= 1'b1;
+    end else if (best_take) begin
       best_power <= s4_sum;
       best_index <= pipe_index[3] - 1'b1;
       best_pick  <= s4_pick;
       best_re    <= s4_re;
       best_im    <= s4_im;
     end
+  end
+
+  assign best_take = pipe_valid[3] && pipe_index[3] != '0 && s4_eligible
+      && (!best_valid || s4_sum > best_power);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) best_valid <= 1'b0;
+    else if (setup) best_valid <= 1'b0;
+    else if (best_take) best_valid <= 1'b1;
   end
 
   assign finish = pipe_valid[STAGES-1] && pipe_index[STAGES-1] == SCAN_LAST;
