@@ -119,6 +119,7 @@ are those of the requirements.
 | Fixed decoder widths against the double twin, ideal channel (all-zero codeword through a random scrambler), 1,536 bits, 4,000 frames, seed 51 | within 0.3 dB | Frame errors at QPSK 1/3 −0.8 dB and 16APSK 2/3 9.5 dB: double twin 75 and 40, design widths with normalization 6/8 80 and 211 (about 0.13 dB lost at 16APSK), with 7/8 6 and 42 | same |
 | Double-precision model 1% points, QPSK 1/3 and 16APSK 2/3, 1,536 bits, random offsets | reference | −0.16 dB (95% interval −0.20 to −0.06 dB) and 9.94 dB (9.90 to 10.07 dB), 7,000 bursts each, seed 1, on 9d98ec5 | `make accuracy`, or `rbd_targets.py sweeps <folder>` |
 | Fixed-point model 1% points, same bursts: front-end model, revised tracker, demapper and fixed decoder at the register reset values (normalization 6/8) | none | +0.07 dB (−0.01 to 0.18 dB), 0.23 dB above the double twin, with 5 and 1 failures in 1,000 at 0.6 and 1.0 dB. 10.63 dB (10.56 to 10.77 dB), 0.69 dB above | same |
+| Fixed-point and double twins with the normalization of 7/8 and the estimator's frequency correction of this release, 1,000 bursts a point, seed 1, random offsets | fixed within 0.3 dB of double | QPSK 1/3 failures at −0.5, 0.0 and 0.5 dB: fixed 69, 6 and 1, double 112, 1 and 0. 16APSK 2/3 at 9.8, 10.0, 10.2 and 10.5 dB: fixed 60, 16, 5 and 2, double 28, 7, 1 and 0. About 0.15 dB between the twins at 1% in both modes by interpolation, too few bursts for an interval | `rbd_targets.py model <folder> --mode qpsk13` and `--mode apsk23 --points 9.8 10.0 10.2 10.5` |
 | Target 3, missed detection through rbd_top at −0.15 dB, register reset values | under 1% | 24 of 6,144 (0.39%, upper 95% bound 0.55%), seeds 300 to 323, design at 017256d, with the previous threshold. Not measured after the window floor change | `rbd_targets.py top --cases dv/tests/cases/accuracy_detect_more.json`, `accuracy_detect_added.json` |
 | Target 3, false detection on empty windows through rbd_top at −0.15 dB | under 0.1% | 2 of 6,144 (0.033%, upper 95% bound 0.102%) on 017256d, with the previous threshold. Not measured after the window floor change | same |
 | False detection on empty windows, detector unit, including the 57 windows after refused bursts | under 0.1% | 4 of 5,989 (0.067%) | `make test TESTS=preamble_detector` |
@@ -266,17 +267,15 @@ listed in `dv/known_failures.txt` fail and do not fail CI.
 8. top_cycle_slip fails: the +30 degree 16APSK slip at block 3 of 7 at 15 dB is not reported.
    Under the revised tracker's rule the test is off at those boundaries (design review T6), so
    it would still fail.
-9. top_mixed fails on false slip repairs of the previous tracker (23, 10 and 3 of 512 16APSK 2/3
-   bursts at 14, 17 and 20 dB on ad4af2a).
-10. `make load` was not run. On ad4af2a it met target 1 but failed its check against the model,
+9. `make load` was not run. On ad4af2a it met target 1 but failed its check against the model,
     one burst needing 10 iterations against the model's 5.
-11. The revised tracker's model gives 1.4e-5 false slips per boundary at 16APSK 20 dB, above the
+10. The revised tracker's model gives 1.4e-5 false slips per boundary at 16APSK 20 dB, above the
     architecture's 1e-5, and 1e-4 to 1.7e-4 in short QPSK bursts at 15 dB. Its 16APSK test at
     15 dB is on at only 5% of the boundaries of the longest burst.
-12. The phase tracker passes at most 0.92 symbols per clock over all contexts, and a burst's
+11. The phase tracker passes at most 0.92 symbols per clock over all contexts, and a burst's
     last symbol leaves it 656 clocks after its last write, against the architecture's 150 clocks
     for tracker and demapper together.
-13. Timing at 96 MHz is not shown for the timing engine. On bc5b64f it gave −1.34 ns register to
+12. Timing at 96 MHz is not shown for the timing engine. On bc5b64f it gave −1.34 ns register to
     register (the write-back's length lookup into the fetch bounds) and −0.68 ns input to
     register (the estimate into the fetch reach). Both paths were cut afterwards, the first by a
     clock and the second by starting the reach open, and the design was not synthesized again,
@@ -284,55 +283,55 @@ listed in `dv/known_failures.txt` fail and do not fail CI.
     (+0.33 ns), plan table (+0.15 ns) and sample ring (0.00 ns) meet with little margin. The whole
     LDPC decoder was not re-timed after its lane group changes: a run of this release was still
     in Yosys after 2 hours 50 minutes when it was stopped.
-14. `rbd_top` has not been synthesized or timed as one design, and no layout and no gate-level
+13. `rbd_top` has not been synthesized or timed as one design, and no layout and no gate-level
     check exist.
-15. The LOOP reset value 0xF7 turns the timing loop's integral path off, so a symbol rate offset
+14. The LOOP reset value 0xF7 turns the timing loop's integral path off, so a symbol rate offset
     of ±100 ppm leaves 0.21 to 0.32 samples of timing error at the end of a 2,538-symbol burst.
-16. The timing engine reads ring words ahead. A burst whose carrier stops right after its last
+15. The timing engine reads ring words ahead. A burst whose carrier stops right after its last
     sample, where that sample's ring word is also needed by the symbol before, waits for samples
     that never come and ends by the watchdog. A ring error on a word read ahead beyond a burst's
     end could end it late, which needs the context to be nearly a whole ring behind. With the
     detector reading the ring in every other clock the engine is capped at 0.965 symbols per
     clock.
-17. The window floor depends only on the carrier's samples and window positions when the window
+16. The window floor depends only on the carrier's samples and window positions when the window
     request arrives within 33 samples of the nominal start. A burst that gets no context is not
     held off the floor, and a carrier whose windows follow each other with no idle samples keeps
     the floor it had before its first window. No test makes the end wait block a window, and no
     test aims a kill at the detector's decision clock. The frequency correction is linear and
     leaves up to 3e-4 turns per symbol at timing offsets between a quarter and half a symbol from
     the hypothesis. The report unit's noise reference output is no longer read.
-18. The stray LLR beat with `last` set before a first burst, seen in earlier probe runs, was not
+17. The stray LLR beat with `last` set before a first burst, seen in earlier probe runs, was not
     seen in any top-level test.
-19. Late with ring overrun is reached at the ports only with the output stalled, the LLR regions
+18. Late with ring overrun is reached at the ports only with the output stalled, the LLR regions
     exhausted and the decode deadline raised (top_ring_overrun). Overrun of the detector's window
     read was not reached.
-20. Decoder memory errors are injected into jobs on one lane group and on a pair, not on all four
+19. Decoder memory errors are injected into jobs on one lane group and on a pair, not on all four
     or into the loader. The decoder logs one memory event per read of a lane group, so a second
     bad word in the same read is neither logged nor counted in MEM_LOST.
-21. A plan entry with an uncorrectable word 0 is reported with the slot read from the bad word,
+20. A plan entry with an uncorrectable word 0 is reported with the slot read from the bad word,
     and a bad word 2 can name a wrong terminal. The specification does not say what such an entry
     reports, so the tests place plan double-bit errors in words 1 and 3.
-22. After the reset of top_reset_traffic the test reads back the symbol buffer, LLR pool and plan
+21. After the reset of top_reset_traffic the test reads back the symbol buffer, LLR pool and plan
     table, but not the ring, detector or decoder memories, whose sweeps are seen only by their
     done flags. Error log entries of scrub errors carry context and generation fields that are
     not reset (context 62 generation 9 in one run).
-23. `make formal` fails. At four contexts the context manager's commit, outcome, region, progress
+22. `make formal` fails. At four contexts the context manager's commit, outcome, region, progress
     and release tasks time out at 1,200 s, and the job queue's every-job progress task is not
     decided. The context manager has no induction invariants yet. Yosys cannot read the `|=>` and
     `$isunknown` assertions, so the commit and window request hold checks are not proved, and the
     harnesses' concurrent copies of their properties are not run in Verilator.
-24. Mutant M14 (extra check message reads in the LDPC lane group) survives with no finished
+23. Mutant M14 (extra check message reads in the LDPC lane group) survives with no finished
     equivalence proof (`dv/mutants/open.tsv`). M48 and M56 are waived, which uses both waivers
     that the sign-off allows. The rows of the phase tracker, demapper, dematcher, detector,
     estimator, ingress and timing engine were not added, because those units were being
     rewritten.
-25. Coverage was measured from the unit tests only. Line coverage is below 90% in the scheduler
+24. Coverage was measured from the unit tests only. Line coverage is below 90% in the scheduler
     (76.7%, function bodies reported as never reached) and in the SECDED coders, CORDICs,
     reciprocal and RAM wrappers, whose uncovered lines are elaboration-time functions without an
     exclusion pragma. No top-level covergroup bin was hit, and `make coverage` fails while
     rbd_reset_sync, rbd_top, the SRAM cell wrappers, rbd_phase_tracker_output and the timing
     engine's Farrow and loop modules have no line figure.
-26. top_long_bursts takes about 4 minutes on a free core against the 5-minute budget of a CI
+25. top_long_bursts takes about 4 minutes on a free core against the 5-minute budget of a CI
     test.
 
 ## Tool notes
