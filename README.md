@@ -133,7 +133,7 @@ are those of the requirements.
 | Decoder clocks per iteration, 16APSK 2/3 256 bits (Zc 36), clean | 68 | 64.0 | `make test TESTS=ldpc_decoder` |
 | Decoder clocks per iteration, 16APSK 2/3 1,536 bits, clean | 75 | 72.0 | `make test TESTS=ldpc_decoder` |
 | Decoder clocks per iteration, QPSK 1/3 1,536 bits, clean | 162 | 150.5 | `make test TESTS=ldpc_decoder` |
-| Formal: job queue and context manager at four contexts, safety for all depths (formal/README.md) | proven | job queue unit assertions, order, kill and dispatch (k-induction, depth 4) and head progress proven, every-job progress not decided; context manager unit assertions proven, commit, outcome, region, progress and release timed out at 1,200 s; on the vclose branch under heavy load | `make formal` |
+| Formal: job queue and context manager at four contexts, safety for all depths (formal/README.md) | proven | job queue unit assertions, order, kill and dispatch (k-induction, depth 4) and head progress proven, every-job progress not decided; context manager unit assertions proven, commit, outcome, region, progress and release timed out at 1,200 s; measured before the merge of this release, under heavy load | `make formal` |
 | Mutants: 52 rows, 21 added from seed roanne-bdm-closure in the stable units | every one killed or proved equivalent | new rows: 17 killed (M40 after the plan table test was strengthened), M37 and M47 proved equivalent by eqy, M48 and M56 waived; the 31 earlier rows were not run again (25 killed, 5 equivalent, M14 open, on a7d5a93) | `make mutants`, `make formal` |
 | Synthesis of every unit of rbd_top, 96 MHz, slow corner, worst register-to-register setup slack | ≥ 0 | −1.34 ns register to register and −0.68 ns input to register (timing engine on bc5b64f, both paths cut afterwards and not synthesized again); every other unit meets on its latest run (table below) | `make synth-units` |
 | `.ci/run` on a clean clone, 8 cores | under 45 minutes | 18.3 minutes (1,098 s) on a7d5a93 | `.ci/run` |
@@ -146,7 +146,7 @@ change, and no QPSK point above 2.25 dB was run in it.
 
 `make coverage` builds every unit and top-level test with Verilator line, branch and toggle
 coverage and the top-level covergroups of dv/env/rbd_tb_cover.sv, merges the files with
-verilator_coverage and prints the figures of every module of rbd_top. On the vclose branch it
+verilator_coverage and prints the figures of every module of rbd_top. Before the merge of this release it
 ran for all 27 unit tests, which passed, and for no top-level test, on a machine loaded far
 beyond its cores. A top-level build with coverage (top_outcomes) was
 still compiling its C++ after 50 minutes at one job and was stopped. The covergroups were

@@ -16,7 +16,7 @@ with the invariants of the harness's `FORMAL_LEMMAS` block, which are proved in 
 The progress bounds are counters in the harness, so they are safety properties too and are proved
 for all depths as well.
 
-The following table gives the result of every task on this branch. The runs were made on a
+The following table gives the result of every task in this release. The runs were made on a
 machine loaded far beyond its cores, so the time-outs are long in wall-clock time and short in
 solver time.
 
@@ -39,7 +39,7 @@ solver time.
 
 The commit, outcome and region tasks of the earlier harness, at two contexts and without the
 units' own assertions, were proved by PDR within 480 s on 936ef48. A time-out is a failure, so
-`make formal` fails on this branch.
+`make formal` fails in this release.
 
 ## 2. Sizes and symmetry
 
@@ -135,6 +135,6 @@ Each `.eqy` file in `equiv/` proves that one row of `dv/mutants/mutants.tsv` doe
 unit, with the row's number in the file name. `make formal` applies the row to a copy and runs
 eqy on the original against the copy.
 
-The checks of M37 and M47 passed on this branch, in runs of their own. The check of M37
+The checks of M37 and M47 passed in runs of their own. The check of M37
 compares the job queue at four contexts and four slots and took 21 minutes under load. The checks of M01, M04, M13, M25 and M30 were not run again on this
 branch.
