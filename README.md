@@ -108,9 +108,9 @@ are those of the requirements.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Unit and top-level tests | all pass but the listed known failures | 59 passed, 0 failed, 2 listed known failures (top_cycle_slip, top_mixed), on a7d5a93 | `make test` |
-| Top-level tests in CI: 34 in dv/top, covering 16 carriers at mixed rates, R1 to R3, R5 to R9, D1 to D3, D5, D8, every outcome and reason, the corner cases, symbol rate offsets, error injection in every protected memory, lost memory events, registers, counter saturation, status FIFO and output stream | all pass | 32 pass, 2 listed known failures (top_cycle_slip, top_mixed) | `make test` |
-| Target 4, largest outcome latency after the burst end, over every top-level test | under 20,000 clocks | 19,534 clocks (top_no_context, output stalled until contexts run out) on bb2f171, 8,204 clocks with no stall (top_rate_offset) | `make test` |
+| Unit and top-level tests | all pass but the listed known failures | 62 passed, 0 failed, 5 listed known failures (top_alone_crowded, top_cycle_slip, top_llr_regions, top_long_slips, top_qpsk_long), in `.ci/run` on a clean clone of da243d5, where control_plane failed to build until 31372ce connected its ingress to the new window port (then passed alone) | `make test` |
+| Top-level tests in CI: 40 in dv/top, covering 16 carriers at mixed rates, R1 to R3, R5 to R9, D1 to D3, D5, D8, T1, T3 to T5, every outcome and reason, the corner cases, symbol rate offsets, error injection in every protected memory, lost memory events, a reset in mid-traffic, errors of two memories in one clock, registers, counter saturation, status FIFO and output stream | all pass | 35 pass, 5 listed known failures | `make test` |
+| Target 4, largest outcome latency after the burst end, over every top-level test | under 20,000 clocks | 15,005 clocks (top_slow_edges, output held) on da243d5 | `make test` |
 | Target 1, late bursts with 16 carriers of 256-bit 16APSK 2/3 at 3 Msym/s, Es/N0 12.8 dB (1 dB above the double-precision model's 1% point of 11.8 dB), 448 bursts | none late | 0 late, largest outcome latency 3,751 clocks, deepest job queue 4, all 448 decoded, on ad4af2a. Not run in this release, for lack of machine time | `make load` |
 | Target 2, implementation loss at 1% packet error, QPSK 1/3, 1,536 bits, random offsets | under 0.5 dB | 2.16 dB: 1% point 2.01 dB (95% interval 1.91 to 2.14 dB), 6,144 bursts, seeds 140 to 151, design at 3905c53, not repeated since | `python3 dv/gen/rbd_targets.py top <folder> --cases dv/tests/cases/accuracy_bracket.json` |
 | Target 2, implementation loss at 1% packet error, 16APSK 2/3, 1,536 bits, random offsets | under 0.5 dB | 0.37 dB: 1% point 10.31 dB by logistic fit (10.26 to 10.39 dB), 10,240 bursts, seeds 200 to 207 and 240 to 251, design at ad4af2a. On 3905c53, before the slip test change, 0.74 dB (10.68 dB, 6,144 bursts) | same, with `accuracy_slips.json` |
