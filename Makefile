@@ -18,7 +18,7 @@ export TMPDIR := /tmp
 all: lint test elab
 
 lint:
-	scripts/lint.sh $(BUILD)/lint $(FILELIST) $(LINT_TOPS)
+	scripts/lint.sh $(BUILD)/lint $(FILELIST) $(JOBS) $(LINT_TOPS)
 
 test:
 	scripts/run_tests.sh $(BUILD)/test $(JOBS) $(TESTS)
