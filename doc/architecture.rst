@@ -145,9 +145,10 @@ middle of a word after a burst reaches the burst end whatever the stall timeout.
 Started contexts are covered by the same stall rule until their burst end is reached. After that,
 the watchdog takes over. It is armed at most 20 clocks after the end is reached, since the context
 manager compares one carrier's count per clock, and fires after the programmed bound of at most
-19,500 clocks. A firing watchdog waits behind at most one commit per context and claim port, so
-the outcome is committed within 19,600 clocks, which leaves 400 clocks for the report path within
-the 20,000-clock outcome limit.
+19,500 clocks. A firing watchdog waits behind at most one expiry per other context, and a claim
+that wins while another source waits holds the claims back for the next clock, so at most one claim
+comes before each of those expiries. The outcome is therefore committed within 19,650 clocks, which
+leaves 350 clocks for the report path within the 20,000-clock outcome limit.
 
 The context manager is the single commit point. Units claim outcomes, one claim is taken per
 clock, the first claim for a context instance wins, and a unit's claim beats the watchdog in the

@@ -9,7 +9,7 @@ The architecture plan was reviewed against the requirements before design work b
 is a concrete case worked through the plan, with the fix taken into the design. A second reading
 of the plan added cases D1 to D4. Cases E1 to E4 and F1 to F8 were found when the timing engine
 and the preamble units were specified bit for bit and a fixed-point model was written from the
-text, and T1 to T6 come from the review of the revised phase tracker. The column "Covered by"
+text, and T1 to T6 come from the review of the revised phase tracker. P1 was found by a proof. The column "Covered by"
 names the test or run that covers the case and says whether it exists in this release.
 
 2. Findings
@@ -346,6 +346,16 @@ The findings, their severity, their fix and their coverage are given in the foll
        widens the smoothing and is not reported.
      - Fixed-point model: 0 of 2,000 found at boundary 3 of 7 at 15 dB. top_cycle_slip stays a
        known failure.
+   * - P1
+     - Outcome claims arrive every clock for contexts that are freed, allocated again and claimed
+       a few clocks later. Claims always won over an expired watchdog, so the expiry waited as
+       long as the claims went on, past the commit bound the interface states. Found by the
+       context manager's bounded liveness proof at eight contexts (expiry held 11 clocks).
+     - medium
+     - A claim that wins while a watchdog, stall or scheduler commit waits holds the claims back
+       for one clock, except a claim for the expired context itself, which still beats its own
+       watchdog. The commit wait bound is now 129 clocks at 64 contexts.
+     - Context manager liveness proof (``make formal``) and its unit test; top_watchdog_race.
 
 
 3. Front end against its model

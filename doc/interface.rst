@@ -521,7 +521,8 @@ An input stall ends only entries whose slot has begun, so a short gap on the inp
 that overlap it and no later ones. The watchdog of a burst is armed at most 20 clocks after the
 input accepts the sample at the detected burst end, because the carriers are checked in turn. It
 fires after the programmed bound, at most 19,500 clocks, and can then wait behind other commits for
-at most 72 clocks, so every outcome is committed within 19,600 clocks of its burst's end. A silent
+at most 129 clocks (an expiry and a claim for each other context, and one more claim), so every
+outcome is committed within 19,650 clocks of its burst's end. A silent
 carrier cannot hold a context, because the stall rule applies to started bursts too.
 
 An uncorrectable memory error ends only the burst that owns the word. A burst's first write to an

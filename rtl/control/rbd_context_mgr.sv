@@ -144,8 +144,17 @@ module rbd_context_mgr
 
   assign commit_room = commit_count < COMMIT_COUNT_W'(unsigned'(COMMIT_DEPTH));
 
+  // A claim that won over a waiting watchdog, stall or scheduler commit makes
+  // the claims wait for the next clock, so that a stream of claims cannot hold
+  // the other sources back. A claim for the expired context it passed still
+  // goes ahead, because a claim beats the watchdog of its own burst.
+  logic       claim_yield;
+  logic       yield_expiry;
+  ctx_index_t yield_ctx;
+
   // Claims, lowest port first
   logic [NUM_CLAIM_PORTS-1:0] claim_hit;
+  logic [NUM_CLAIM_PORTS-1:0] claim_take;
   logic                       claim_win;
   logic [  CLAIM_INDEX_W-1:0] claim_index;
 
@@ -153,11 +162,13 @@ module rbd_context_mgr
     for (int p = 0; p < NUM_CLAIM_PORTS; p++) begin
       claim_hit[p] = running && claim_valid[p] &&
           tag_live(claim[p].tag, live, ctx_gen[claim[p].tag.ctx]);
+      claim_take[p] = claim_hit[p]
+          && (!claim_yield || (yield_expiry && claim[p].tag.ctx == yield_ctx));
     end
     claim_win   = 1'b0;
     claim_index = '0;
     for (int p = NUM_CLAIM_PORTS - 1; p >= 0; p--) begin
-      if (claim_hit[p]) begin
+      if (claim_take[p]) begin
         claim_win   = commit_room;
         claim_index = CLAIM_INDEX_W'(unsigned'(p));
       end
@@ -172,7 +183,7 @@ module rbd_context_mgr
   logic [NUM_CLAIM_PORTS-1:0] claim_first;
   logic [NUM_CLAIM_PORTS-1:0] claim_same [NUM_CLAIM_PORTS];
 
-  assign claim_first = claim_hit & ~(claim_hit - 1'b1);
+  assign claim_first = claim_take & ~(claim_take - 1'b1);
 
   always_comb begin
     for (int p = 0; p < NUM_CLAIM_PORTS; p++) begin
@@ -190,24 +201,32 @@ module rbd_context_mgr
     end
   end
 
-  // Watchdog expiry, lowest context first
+  // Watchdog expiry, taken in turn so that a context expiring again and again
+  // cannot hold a higher one back
   logic       [CONTEXTS-1:0] expired;
+  logic       [CONTEXTS-1:0] expired_grant;
   logic                      expired_any;
   ctx_index_t                expired_ctx;
+  logic                      expiry_commit;
 
   always_comb begin
     for (int c = 0; c < CONTEXTS; c++) begin
       expired[c] = live[c] && armed_flag[c] && watchdog_count[c] == '0;
     end
-    expired_any = 1'b0;
-    expired_ctx = '0;
-    for (int c = CONTEXTS - 1; c >= 0; c--) begin
-      if (expired[c]) begin
-        expired_any = 1'b1;
-        expired_ctx = ctx_index_t'(c);
-      end
-    end
   end
+
+  rbd_rr_arbiter #(
+      .N(CONTEXTS)
+  ) u_expiry_arbiter (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .request    (expired),
+      .advance    (expiry_commit),
+      .grant      (expired_grant),
+      .grant_index(expired_ctx)
+  );
+
+  assign expired_any = expired != '0;
 
   // Input stall found by the scan
   logic     stall_pending;
@@ -261,6 +280,19 @@ module rbd_context_mgr
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      claim_yield  <= 1'b0;
+      yield_expiry <= 1'b0;
+      yield_ctx    <= '0;
+    end else begin
+      claim_yield <= !claim_yield && source == SRC_CLAIM
+          && (expired_any || stall_live || (sched_valid && !(sched_req.start && free_any)));
+      yield_expiry <= expired_any;
+      yield_ctx    <= expired_ctx;
+    end
+  end
+
   always_comb begin
     decide             = source != SRC_NONE;
     decide_has_context = 1'b1;
@@ -297,6 +329,7 @@ module rbd_context_mgr
   end
 
   assign sched_alloc     = sched_start && free_any && win_in_ready;
+  assign expiry_commit   = source == SRC_WATCHDOG;
   assign sched_commit    = source == SRC_SCHED;
   assign sched_req_ready = sched_alloc || sched_commit;
 
@@ -667,12 +700,19 @@ module rbd_context_mgr
   assert property (@(posedge clk) disable iff (!rst_n)
       !(decide && decide_has_context && ctx_gen[decide_tag.ctx] != decide_tag.gen));
 
-  // Released within the bound once armed. Claims and other expiries can hold
-  // a firing watchdog back by a few clocks.
+  // Released within the bound once armed. Each expiry ahead of a firing
+  // watchdog can be preceded by one claim.
   for (genvar c = 0; c < CONTEXTS; c++) begin : g_bound
     assert property (@(posedge clk) disable iff (!rst_n)
-        armed_age[c] <= 16'(unsigned'(WATCHDOG_MAX + CONTEXTS + NUM_CLAIM_PORTS)));
+        armed_age[c] <= 16'(unsigned'(WATCHDOG_MAX + 2 * CONTEXTS + 1)));
   end
+
+  // The expiry taken is one that has fired
+  assert property (@(posedge clk) disable iff (!rst_n)
+      expiry_commit |-> (expired_grant & expired) != '0 && expired[expired_ctx]);
+
+  // A held claim waits one clock at most
+  assert property (@(posedge clk) disable iff (!rst_n) claim_yield |=> !claim_yield);
 
   // A committed claim is one that is taken
   assert property (@(posedge clk) disable iff (!rst_n)
