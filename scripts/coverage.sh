@@ -2,6 +2,11 @@
 # ============================================================================
 # coverage.sh : every test with coverage, merged and reported per module
 # ============================================================================
+# usage: scripts/coverage.sh <build dir> <parallel tests> [test ...]
+#
+# COVERAGE_LAUNCH is put in front of every top-level build, for example a
+# script that holds a machine slot. COVERAGE_REPORT_ONLY=1 merges and reports
+# the results already in the build folder for the tests named.
 set -u
 out=$1
 jobs=$2
@@ -13,8 +18,9 @@ out=$(cd "$out" && pwd)
 if [ $# -gt 0 ]; then
   tests=("$@")
 else
-  mapfile -t tests < <(cd "$root" && ls -d dv/unit/*/ dv/top/*/ | sed 's:/$::' | xargs -n1 basename)
+  mapfile -t tests < <(cd "$root" && ls -d dv/top/*/ dv/unit/*/ | sed 's:/$::' | xargs -n1 basename)
 fi
+mapfile -t known < <(grep -v '^#' "$root/dv/known_failures.txt" 2>/dev/null | awk 'NF {print $1}')
 
 # ============================================================================
 # Build and run with coverage
@@ -22,8 +28,11 @@ fi
 
 # Same build and run as scripts/sim.sh, with line, branch, toggle and
 # covergroup points. Buses wider than 256 bits get no toggle points.
+# The coverage set-up function of an rbd_top build holds about 13,000 calls,
+# which gcc was still compiling after 20 minutes, so every function is split
+# at 500 statements. Top-level builds take two jobs each.
 run_one() {
-  local name=$1 dir run args csrc seed rc
+  local name=$1 dir run args csrc seed rc launch start
   dir=$(cd "$root" && ls -d dv/unit/"$name" dv/top/"$name" 2>/dev/null | head -n1)
   run=$out/$name
   rm -rf "$run"
@@ -36,25 +45,39 @@ run_one() {
   [ -f "$root/$dir/files.f" ] && args+=(-f "$root/$dir/files.f")
   csrc=$(ls "$root/$dir"/*.c "$root/$dir"/*.cpp 2>/dev/null || true)
   [ -f "$root/$dir/gen.py" ] && python3 "$root/$dir/gen.py" "$run" >"$run/gen.log" 2>&1
+  launch=()
+  build_jobs=1
+  case $dir in
+    dv/top/*)
+      build_jobs=2
+      [ -n "${COVERAGE_LAUNCH:-}" ] && launch=($COVERAGE_LAUNCH) ;;
+  esac
 
-  (cd "$root" && verilator --binary -j 1 --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-    --x-assign unique --x-initial unique \
+  start=$(date +%s)
+  (cd "$root" && "${launch[@]}" verilator --binary -j "$build_jobs" --timing --assert -Wno-fatal -Wno-lint \
+    -Wno-style --x-assign unique --x-initial unique \
     --coverage-line --coverage-toggle --coverage-user --coverage-max-width 256 \
+    --output-split-cfuncs 500 \
     -CFLAGS "-O1 -I$root/dv/model" \
     -f rtl/common.f "${args[@]}" "$dir/tb_$name.sv" $csrc \
     --top-module "tb_$name" --Mdir "$run/obj" -o sim) >"$run/build.log" 2>&1
+  echo "build $(($(date +%s) - start)) s" >"$run/time.log"
   if [ ! -x "$run/obj/sim" ]; then
     echo "FAIL $name (no build, see $run/build.log)" >"$out/$name.result"
     return
   fi
-  rm -f "$run"/obj/*.o "$run"/obj/*.cpp
+  rm -f "$run"/obj/*.o "$run"/obj/*.cpp "$run"/obj/*.gch
 
+  start=$(date +%s)
   seed=$(printf '%s' "$name" | cksum | cut -d' ' -f1)
   (cd "$run" && timeout 3600 ./obj/sim +verilator+rand+reset+2 \
     +verilator+seed+$((seed % 100000 + 1)) +verilator+coverage+file+"$run/coverage.dat" \
     +CASE_DIR="$run" +ROOT="$root" >"$run/run.log" 2>&1)
   rc=$?
-  if [ ! -s "$run/coverage.dat" ]; then
+  echo "run $(($(date +%s) - start)) s" >>"$run/time.log"
+  if [ $rc -eq 124 ]; then
+    echo "FAIL $name (wall-clock time-out of 3600 s)" >"$out/$name.result"
+  elif [ ! -s "$run/coverage.dat" ]; then
     echo "FAIL $name (no coverage file, rc $rc)" >"$out/$name.result"
   elif [ $rc -eq 0 ] && grep -q '^TEST PASSED' "$run/run.log"; then
     echo "PASS $name" >"$out/$name.result"
@@ -63,10 +86,10 @@ run_one() {
   fi
 }
 export -f run_one
-export root out
+export root out COVERAGE_LAUNCH
 
 if [ "${COVERAGE_REPORT_ONLY:-0}" != 1 ]; then
-  rm -f "$out"/*.result
+  for name in "${tests[@]}"; do rm -f "$out/$name.result"; done
   printf '%s\n' "${tests[@]}" | xargs -P "$jobs" -I{} bash -c 'run_one {}'
 fi
 
@@ -74,15 +97,27 @@ fi
 # Merge and report
 # ============================================================================
 
+# A test that fails keeps its coverage. It fails this target unless it is a
+# listed known failure.
 status=0
 files=()
+tops=0
+echo "commit $(cd "$root" && git rev-parse --short HEAD)$(cd "$root" && git diff --quiet HEAD -- rtl dv || echo ' with uncommitted changes')"
 for name in "${tests[@]}"; do
   line=$(cat "$out/$name.result" 2>/dev/null || echo "FAIL $name (no result)")
-  echo "$line"
+  is_known=0
+  for k in "${known[@]}"; do [ "$k" = "$name" ] && is_known=1; done
+  times=$(tr '\n' ' ' <"$out/$name/time.log" 2>/dev/null)
   case $line in
     FAIL\ *) status=1 ;;
+    FAILED-TEST\ *)
+      if [ $is_known -eq 1 ]; then line="KNOWN $line"; else status=1; fi ;;
   esac
-  [ -s "$out/$name/coverage.dat" ] && files+=("$out/$name/coverage.dat")
+  echo "$line${times:+ ($times)}"
+  if [ -s "$out/$name/coverage.dat" ]; then
+    files+=("$out/$name/coverage.dat")
+    [ -d "$root/dv/top/$name" ] && tops=$((tops + 1))
+  fi
 done
 [ ${#files[@]} -gt 0 ] || { echo "FAIL coverage: no coverage file"; exit 1; }
 
@@ -90,9 +125,12 @@ if ! verilator_coverage --write "$out/merged.dat" "${files[@]}" >"$out/merge.log
   echo "FAIL coverage: verilator_coverage could not merge (see $out/merge.log)"
   exit 1
 fi
-verilator_coverage --annotate "$out/annotate" --annotate-min 1 "$out/merged.dat" \
-  >"$out/annotate.log" 2>&1 || status=1
+if ! verilator_coverage --annotate "$out/annotate" --annotate-min 1 "$out/merged.dat" \
+    >"$out/annotate.log" 2>&1; then
+  echo "FAIL coverage: verilator_coverage could not annotate (see $out/annotate.log)"
+  status=1
+fi
 
 python3 "$root/scripts/coverage_report.py" "$out/merged.dat" "$root/rtl/rbd.f" \
-  "$out/uncovered.txt" || status=1
+  "$out/uncovered.txt" "$tops" || status=1
 exit $status

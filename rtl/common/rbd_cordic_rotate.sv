@@ -39,6 +39,7 @@ module rbd_cordic_rotate #(
   localparam int PRODUCT_W = WORD_W + GAIN_W + 1;
 
   // atan(2^-i) in turns, scaled by 2^TURN_W
+  /* verilator coverage_off */  // Kept out of coverage because it runs only during elaboration
   function automatic logic [ITERATIONS-1:0][TURN_W-1:0] atan_table();
     logic [ITERATIONS-1:0][TURN_W-1:0] table_value;
     real                               ratio = 1.0;
@@ -60,6 +61,7 @@ module rbd_cordic_rotate #(
     end
     return GAIN_W'(unsigned'($rtoi(real'(longint'(1) << GAIN_W) / gain + 0.5)));
   endfunction
+  /* verilator coverage_on */
 
   localparam logic [ITERATIONS-1:0][TURN_W-1:0] ATAN_TABLE = atan_table();
   localparam logic [GAIN_W-1:0] INVERSE_GAIN = inverse_gain();

@@ -34,6 +34,7 @@ module rbd_cordic_vector #(
   localparam logic [TURN_W-1:0] ANGLE_HALF = TURN_W'(1) << (GUARD - 1);
 
   // atan(2^-i) in turns, scaled by 2^TURN_W
+  /* verilator coverage_off */  // Kept out of coverage because it runs only during elaboration
   function automatic logic [ITERATIONS-1:0][TURN_W-1:0] atan_table();
     logic [ITERATIONS-1:0][TURN_W-1:0] table_value;
     real                               ratio = 1.0;
@@ -44,6 +45,7 @@ module rbd_cordic_vector #(
     end
     return table_value;
   endfunction
+  /* verilator coverage_on */
 
   localparam logic [ITERATIONS-1:0][TURN_W-1:0] ATAN_TABLE = atan_table();
 

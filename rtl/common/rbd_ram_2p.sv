@@ -57,6 +57,7 @@ module rbd_ram_2p #(
 
   localparam int MACRO_OVERHEAD = 20000;
 
+  /* verilator coverage_off */  // Kept out of coverage because it runs only during elaboration
   function automatic int best_shape();
     int best_cost = -1;
     int count;
@@ -74,6 +75,7 @@ module rbd_ram_2p #(
     end
     return best;
   endfunction
+  /* verilator coverage_on */
 
   if (USE_MACROS && WIDTH * DEPTH > FLOP_LIMIT_BITS) begin : g_macro
 

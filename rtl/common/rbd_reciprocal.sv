@@ -34,6 +34,7 @@ module rbd_reciprocal #(
                                             + (RESULT_W'(1'b1) << (RESULT_W - MANTISSA_W - 3));
 
   // Reciprocal of each interval midpoint, 2^(SEED_W + TABLE_BITS + 1) / (2^(TABLE_BITS + 1) + 2k + 1)
+  /* verilator coverage_off */  // Kept out of coverage because it runs only during elaboration
   function automatic logic [TABLE_SIZE-1:0][SEED_W-1:0] seed_table();
     logic        [TABLE_SIZE-1:0][SEED_W-1:0] table_value;
     int unsigned                              denominator;
@@ -45,6 +46,7 @@ module rbd_reciprocal #(
     end
     return table_value;
   endfunction
+  /* verilator coverage_on */
 
   localparam logic [TABLE_SIZE-1:0][SEED_W-1:0] SEED_TABLE = seed_table();
 

@@ -20,6 +20,7 @@ module rbd_secded_dec #(
   localparam int HAMMING_W = CHECK_W - 1;
 
   // Same position map as the encoder
+  /* verilator coverage_off */  // Kept out of coverage because it runs only during elaboration
   function automatic int data_position(int index);
     int position = 2;
     for (int count = 0; count <= index; count++) begin
@@ -38,6 +39,7 @@ module rbd_secded_dec #(
     end
     return mask;
   endfunction
+  /* verilator coverage_on */
 
   localparam int LAST_POSITION = data_position(DATA_W - 1);
   localparam logic [HAMMING_W-1:0] LAST = LAST_POSITION[HAMMING_W-1:0];

@@ -17,6 +17,7 @@ module rbd_secded_enc #(
   localparam int HAMMING_W = CHECK_W - 1;
 
   // Data bit j sits at the j-th Hamming position that is not a power of two
+  /* verilator coverage_off */  // Kept out of coverage because it runs only during elaboration
   function automatic int data_position(int index);
     int position = 2;
     for (int count = 0; count <= index; count++) begin
@@ -35,6 +36,7 @@ module rbd_secded_enc #(
     end
     return mask;
   endfunction
+  /* verilator coverage_on */
 
   // ==========================================================================
   // Encoder

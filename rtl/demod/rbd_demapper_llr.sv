@@ -109,6 +109,7 @@ module rbd_demapper_llr
     return '0;
   endfunction
 
+  /* verilator coverage_off */  // Kept out of coverage because it runs only during elaboration
   function automatic longint isqrt(longint value);
     longint low;
     longint high;
@@ -148,6 +149,7 @@ module rbd_demapper_llr
     end
     return table_value;
   endfunction
+  /* verilator coverage_on */
 
   localparam radii_t [255:0] RADII = radii_table();
 

@@ -44,6 +44,7 @@ module rbd_demapper_metrics
   localparam int NOISE_REPORT_SHIFT = 8;
 
   // log2(1 + k/128) in Q.12, bit by bit from repeated squaring
+  /* verilator coverage_off */  // Kept out of coverage because it runs only during elaboration
   function automatic logic [TABLE_SIZE-1:0][FRAC_BITS-1:0] log_table();
     logic   [TABLE_SIZE-1:0][FRAC_BITS-1:0] table_value;
     longint                                 x;
@@ -75,6 +76,7 @@ module rbd_demapper_metrics
     end
     return table_value;
   endfunction
+  /* verilator coverage_on */
 
   localparam logic [TABLE_SIZE-1:0][FRAC_BITS-1:0] LOG_TABLE = log_table();
   localparam logic [TABLE_SIZE-1:0][15:0] EXP_TABLE = exp_table();
