@@ -102,7 +102,11 @@ fi
 status=0
 files=()
 tops=0
-echo "commit $(cd "$root" && git rev-parse --short HEAD)$(cd "$root" && git diff --quiet HEAD -- rtl dv || echo ' with uncommitted changes')"
+if [ "$(git -C "$root" rev-parse --show-toplevel 2>/dev/null)" = "$root" ]; then
+  echo "commit $(git -C "$root" rev-parse --short HEAD)$(git -C "$root" diff --quiet HEAD -- rtl dv || echo ' with uncommitted changes')"
+else
+  echo "commit unknown, $root is not a git checkout"
+fi
 for name in "${tests[@]}"; do
   line=$(cat "$out/$name.result" 2>/dev/null || echo "FAIL $name (no result)")
   is_known=0
