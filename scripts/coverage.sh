@@ -111,7 +111,7 @@ for name in "${tests[@]}"; do
   line=$(cat "$out/$name.result" 2>/dev/null || echo "FAIL $name (no result)")
   is_known=0
   for k in "${known[@]}"; do [ "$k" = "$name" ] && is_known=1; done
-  times=$(tr '\n' ' ' <"$out/$name/time.log" 2>/dev/null)
+  times=$(tr '\n' ' ' 2>/dev/null <"$out/$name/time.log")
   case $line in
     FAIL\ *) status=1 ;;
     FAILED-TEST\ *)

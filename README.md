@@ -136,6 +136,7 @@ are those of the requirements.
 | Formal: job queue and context manager at four contexts, safety for all depths (formal/README.md) | proven | job queue unit assertions, order, kill and dispatch (k-induction, depth 4) and head progress proven, every-job progress not decided; context manager unit assertions proven, commit, outcome, region, progress and release timed out at 1,200 s; measured before the merge of this release, under heavy load | `make formal` |
 | Mutants: 52 rows, 21 added from seed roanne-bdm-closure in the stable units | every one killed or proved equivalent | 52 run: 42 killed, 7 proved equivalent by eqy (M01, M04, M13, M25, M30, M37, M47), M48 and M56 waived, M14 open, in `.ci/run` on da243d5 | `make mutants`, `make formal` |
 | Synthesis of every unit of rbd_top, 96 MHz, slow corner, worst register-to-register setup slack | ≥ 0 | −1.34 ns register to register and −0.68 ns input to register (timing engine on bc5b64f, both paths cut afterwards and not synthesized again); every other unit meets on its latest run (table below) | `make synth-units` |
+| Line coverage of every module of rbd_top, merged over the unit and top-level tests | at least 90% | Every module but rbd_scheduler (76.7%, function case arms that Verilator does not count). 27 unit and 19 of 40 top-level tests on 5235b32 (main 309a3ee with exclusion pragmas), about 86 minutes of wall time, the other 21 top-level tests not run for lack of machine time. Covergroups: 130 of 138 bins hit (table under Coverage) | `make coverage` |
 | `.ci/run` on a clean clone, 8 cores | under 45 minutes | 41.5 minutes (2,488 s) on da243d5, with an accuracy model run at low priority beside it for its first 15 minutes; control_plane failed to build there and was fixed in 31372ce | `.ci/run` |
 
 The 16APSK figure on ad4af2a is coarse, because every point of its bracket lay below 1% and the
@@ -145,41 +146,147 @@ change, and no QPSK point above 2.25 dB was run in it.
 ### Coverage
 
 `make coverage` builds every unit and top-level test with Verilator line, branch and toggle
-coverage and the top-level covergroups of dv/env/rbd_tb_cover.sv, merges the files with
-verilator_coverage and prints the figures of every module of rbd_top. Before the merge of this release it
-ran for all 27 unit tests, which passed, and for no top-level test, on a machine loaded far
-beyond its cores. A top-level build with coverage (top_outcomes) was
-still compiling its C++ after 50 minutes at one job and was stopped. The covergroups were
-therefore never sampled, and every one of their bins is unhit for that reason alone. The line
-and branch figures of the stable units from the unit tests are given in the following table.
+coverage and the covergroups of dv/env/rbd_tb_cover.sv, runs it, merges the coverage files with
+verilator_coverage and prints the line, branch and toggle figures of every module of rbd_top.
+The covergroups are bound into the top-level environment and sampled from rbd_top's ports. Their
+figures are read from the merged file, because Verilator's `get_coverage()` returns 0.
+`COVERAGE_LAUNCH` is put in front of each top-level build (for example a script that holds a
+machine slot), and `COVERAGE_REPORT_ONLY=1` reports the results already in the build folder.
 
-| Unit | Lines | Branches |
+The target fails on a test without a build, coverage file or result, a wall-clock time-out, a
+failing test that is not a listed known failure, a line of the coverage file that is not parsed,
+a module of rbd_top with no coverage point, a module with always blocks but no line points, and a
+run with top-level tests but no covergroup bin. A module that contains only assignments and
+instances has no line points and is reported as such (the SECDED coders and the SRAM cell
+wrappers). Functions that run only during elaboration are kept out of coverage by a `verilator
+coverage_off` pragma that gives this reason. These are the table builders of the SECDED coders,
+CORDICs, reciprocal and demapper, and the macro shape choice of the RAM wrappers.
+
+The coverage build splits every generated function at 500 statements. In one piece, the coverage
+set-up function of an rbd_top build holds about 13,000 calls and gcc was still compiling it after
+20 minutes. With the split, a top-level build takes about 4 minutes at two jobs.
+
+The figures below come from one run on 5235b32, which is main at 309a3ee with the exclusion
+pragmas added. It was run from a copy of that commit while the tracker, dematcher, plan table and
+decoder were being changed on other branches. All 27 unit tests and 19 of the 40 top-level tests
+ran, and every one of them passed. Each top-level build held a machine slot, shared with seven
+other work streams, and the run was stopped at the deadline. The top-level tests took 102 minutes
+of build and run time in two slots (about 4.5 minutes a test), and the run took about 86 minutes
+of wall time from its start to its last result. The following 21 top-level tests were not run, so
+`make coverage` fails on this run with a missing result for each of them: top_r1_apsk,
+top_counters, top_swap_in_flight, top_log_order, top_silent_carrier, top_reset,
+top_reset_traffic, top_output_stream, top_back_to_back, top_region_reuse, top_watchdog_race,
+top_rate_offset, top_slow_edges, top_qpsk_clean, top_qpsk_noisy, top_llr_regions,
+top_alone_crowded, top_cycle_slip, top_long_slips, top_qpsk_long and top_long_bursts.
+
+The merged figures of every module are given in the following table. A point is a Verilator line
+or branch point summed over every instance and test.
+
+| Module | Line points | Branch points |
 |---|---|---|
-| rbd_apb_regs | 80 of 82 (97.6%) | 52 of 54 (96.3%) |
-| rbd_plan_table | 24 of 24 (100%) | 38 of 38 (100%) |
-| rbd_sample_ring | 19 of 19 (100%) | 20 of 20 (100%) |
-| rbd_scheduler | 69 of 90 (76.7%) | 54 of 54 (100%) |
-| rbd_context_mgr | 50 of 50 (100%) | 63 of 64 (98.4%) |
-| rbd_region_pool | 21 of 21 (100%) | 34 of 34 (100%) |
+| rbd_reset_sync | 1 of 1 (100.0%) | 2 of 2 (100.0%) |
+| rbd_sram_1p_cell | no line points | no branches |
+| rbd_sram_2p_cell | no line points | no branches |
+| rbd_ram_1p | 4 of 4 (100.0%) | 6 of 6 (100.0%) |
+| rbd_ram_2p | 5 of 5 (100.0%) | 10 of 10 (100.0%) |
+| rbd_secded_enc | no line points | no branches |
+| rbd_secded_dec | no line points | no branches |
+| rbd_fifo | 5 of 5 (100.0%) | 18 of 18 (100.0%) |
+| rbd_rr_arbiter | 4 of 4 (100.0%) | 6 of 6 (100.0%) |
+| rbd_cordic_vector | 9 of 9 (100.0%) | 11 of 12 (91.7%) |
+| rbd_cordic_rotate | 12 of 12 (100.0%) | 17 of 20 (85.0%) |
+| rbd_reciprocal | 8 of 8 (100.0%) | 8 of 8 (100.0%) |
+| rbd_ingress | 33 of 33 (100.0%) | 65 of 66 (98.5%) |
+| rbd_sample_ring | 19 of 19 (100.0%) | 20 of 20 (100.0%) |
+| rbd_plan_table | 24 of 24 (100.0%) | 38 of 38 (100.0%) |
+| rbd_scheduler | 69 of 90 (76.7%) | 54 of 54 (100.0%) |
+| rbd_region_pool | 21 of 21 (100.0%) | 34 of 34 (100.0%) |
+| rbd_context_mgr | 50 of 50 (100.0%) | 64 of 64 (100.0%) |
+| rbd_llr_pool | 33 of 33 (100.0%) | 38 of 38 (100.0%) |
+| rbd_dematcher_place | 21 of 21 (100.0%) | 46 of 46 (100.0%) |
+| rbd_dematcher_tail | 20 of 21 (95.2%) | 18 of 18 (100.0%) |
+| rbd_dematcher_writer | 37 of 38 (97.4%) | 45 of 46 (97.8%) |
+| rbd_dematcher | 2 of 2 (100.0%) | 18 of 18 (100.0%) |
+| rbd_job_queue | 55 of 55 (100.0%) | 90 of 98 (91.8%) |
 | rbd_symbuf | 24 of 25 (96.0%) | 39 of 40 (97.5%) |
-| rbd_llr_pool | 33 of 33 (100%) | 38 of 38 (100%) |
-| rbd_job_queue | 54 of 55 (98.2%) | 90 of 98 (91.8%) |
-| rbd_ldpc_decoder and its six submodules | 125 of 127 (98.4%) | 236 of 240 (98.3%) |
-| rbd_crc_framer | 22 of 24 (91.7%) | 52 of 52 (100%) |
-| rbd_report | 28 of 28 (100%) | 52 of 52 (100%) |
-| rbd_fifo | 5 of 5 (100%) | 18 of 18 (100%) |
+| rbd_demapper_metrics | 26 of 27 (96.3%) | 14 of 18 (77.8%) |
+| rbd_demapper_llr | 64 of 68 (94.1%) | 55 of 60 (91.7%) |
+| rbd_demapper | 51 of 52 (98.1%) | 52 of 60 (86.7%) |
+| rbd_phase_tracker_cursor | 20 of 20 (100.0%) | 20 of 20 (100.0%) |
+| rbd_phase_tracker_step | 9 of 9 (100.0%) | 32 of 32 (100.0%) |
+| rbd_phase_tracker_cordic | 8 of 8 (100.0%) | 8 of 8 (100.0%) |
+| rbd_phase_tracker_state | 7 of 7 (100.0%) | 8 of 8 (100.0%) |
+| rbd_phase_tracker_issue | 20 of 20 (100.0%) | 12 of 12 (100.0%) |
+| rbd_phase_tracker_output | 2 of 2 (100.0%) | none |
+| rbd_phase_tracker | 43 of 43 (100.0%) | 82 of 82 (100.0%) |
+| rbd_timing_farrow | 8 of 8 (100.0%) | 4 of 4 (100.0%) |
+| rbd_timing_loop | 8 of 8 (100.0%) | 10 of 10 (100.0%) |
+| rbd_timing_fetch | 15 of 15 (100.0%) | 18 of 18 (100.0%) |
+| rbd_timing_gain | 10 of 10 (100.0%) | 14 of 16 (87.5%) |
+| rbd_timing_output | 4 of 4 (100.0%) | 12 of 12 (100.0%) |
+| rbd_timing | 22 of 22 (100.0%) | 34 of 34 (100.0%) |
+| rbd_det_correlator | 27 of 27 (100.0%) | 26 of 26 (100.0%) |
+| rbd_det_threshold | 5 of 5 (100.0%) | 12 of 12 (100.0%) |
+| rbd_det_search | 13 of 13 (100.0%) | 16 of 16 (100.0%) |
+| rbd_det_events | 10 of 10 (100.0%) | 12 of 12 (100.0%) |
+| rbd_preamble_detector | 41 of 42 (97.6%) | 107 of 108 (99.1%) |
+| rbd_est_lag_corr | 8 of 8 (100.0%) | 7 of 8 (87.5%) |
+| rbd_est_tap_corr | 12 of 12 (100.0%) | 10 of 10 (100.0%) |
+| rbd_est_vector | 17 of 17 (100.0%) | 16 of 16 (100.0%) |
+| rbd_est_fine | 14 of 14 (100.0%) | 30 of 30 (100.0%) |
+| rbd_preamble_est | 42 of 45 (93.3%) | 96 of 98 (98.0%) |
+| rbd_crc_framer | 22 of 24 (91.7%) | 52 of 52 (100.0%) |
+| rbd_report | 28 of 28 (100.0%) | 52 of 52 (100.0%) |
+| rbd_apb_regs | 80 of 82 (97.6%) | 52 of 54 (96.3%) |
+| rbd_ldpc_rotate | 5 of 5 (100.0%) | none |
+| rbd_ldpc_shift_net | 5 of 5 (100.0%) | none |
+| rbd_ldpc_group | 47 of 47 (100.0%) | 83 of 86 (96.5%) |
+| rbd_ldpc_ctrl | 4 of 4 (100.0%) | 40 of 40 (100.0%) |
+| rbd_ldpc_loader | 16 of 17 (94.1%) | 32 of 32 (100.0%) |
+| rbd_ldpc_output | 13 of 14 (92.9%) | 22 of 22 (100.0%) |
+| rbd_ldpc_decoder | 35 of 35 (100.0%) | 60 of 60 (100.0%) |
+| rbd_top | 1 of 1 (100.0%) | 2 of 2 (100.0%) |
 
-The lines that stay uncovered fall in the following groups. The uncovered lines of the SECDED
-coders (0 of 5 each), the CORDICs, the reciprocal and the RAM wrappers are constant functions
-that build tables and choose macro shapes during elaboration, so they never run in simulation.
-They need a `verilator coverage_off` pragma with that reason in the RTL, which was not added.
-The scheduler's 21 lines are the bodies of its lifting size and ring ratio functions, which its
-validation calls on every entry but which the coverage file reports as never reached. The cause
-was not examined. rbd_reset_sync, rbd_top, the SRAM cell wrappers, rbd_phase_tracker_output,
-rbd_timing_farrow and rbd_timing_loop have no line points in any unit test's file, so `make
-coverage` fails on those modules. The reason for the last three was not examined. The units being rewritten (phase
-tracker, demapper, dematcher, detector, estimator, timing engine) were measured on their present
-code only. The other uncovered lines were not examined.
+Every module but the scheduler reaches 90% of its line points. The groups of line points
+that stay uncovered are given in the following table, with their reason. A default arm is not
+reached because its state register takes only the values of the other arms.
+
+| Module | Lines | Reason |
+|---|---|---|
+| rbd_scheduler | 88 to 105, 117 to 119 | Case arms of the lifting size and ring ratio functions, which run on every plan entry. Verilator 5.052 does not count the case arms of a function called from combinational logic, which was reproduced in a 20-line module |
+| rbd_demapper_llr | 454 to 457 | Case arms of the bits-per-symbol function, for the same reason |
+| rbd_apb_regs | 309, 331 | Default arms of the target and state cases |
+| rbd_crc_framer | 187, 289 | Default arms of the receive and send state cases |
+| rbd_demapper | 366 | Default arm of the finish step case |
+| rbd_demapper_metrics | 157 | Default arm of the report step case |
+| rbd_dematcher_tail | 116 | Default arm of the tail state case |
+| rbd_dematcher_writer | 323 | Default arm of the writer state case |
+| rbd_symbuf | 187 | Default arm of the scrubber state case |
+| rbd_ldpc_loader | 249 | Default arm of the loader state case |
+| rbd_ldpc_output | 253 | Default arm of the output state case |
+| rbd_preamble_detector | 521 | First eligible hypothesis clamped to the last one. No test run reaches it, and the cause was not examined |
+| rbd_preamble_est | 288, 296, 542 | A kill that arrives while the estimator reads its window, waits to claim, or emits its fine estimate. No test run kills a burst in those states |
+
+The branch points that stay uncovered are listed by the run in uncovered.txt in its build folder
+and were not examined. Toggle figures cover buses of up to 256 bits only.
+
+The covergroup figures of the same run are given in the following table.
+
+| Covergroup | Bins hit | Bins never hit and reason |
+|---|---|---|
+| Outcome crossed with reason | 21 of 23 | Late with ring overrun: top_ring_overrun holds the output stream, so its two ring overrun status words are dropped from the stream (STREAM_LOST) and reach only the status FIFO, which the covergroup does not sample. Late with slot missed: its test (top_silent_carrier) was not run |
+| Carrier | 16 of 16 | |
+| Modulation crossed with code rate index | 27 of 27 | |
+| Lifting size | 18 of 18 | |
+| Payload size (32, 33 to 95, 96 to 128, 129 to 191, 192 bytes) | 5 of 5 | |
+| Lane group span (alone, pair, all four) | 3 of 3 | |
+| Plan swap request after the superframe pulse | 4 of 4 | |
+| Superframe pulse after a plan swap request | 4 of 4 | |
+| Error log memory (6 bins), kind (2) and their cross (12) | 5, 2 and 8 | Ring, both kinds: top_ring_error does not read the error log. Decoder correctable and symbol buffer uncorrectable: no test run reads such an entry from the log, and the tests were not examined further |
+| Interrupt source | 5 of 6 | Uncorrectable: its test (top_counters) was not run |
+
+Code parameters are found through the terminal of the latest plan entry that named it, so a
+terminal that two entries use with different codes is counted with the later one.
 
 ### Synthesis by unit
 
@@ -225,7 +332,7 @@ decoder, and the demapper and tracker tables) map to logic.
 
 Not measured in this release: synthesis of `rbd_top` as one design (a flat run stopped after
 71 minutes at the flow's memory check in the last release, and was not repeated), any layout,
-the gate-level check, and coverage of the top-level tests.
+the gate-level check, and coverage of the 21 top-level tests named under Coverage.
 
 ## Known issues
 
@@ -325,12 +432,14 @@ listed in `dv/known_failures.txt` fail and do not fail CI.
     that the sign-off allows. The rows of the phase tracker, demapper, dematcher, detector,
     estimator, ingress and timing engine were not added, because those units were being
     rewritten.
-24. Coverage was measured from the unit tests only. Line coverage is below 90% in the scheduler
-    (76.7%, function bodies reported as never reached) and in the SECDED coders, CORDICs,
-    reciprocal and RAM wrappers, whose uncovered lines are elaboration-time functions without an
-    exclusion pragma. No top-level covergroup bin was hit, and `make coverage` fails while
-    rbd_reset_sync, rbd_top, the SRAM cell wrappers, rbd_phase_tracker_output and the timing
-    engine's Farrow and loop modules have no line figure.
+24. Coverage was measured over the 27 unit tests and only 19 of the 40 top-level tests, for lack
+    of machine time, so `make coverage` fails on the 21 missing results. Line coverage of the
+    scheduler is 76.7%, because Verilator 5.052 does not count the case arms of its lifting size
+    and ring ratio functions. Eight covergroup bins are never hit: late with ring overrun (the
+    covergroup samples the output stream and not the status FIFO), late with slot missed, the
+    uncorrectable interrupt, ring error log entries (three bins), decoder correctable and symbol
+    buffer uncorrectable entries. Code parameters are matched to a status word through its
+    terminal only. The units being rewritten were measured on main.
 25. top_long_bursts takes about 4 minutes on a free core against the 5-minute budget of a CI
     test.
 
