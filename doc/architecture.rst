@@ -129,6 +129,11 @@ the carrier's sample count passes the nominal start. At that point it broadcasts
 descriptor to every unit that keeps per-context state, and it sends the window request to the
 detector.
 
+The plan table corrects the four words of an entry on the walk and flags each word it cannot
+correct, together with the bank it read. The scheduler reads every field of a flagged word as
+zero and ends the entry with reason plan ECC, which carries the flags and the bank to the report
+unit without taking a context.
+
 A queued entry expires late when its slot ends before it starts, or when its slot has begun and
 the carrier has been silent for the stall timeout. An entry whose slot has not begun never expires
 for a stall, so a gap on the input ends only the bursts that overlap it. The walk pauses while the

@@ -9,8 +9,9 @@ The architecture plan was reviewed against the requirements before design work b
 is a concrete case worked through the plan, with the fix taken into the design. A second reading
 of the plan added cases D1 to D4. Cases E1 to E4 and F1 to F8 were found when the timing engine
 and the preamble units were specified bit for bit and a fixed-point model was written from the
-text, and T1 to T6 come from the review of the revised phase tracker. The column "Covered by"
-names the test or run that covers the case and says whether it exists in this release.
+text, and T1 to T6 come from the review of the revised phase tracker. C1 was found by reading the
+RTL of the error paths. The column "Covered by" names the test or run that covers the
+case and says whether it exists in this release.
 
 2. Findings
 ===========
@@ -346,6 +347,19 @@ The findings, their severity, their fix and their coverage are given in the foll
        widens the smoothing and is not reported.
      - Fixed-point model: 0 of 2,000 found at boundary 3 of 7 at 15 dB. top_cycle_slip stays a
        known failure.
+   * - C1
+     - A plan entry with an uncorrectable word 0 was reported with the slot and carrier decoded
+       from the bad word, and counted in that carrier's statistics. One with an uncorrectable
+       word 2 named the terminal decoded from it. Neither report showed that a field was wrong.
+     - medium
+     - The plan table passes the corrected words with a flag for each uncorrectable word and
+       the bank. Fields of a flagged word are reported as zero, a plan ECC report gives the
+       flags and the bank in word 2 and the status word gives the flags. The entry is not
+       counted in the statistics when word 0 is flagged (interface specification, sections
+       5.3, 10.2 and 11).
+     - Unit tests plan_table (a double-bit error in each word of an entry, and in words 0 and 2
+       together), scheduler (the same cases through the walk and the request fields) and
+       report (random plan ECC reports). No top-level test in these commits.
 
 
 3. Front end against its model

@@ -269,6 +269,14 @@ like every other outcome.
 The rate rule rejects an entry whose code cannot carry its payload. The overlap rule keeps two
 contexts from reading the same samples as two bursts.
 
+An entry with an uncorrectable word is reported with reason plan ECC, which takes priority over
+the other plan reasons. Its report gives the bank and the entry index and marks each uncorrectable
+word as unknown (sections 10.2 and 11). Every field of an unknown word reads as zero in the report
+and in the status word, so an unknown word 0 gives slot and carrier zero and an unknown word 2
+gives terminal zero. Fields of the other words are reported as read. An entry whose word 0 is
+unknown is not counted in the statistics, because its carrier is not known. Such an entry keeps
+reason plan ECC when it is walked during a flush.
+
 6. Burst format
 ===============
 
@@ -581,7 +589,11 @@ The fields of the 64-bit status word are given in the following table.
    * - 57:50
      - bytes
      - Payload bytes sent ahead of this word, zero unless decoded
-   * - 63:58
+   * - 61:58
+     - unknown
+     - Plan words with an uncorrectable error (bit 58 for word 0), zero unless the reason is
+       plan ECC
+   * - 63:62
      - reserved
      - Zero
 
@@ -652,6 +664,30 @@ removes nothing. The report fields are given in the following table.
      - Power deviation from the expected power in dB, signed Q8.8
 
 Measurements that a burst did not reach are zero.
+
+A report with reason plan ECC has no measurements. Its word 2 holds the plan fields of the
+following table instead, and its word 3 is zero.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 12 22 56
+
+   * - Word
+     - Bits
+     - Field
+     - Meaning
+   * - 2
+     - 3:0
+     - unknown
+     - Plan words with an uncorrectable error, bit w for word w
+   * - 2
+     - 4
+     - bank
+     - Plan bank that the entry was read from
+   * - 2
+     - 31:5
+     - reserved
+     - Zero
 
 11.1 Report tolerances
 ----------------------
@@ -995,7 +1031,7 @@ following table.
      - Generation of the access
 
 The statistics count the outcomes of each carrier since reset, one 32-bit counter per carrier and
-outcome.
+outcome. A plan entry whose word 0 is unknown is not counted (section 5.3).
 
 13. Requests that meet
 ======================

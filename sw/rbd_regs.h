@@ -201,6 +201,12 @@
 #define RBD_RW3_POWER_SHIFT        16u
 #define RBD_RW_HALF_MASK           0x0000FFFFu
 
+/* Word 2 of a report with reason plan ECC, which has no measurements: bit w
+ * of the unknown field is set when plan word w was uncorrectable */
+#define RBD_RW2_UNKNOWN_SHIFT      0u
+#define RBD_RW2_UNKNOWN_MASK       0x0000000Fu
+#define RBD_RW2_BANK               (1u << 4)
+
 /* ============================================================================
  * Output stream status word (64 bits, tuser set)
  * ============================================================================ */
@@ -219,6 +225,8 @@
 #define RBD_SW_ITER_MASK           0x0003F00000000000ull
 #define RBD_SW_BYTES_SHIFT         50u
 #define RBD_SW_BYTES_MASK          0x03FC000000000000ull
+#define RBD_SW_UNKNOWN_SHIFT       58u
+#define RBD_SW_UNKNOWN_MASK        0x3C00000000000000ull
 
 /* ============================================================================
  * Outcome and reason codes

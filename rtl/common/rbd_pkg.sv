@@ -189,6 +189,18 @@ package rbd_pkg;
     logic [PLAN_WORDS-1:0][PLAN_WORD_W-1:0] word;
   } rbd_plan_entry_t;
 
+  // Bank and uncorrectable words of an entry, reported with reason plan ECC
+  typedef struct packed {
+    logic                  bank;
+    logic [PLAN_WORDS-1:0] unknown;
+  } rbd_plan_ecc_t;
+
+  // Plan walk response, corrected words with their uncorrectable flags
+  typedef struct packed {
+    rbd_plan_ecc_t                          ecc;
+    logic [PLAN_WORDS-1:0][PLAN_WORD_W-1:0] word;
+  } rbd_plan_walk_t;
+
   // ==========================================================================
   // Context tag and burst descriptor
   // ==========================================================================
@@ -236,10 +248,11 @@ package rbd_pkg;
   // Scheduler to context manager: start a burst, or end an entry that never
   // takes a context (invalid entry, slot missed, stall, superframe ended)
   typedef struct packed {
-    logic         start;
-    rbd_desc_t    desc;
-    rbd_outcome_e outcome;
-    rbd_reason_e  reason;
+    logic          start;
+    rbd_desc_t     desc;
+    rbd_outcome_e  outcome;
+    rbd_reason_e   reason;
+    rbd_plan_ecc_t plan_ecc;
   } rbd_sched_req_t;
 
   // Context manager to detector
@@ -386,11 +399,12 @@ package rbd_pkg;
   } rbd_kill_t;
 
   typedef struct packed {
-    logic         has_context;
-    rbd_tag_t     tag;
-    rbd_outcome_e outcome;
-    rbd_reason_e  reason;
-    rbd_desc_t    desc;
+    logic          has_context;
+    rbd_tag_t      tag;
+    rbd_outcome_e  outcome;
+    rbd_reason_e   reason;
+    rbd_desc_t     desc;
+    rbd_plan_ecc_t plan_ecc;
   } rbd_commit_t;
 
   // Region pools
@@ -625,6 +639,9 @@ package rbd_pkg;
   // Word 3
   localparam int RW3_TIMING_LSB = 0;  // samples from nominal start, signed Q8.8
   localparam int RW3_POWER_LSB = 16;  // dB from expected, signed Q8.8
+  // Word 2 with reason plan ECC, which has no measurements
+  localparam int RW2_UNKNOWN_LSB = 0;  // uncorrectable plan words, 4 bits
+  localparam int RW2_BANK_BIT = 4;  // plan bank of the entry
 
   localparam int SLIPS_W = 5;
 
@@ -639,7 +656,8 @@ package rbd_pkg;
   localparam int SW_REASON_LSB = 39;  // 5 bits
   localparam int SW_ITER_LSB = 44;  // 6 bits
   localparam int SW_BYTES_LSB = 50;  // payload bytes sent ahead of it, 8 bits
-  localparam int SW_RSVD_LSB = 58;  // reserved, zero
+  localparam int SW_UNKNOWN_LSB = 58;  // uncorrectable plan words, 4 bits
+  localparam int SW_RSVD_LSB = 62;  // reserved, zero
 
   // Report to framer, one status word per committed outcome
   typedef struct packed {

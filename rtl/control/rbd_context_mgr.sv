@@ -170,7 +170,7 @@ module rbd_context_mgr
   // compared pairwise from the inputs and the winner picks its row, which
   // keeps the winner's tag multiplexer off claim_ready.
   logic [NUM_CLAIM_PORTS-1:0] claim_first;
-  logic [NUM_CLAIM_PORTS-1:0] claim_same [NUM_CLAIM_PORTS];
+  logic [NUM_CLAIM_PORTS-1:0] claim_same  [NUM_CLAIM_PORTS];
 
   assign claim_first = claim_hit & ~(claim_hit - 1'b1);
 
@@ -324,16 +324,17 @@ module rbd_context_mgr
   // Commit output
   // ==========================================================================
 
-  logic                              pending_valid;
-  logic                              pending_has_context;
-  rbd_tag_t                          pending_tag;
-  rbd_outcome_e                      pending_outcome;
-  rbd_reason_e                       pending_reason;
-  rbd_desc_t                         pending_desc;
-  commit_t                           commit_in;
-  logic                              commit_in_ready;
-  logic         [COMMIT_COUNT_W-1:0] commit_level;
-  logic                              commit_done;
+  logic                               pending_valid;
+  logic                               pending_has_context;
+  rbd_tag_t                           pending_tag;
+  rbd_outcome_e                       pending_outcome;
+  rbd_reason_e                        pending_reason;
+  rbd_desc_t                          pending_desc;
+  rbd_plan_ecc_t                      pending_plan_ecc;
+  commit_t                            commit_in;
+  logic                               commit_in_ready;
+  logic          [COMMIT_COUNT_W-1:0] commit_level;
+  logic                               commit_done;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -351,6 +352,7 @@ module rbd_context_mgr
     pending_outcome     <= decide_outcome;
     pending_reason      <= decide_reason;
     pending_desc        <= sched_req.desc;
+    pending_plan_ecc    <= sched_req.plan_ecc;
     kill.tag            <= decide_tag;
   end
 
@@ -361,6 +363,7 @@ module rbd_context_mgr
     commit_in.outcome     = pending_outcome;
     commit_in.reason      = pending_reason;
     commit_in.desc        = pending_has_context ? rbd_desc_t'(desc_read) : pending_desc;
+    commit_in.plan_ecc    = pending_has_context ? '0 : pending_plan_ecc;
   end
 
   rbd_fifo #(

@@ -7,7 +7,8 @@ module rbd_plan_table
 #(
     parameter rbd_cfg_t CFG        = RBD_CFG_DEFAULT,
     parameter type      plan_req_t = rbd_plan_req_t,
-    parameter type      plan_rsp_t = rbd_plan_rsp_t
+    parameter type      plan_rsp_t = rbd_plan_rsp_t,
+    parameter type      walk_rsp_t = rbd_plan_walk_t
 ) (
     input logic      clk,
     input logic      rst_n,
@@ -26,12 +27,12 @@ module rbd_plan_table
     input  logic                    swap_req,
 
     // Scheduler walk
-    input  logic                                   walk_req_valid,
-    output logic                                   walk_req_ready,
-    input  logic [   ENTRY_W-1:0]                  walk_req,
-    output logic                                   walk_rsp_valid,
-    output logic [PLAN_WORDS-1:0][PLAN_CODE_W-1:0] walk_rsp,
-    input  logic                                   flush_done,
+    input  logic                    walk_req_valid,
+    output logic                    walk_req_ready,
+    input  logic      [ENTRY_W-1:0] walk_req,
+    output logic                    walk_rsp_valid,
+    output walk_rsp_t               walk_rsp,
+    input  logic                    flush_done,
 
     // Bank state
     output logic               active_bank,
@@ -42,10 +43,10 @@ module rbd_plan_table
     output logic               swap_done,
 
     // Memory errors
-    output logic                  mem_event_valid,
-    input  logic                  mem_event_ready,
-    output rbd_mem_event_t        mem_event,
-    output logic [MEM_LOST_W-1:0] mem_event_lost,
+    output logic                            mem_event_valid,
+    input  logic                            mem_event_ready,
+    output rbd_mem_event_t                  mem_event,
+    output logic           [MEM_LOST_W-1:0] mem_event_lost,
 
     output logic sweep_done
 );
@@ -240,8 +241,6 @@ module rbd_plan_table
     );
   end
 
-  assign walk_rsp = rd_data;
-
   // ==========================================================================
   // Correction
   // ==========================================================================
@@ -266,6 +265,15 @@ module rbd_plan_table
   // ==========================================================================
   // Responses
   // ==========================================================================
+
+  // The walk takes every word as corrected and flags the uncorrectable ones,
+  // which the scheduler reads as unknown
+  always_comb begin
+    walk_rsp             = '0;
+    walk_rsp.word        = corrected;
+    walk_rsp.ecc.unknown = double_error;
+    walk_rsp.ecc.bank    = walk_addr[ADDR_W-1];
+  end
 
   // A write is answered one clock after the request, a read two clocks after
   always_ff @(posedge clk or negedge rst_n) begin

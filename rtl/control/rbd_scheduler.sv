@@ -6,7 +6,8 @@ module rbd_scheduler
   import rbd_pkg::*;
 #(
     parameter rbd_cfg_t CFG         = RBD_CFG_DEFAULT,
-    parameter type      sched_req_t = rbd_sched_req_t
+    parameter type      sched_req_t = rbd_sched_req_t,
+    parameter type      walk_rsp_t  = rbd_plan_walk_t
 ) (
     input logic      clk,
     input logic      rst_n,
@@ -25,13 +26,13 @@ module rbd_scheduler
     input logic [CFG.NUM_CARRIERS-1:0] stall,
 
     // Plan table walk port
-    output logic                                   walk_req_valid,
-    input  logic                                   walk_req_ready,
-    output logic [   ENTRY_W-1:0]                  walk_req,
-    input  logic                                   walk_rsp_valid,
-    input  logic [PLAN_WORDS-1:0][PLAN_CODE_W-1:0] walk_rsp,
-    input  logic [   COUNT_W-1:0]                  active_count,
-    output logic                                   flush_done,
+    output logic                    walk_req_valid,
+    input  logic                    walk_req_ready,
+    output logic      [ENTRY_W-1:0] walk_req,
+    input  logic                    walk_rsp_valid,
+    input  walk_rsp_t               walk_rsp,
+    input  logic      [COUNT_W-1:0] active_count,
+    output logic                    flush_done,
 
     // Requests to the context manager
     output logic       sched_req_valid,
@@ -148,6 +149,7 @@ module rbd_scheduler
   typedef struct packed {
     logic [ENTRY_W-1:0]                     entry;
     logic [PLAN_WORDS-1:0][PLAN_WORD_W-1:0] word;
+    rbd_plan_ecc_t                          plan_ecc;
     logic                                   ecc_error;
     logic                                   range_error;
     logic                                   carrier_error;
@@ -214,36 +216,25 @@ module rbd_scheduler
     end
   end
 
-  // Stage 0: SECDED correction
-  logic [PLAN_WORDS-1:0][PLAN_WORD_W-1:0] decoded;
-  logic [PLAN_WORDS-1:0]                  word_single;
-  logic [PLAN_WORDS-1:0]                  word_double;
-
-  for (genvar w = 0; w < PLAN_WORDS; w++) begin : g_decode
-    logic [PLAN_CODE_W-PLAN_WORD_W-1:0] syndrome;
-
-    rbd_secded_dec #(
-        .DATA_W(PLAN_WORD_W)
-    ) u_dec (
-        .code        (walk_rsp[w]),
-        .data        (decoded[w]),
-        .syndrome    (syndrome),
-        .single_error(word_single[w]),
-        .double_error(word_double[w])
-    );
-  end
-
+  // Stage 0: corrected entry from the plan table
   always_comb begin
     stage_next[0]           = '0;
     stage_next[0].entry     = w1_entry;
-    stage_next[0].word      = decoded;
-    stage_next[0].ecc_error = |word_double;
+    stage_next[0].word      = walk_rsp.word;
+    stage_next[0].plan_ecc  = walk_rsp.ecc;
+    stage_next[0].ecc_error = |walk_rsp.ecc.unknown;
   end
 
   // Stage 1: fields, range checks, length, K' and Kb
   always_comb begin
     walk_t s;
     s = stage[0];
+
+    // Fields of an uncorrectable word are reported as zero
+    for (int w = 0; w < PLAN_WORDS; w++) begin
+      if (s.plan_ecc.unknown[w]) s.word[w] = '0;
+    end
+
     s.slot_index = s.word[0][PE0_SLOT_LSB+:SLOT_INDEX_W];
     s.offset = s.word[0][PE0_OFFSET_LSB+:OFFSET_W];
     s.carrier = s.word[0][PE0_CARRIER_LSB+:CARRIER_W];
@@ -626,6 +617,12 @@ module rbd_scheduler
     event_stage_overlap <= head_start[event_carrier] < last_end[event_carrier];
   end
 
+  // An entry with an uncorrectable word keeps reason plan ECC in a flush, so
+  // that its unknown fields stay marked
+  logic flush_late;
+
+  assign flush_late = flushing && !result.ecc_error;
+
   always_comb begin
     out_data = '0;
     if (event_stage_valid) begin
@@ -643,9 +640,10 @@ module rbd_scheduler
         EVENT_FLUSH:  out_data.reason = RSN_SF_ENDED;
       endcase
     end else begin
-      out_data.desc    = result_desc;
-      out_data.outcome = flushing ? OUT_LATE : OUT_MEM_ERROR;
-      out_data.reason  = flushing ? RSN_SF_ENDED : result_reason;
+      out_data.desc     = result_desc;
+      out_data.outcome  = flush_late ? OUT_LATE : OUT_MEM_ERROR;
+      out_data.reason   = flush_late ? RSN_SF_ENDED : result_reason;
+      out_data.plan_ecc = result.plan_ecc;
     end
   end
 

@@ -170,18 +170,19 @@ module rbd_report
   // Commit pipeline, stage 1
   // ==========================================================================
 
-  logic                               record_valid;
-  logic                               record_has_context;
-  logic                               record_noise_seen;
-  rbd_tag_t                           record_tag;
-  rbd_outcome_e                       record_outcome;
-  rbd_reason_e                        record_reason;
-  logic         [      CARRIER_W-1:0] record_carrier;
-  logic         [        ENTRY_W-1:0] record_entry;
-  logic         [   SLOT_INDEX_W-1:0] record_slot;
-  logic         [     TERMINAL_W-1:0] record_terminal;
-  logic         [PAYLOAD_BYTES_W-1:0] record_bytes;
-  logic                               noise_seen_now;
+  logic                                record_valid;
+  logic                                record_has_context;
+  logic                                record_noise_seen;
+  rbd_tag_t                            record_tag;
+  rbd_outcome_e                        record_outcome;
+  rbd_reason_e                         record_reason;
+  logic          [      CARRIER_W-1:0] record_carrier;
+  logic          [        ENTRY_W-1:0] record_entry;
+  logic          [   SLOT_INDEX_W-1:0] record_slot;
+  logic          [     TERMINAL_W-1:0] record_terminal;
+  logic          [PAYLOAD_BYTES_W-1:0] record_bytes;
+  rbd_plan_ecc_t                       record_plan_ecc;
+  logic                                noise_seen_now;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -208,6 +209,7 @@ module rbd_report
       record_slot        <= commit.desc.slot_index;
       record_terminal    <= commit.desc.terminal;
       record_bytes       <= commit.desc.payload_bytes;
+      record_plan_ecc    <= commit.plan_ecc;
     end
   end
 
@@ -221,6 +223,9 @@ module rbd_report
   logic [    REPORT_W-1:0]               record;
   logic [       OUT_W-1:0]               status_word;
   logic                                  record_decoded;
+  logic                                  record_plan_ecc_error;
+  logic [  PLAN_WORDS-1:0]               unknown;
+  logic                                  carrier_known;
 
   always_comb begin
     for (int kind = 0; kind < METRIC_KINDS; kind++) begin
@@ -234,6 +239,9 @@ module rbd_report
   assign iterations = (metric_value[MET_ITERATIONS] > ITER_MAX) ? '1 :
       metric_value[MET_ITERATIONS][ITER_W-1:0];
   assign record_decoded = record_outcome == OUT_DECODED;
+  assign record_plan_ecc_error = record_reason == RSN_PLAN_ECC;
+  assign unknown = record_plan_ecc_error ? record_plan_ecc.unknown : '0;
+  assign carrier_known = !unknown[0];
 
   always_comb begin
     record                                    = '0;
@@ -251,10 +259,15 @@ module rbd_report
     record[WORD_W+RW1_SLIPS_LSB+:SLIPS_W]     = slips;
 
     // Words 2 and 3
-    record[2*WORD_W+RW2_ESN0_LSB+:METRIC_W]   = metric_value[MET_ESN0];
-    record[2*WORD_W+RW2_FREQ_LSB+:METRIC_W]   = metric_value[MET_FREQ];
-    record[3*WORD_W+RW3_TIMING_LSB+:METRIC_W] = metric_value[MET_TIMING];
-    record[3*WORD_W+RW3_POWER_LSB+:METRIC_W]  = metric_value[MET_POWER];
+    if (record_plan_ecc_error) begin
+      record[2*WORD_W+RW2_UNKNOWN_LSB+:PLAN_WORDS] = unknown;
+      record[2*WORD_W+RW2_BANK_BIT]                = record_plan_ecc.bank;
+    end else begin
+      record[2*WORD_W+RW2_ESN0_LSB+:METRIC_W]   = metric_value[MET_ESN0];
+      record[2*WORD_W+RW2_FREQ_LSB+:METRIC_W]   = metric_value[MET_FREQ];
+      record[3*WORD_W+RW3_TIMING_LSB+:METRIC_W] = metric_value[MET_TIMING];
+      record[3*WORD_W+RW3_POWER_LSB+:METRIC_W]  = metric_value[MET_POWER];
+    end
   end
 
   always_comb begin
@@ -266,6 +279,7 @@ module rbd_report
     status_word[SW_REASON_LSB+:REASON_W]       = record_reason;
     status_word[SW_ITER_LSB+:ITER_W]           = iterations;
     status_word[SW_BYTES_LSB+:PAYLOAD_BYTES_W] = record_decoded ? record_bytes : '0;
+    status_word[SW_UNKNOWN_LSB+:PLAN_WORDS]    = unknown;
   end
 
   // ==========================================================================
@@ -386,7 +400,7 @@ module rbd_report
     end else begin
       for (int carrier = 0; carrier < CARRIERS; carrier++) begin
         for (int outcome = 0; outcome < NUM_OUTCOMES; outcome++) begin
-          count_select[carrier][outcome] <= record_valid &&
+          count_select[carrier][outcome] <= record_valid && carrier_known &&
               record_carrier == CARRIER_W'(unsigned'(carrier)) &&
               record_outcome == rbd_outcome_e'(outcome);
           if (count_select[carrier][outcome] && count_current != '1) begin

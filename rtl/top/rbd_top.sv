@@ -174,7 +174,7 @@ module rbd_top
   logic walk_req_ready;
   logic [ENTRY_W-1:0] walk_req;
   logic walk_rsp_valid;
-  logic [PLAN_WORDS-1:0][PLAN_CODE_W-1:0] walk_rsp;
+  rbd_plan_walk_t walk_rsp;
   logic flush_done;
   logic [SLOT_INDEX_W-1:0] slot_index;
 

@@ -75,7 +75,7 @@ module tb_control_plane;
   logic                                                  walk_req_ready;
   logic              [     ENTRY_W-1:0]                  walk_req;
   logic                                                  walk_rsp_valid;
-  logic              [  PLAN_WORDS-1:0][PLAN_CODE_W-1:0] walk_rsp;
+  rbd_plan_walk_t                                       walk_rsp;
   logic                                                  flush_done;
   logic                                                  active_bank;
   logic              [     COUNT_W-1:0]                  active_count;

@@ -39,7 +39,7 @@ module tb_plan_table;
   logic                                             walk_req_ready;
   logic           [   ENTRY_W-1:0]                  walk_req;
   logic                                             walk_rsp_valid;
-  logic           [PLAN_WORDS-1:0][PLAN_CODE_W-1:0] walk_rsp;
+  rbd_plan_walk_t                                   walk_rsp;
   logic                                             flush_done;
   logic                                             active_bank;
   logic           [   COUNT_W-1:0]                  active_count;
@@ -289,15 +289,63 @@ module tb_plan_table;
         @(negedge clk);
         if (!walk_rsp_valid) fail("walk response missing");
         for (int w = 0; w < PLAN_WORDS; w++) begin
-          if (walk_rsp[w] != encode(stored[model_active][entry][w])) begin
+          if (walk_rsp.word[w] != stored[model_active][entry][w]) begin
             fail($sformatf("walk entry %0d word %0d", entry, w));
           end
+        end
+        if (walk_rsp.ecc.unknown != '0 || walk_rsp.ecc.bank != model_active[0]) begin
+          fail($sformatf("walk entry %0d unknown %b bank %0b", entry, walk_rsp.ecc.unknown,
+                         walk_rsp.ecc.bank));
         end
         walk_reads++;
         entry++;
       end
     end
     walk_req_valid <= 1'b0;
+  endtask
+
+  // Double-bit errors in the given words of one entry of the active bank. The
+  // walk marks exactly those words unknown and passes the others corrected,
+  // and the lowest bad word is logged with the rest counted lost.
+  task automatic walk_bad_words(input int entry, input logic [PLAN_WORDS-1:0] bad);
+    int address;
+    int lost;
+    int first;
+    address = model_active * ENTRIES + entry;
+    first   = -1;
+    for (int w = PLAN_WORDS - 1; w >= 0; w--) begin
+      if (bad[w]) begin
+        poke(w, address, encode(stored[model_active][entry][w]) ^ (39'd3 << (2 * w + 5)));
+        first = w;
+      end
+    end
+    event_log.delete();
+    lost = lost_events;
+    walk_req_valid <= 1'b1;
+    walk_req       <= ENTRY_W'(entry);
+    do @(posedge clk); while (!walk_req_ready);
+    walk_req_valid <= 1'b0;
+    @(negedge clk);
+    if (!walk_rsp_valid) fail("walk response missing");
+    if (walk_rsp.ecc.unknown != bad || walk_rsp.ecc.bank != model_active[0]) begin
+      fail($sformatf("bad words %b: walk gave unknown %b bank %0b, expected bank %0d", bad,
+                     walk_rsp.ecc.unknown, walk_rsp.ecc.bank, model_active));
+    end
+    for (int w = 0; w < PLAN_WORDS; w++) begin
+      if (!bad[w] && walk_rsp.word[w] != stored[model_active][entry][w]) begin
+        fail($sformatf("bad words %b: good word %0d read %h", bad, w, walk_rsp.word[w]));
+      end
+    end
+    repeat (40) @(posedge clk);
+    if (event_log.size() != 1 || !event_log[0].uncorrectable
+        || int'(event_log[0].address) != address * 4 + first) begin
+      fail($sformatf("bad words %b: %0d events, first at address %0d", bad, event_log.size(),
+                     event_log.size() == 0 ? -1 : int'(event_log[0].address)));
+    end
+    if (lost_events - lost != $countones(bad) - 1) begin
+      fail($sformatf("bad words %b: %0d events counted lost", bad, lost_events - lost));
+    end
+    for (int w = 0; w < PLAN_WORDS; w++) poke(w, address, encode(stored[model_active][entry][w]));
   endtask
 
   // ==========================================================================
@@ -511,6 +559,9 @@ module tb_plan_table;
                                                       lost_events, PLAN_WORDS - 2));
     for (int w = 1; w < PLAN_WORDS; w++) poke(w, 24, encode(stored[0][24][w]));
 
+    // An uncorrectable error in each word of an entry in turn
+    for (int w = 0; w < PLAN_WORDS; w++) walk_bad_words(8 + w, PLAN_WORDS'(1) << w);
+
     // A request in the clock before the pulse is taken at it. One in the
     // clock of the pulse, which comes from an APB write one clock after it,
     // and one in the clock of the exchange wait for the next pulse.
@@ -556,6 +607,9 @@ module tb_plan_table;
     flush_done <= 1'b0;
     repeat (2) @(posedge clk);
     check_word(1'b0, 5, 3, 1'b0);
+
+    // Words 0 and 2 of one entry in the other bank
+    walk_bad_words(TEST_ENTRIES - 1, 4'b0101);
 
     // Everything still reads back
     for (int e = 0; e < TEST_ENTRIES; e++) begin

@@ -103,6 +103,7 @@ module tb_report;
   int           stream_lost_model;
   int           overflow_pulses;
   int           decoded_in_stream;
+  int           uncounted = 0;
 
   bit           pending_valid;
   logic [127:0] pending_record;
@@ -179,10 +180,15 @@ module tb_report;
     record[32+RW1_REASON_LSB+:5] = value.reason;
     record[32+RW1_ITER_LSB+:6] = iterations[5:0];
     record[32+RW1_SLIPS_LSB+:5] = slips[4:0];
-    record[64+RW2_ESN0_LSB+:16] = metrics[MET_ESN0];
-    record[64+RW2_FREQ_LSB+:16] = metrics[MET_FREQ];
-    record[96+RW3_TIMING_LSB+:16] = metrics[MET_TIMING];
-    record[96+RW3_POWER_LSB+:16] = metrics[MET_POWER];
+    if (value.reason == RSN_PLAN_ECC) begin
+      record[64+RW2_UNKNOWN_LSB+:4] = value.plan_ecc.unknown;
+      record[64+RW2_BANK_BIT]       = value.plan_ecc.bank;
+    end else begin
+      record[64+RW2_ESN0_LSB+:16]   = metrics[MET_ESN0];
+      record[64+RW2_FREQ_LSB+:16]   = metrics[MET_FREQ];
+      record[96+RW3_TIMING_LSB+:16] = metrics[MET_TIMING];
+      record[96+RW3_POWER_LSB+:16]  = metrics[MET_POWER];
+    end
     return record;
   endfunction
 
@@ -195,6 +201,7 @@ module tb_report;
     word[SW_REASON_LSB+:5]    = value.reason;
     word[SW_ITER_LSB+:6]      = record[32+RW1_ITER_LSB+:6];
     word[SW_BYTES_LSB+:8]     = (value.outcome == OUT_DECODED) ? value.desc.payload_bytes : '0;
+    if (value.reason == RSN_PLAN_ECC) word[SW_UNKNOWN_LSB+:4] = value.plan_ecc.unknown;
     return {value.tag, word};
   endfunction
 
@@ -294,10 +301,15 @@ module tb_report;
         pending_record  = make_record(commit);
         pending_status  = make_status(commit, pending_record);
         pending_decoded = commit.outcome == OUT_DECODED;
-        if (stats_model[commit.desc.carrier][commit.outcome] != -1) begin
-          stats_model[commit.desc.carrier][commit.outcome]++;
+        // An entry whose carrier word is unknown has no counter
+        if (commit.reason == RSN_PLAN_ECC && commit.plan_ecc.unknown[0]) begin
+          uncounted++;
+        end else begin
+          if (stats_model[commit.desc.carrier][commit.outcome] != -1) begin
+            stats_model[commit.desc.carrier][commit.outcome]++;
+          end
+          stats_time[commit.desc.carrier][commit.outcome] = cycles;
         end
-        stats_time[commit.desc.carrier][commit.outcome] = cycles;
         if (commit.has_context) begin
           if (pending_decoded && model_noise_seen[commit.tag.ctx]) begin
             noise_model[commit.desc.carrier]       = model_metric[commit.tag.ctx][MET_NOISE];
@@ -412,6 +424,7 @@ module tb_report;
           next_commit.desc.slot_index    = 16'($urandom);
           next_commit.desc.terminal      = 16'($urandom);
           next_commit.desc.payload_bytes = 8'($urandom_range(32, 192));
+          next_commit.plan_ecc           = 5'($urandom);
           ctx_pick                       = pick_context(1'b1);
           if (next_commit.outcome == OUT_DECODED &&
               (decoded_in_stream != 0 || pending_valid || ctx_pick < 0)) begin
@@ -582,6 +595,8 @@ module tb_report;
     $display("reads %0d, status words %0d, status lost %0d, stream lost %0d", reads_checked,
              stream_checked, status_lost_model, stream_lost_model);
     if (status_lost_model == 0 || stream_lost_model == 0) fail("overflow was not exercised");
+    $display("%0d plan ECC reports with an unknown carrier", uncounted);
+    if (uncounted == 0) fail("no plan ECC report with an unknown carrier");
     if (saturated_counters() == 0) fail("no statistics counter saturated");
     if (errors == 0) $display("TEST PASSED");
     else $fatal(1, "TEST FAILED with %0d errors", errors);

@@ -79,7 +79,7 @@ def entry_words(entry):
 
 def classify(entry):
     """Outcome of an entry at walk time, by the priority of the reasons."""
-    if entry.get("double_error"):
+    if entry.get("double_words"):
         return KIND_MEM_ERROR, RSN_PLAN_ECC
     if (entry["modulation"] == 3 or entry["rate_index"] > 8 or entry["payload_bytes"] < 32
             or entry["payload_bytes"] > 192 or entry.get("reserved", 0) or entry.get("word3", 0)):
@@ -152,7 +152,12 @@ def plan_a(rng):
         dict(data_len=3795),
         dict(payload_bytes=192, modulation=0, data_len=900),
         dict(payload_bytes=32, modulation=2, data_len=3794),
-        dict(double_error=True),
+        dict(double_words=[0]),
+        dict(double_words=[1]),
+        dict(double_words=[2]),
+        dict(double_words=[3]),
+        dict(double_words=[0, 2]),
+        dict(double_words=[0, 1, 2, 3]),
     ]
     for number, change in enumerate(bad):
         entry = new_entry(rng, number % 10, slot, 100, 64, 0, 600)
@@ -226,9 +231,9 @@ def write_plan(path, entries, plan_name, rng):
         for index, entry in enumerate(entries):
             words = entry_words(entry)
             flip = [0, 0, 0, 0]
-            if entry.get("double_error"):
+            for word in entry.get("double_words", []):
                 first, second = rng.choice(39, 2, replace=False)
-                flip[1] = (1 << int(first)) | (1 << int(second))
+                flip[word] = (1 << int(first)) | (1 << int(second))
             if entry.get("single_error"):
                 flip[0] = 1 << int(rng.integers(0, 39))
             kind, reason = expected(entry, plan_name)

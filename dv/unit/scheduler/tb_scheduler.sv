@@ -172,7 +172,7 @@ module tb_scheduler;
   logic                                               walk_req_ready;
   logic           [     ENTRY_W-1:0]                  walk_req;
   logic                                               walk_rsp_valid;
-  logic           [  PLAN_WORDS-1:0][PLAN_CODE_W-1:0] walk_rsp;
+  rbd_plan_walk_t                                     walk_rsp;
   logic           [     COUNT_W-1:0]                  active_count;
   logic                                               flush_done;
   logic                                               sched_req_valid;
@@ -207,8 +207,9 @@ module tb_scheduler;
   // Plan table model
   // ==========================================================================
 
-  logic [PLAN_WORDS-1:0][PLAN_CODE_W-1:0] bank         [2] [512];
+  rbd_plan_walk_t                         bank         [2] [512];
   int                                     bank_count   [2];
+  int                                     plan_bank    [2];
   int                                     active;
   logic                                   swap_pending;
   int                                     swaps;
@@ -219,11 +220,20 @@ module tb_scheduler;
     int shadow;
     shadow = 1 - active;
     for (int n = 0; n < plan_size[which]; n++) begin
+      bank[shadow][n]          = '0;
+      bank[shadow][n].ecc.bank = shadow[0];
       for (int w = 0; w < PLAN_WORDS; w++) begin
-        bank[shadow][n][w] = encode(plan[which][n].word[w]) ^ plan[which][n].flip[w];
+        logic [PLAN_CODE_W-1:0] code;
+        code = encode(plan[which][n].word[w]) ^ plan[which][n].flip[w];
+        bank[shadow][n].word[w] = plan[which][n].word[w];
+        if ($countones(plan[which][n].flip[w]) > 1) begin
+          bank[shadow][n].word[w]        = code[PLAN_WORD_W-1:0];
+          bank[shadow][n].ecc.unknown[w] = 1'b1;
+        end
       end
     end
     bank_count[shadow] = plan_size[which];
+    plan_bank[which]   = shadow;
     swap_pending       = 1'b1;
   endtask
 
@@ -271,6 +281,7 @@ module tb_scheduler;
   int   received  [2][MAX_ENTRIES];
   int   started;
   int   checked;
+  int   ecc_reports;
   int   plan_seen;
   int   reports;
   int   errors;
@@ -328,6 +339,29 @@ module tb_scheduler;
       end
       default: $fatal(1, "bad kind in plan file");
     endcase
+
+    // Plan ECC reports mark the bad words and give zero for their fields
+    if (line.reason == int'(RSN_PLAN_ECC)) begin
+      logic [PLAN_WORDS-1:0] unknown;
+      for (int w = 0; w < PLAN_WORDS; w++) unknown[w] = $countones(line.flip[w]) > 1;
+      if (req.plan_ecc.unknown != unknown || int'(req.plan_ecc.bank) != plan_bank[which]) begin
+        $display("ERROR: plan %0d entry %0d unknown %b bank %0b, expected %b and %0d", which, n,
+                 req.plan_ecc.unknown, req.plan_ecc.bank, unknown, plan_bank[which]);
+        errors++;
+      end
+      if (int'(req.desc.slot_index) != (unknown[0] ? 0 : line.slot_index)
+          || int'(req.desc.carrier) != (unknown[0] ? 0 : line.carrier)
+          || int'(req.desc.terminal) != (unknown[2] ? 0 : line.terminal)) begin
+        $display("ERROR: plan %0d entry %0d unknown %b: slot %0d carrier %0d terminal %0d", which,
+                 n, unknown, req.desc.slot_index, req.desc.carrier, req.desc.terminal);
+        errors++;
+      end
+      ecc_reports++;
+    end else if (req.plan_ecc.unknown != '0) begin
+      $display("ERROR: plan %0d entry %0d reason %0d with unknown words %b", which, n, req.reason,
+               req.plan_ecc.unknown);
+      errors++;
+    end
 
     // Late and start reports carry the entry
     if (req.start || line.kind == KIND_LATE) begin
@@ -402,6 +436,7 @@ module tb_scheduler;
     plan_seen     = 0;
     reports       = 0;
     checked       = 0;
+    ecc_reports   = 0;
     started       = 0;
     bank_count[0] = 0;
     bank_count[1] = 0;
@@ -496,7 +531,11 @@ module tb_scheduler;
       $display("ERROR: walk not idle on the empty plan");
       errors++;
     end
-    $display("%0d reports checked, %0d starts", checked, started);
+    $display("%0d reports checked, %0d starts, %0d plan ECC", checked, started, ecc_reports);
+    if (ecc_reports != 6) begin
+      $display("ERROR: %0d plan ECC reports, expected 6", ecc_reports);
+      errors++;
+    end
     if (checked != plan_size[0] + plan_size[1]) begin
       $display("ERROR: %0d reports, expected %0d", checked, plan_size[0] + plan_size[1]);
       errors++;

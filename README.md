@@ -308,9 +308,9 @@ listed in `dv/known_failures.txt` fail and do not fail CI.
 19. Decoder memory errors are injected into jobs on one lane group and on a pair, not on all four
     or into the loader. The decoder logs one memory event per read of a lane group, so a second
     bad word in the same read is neither logged nor counted in MEM_LOST.
-20. A plan entry with an uncorrectable word 0 is reported with the slot read from the bad word,
-    and a bad word 2 can name a wrong terminal. The specification does not say what such an entry
-    reports, so the tests place plan double-bit errors in words 1 and 3.
+20. The top-level tests place plan double-bit errors in words 1 and 3 only. An uncorrectable word
+    0 or 2, whose fields are reported as zero and marked unknown, is tested in the plan_table,
+    scheduler and report unit tests only.
 21. After the reset of top_reset_traffic the test reads back the symbol buffer, LLR pool and plan
     table, but not the ring, detector or decoder memories, whose sweeps are seen only by their
     done flags. Error log entries of scrub errors carry context and generation fields that are
