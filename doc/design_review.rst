@@ -9,8 +9,8 @@ The architecture plan was reviewed against the requirements before design work b
 is a concrete case worked through the plan, with the fix taken into the design. A second reading
 of the plan added cases D1 to D4. Cases E1 to E4 and F1 to F8 were found when the timing engine
 and the preamble units were specified bit for bit and a fixed-point model was written from the
-text, and T1 to T6 come from the review of the revised phase tracker. C1 was found by reading the
-RTL of the error paths. The column "Covered by" names the test or run that covers the
+text, and T1 to T6 come from the review of the revised phase tracker. C1 and C2 were found by
+reading the RTL of the error paths. The column "Covered by" names the test or run that covers the
 case and says whether it exists in this release.
 
 2. Findings
@@ -360,6 +360,15 @@ The findings, their severity, their fix and their coverage are given in the foll
      - Unit tests plan_table (a double-bit error in each word of an entry, and in words 0 and 2
        together), scheduler (the same cases through the walk and the request fields) and
        report (random plan ECC reports). No top-level test in these commits.
+   * - C2
+     - A decoder lane group that found two or more bad words in the reads of one clock logged
+       one and dropped the others without counting them, so MEM_LOST read low.
+     - low
+     - Each lane group counts every bad word of the clock, logs the first and counts the rest
+       in MEM_LOST. A source's lost count per clock is 8 bits wide, enough for 59 bad words
+       in each of the four lane groups (interface specification, section 12.3).
+     - Unit test ldpc_decoder, with 2 and 4 corrected APP words in one read on each lane group
+       alone and on a job ganged across all four.
 
 
 3. Front end against its model

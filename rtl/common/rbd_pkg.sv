@@ -669,7 +669,8 @@ package rbd_pkg;
   localparam int NUM_METRIC_PORTS = 5;
   localparam int NUM_MEM_PORTS = 6;
 
-  // Memory events a source can lose in one clock
-  localparam int MEM_LOST_W = 4;
+  // Memory events a source can lose in one clock. The decoder can drop 59
+  // bad words in each of its four lane groups and one held event per group.
+  localparam int MEM_LOST_W = 8;
 
 endpackage

@@ -322,7 +322,7 @@ module rbd_ldpc_decoder
   logic             [  GROUPS-1:0]                             out_error;
   logic             [  GROUPS-1:0]                             event_valid;
   rbd_mem_event_t   [  GROUPS-1:0]                             event_data;
-  logic             [  GROUPS-1:0][            1:0]            event_merged;
+  logic             [  GROUPS-1:0][   MERGED_W-1:0]            event_merged;
 
   always_comb begin
     for (int group = 0; group < GROUPS; group++) begin
@@ -614,7 +614,7 @@ module rbd_ldpc_decoder
   // Each group's event waits in its own register, so events that several
   // groups raise in one clock all reach the log. An event from a group whose
   // register is still full is dropped and counted on mem_event_lost, as are
-  // the events that a group merged into one.
+  // the bad words that a group merged into its event.
   logic       [ GROUPS-1:0] held_valid;
   mem_event_t [ GROUPS-1:0] held_event;
   logic       [ GROUPS-1:0] held_grant;
@@ -725,7 +725,7 @@ module rbd_ldpc_decoder
       launch |-> !(|(assigned & launch_job.members)));
   assert property (@(posedge clk) disable iff (!rst_n) output_start |-> pick[pick_index]);
   assert property (@(posedge clk) disable iff (!rst_n)
-      32'(mem_event_lost) <= unsigned'(3 * GROUPS));
+      32'(mem_event_lost) <= unsigned'(GROUP_READ_WORDS * GROUPS));
 `endif
 
 endmodule

@@ -37,7 +37,7 @@ module rbd_ldpc_group
     output logic                                          decode_error,
     output logic                                          event_valid,
     output rbd_mem_event_t                                event_data,
-    output logic             [            1:0]            event_merged
+    output logic             [   MERGED_W-1:0]            event_merged
 );
 
   localparam int WORD_DATA_W = 32;
@@ -642,6 +642,20 @@ module rbd_ldpc_group
   assign app_error = |(app_single_held | app_double_held);
   assign check_error = |(check_single_held | check_double_held);
   assign output_error = |(output_single_held | output_double_held);
+
+  // Bad words of the clock's three reads
+  logic [MERGED_W:0] bad_words;
+
+  always_comb begin
+    bad_words = '0;
+    for (int word = 0; word < WORDS; word++) begin
+      bad_words += (MERGED_W + 1)'(app_single_held[word] || app_double_held[word]);
+      bad_words += (MERGED_W + 1)'(output_single_held[word] || output_double_held[word]);
+    end
+    for (int lane = 0; lane < GROUP_LANES; lane++) begin
+      bad_words += (MERGED_W + 1)'(check_single_held[lane] || check_double_held[lane]);
+    end
+  end
   assign any_uncorrectable = |app_double_held || |check_double_held || |output_double_held;
 
   always_comb begin
@@ -667,8 +681,8 @@ module rbd_ldpc_group
     end
   end
 
-  // Errors of two or three reads in one clock make one event, and the
-  // others are reported as merged so that they can be counted
+  // Every bad word of the clock but the one in the event is reported as
+  // merged, so that it can be counted
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       event_valid  <= 1'b0;
@@ -683,7 +697,7 @@ module rbd_ldpc_group
           syndrome: event_syndrome,
           tag: '0
       };
-      event_merged <= 2'(app_error && check_error) + 2'(output_error && (app_error || check_error));
+      event_merged <= bad_words == '0 ? '0 : MERGED_W'(bad_words - 1'b1);
     end
   end
 
@@ -692,6 +706,9 @@ module rbd_ldpc_group
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  assert property (@(posedge clk) disable iff (!rst_n)
+      32'(bad_words) <= unsigned'(GROUP_READ_WORDS));
+  assert property (@(posedge clk) disable iff (!rst_n) !event_valid |-> event_merged == '0);
   assert property (@(posedge clk) disable iff (!rst_n)
       !(load_valid && w3.valid && load_slot == place.slot));
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -27,8 +27,12 @@ package rbd_ldpc_pkg;
   localparam int NORM_FACTOR_W = 3;
   localparam int DEGREE_MAX = 10;
 
-  // Memory events lost in one clock, up to three for each group
-  localparam int DECODER_LOST_W = 4;
+  // SECDED words that a group reads in one clock: an APP column, a check
+  // message row and a hard decision column. All but one of them can be
+  // dropped as merged, and each group can lose its held event as well.
+  localparam int GROUP_READ_WORDS = 2 * GROUP_LANES * APP_W / 32 + GROUP_LANES;
+  localparam int MERGED_W = $clog2(GROUP_READ_WORDS);
+  localparam int DECODER_LOST_W = MEM_LOST_W;
 
   localparam int APP_MAX = 127;
   localparam int NORM_MAX = 31;

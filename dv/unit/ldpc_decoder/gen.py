@@ -231,6 +231,12 @@ def main():
     # Phase 8: corrected errors with the event queue stalled
     add(8, 256, 4, 102, 1.5, "lost-events", group=0)
 
+    # Phases 9 to 13: two and four bad words in one read, on each group alone
+    # and on a job ganged across all four
+    for group in range(4):
+        add(9 + group, 256, 4, 102, 1.5, "bad-words", group=group)
+    add(13, 1536, 4, 582, 2.0, "bad-words-gang")
+
     with open(os.path.join(out, "jobs.txt"), "w", encoding="ascii") as handle:
         for job in jobs:
             handle.write(" ".join(str(job[name]) for name in FIELDS) + "\n")

@@ -11,7 +11,9 @@ module tb_ldpc_decoder;
   localparam int K_MAX = 1552;
   localparam int POOL_LATENCY = 2;
   localparam int WATCHDOG = 150000;
-  localparam int PHASES = 9;
+  localparam int PHASES = 14;
+  localparam int APP_WORDS = 10;
+  localparam int APP_CODE_W = 39;
   localparam int RESET_PHASE = 6;
 
   import "DPI-C" function int rbd_model_ldpc_load_table(input string path);
@@ -94,7 +96,7 @@ module tb_ldpc_decoder;
   logic                    mem_event_valid;
   logic                    mem_event_ready;
   rbd_mem_event_t          mem_event;
-  logic              [3:0] mem_event_lost;
+  logic [MEM_LOST_W-1:0]   mem_event_lost;
   logic                    kill_valid;
   rbd_kill_t               kill;
   logic                    sweep_done;
@@ -421,6 +423,7 @@ module tb_ldpc_decoder;
                        mem_event.tag.ctx, mem_event.tag.gen));
       end
       if (pair_injected) pair_event_groups[mem_event.address[3:2]] = 1'b1;
+      bad_word_groups_seen[mem_event.address[3:2]] = 1'b1;
     end
     if (rst_n && job_done_valid) begin
       job = job_of(job_done.tag);
@@ -744,6 +747,124 @@ module tb_ldpc_decoder;
     join_none
   endtask
 
+  // Several APP words of one column read are given a corrected error each,
+  // in every group of a mask in the same clock. Each group must log one event
+  // for its read and count the others of that read as lost.
+  int                  bad_word_count;
+  logic [APP_WORDS-1:0] bad_word_mask;
+  int                  bad_word_job;
+  logic [3:0]          bad_word_armed;
+  int                  bad_word_cycle       [4];
+  logic [3:0]          bad_word_groups_seen;
+  int                  bad_word_checks      [MAX_JOBS];
+
+  function automatic logic [APP_WORDS-1:0] spread_words(input int count);
+    case (count)
+      2:       return 10'b00_0100_0010;
+      4:       return 10'b10_0010_1001;
+      default: return 10'b00_0000_0001;
+    endcase
+  endfunction
+
+  for (genvar g = 0; g < 4; g++) begin : g_inject
+    function automatic bit reading_app();
+      int column;
+      column = int'(dut.g_group[g].u_group.bundle.read.column);
+      return dut.g_group[g].u_group.bundle.read.valid &&
+          !(dut.g_group[g].u_group.w1.valid && int'(dut.g_group[g].u_group.w1.column) == column) &&
+          !(dut.g_group[g].u_group.w2.valid && int'(dut.g_group[g].u_group.w2.column) == column) &&
+          !(dut.g_group[g].u_group.w3.valid && int'(dut.g_group[g].u_group.w3.column) == column);
+    endfunction
+
+    always @(negedge clk) begin
+      if (rst_n && bad_word_armed[g] && reading_app() &&
+          job_of(dut.records[dut.run_record[dut.place[g].leader]].dispatch.job.tag) ==
+          bad_word_job) begin
+        int column;
+        column = int'(dut.g_group[g].u_group.bundle.read.column);
+        for (int word = 0; word < APP_WORDS; word++) begin
+          if (bad_word_mask[word]) begin
+            if (dut.place[g].slot == 1'b0) begin
+              dut.g_group[g].u_group.g_app[0].u_ram.g_flops.memory[column][word*APP_CODE_W+3] ^=
+                  1'b1;
+            end else begin
+              dut.g_group[g].u_group.g_app[1].u_ram.g_flops.memory[column][word*APP_CODE_W+3] ^=
+                  1'b1;
+            end
+          end
+        end
+        bad_word_cycle[g] = cycle;
+        bad_word_armed[g] = 1'b0;
+      end
+    end
+  end
+
+  task automatic bad_words_once(input int job, input logic [3:0] groups, input int count);
+    int lost;
+    int logged;
+    int waited;
+    int expect_logged;
+    int leader;
+    leader = 0;
+    while (!groups[leader]) leader++;
+    lost                 = events_lost;
+    logged               = events_logged;
+    bad_word_mask        = spread_words(count);
+    bad_word_job         = job;
+    bad_word_groups_seen = '0;
+    @(posedge clk);
+    bad_word_armed = groups;
+    waited         = 0;
+    while (bad_word_armed != '0 && waited < 2000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (bad_word_armed != '0) begin
+      fail($sformatf("job %0d: no read from the RAM to corrupt in groups %b", job,
+                     bad_word_armed));
+      bad_word_armed = '0;
+      return;
+    end
+    for (int g = 0; g < 4; g++) begin
+      if (groups[g] && bad_word_cycle[g] != bad_word_cycle[leader]) begin
+        fail($sformatf("job %0d: groups read the corrupted column in different clocks", job));
+      end
+    end
+    repeat (60) @(posedge clk);
+    expect_logged = $countones(groups);
+    if (events_logged - logged != expect_logged ||
+        events_lost - lost != expect_logged * (count - 1) ||
+        bad_word_groups_seen != groups) begin
+      fail($sformatf("job %0d: %0d bad words in each of groups %b, %0d logged from groups %b and %0d lost",
+                     job, count, groups, events_logged - logged, bad_word_groups_seen,
+                     events_lost - lost));
+    end else begin
+      bad_word_checks[job]++;
+    end
+    $display("%8d job %0d: %0d bad words in each of groups %b, %0d logged, %0d lost", cycle, job,
+             count, groups, events_logged - logged, events_lost - lost);
+  endtask
+
+  task automatic bad_words_later(input int job, input logic [3:0] groups);
+    fork
+      begin
+        int leader;
+        leader = 0;
+        while (!groups[leader]) leader++;
+        while (!(dut.assigned[leader] && job_of(
+            dut.records[dut.run_record[leader]].dispatch.job.tag
+        ) == job && dut.records[dut.run_record[leader]].phase == 3'd3)) begin
+          @(posedge clk);
+        end
+        single_injected = 1'b1;
+        ecc_job[job]    = 1'b1;
+        repeat (20) @(posedge clk);
+        bad_words_once(job, groups, 2);
+        bad_words_once(job, groups, 4);
+      end
+    join_none
+  endtask
+
   // Kill in the clock the job's output starts, or in the clock after it.
   // Either way no beat of the job may reach the framer.
   task automatic kill_in_output(input int job, input bit same_clock);
@@ -807,6 +928,8 @@ module tb_ldpc_decoder;
     kill           = '0;
     hold_events    = 1'b0;
     single_injected = 1'b0;
+    bad_word_armed = '0;
+    for (int job = 0; job < MAX_JOBS; job++) bad_word_checks[job] = 0;
     for (int region = 0; region < 32; region++) region_job[region] = 0;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
@@ -834,6 +957,8 @@ module tb_ldpc_decoder;
         if (job_label[job] == "kill-start") kill_in_output(job, 1'b1);
         if (job_label[job] == "pair-ecc") corrupt_pair_later(job);
         if (job_label[job] == "lost-events") lost_events_later(job);
+        if (job_label[job] == "bad-words") bad_words_later(job, 4'b0001 << job_group[job]);
+        if (job_label[job] == "bad-words-gang") bad_words_later(job, 4'b1111);
       end
       if (phase == RESET_PHASE) begin
         // Reset with jobs loading and decoding, then dispatch in the first
@@ -862,6 +987,10 @@ module tb_ldpc_decoder;
       if (finished[job] && (job_error_row[job] >= 0 || decoder_ecc[job] || output_ecc[job]) &&
           !claimed[job]) begin
         fail($sformatf("job %0d never claimed its memory error", job));
+      end
+      if ((job_label[job] == "bad-words" || job_label[job] == "bad-words-gang") &&
+          bad_word_checks[job] != 2) begin
+        fail($sformatf("job %0d: %0d of 2 bad word reads checked", job, bad_word_checks[job]));
       end
     end
     report();

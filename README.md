@@ -305,9 +305,9 @@ listed in `dv/known_failures.txt` fail and do not fail CI.
 18. Late with ring overrun is reached at the ports only with the output stalled, the LLR regions
     exhausted and the decode deadline raised (top_ring_overrun). Overrun of the detector's window
     read was not reached.
-19. Decoder memory errors are injected into jobs on one lane group and on a pair, not on all four
-    or into the loader. The decoder logs one memory event per read of a lane group, so a second
-    bad word in the same read is neither logged nor counted in MEM_LOST.
+19. The top-level tests inject decoder memory errors into jobs on one lane group and on a pair,
+    not on all four or into the loader. Several bad words in one lane-group read are tested in
+    the ldpc_decoder unit test only.
 20. The top-level tests place plan double-bit errors in words 1 and 3 only. An uncorrectable word
     0 or 2, whose fields are reported as zero and marked unknown, is tested in the plan_table,
     scheduler and report unit tests only.
