@@ -656,6 +656,7 @@ module rbd_ldpc_group
       bad_words += (MERGED_W + 1)'(check_single_held[lane] || check_double_held[lane]);
     end
   end
+
   assign any_uncorrectable = |app_double_held || |check_double_held || |output_double_held;
 
   always_comb begin

@@ -214,6 +214,7 @@ module tb_context_mgr;
             fail($sformatf("commit for context %0d gen %0d not live", c, commit.tag.gen));
           end
           if (commit.desc != contexts[c].desc) fail("commit descriptor differs");
+          if (commit.plan_ecc != '0) fail("plan ECC fields on a commit with a context");
           contexts[c].live      = 1'b0;
           contexts[c].committed = 1'b1;
         end
@@ -275,15 +276,21 @@ module tb_context_mgr;
 
   // Drivers change their outputs at the falling edge and see ready there,
   // so a handshake is decided on values that are stable at the rising edge
+  // Every request carries random plan ECC fields, which only a commit
+  // without a context may pass on
+  rbd_plan_ecc_t sent_plan_ecc;
+
   task automatic send_sched(input logic start, input rbd_desc_t desc, input rbd_outcome_e outcome,
                             input rbd_reason_e reason);
     int waited;
     @(negedge clk);
-    sched_req_valid   = 1'b1;
-    sched_req.start   = start;
-    sched_req.desc    = desc;
-    sched_req.outcome = outcome;
-    sched_req.reason  = reason;
+    sent_plan_ecc      = rbd_plan_ecc_t'($urandom);
+    sched_req_valid    = 1'b1;
+    sched_req.start    = start;
+    sched_req.desc     = desc;
+    sched_req.outcome  = outcome;
+    sched_req.reason   = reason;
+    sched_req.plan_ecc = sent_plan_ecc;
     #1;
     waited = 0;
     while (!sched_req_ready) begin
@@ -620,12 +627,13 @@ module tb_context_mgr;
       fail("contexts shared");
     end
 
-    // Entry without a context passes through
+    // Entry without a context passes through, with its plan ECC fields
     desc = random_desc(9);
-    send_sched(1'b0, desc, OUT_MEM_ERROR, RSN_PLAN_RANGE);
+    send_sched(1'b0, desc, OUT_MEM_ERROR, RSN_PLAN_ECC);
     settle(20);
     if (commits.size() != 1 || commits[0].has_context || commits[0].desc != desc
-        || commits[0].outcome != OUT_MEM_ERROR || commits[0].reason != RSN_PLAN_RANGE) begin
+        || commits[0].outcome != OUT_MEM_ERROR || commits[0].reason != RSN_PLAN_ECC
+        || commits[0].plan_ecc != sent_plan_ecc) begin
       fail("commit without context");
     end
 
