@@ -989,16 +989,16 @@ whether it is held or not.
 Every SECDED word found with an error is one memory error. MEM_LOST counts the memory errors that
 are not held in the log. These are the errors that find the log full and the errors that a memory
 drops on their way to the log. A memory drops an error when its event register or queue is still
-full. A plan table read and a decoder lane group each report one error a clock, and every other
-bad word of that clock is dropped and counted. An error dropped before the log is not counted in
-CORRECTED or UNCORRECTED.
+full. A plan table read and a decoder lane group each report one error a clock, which is marked
+uncorrectable when any bad word of that clock is, and every other bad word of that clock is
+dropped and counted. An error dropped before the log is not counted in CORRECTED or UNCORRECTED.
 
-A decoder lane group reads up to 60 SECDED words in one clock: the 10 words of an APP column, the
-40 check messages of a row and the 10 words of a hard decision column. Its one error of the clock
-is the first bad word in that order, lowest word first, and is marked uncorrectable when any bad
-word of the clock is uncorrectable. The address field of a decoder entry gives the read in bits
-1:0 (1 APP, 2 check message, 3 hard decision) and the lane group in bits 3:2. A job ganged across
-several lane groups reports one error a clock from each group.
+The plan table reports the lowest bad word of the entry. A decoder lane group reads up to 60
+SECDED words in one clock: the 10 words of an APP column, the 40 check messages of a row and the
+10 words of a hard decision column. It reports the first bad word in that order, lowest word
+first. The address field of a decoder entry gives the read in bits 1:0 (1 APP, 2 check message,
+3 hard decision) and the lane group in bits 3:2. A job ganged across several lane groups reports
+one error a clock from each group.
 
 Writing one to ERRLOG_CLEAR bit 0 empties the log and zeroes both fields of ERRLOG_COUNT and
 MEM_LOST. Errors lost in the first clock of the clear's access phase are counted after the clear.
