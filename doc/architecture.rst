@@ -129,10 +129,10 @@ the carrier's sample count passes the nominal start. At that point it broadcasts
 descriptor to every unit that keeps per-context state, and it sends the window request to the
 detector.
 
-The plan table corrects the four words of an entry on the walk and flags each word it cannot
-correct, together with the bank it read. The scheduler reads every field of a flagged word as
-zero and ends the entry with reason plan ECC, which carries the flags and the bank to the report
-unit without taking a context.
+The plan table passes the stored codes of an entry to the scheduler with the bank it read. The
+scheduler corrects the four words, flags each word it cannot correct and reads every field of a
+flagged word as zero. It ends such an entry with reason plan ECC, which carries the flags and the
+bank to the report unit without taking a context.
 
 A queued entry expires late when its slot ends before it starts, or when its slot has begun and
 the carrier has been silent for the stall timeout. An entry whose slot has not begun never expires

@@ -352,14 +352,15 @@ The findings, their severity, their fix and their coverage are given in the foll
        from the bad word, and counted in that carrier's statistics. One with an uncorrectable
        word 2 named the terminal decoded from it. Neither report showed that a field was wrong.
      - medium
-     - The plan table passes the corrected words with a flag for each uncorrectable word and
-       the bank. Fields of a flagged word are reported as zero, a plan ECC report gives the
-       flags and the bank in word 2 and the status word gives the flags. The entry is not
-       counted in the statistics when word 0 is flagged (interface specification, sections
+     - The plan table passes the bank with the stored words, and the scheduler flags each
+       uncorrectable word. Fields of a flagged word are reported as zero, a plan ECC report
+       gives the flags and the bank in word 2 and the status word gives the flags. The entry is
+       not counted in the statistics when word 0 is flagged (interface specification, sections
        5.3, 10.2 and 11).
      - Unit tests plan_table (a double-bit error in each word of an entry, and in words 0 and 2
-       together), scheduler (the same cases through the walk and the request fields) and
-       report (random plan ECC reports). No top-level test in these commits.
+       together, with the bank and the log entry), scheduler (the same cases through the walk,
+       with the flags and the fields), context_mgr and report (random plan ECC reports). No
+       top-level test in these commits.
    * - C2
      - A decoder lane group that found two or more bad words in the reads of one clock logged
        one and dropped the others without counting them, so MEM_LOST read low.

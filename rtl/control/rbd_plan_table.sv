@@ -241,6 +241,9 @@ module rbd_plan_table
     );
   end
 
+  assign walk_rsp.code = rd_data;
+  assign walk_rsp.bank = walk_addr[ADDR_W-1];
+
   // ==========================================================================
   // Correction
   // ==========================================================================
@@ -265,15 +268,6 @@ module rbd_plan_table
   // ==========================================================================
   // Responses
   // ==========================================================================
-
-  // The walk takes every word as corrected and flags the uncorrectable ones,
-  // which the scheduler reads as unknown
-  always_comb begin
-    walk_rsp             = '0;
-    walk_rsp.word        = corrected;
-    walk_rsp.ecc.unknown = double_error;
-    walk_rsp.ecc.bank    = walk_addr[ADDR_W-1];
-  end
 
   // A write is answered one clock after the request, a read two clocks after
   always_ff @(posedge clk or negedge rst_n) begin

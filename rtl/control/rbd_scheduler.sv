@@ -216,13 +216,32 @@ module rbd_scheduler
     end
   end
 
-  // Stage 0: corrected entry from the plan table
+  // Stage 0: SECDED correction
+  logic [PLAN_WORDS-1:0][PLAN_WORD_W-1:0] decoded;
+  logic [PLAN_WORDS-1:0]                  word_single;
+  logic [PLAN_WORDS-1:0]                  word_double;
+
+  for (genvar w = 0; w < PLAN_WORDS; w++) begin : g_decode
+    logic [PLAN_CODE_W-PLAN_WORD_W-1:0] syndrome;
+
+    rbd_secded_dec #(
+        .DATA_W(PLAN_WORD_W)
+    ) u_dec (
+        .code        (walk_rsp.code[w]),
+        .data        (decoded[w]),
+        .syndrome    (syndrome),
+        .single_error(word_single[w]),
+        .double_error(word_double[w])
+    );
+  end
+
   always_comb begin
-    stage_next[0]           = '0;
-    stage_next[0].entry     = w1_entry;
-    stage_next[0].word      = walk_rsp.word;
-    stage_next[0].plan_ecc  = walk_rsp.ecc;
-    stage_next[0].ecc_error = |walk_rsp.ecc.unknown;
+    stage_next[0]                  = '0;
+    stage_next[0].entry            = w1_entry;
+    stage_next[0].word             = decoded;
+    stage_next[0].plan_ecc.bank    = walk_rsp.bank;
+    stage_next[0].plan_ecc.unknown = word_double;
+    stage_next[0].ecc_error        = |word_double;
   end
 
   // Stage 1: fields, range checks, length, K' and Kb

@@ -289,13 +289,12 @@ module tb_plan_table;
         @(negedge clk);
         if (!walk_rsp_valid) fail("walk response missing");
         for (int w = 0; w < PLAN_WORDS; w++) begin
-          if (walk_rsp.word[w] != stored[model_active][entry][w]) begin
+          if (walk_rsp.code[w] != encode(stored[model_active][entry][w])) begin
             fail($sformatf("walk entry %0d word %0d", entry, w));
           end
         end
-        if (walk_rsp.ecc.unknown != '0 || walk_rsp.ecc.bank != model_active[0]) begin
-          fail($sformatf("walk entry %0d unknown %b bank %0b", entry, walk_rsp.ecc.unknown,
-                         walk_rsp.ecc.bank));
+        if (walk_rsp.bank != model_active[0]) begin
+          fail($sformatf("walk entry %0d bank %0b", entry, walk_rsp.bank));
         end
         walk_reads++;
         entry++;
@@ -305,17 +304,20 @@ module tb_plan_table;
   endtask
 
   // Double-bit errors in the given words of one entry of the active bank. The
-  // walk marks exactly those words unknown and passes the others corrected,
-  // and the lowest bad word is logged with the rest counted lost.
+  // walk passes the stored codes and the bank, and the lowest bad word is
+  // logged with the rest counted lost.
   task automatic walk_bad_words(input int entry, input logic [PLAN_WORDS-1:0] bad);
-    int address;
-    int lost;
-    int first;
+    int                     address;
+    int                     lost;
+    int                     first;
+    logic [PLAN_CODE_W-1:0] code    [PLAN_WORDS];
     address = model_active * ENTRIES + entry;
     first   = -1;
     for (int w = PLAN_WORDS - 1; w >= 0; w--) begin
+      code[w] = encode(stored[model_active][entry][w]);
       if (bad[w]) begin
-        poke(w, address, encode(stored[model_active][entry][w]) ^ (39'd3 << (2 * w + 5)));
+        code[w] ^= 39'd3 << (2 * w + 5);
+        poke(w, address, code[w]);
         first = w;
       end
     end
@@ -327,13 +329,14 @@ module tb_plan_table;
     walk_req_valid <= 1'b0;
     @(negedge clk);
     if (!walk_rsp_valid) fail("walk response missing");
-    if (walk_rsp.ecc.unknown != bad || walk_rsp.ecc.bank != model_active[0]) begin
-      fail($sformatf("bad words %b: walk gave unknown %b bank %0b, expected bank %0d", bad,
-                     walk_rsp.ecc.unknown, walk_rsp.ecc.bank, model_active));
+    if (walk_rsp.bank != model_active[0]) begin
+      fail($sformatf("bad words %b: walk gave bank %0b, expected %0d", bad, walk_rsp.bank,
+                     model_active));
     end
     for (int w = 0; w < PLAN_WORDS; w++) begin
-      if (!bad[w] && walk_rsp.word[w] != stored[model_active][entry][w]) begin
-        fail($sformatf("bad words %b: good word %0d read %h", bad, w, walk_rsp.word[w]));
+      if (walk_rsp.code[w] != code[w]) begin
+        fail($sformatf("bad words %b: word %0d read %h, stored %h", bad, w, walk_rsp.code[w],
+                       code[w]));
       end
     end
     repeat (40) @(posedge clk);

@@ -220,16 +220,9 @@ module tb_scheduler;
     int shadow;
     shadow = 1 - active;
     for (int n = 0; n < plan_size[which]; n++) begin
-      bank[shadow][n]          = '0;
-      bank[shadow][n].ecc.bank = shadow[0];
+      bank[shadow][n].bank = shadow[0];
       for (int w = 0; w < PLAN_WORDS; w++) begin
-        logic [PLAN_CODE_W-1:0] code;
-        code = encode(plan[which][n].word[w]) ^ plan[which][n].flip[w];
-        bank[shadow][n].word[w] = plan[which][n].word[w];
-        if ($countones(plan[which][n].flip[w]) > 1) begin
-          bank[shadow][n].word[w]        = code[PLAN_WORD_W-1:0];
-          bank[shadow][n].ecc.unknown[w] = 1'b1;
-        end
+        bank[shadow][n].code[w] = encode(plan[which][n].word[w]) ^ plan[which][n].flip[w];
       end
     end
     bank_count[shadow] = plan_size[which];
