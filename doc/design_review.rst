@@ -359,8 +359,8 @@ The findings, their severity, their fix and their coverage are given in the foll
        5.3, 10.2 and 11).
      - Unit tests plan_table (a double-bit error in each word of an entry, and in words 0 and 2
        together, with the bank and the log entry), scheduler (the same cases through the walk,
-       with the flags and the fields), context_mgr and report (random plan ECC reports). No
-       top-level test in these commits.
+       with the flags and the fields), context_mgr and report (random plan ECC reports).
+       Top-level test top_plan_words, a known failure until it has run on this design.
    * - C2
      - A decoder lane group that found two or more bad words in the reads of one clock logged
        one and dropped the others without counting them, so MEM_LOST read low.
@@ -369,7 +369,9 @@ The findings, their severity, their fix and their coverage are given in the foll
        in MEM_LOST. A source's lost count per clock is 8 bits wide, enough for 59 bad words
        in each of the four lane groups (interface specification, section 12.3).
      - Unit test ldpc_decoder, with 2 and 4 corrected APP words in one read on each lane group
-       alone and on a job ganged across all four.
+       alone and on a job ganged across all four. Top-level test top_decoder_counts, whose
+       earlier version gave one log entry per faulted read and the rest in MEM_LOST on this
+       design, and which is a known failure until its present version has run.
 
 
 3. Front end against its model
