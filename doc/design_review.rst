@@ -9,8 +9,9 @@ The architecture plan was reviewed against the requirements before design work b
 is a concrete case worked through the plan, with the fix taken into the design. A second reading
 of the plan added cases D1 to D4. Cases E1 to E4 and F1 to F8 were found when the timing engine
 and the preamble units were specified bit for bit and a fixed-point model was written from the
-text, and T1 to T6 come from the review of the revised phase tracker. P1 was found by a proof. The column "Covered by"
-names the test or run that covers the case and says whether it exists in this release.
+text, and T1 to T6 come from the review of the revised phase tracker. C1 and C2 were found by
+reading the RTL of the error paths, and P1 by a proof. The column "Covered by" names the test or
+run that covers the case and says whether it exists in this release.
 
 2. Findings
 ===========
@@ -356,6 +357,31 @@ The findings, their severity, their fix and their coverage are given in the foll
        for one clock, except a claim for the expired context itself, which still beats its own
        watchdog. The commit wait bound is now 129 clocks at 64 contexts.
      - Context manager liveness proof (``make formal``) and its unit test; top_watchdog_race.
+   * - C1
+     - A plan entry with an uncorrectable word 0 was reported with the slot and carrier decoded
+       from the bad word, and counted in that carrier's statistics. One with an uncorrectable
+       word 2 named the terminal decoded from it. Neither report showed that a field was wrong.
+     - medium
+     - The plan table passes the bank with the stored words, and the scheduler flags each
+       uncorrectable word. Fields of a flagged word are reported as zero, a plan ECC report
+       gives the flags and the bank in word 2 and the status word gives the flags. The entry is
+       not counted in the statistics when word 0 is flagged (interface specification, sections
+       5.3, 10.2 and 11).
+     - Unit tests plan_table (a double-bit error in each word of an entry, and in words 0 and 2
+       together, with the bank and the log entry), scheduler (the same cases through the walk,
+       with the flags and the fields), context_mgr and report (random plan ECC reports).
+       Top-level test top_plan_words, a known failure until it has run on this design.
+   * - C2
+     - A decoder lane group that found two or more bad words in the reads of one clock logged
+       one and dropped the others without counting them, so MEM_LOST read low.
+     - low
+     - Each lane group counts every bad word of the clock, logs the first and counts the rest
+       in MEM_LOST. A source's lost count per clock is 8 bits wide, enough for 59 bad words
+       in each of the four lane groups (interface specification, section 12.3).
+     - Unit test ldpc_decoder, with 2 and 4 corrected APP words in one read on each lane group
+       alone and on a job ganged across all four. Top-level test top_decoder_counts, whose
+       earlier version gave one log entry per faulted read and the rest in MEM_LOST on this
+       design, and which is a known failure until its present version has run.
 
 
 3. Front end against its model

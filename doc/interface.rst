@@ -269,6 +269,14 @@ like every other outcome.
 The rate rule rejects an entry whose code cannot carry its payload. The overlap rule keeps two
 contexts from reading the same samples as two bursts.
 
+An entry with an uncorrectable word is reported with reason plan ECC, which takes priority over
+the other plan reasons. Its report gives the bank and the entry index and marks each uncorrectable
+word as unknown (sections 10.2 and 11). Every field of an unknown word reads as zero in the report
+and in the status word, so an unknown word 0 gives slot and carrier zero and an unknown word 2
+gives terminal zero. Fields of the other words are reported as read. An entry whose word 0 is
+unknown is not counted in the statistics, because its carrier is not known. Such an entry keeps
+reason plan ECC when it is walked during a flush.
+
 6. Burst format
 ===============
 
@@ -582,7 +590,11 @@ The fields of the 64-bit status word are given in the following table.
    * - 57:50
      - bytes
      - Payload bytes sent ahead of this word, zero unless decoded
-   * - 63:58
+   * - 61:58
+     - unknown
+     - Plan words with an uncorrectable error (bit 58 for word 0), zero unless the reason is
+       plan ECC
+   * - 63:62
      - reserved
      - Zero
 
@@ -653,6 +665,30 @@ removes nothing. The report fields are given in the following table.
      - Power deviation from the expected power in dB, signed Q8.8
 
 Measurements that a burst did not reach are zero.
+
+A report with reason plan ECC has no measurements. Its word 2 holds the plan fields of the
+following table instead, and its word 3 is zero.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 12 22 56
+
+   * - Word
+     - Bits
+     - Field
+     - Meaning
+   * - 2
+     - 3:0
+     - unknown
+     - Plan words with an uncorrectable error, bit w for word w
+   * - 2
+     - 4
+     - bank
+     - Plan bank that the entry was read from
+   * - 2
+     - 31:5
+     - reserved
+     - Zero
 
 11.1 Report tolerances
 ----------------------
@@ -951,11 +987,19 @@ errors of one clock are entered in memory code order. An error that finds the lo
 in ERRLOG_COUNT bits 31:16. CORRECTED and UNCORRECTED count every error that reaches the log,
 whether it is held or not.
 
-MEM_LOST counts the memory errors that are not held in the log. These are the errors that find
-the log full and the errors that a memory drops on their way to the log. A memory drops an error
-when its event register or queue is still full, and a plan table read or a decoder lane group
-reports only one error a clock, so the other bad words of that read are dropped. An error dropped
-before the log is not counted in CORRECTED or UNCORRECTED.
+Every SECDED word found with an error is one memory error. MEM_LOST counts the memory errors that
+are not held in the log. These are the errors that find the log full and the errors that a memory
+drops on their way to the log. A memory drops an error when its event register or queue is still
+full. A plan table read and a decoder lane group each report one error a clock, which is marked
+uncorrectable when any bad word of that clock is, and every other bad word of that clock is
+dropped and counted. An error dropped before the log is not counted in CORRECTED or UNCORRECTED.
+
+The plan table reports the lowest bad word of the entry. A decoder lane group reads up to 60
+SECDED words in one clock: the 10 words of an APP column, the 40 check messages of a row and the
+10 words of a hard decision column. It reports the first bad word in that order, lowest word
+first. The address field of a decoder entry gives the read in bits 1:0 (1 APP, 2 check message,
+3 hard decision) and the lane group in bits 3:2. A job ganged across several lane groups reports
+one error a clock from each group.
 
 Writing one to ERRLOG_CLEAR bit 0 empties the log and zeroes both fields of ERRLOG_COUNT and
 MEM_LOST. Errors lost in the first clock of the clear's access phase are counted after the clear.
@@ -996,7 +1040,7 @@ following table.
      - Generation of the access
 
 The statistics count the outcomes of each carrier since reset, one 32-bit counter per carrier and
-outcome.
+outcome. A plan entry whose word 0 is unknown is not counted (section 5.3).
 
 13. Requests that meet
 ======================
