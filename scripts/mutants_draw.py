@@ -47,9 +47,24 @@ ERROR_WORDS = re.compile(
     r"(ecc|secded|syndrome|correct|kill|watchdog|overflow|overrun|lost|error|scrub|mem_event|"
     r"bad|poison)", re.IGNORECASE)
 
+# Loop and estimate quantities whose names hold an error word but that lie on
+# no error path: the timing error detector's output and width, and the
+# estimator's frequency correction
+SIGNAL_WORDS = re.compile(
+    r"\b(ERROR_W|ERROR_SHIFT|freq_corrected|correction|correct_step|FINE_CORRECT)\b")
+SIGNAL_FILES = {"rbd_timing_loop.sv": re.compile(r"\berror\b")}
+
 CONTROL_WORDS = re.compile(
     r"\b(if|case|state|valid|ready|enable|grant|kill|claim|busy|full|empty|pending|"
     r"done|start|last|first|owner|free|commit)\w*", re.IGNORECASE)
+
+
+def on_error_path(rel, code):
+    code = SIGNAL_WORDS.sub("", code)
+    local = SIGNAL_FILES.get(pathlib.Path(rel).name)
+    if local:
+        code = local.sub("", code)
+    return bool(ERROR_WORDS.search(code))
 
 
 def candidate_files():
@@ -148,7 +163,7 @@ def draw_units(seed, units, kinds):
         for rel, number, old, new, kind in candidates():
             if rel not in files or (rel, str(number)) in taken:
                 continue
-            if ERROR_WORDS.search(old):
+            if on_error_path(rel, old):
                 kind = "error"
             pool.setdefault(kind, {})[f"{rel}:{number}"] = (rel, number, old, new, kind)
         for kind in kinds:

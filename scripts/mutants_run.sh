@@ -41,10 +41,15 @@ export -f run_one
 export out root
 
 rows=$(grep '^M' "$table" | awk -F'\t' 'NF >= 7')
+# MUTANT_IDS (space separated) runs only those rows, for a row being worked on
 selected=$(printf '%s\n' "$rows" | while IFS=$'\t' read -r id file line kind test old new; do
+  if [ -n "${MUTANT_IDS:-}" ]; then
+    printf ' %s ' "$MUTANT_IDS" | grep -q " $id " || continue
+  fi
   grep -qx "$test" "$active" 2>/dev/null && printf '%s\n' "$id"
 done)
 [ -n "$selected" ] || { echo "FAIL mutants: no active rows"; exit 1; }
+[ -z "${MUTANT_IDS:-}" ] || echo "subset: only rows $MUTANT_IDS are run"
 
 printf '%s\n' "$rows" | while IFS=$'\t' read -r id file line kind test old new; do
   printf '%s\n' "$selected" | grep -qx "$id" || continue
