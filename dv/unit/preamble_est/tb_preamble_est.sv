@@ -210,6 +210,7 @@ module tb_preamble_est;
   int  estimates     [CATEGORIES];
   int  missed        [CATEGORIES];
   int  outliers;
+  int  held_kills;
   real timing_sum;
   real timing_square;
   real phase_sum;
@@ -446,6 +447,7 @@ module tb_preamble_est;
       inject_error <= inject_wait && !inject_error;
 
       // Estimates, with their detected broadcast and metrics
+      if (kill_valid && est_valid && !est_ready && kill.tag != est.tag) held_kills++;
       if (detected_valid) begin
         job = job_of_tag(detected.tag);
         if (job < 0 || job_killed[job] || job_category[job] == CAT_ECC)
@@ -594,6 +596,16 @@ module tb_preamble_est;
       if (!killed_now && claim_kills.size() != 0) begin
         kill_valid <= 1'b1;
         kill.tag   <= claim_kills.pop_front();
+      end else if (!killed_now && est_valid && !est_ready) begin
+        // Another unit's claim kills a context this unit has finished with,
+        // while an estimate waits. The estimate must stay.
+        int x;
+        x = $urandom_range(0, 63);
+        if (!ctx_busy[x]) begin
+          kill_valid   <= 1'b1;
+          kill.tag.ctx <= CTX_W'(x);
+          kill.tag.gen <= ctx_gen[x];
+        end
       end
     end
   end
@@ -773,6 +785,7 @@ module tb_preamble_est;
     completed     = 0;
     lost          = 0;
     outliers      = 0;
+    held_kills    = 0;
     low_count     = 0;
     timing_sum    = 0.0;
     timing_square = 0.0;
@@ -848,6 +861,8 @@ module tb_preamble_est;
     if (missed[CAT_HIGH] != 0) fail("burst missed at 20 dB");
     if (estimates[CAT_ECC] == 0) fail("no window store error was reported");
     $display("window store errors claimed %0d", estimates[CAT_ECC]);
+    $display("estimates held through a kill of another context %0d", held_kills);
+    if (held_kills == 0) fail("no kill landed while an estimate waited");
     if (low_count < 1000) fail("too few estimates at -0.5 dB");
     if (errors == 0) $display("TEST PASSED");
     else $fatal(1, "TEST FAILED with %0d errors", errors);
