@@ -320,11 +320,16 @@ listed in `dv/known_failures.txt` fail and do not fail CI.
     decided. The context manager has no induction invariants yet. Yosys cannot read the `|=>` and
     `$isunknown` assertions, so the commit and window request hold checks are not proved, and the
     harnesses' concurrent copies of their properties are not run in Verilator.
-23. Mutant M14 (extra check message reads in the LDPC lane group) survives with no finished
-    equivalence proof (`dv/mutants/open.tsv`). M48 and M56 are waived, which uses both waivers
-    that the sign-off allows. The rows of the phase tracker, demapper, dematcher, detector,
-    estimator, ingress and timing engine were not added, because those units were being
-    rewritten.
+23. Mutants M58 (the ingress noise shift clamp taken at its own maximum) and M66 (an extra
+    rotation step in the estimator's tap correlator outside set-up and run) survive, and M14
+    (extra check message reads in the LDPC lane group) has no finished equivalence proof. All
+    three are argued equivalent in `dv/mutants/open.tsv` and not proved. The eqy check of the
+    ingress does not finish, and M66 holds only inside the estimator, because the correlator
+    alone takes set-up and run as free inputs. M48 and M56 are waived, which uses both waivers
+    that the sign-off allows. The phase tracker has no rows and the dematcher one, because both
+    were being rebuilt. The shared cells have few rows: none in the SECDED coders, reciprocal,
+    arbiter, reset synchronizer and single-port SRAM cell, one each in the FIFO, the RAM
+    wrappers and the vectoring CORDIC.
 24. Coverage was measured from the unit tests only. Line coverage is below 90% in the scheduler
     (76.7%, function bodies reported as never reached) and in the SECDED coders, CORDICs,
     reciprocal and RAM wrappers, whose uncovered lines are elaboration-time functions without an
