@@ -449,6 +449,35 @@ module tb_ldpc_decoder;
     end
   end
 
+  // A check message row is read once in each iteration after the one that
+  // wrote it, so its reads never outnumber its writes. A read at any other
+  // column returns data that is never used and costs SRAM read power.
+  longint check_reads [4];
+  longint check_writes[4];
+
+  for (genvar group = 0; group < 4; group++) begin : g_check_count
+    initial begin
+      check_reads[group]  = 0;
+      check_writes[group] = 0;
+    end
+
+    always @(posedge clk) begin
+      if (dut.g_group[group].u_group.u_check_ram.rd_en) check_reads[group]++;
+      if (dut.g_group[group].u_group.u_check_ram.wr_en) check_writes[group]++;
+    end
+  end
+
+  task automatic check_message_reads();
+    for (int group = 0; group < 4; group++) begin
+      $display("lane group %0d check messages: %0d reads, %0d writes", group, check_reads[group],
+               check_writes[group]);
+      if (check_reads[group] == 0 || check_reads[group] > check_writes[group]) begin
+        fail($sformatf("lane group %0d read its check messages %0d times for %0d writes", group,
+                       check_reads[group], check_writes[group]));
+      end
+    end
+  endtask
+
   task automatic check_event_count();
     if (events_raised != events_logged + events_lost) begin
       fail($sformatf("%0d events raised since reset, %0d logged and %0d lost", events_raised,
@@ -866,6 +895,7 @@ module tb_ldpc_decoder;
     end
     report();
     check_bound();
+    check_message_reads();
     if (errors == 0) $display("TEST PASSED");
     else $fatal(1, "TEST FAILED");
     $finish;

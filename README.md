@@ -321,9 +321,8 @@ listed in `dv/known_failures.txt` fail and do not fail CI.
     `$isunknown` assertions, so the commit and window request hold checks are not proved, and the
     harnesses' concurrent copies of their properties are not run in Verilator.
 23. Mutants M58 (the ingress noise shift clamp taken at its own maximum) and M66 (an extra
-    rotation step in the estimator's tap correlator outside set-up and run) survive, and M14
-    (extra check message reads in the LDPC lane group) has no finished equivalence proof. All
-    three are argued equivalent in `dv/mutants/open.tsv` and not proved. The eqy check of the
+    rotation step in the estimator's tap correlator outside set-up and run) survive. Both are
+    argued equivalent in `dv/mutants/open.tsv` and not proved. The eqy check of the
     ingress does not finish, and M66 holds only inside the estimator, because the correlator
     alone takes set-up and run as free inputs. M48 and M56 are waived, which uses both waivers
     that the sign-off allows. The phase tracker has no rows and the dematcher one, because both
