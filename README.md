@@ -134,7 +134,7 @@ are those of the requirements.
 | Decoder clocks per iteration, 16APSK 2/3 1,536 bits, clean | 75 | 72.0 | `make test TESTS=ldpc_decoder` |
 | Decoder clocks per iteration, QPSK 1/3 1,536 bits, clean | 162 | 150.5 | `make test TESTS=ldpc_decoder` |
 | Formal: job queue and context manager at four contexts, safety for all depths (formal/README.md) | proven | job queue unit assertions, order, kill and dispatch (k-induction, depth 4) and head progress proven, every-job progress not decided; context manager unit assertions proven, commit, outcome, region, progress and release timed out at 1,200 s; measured before the merge of this release, under heavy load | `make formal` |
-| Mutants: 52 rows, 21 added from seed roanne-bdm-closure in the stable units | every one killed or proved equivalent | 52 run: 42 killed, 7 proved equivalent by eqy (M01, M04, M13, M25, M30, M37, M47), M48 and M56 waived, M14 open, in `.ci/run` on da243d5 | `make mutants`, `make formal` |
+| Mutants: 70 rows, 21 from seed roanne-bdm-closure and 18 from seed roanne-bdm-units | every one killed or proved equivalent | The 52 older rows in `.ci/run` on da243d5: 42 killed, 7 proved equivalent by eqy (M01, M04, M13, M25, M30, M37, M47), M48 and M56 waived, M14 open there and killed since by the decoder unit test's check read count (86446d6). The 18 new rows (M57 to M74), run alone with `MUTANT_IDS` on d5433f0 and M68 again on 2b34a82: 15 killed, M58, M66 and M73 open. Not run in `.ci/run` | `make mutants`, `make formal` |
 | Synthesis of every unit of rbd_top, 96 MHz, slow corner, worst register-to-register setup slack | ≥ 0 | −1.34 ns register to register and −0.68 ns input to register (timing engine on bc5b64f, both paths cut afterwards and not synthesized again); every other unit meets on its latest run (table below) | `make synth-units` |
 | `.ci/run` on a clean clone, 8 cores | under 45 minutes | 41.5 minutes (2,488 s) on da243d5, with an accuracy model run at low priority beside it for its first 15 minutes; control_plane failed to build there and was fixed in 31372ce | `.ci/run` |
 
@@ -320,15 +320,17 @@ listed in `dv/known_failures.txt` fail and do not fail CI.
     decided. The context manager has no induction invariants yet. Yosys cannot read the `|=>` and
     `$isunknown` assertions, so the commit and window request hold checks are not proved, and the
     harnesses' concurrent copies of their properties are not run in Verilator.
-23. Mutants M58 (the ingress noise shift clamp taken at its own maximum) and M66 (an extra
-    rotation step in the estimator's tap correlator outside set-up and run) survive. Both are
-    argued equivalent in `dv/mutants/open.tsv` and not proved. The eqy check of the
-    ingress does not finish, and M66 holds only inside the estimator, because the correlator
-    alone takes set-up and run as free inputs. M48 and M56 are waived, which uses both waivers
-    that the sign-off allows. The phase tracker has no rows and the dematcher one, because both
-    were being rebuilt. The shared cells have few rows: none in the SECDED coders, reciprocal,
-    arbiter, reset synchronizer and single-port SRAM cell, one each in the FIFO, the RAM
-    wrappers and the vectoring CORDIC.
+23. Mutants M58 (the ingress noise shift clamp taken at its own maximum), M66 (an extra rotation
+    step in the estimator's tap correlator outside set-up and run) and M73 (a wider cast of a
+    sample in the timing loop's error term) survive. All three are argued equivalent in
+    `dv/mutants/open.tsv` and not proved. The eqy check of the ingress does not finish, the check
+    of M73 did not finish with SAT and was not run with ABC, and M66 holds only inside the
+    estimator, because the correlator alone takes set-up and run as free inputs. M48 and M56 are
+    waived, which uses both waivers that the sign-off allows. The phase tracker and dematcher rows
+    (M75 to M80, which replace M35) are drawn against the rebuilt tracker in a commit of their own
+    and land with it. The shared cells have few rows: none in the SECDED coders, reciprocal,
+    arbiter, reset synchronizer and single-port SRAM cell, one each in the FIFO, the RAM wrappers
+    and the vectoring CORDIC.
 24. Coverage was measured from the unit tests only. Line coverage is below 90% in the scheduler
     (76.7%, function bodies reported as never reached) and in the SECDED coders, CORDICs,
     reciprocal and RAM wrappers, whose uncovered lines are elaboration-time functions without an
