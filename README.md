@@ -327,10 +327,13 @@ listed in `dv/known_failures.txt` fail and do not fail CI.
     of M73 did not finish with SAT and was not run with ABC, and M66 holds only inside the
     estimator, because the correlator alone takes set-up and run as free inputs. M48 and M56 are
     waived, which uses both waivers that the sign-off allows. The phase tracker and dematcher rows
-    (M75 to M80, which replace M35) are drawn against the rebuilt tracker in a commit of their own
-    and land with it. The shared cells have few rows: none in the SECDED coders, reciprocal,
-    arbiter, reset synchronizer and single-port SRAM cell, one each in the FIFO, the RAM wrappers
-    and the vectoring CORDIC.
+    (M75 to M80, which replace M35) are drawn against the rebuilt tracker in commits of their own
+    and land with it. Run on the tracker branch, M75 to M78 are killed, M79 (a reset value in the
+    dematcher's placement stage) is argued equivalent and open, and M80 (a merge that goes on after
+    an uncorrectable chunk read or a kill in the dematcher's writer) survives because the dematcher
+    unit test never places either event in that window. The shared cells have few rows: none in the
+    SECDED coders, reciprocal, arbiter, reset synchronizer and single-port SRAM cell, one each in
+    the FIFO, the RAM wrappers and the vectoring CORDIC.
 24. Coverage was measured from the unit tests only. Line coverage is below 90% in the scheduler
     (76.7%, function bodies reported as never reached) and in the SECDED coders, CORDICs,
     reciprocal and RAM wrappers, whose uncovered lines are elaboration-time functions without an
