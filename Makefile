@@ -13,7 +13,8 @@ LINT_TOPS  ?= $(shell cat rtl/lint_tops.txt)
 
 export TMPDIR := /tmp
 
-.PHONY: all lint test elab coverage formal mutants synth synth-units pnr clean load
+.PHONY: all lint test elab coverage formal mutants synth synth-units top-sta gate pnr pnr-report \
+        clean load
 
 all: lint test elab
 
@@ -36,7 +37,7 @@ coverage:
 # Synthesis of SYN_TOP with a timing report, layout of one unit PNR_UNIT
 SYN_TOP    ?= rbd_top
 PNR_UNIT   ?= rbd_fifo
-SYN_JOBS   ?= 4
+SYN_JOBS   ?= 2
 ORFS_ARGS   = -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk
 
 synth:
@@ -46,8 +47,21 @@ synth:
 synth-units:
 	syn/units.sh $(BUILD)/syn_units $(SYN_JOBS)
 
+# rbd_top timed from its glue and the unit netlists of synth-units
+top-sta:
+	syn/top_sta.sh $(BUILD)/top_sta $(BUILD)/syn_units
+
+# Netlist simulation of synth-units and top-sta results with Icarus Verilog
+gate:
+	scripts/gate_check.sh $(BUILD)/gate $(BUILD)/syn_units $(BUILD)/top_sta
+
 pnr:
 	$(MAKE) $(ORFS_ARGS) DESIGN_NAME=$(PNR_UNIT) WORK_HOME=$(CURDIR)/$(BUILD)/pnr
+
+# Layout figures of finished pnr runs, one work folder each
+PNR_DIRS   ?= $(BUILD)/pnr
+pnr-report:
+	syn/pnr_report.py $(PNR_DIRS)
 
 clean:
 	rm -rf $(BUILD)

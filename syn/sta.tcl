@@ -44,3 +44,8 @@ report_checks -path_delay max -from [all_inputs -no_clocks] -to $reg_data \
   -group_path_count 3 -format end
 puts "RBD register-to-output paths"
 report_checks -path_delay max -to [all_outputs] -group_path_count 3 -format end
+
+# Buffered netlist for the timing of rbd_top
+if {[info exists ::env(RBD_NETLIST_OUT)]} {
+  write_verilog $::env(RBD_NETLIST_OUT)
+}

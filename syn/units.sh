@@ -9,7 +9,8 @@
 # config.mk and constraint.sdc, then buffers and times it with syn/sta.tcl. The LDPC
 # decoder keeps its hierarchy so that its four identical lane groups are
 # synthesized once. rbd_top's own glue (wiring and a few gates) is not in the
-# figures. Writes <build dir>/summary.txt; a unit whose synthesis, memory
+# figures. Writes <build dir>/summary.txt and each unit's buffered netlist
+# (<unit>/buffered.v, read by syn/top_sta.sh); a unit whose synthesis, memory
 # check or timing report is missing fails the run.
 
 set -u -o pipefail
@@ -20,12 +21,7 @@ JOBS=$2
 shift 2
 UNITS=("$@")
 if [ ${#UNITS[@]} -eq 0 ]; then
-  # Largest first, so that the long runs start early
-  UNITS=(rbd_ldpc_decoder rbd_timing rbd_phase_tracker rbd_preamble_est
-         rbd_preamble_detector rbd_demapper rbd_dematcher rbd_scheduler
-         rbd_context_mgr rbd_job_queue rbd_llr_pool rbd_symbuf rbd_apb_regs
-         rbd_plan_table rbd_ingress rbd_sample_ring rbd_crc_framer rbd_report
-         rbd_reset_sync)
+  mapfile -t UNITS < <(grep -v '^#' "$ROOT/syn/units.txt")
 fi
 
 run_unit() {
@@ -36,7 +32,7 @@ run_unit() {
     WORK_HOME="$dir" "${extra[@]}" synth > "$dir.synth.log" 2>&1 || { echo "$unit synth FAIL"; return 0; }
   python3 "$ROOT/syn/mem_check.py" "$res/mem.json" > "$dir.mem.txt" 2>&1 || { echo "$unit mem FAIL"; return 0; }
   RBD_NETLIST="$res/1_2_yosys.v" RBD_TOP="$unit" RBD_SDC="$ROOT/syn/constraint.sdc" \
-    openroad -no_splash -exit "$ROOT/syn/sta.tcl" > "$dir.sta.txt" 2>&1 || { echo "$unit sta FAIL"; return 0; }
+    RBD_NETLIST_OUT="$dir/buffered.v" openroad -no_splash -exit "$ROOT/syn/sta.tcl" > "$dir.sta.txt" 2>&1 || { echo "$unit sta FAIL"; return 0; }
   echo "$unit done"
 }
 export -f run_unit

@@ -87,7 +87,10 @@ the following table.
 | accuracy | Requirement targets 2 and 3, packet-error and detection sweeps through rbd_top and the model twins, the tracker model's false-slip count and the decoder width check, outside CI. `python3 dv/gen/rbd_targets.py sweeps <folder>` runs the model steps alone |
 | synth | Yosys synthesis of SYN_TOP for IHP SG13G2 in the stock OpenROAD flow, outside CI |
 | synth-units | Synthesis of every unit of rbd_top on its own from the same config and SDC, with slow-corner timing (syn/units.sh), outside CI |
+| top-sta | rbd_top timed at the slow and fast corners, setup and hold, from its glue (rbd_top synthesized with every unit as a black box) and the buffered unit netlists of synth-units (syn/top_sta.sh), outside CI |
+| gate | Netlist simulation with Icarus Verilog, the PDK's cell models and the project's SRAM macro models (dv/gate): a reset check of every unit netlist, each unit's own testbench and top_qpsk_clean and top_reset on rbd_top where they build (scripts/gate_check.sh), outside CI |
 | pnr | Layout of one unit in the stock OpenROAD flow, outside CI |
+| pnr-report | The area, utilization, setup and hold at both corners, DRC and antenna counts and power of finished layouts as a table (syn/pnr_report.py, PNR_DIRS names the work folders), outside CI |
 
 `make formal` is not part of CI until the block is feature complete. It must be run, and must
 pass, before every landing that changes the job queue or the context manager.
