@@ -314,8 +314,9 @@ moved. A job also issues when every word up to the reach is in the
 store. Issue never waits for the ring.
 
 Ring requests leave a register, one a clock at most, chosen round-robin among the contexts that
-may read a word. A context is left out of the choice in the clock after each request and in the two
-clocks after its write-back, because its bounds are then being updated. The ring
+may read a word. A context steps its own word when it is chosen, and its threshold and reach flag
+follow a clock later, so it is left out of the choice in the two clocks after each request and in
+the two clocks after its write-back, while its bounds are being updated. The ring
 answers two clocks after it takes a request, and the word is written to the store one clock
 later. A context's gain is formed within six clocks of the estimate, before its first job.
 

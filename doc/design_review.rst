@@ -346,6 +346,18 @@ The findings, their severity, their fix and their coverage are given in the foll
        widens the smoothing and is not reported.
      - Fixed-point model: 0 of 2,000 found at boundary 3 of 7 at 15 dB. top_cycle_slip stays a
        known failure.
+   * - S1
+     - syn/units.sh on rbd_timing at 0b40824 gave −0.39 ns register to register. The ring
+       request arbiter's grant picked the context's word through a 64-way multiplexer, which was
+       then incremented and limited by the reach, all in the grant clock, into every context's
+       fetch threshold. The ring's ready input reached the same threshold at −0.05 ns.
+     - high
+     - A granted context steps its own word, and its threshold and reach flag are formed from
+       that word a clock later through the registered grant. The context is left out of the
+       choice until then, so it requests at most every third clock.
+     - Timing unit test, 8.00 clocks a symbol for one context, 0.977 symbols a clock over eight
+       contexts and 0.965 with the detector busy. The change was not synthesized
+       again in this release.
 
 
 3. Front end against its model

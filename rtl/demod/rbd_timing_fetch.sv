@@ -147,15 +147,28 @@ module rbd_timing_fetch
   // Bounds of the three events
   // ==========================================================================
 
-  word_t                grant_next;
-  logic  [SCOUNT_W-1:0] grant_threshold;
-  logic                 grant_done;
-  logic  [SCOUNT_W-1:0] advance_threshold;
-  logic                 advance_done;
+  // A granted context steps its own word, and its threshold and done flag
+  // follow one clock later from that word, so the arbiter does not reach
+  // the word limit. The context is left out of the choice until the bounds
+  // are in place.
+  logic  [      CONTEXTS-1:0] taken;
+  logic  [      CTX_BITS-1:0] taken_ctx;
+  logic  [      SCOUNT_W-1:0] taken_threshold;
+  logic                       taken_done;
+  logic  [      SCOUNT_W-1:0] advance_threshold;
+  logic                       advance_done;
 
-  assign grant_next        = fetch_word[grant_ctx] + 1'b1;
-  assign grant_threshold   = word_limit(grant_next, reach[grant_ctx]);
-  assign grant_done        = past_reach(grant_next, reach[grant_ctx]);
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) taken <= '0;
+    else taken <= take & ~start_hit;
+  end
+
+  always_ff @(posedge clk) begin
+    if (take_any) taken_ctx <= grant_ctx;
+  end
+
+  assign taken_threshold   = word_limit(fetch_word[taken_ctx], reach[taken_ctx]);
+  assign taken_done        = past_reach(fetch_word[taken_ctx], reach[taken_ctx]);
   assign advance_threshold = word_limit(fetch_word[advance_ctx], advance_reach);
   assign advance_done      = past_reach(fetch_word[advance_ctx], advance_reach);
 
@@ -168,9 +181,9 @@ module rbd_timing_fetch
       end else if (advance_hit[c]) begin
         reach[c]     <= advance_reach;
         threshold[c] <= advance_threshold;
-      end else if (take[c]) begin
-        fetch_word[c] <= grant_next;
-        threshold[c]  <= grant_threshold;
+      end else begin
+        if (take[c]) fetch_word[c] <= fetch_word[c] + 1'b1;
+        if (taken[c]) threshold[c] <= taken_threshold;
       end
     end
   end
@@ -195,7 +208,7 @@ module rbd_timing_fetch
           have[c]  <= '0;
         end else begin
           if (advance_hit[c]) done[c] <= advance_done;
-          else if (take[c]) done[c] <= grant_done;
+          else if (taken[c]) done[c] <= taken_done;
           ahead[c] <= ahead[c] + AHEAD_W'(take[c]) - AHEAD_W'(step);
           have[c]  <= have[c] + AHEAD_W'(written[c]) - AHEAD_W'(step);
         end
@@ -203,7 +216,7 @@ module rbd_timing_fetch
         // Registered from this clock's bounds, so a context is left out for
         // the clock after any event that moves them
         want[c] <= active[c] && !done[c] && ahead[c] != SLOTS_FULL && !margin[SCOUNT_W-1] &&
-            !take[c] && !advance_hit[c] && !start_hit[c];
+            !take[c] && !taken[c] && !advance_hit[c] && !start_hit[c];
       end
     end
   end
@@ -302,6 +315,10 @@ module rbd_timing_fetch
   ));
   a_no_double_event :
   assert property (@(posedge clk) disable iff (!rst_n) (take & advance_hit) == '0);
+  a_taken_one :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(taken));
+  a_taken_index :
+  assert property (@(posedge clk) disable iff (!rst_n) taken != '0 |-> taken[taken_ctx]);
   a_store_not_empty :
   assert property (@(posedge clk) disable iff (!rst_n)
       advance_valid && advance_word |-> have[advance_ctx] != '0);
