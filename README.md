@@ -138,7 +138,7 @@ are those of the requirements.
 | Decoder clocks per iteration, QPSK 1/3 1,536 bits, clean | 162 | 150.5 | `make test TESTS=ldpc_decoder` |
 | Formal: job queue and context manager at four contexts, safety for all depths (formal/README.md) | proven | job queue unit assertions, order, kill and dispatch (k-induction, depth 4) and head progress proven, every-job progress not decided; context manager unit assertions proven, commit, outcome, region, progress and release timed out at 1,200 s; measured before the merge of this release, under heavy load | `make formal` |
 | Mutants: 52 rows, 21 added from seed roanne-bdm-closure in the stable units | every one killed or proved equivalent | 52 run: 42 killed, 7 proved equivalent by eqy (M01, M04, M13, M25, M30, M37, M47), M48 and M56 waived, M14 open, in `.ci/run` on da243d5 | `make mutants`, `make formal` |
-| Synthesis of every unit of rbd_top, 96 MHz, slow corner, worst register-to-register setup slack | ≥ 0 | −1.34 ns register to register and −0.68 ns input to register (timing engine on bc5b64f, both paths cut afterwards and not synthesized again); every other unit meets on its latest run (table below) | `make synth-units` |
+| Synthesis of every unit of rbd_top, 96 MHz, slow corner, worst register-to-register setup slack | ≥ 0 | −0.39 ns register to register and −0.05 ns input to register (timing engine on 0b40824, cut afterwards in c853be5 and not synthesized again). Revised phase tracker on its branch (afeb2c7) −1.42 ns. LDPC decoder not timed. Every other unit meets on its latest run (table below) | `make synth-units` |
 | `.ci/run` on a clean clone, 8 cores | under 45 minutes | 41.5 minutes (2,488 s) on da243d5, with an accuracy model run at low priority beside it for its first 15 minutes; control_plane failed to build there and was fixed in 31372ce | `.ci/run` |
 
 The 16APSK figure on ad4af2a is coarse, because every point of its bracket lay below 1% and the
@@ -199,7 +199,7 @@ own after the change. The following table gives the figures, with cells and area
 |---|---|---|---|---|
 | rbd_ldpc_decoder | 1,079,813 | 28,101,478 | −0.89 (lane group memory event after an APP macro read) | whole decoder not re-timed; lane group alone +1.54 and dematcher +1.45 on 3123df4 and 90a8a42, layer controller +5.53 on 79b8ca5 |
 | rbd_llr_pool | 10,125 | 9,820,766 | +0.61 | |
-| rbd_timing | 291,466 | 4,079,900 | −0.36 (Farrow Z stage after the gain lookup) | ef21156: −0.23 (Farrow gain stage) / +0.07 / −0.24 (ring request, 7.24 ns against 6.99); bc5b64f: −1.34 (burst length lookup into the fetch bounds) / −0.68 (estimate into the fetch reach) / +2.88, 303,606 cells, 4.64 mm² |
+| rbd_timing | 291,466 | 4,079,900 | −0.36 (Farrow Z stage after the gain lookup) | 0b40824: −0.39 (ring request arbiter through the word limit into the fetch threshold) / −0.05 (ring request ready into the same threshold) / +2.91, 305,644 cells, 4.69 mm², every other endpoint at +0.42 or better (the issue stage registers), the Farrow, gain and loop stages above +1.0; ef21156: −0.23 (Farrow gain stage) / +0.07 / −0.24 (ring request, 7.24 ns against 6.99); bc5b64f: −1.34 (burst length lookup into the fetch bounds) / −0.68 (estimate into the fetch reach) / +2.88, 303,606 cells, 4.64 mm² |
 | rbd_phase_tracker | 206,282 | 4,042,257 | −7.40 (ring macro read into the window sum and multiply) | ccf9a8e: +0.61 / +0.79 / +3.02, area 4.35 mm² |
 | rbd_preamble_est | 319,932 | 3,570,116 | +1.80 | |
 | rbd_preamble_detector | 148,850 | 2,527,611 | +0.35 | eb6e927: +3.81 / +2.47 / +2.07 |
@@ -227,8 +227,66 @@ memories and the small stores of most units). Every RAM above 4,096 bits maps to
 decoder, and the demapper and tracker tables) map to logic.
 
 Not measured in this release: synthesis of `rbd_top` as one design (a flat run stopped after
-71 minutes at the flow's memory check in the last release, and was not repeated), any layout,
-the gate-level check, and coverage of the top-level tests.
+71 minutes at the flow's memory check in the last release, and was not repeated) and coverage of
+the top-level tests.
+
+### Timing of rbd_top
+
+`make top-sta` times rbd_top as one design from its parts. rbd_top is synthesized with every unit
+as a black box, which leaves its own wiring and the few gates between the units, and the
+buffered netlist that `make synth-units` writes for each unit is linked under it. OpenROAD STA
+then reads the slow and fast libraries and the unchanged syn/constraint.sdc and reports cells,
+area and macros, the worst slack and total negative slack of setup and hold at both corners for
+register to register, input to register and register to output, and the 20 worst paths through
+a net of rbd_top's own level, which are the paths that cross a unit boundary. As in the unit
+runs, only register data pins are timed. A missing unit netlist or report section fails the
+target.
+
+The target was not run in this release, because `make synth-units` results existed for only
+two of the 19 units (rbd_timing on 0b40824 and the revised phase tracker on its branch) by the end
+of the session. It was checked on a two-unit netlist
+written for the purpose.
+
+### Gate-level check
+
+`make gate` simulates the netlists of `make synth-units` with Icarus Verilog 13, the PDK's
+standard cell models and the project's SRAM macro models (dv/gate/rbd_sram_models.v). Every
+register starts as X. For each unit a generated testbench (dv/gate/reset_tb.py) holds the data
+inputs low, asserts rst_n for 16 clocks and then checks in each of 200 clocks that every control
+output (every one-bit output and every valid, ready, free, busy, done, lost, error, full and
+empty bus) is known. The unit's own testbench is also built on its netlist, and top_qpsk_clean
+and top_reset on rbd_top's netlist. The target fails unless every netlist and testbench ran and
+passed.
+
+The following table gives the result of each netlist in this release.
+
+| Netlist | Cells | Reset check | Own testbench |
+|---|---|---|---|
+| rbd_timing on 0b40824 | 305,644 | passed, 6 control outputs known in 200 clocks after reset | not built, Icarus stops in rbd_pkg |
+| rbd_phase_tracker on afeb2c7 (its branch) | 603,187 | not run, above 400,000 cells | not run |
+| The other 17 units and rbd_top | | not run, no netlist synthesized in this release | not run |
+
+No unit testbench builds in Icarus 13, which has no named assignment patterns
+(`'{NUM_CARRIERS : 16, ...}`) and stops at the first one, in rbd_pkg. The top-level testbenches
+also use classes and DPI-C, which Icarus does not run. Icarus took 2.5 GB and 47 s to build the
+306,000 cells of rbd_timing, so the 1.1 million cells of the decoder and the 2.7 million of
+rbd_top are beyond the machine's memory, and the target skips every netlist above 400,000 cells
+(GATE_MAX_CELLS).
+
+### Layout
+
+No layout was finished in this release. The layout chain runs the sample ring, symbol buffer,
+plan table, scheduler and dematcher one at a time with `make pnr PNR_UNIT=<unit>` from main at
+0b40824. Its first sample ring run (5,535 cells at synthesis on ce8af27) started at 07:11 UTC
+and was still in global routing, repeating its overflow iterations, when it was restarted at
+09:09 UTC. `make pnr-report` (syn/pnr_report.py) reads a finished run's reports into a table of
+area, utilization, setup and hold WNS and TNS at each corner (the routed design timed again per
+corner with the flow's extracted parasitics), DRC and antenna counts and power, and fails on a
+missing report or section. It has not yet been run on a finished layout.
+
+rbd_top was not laid out. Its units sum to 2.7 million cells at synthesis. At the rate of about
+30,000 cells routed an hour expected on this machine a whole layout would take about 90 hours,
+and the sample ring alone had not left global routing after two hours.
 
 ## Known issues
 
@@ -278,16 +336,25 @@ listed in `dv/known_failures.txt` fail and do not fail CI.
 11. The phase tracker passes at most 0.92 symbols per clock over all contexts, and a burst's
     last symbol leaves it 656 clocks after its last write, against the architecture's 150 clocks
     for tracker and demapper together.
-12. Timing at 96 MHz is not shown for the timing engine. On bc5b64f it gave −1.34 ns register to
-    register (the write-back's length lookup into the fetch bounds) and −0.68 ns input to
-    register (the estimate into the fetch reach). Both paths were cut afterwards, the first by a
-    clock and the second by starting the reach open, and the design was not synthesized again,
-    because a run took about an hour and a half on the loaded machine. The symbol buffer
-    (+0.33 ns), plan table (+0.15 ns) and sample ring (0.00 ns) meet with little margin. The whole
-    LDPC decoder was not re-timed after its lane group changes: a run of this release was still
-    in Yosys after 2 hours 50 minutes when it was stopped.
-13. `rbd_top` has not been synthesized or timed as one design, and no layout and no gate-level
-    check exist.
+12. Timing at 96 MHz is not shown for the timing engine. On 0b40824 it gave −0.39 ns register
+    to register (the ring request arbiter through the word limit into the fetch threshold) and
+    −0.05 ns input to register. The threshold now follows the grant by a clock. The change (c853be5) passes the timing unit test at 8.00 clocks a symbol for one context,
+    and was not synthesized again in this release.
+    The whole LDPC decoder was not timed. Its synthesis (syn/units.sh with SYNTH_HIERARCHICAL=1)
+    stopped for hours in the flow's second coarse pass (PROC_DLATCH, after the first pass has
+    converted every process), while Yosys reads the decoder with the flow's options and runs
+    every proc pass in about 3 minutes. A run of this release started at 08:43 UTC was still in
+    the first coarse pass at the end of the session, and the construct behind the stop was not
+    found. The symbol buffer (+0.33 ns on
+    52d7a96), plan table (+0.15 ns on fc56eb8) and sample ring (0.00 ns on 44313f2) were not
+    taken to the 0.5 ns that placement needs. They were not synthesized in this release. The revised phase tracker on its
+    branch (afeb2c7) gave −1.42 ns register to register (the slot select into the drift sums).
+13. `rbd_top` has not been synthesized or timed as one design. `make top-sta` needs the netlist of
+    every unit, and two of the 19 (rbd_timing on 0b40824 and the revised phase
+    tracker on its branch) were synthesized in this release. `make gate` ran
+    only the reset check, on the rbd_timing netlist of 0b40824, which passed: no unit testbench builds in Icarus 13, the
+    top-level testbenches use classes and DPI-C, and the decoder and rbd_top are too large for
+    Icarus in the machine's memory. No layout was finished in this release (see Layout).
 14. The LOOP reset value 0xF7 turns the timing loop's integral path off, so a symbol rate offset
     of ±100 ppm leaves 0.21 to 0.32 samples of timing error at the end of a 2,538-symbol burst.
 15. The timing engine reads ring words ahead. A burst whose carrier stops right after its last
