@@ -200,7 +200,7 @@ own after the change. The following table gives the figures, with cells and area
 | rbd_ldpc_decoder | 1,079,813 | 28,101,478 | −0.89 (lane group memory event after an APP macro read) | whole decoder not re-timed; lane group alone +1.54 and dematcher +1.45 on 3123df4 and 90a8a42, layer controller +5.53 on 79b8ca5 |
 | rbd_llr_pool | 10,125 | 9,820,766 | +0.61 | |
 | rbd_timing | 291,466 | 4,079,900 | −0.36 (Farrow Z stage after the gain lookup) | 0b40824: −0.39 (ring request arbiter through the word limit into the fetch threshold) / −0.05 (ring request ready into the same threshold) / +2.91, 305,644 cells, 4.69 mm², every other endpoint at +0.42 or better (the issue stage registers), the Farrow, gain and loop stages above +1.0; ef21156: −0.23 (Farrow gain stage) / +0.07 / −0.24 (ring request, 7.24 ns against 6.99); bc5b64f: −1.34 (burst length lookup into the fetch bounds) / −0.68 (estimate into the fetch reach) / +2.88, 303,606 cells, 4.64 mm² |
-| rbd_phase_tracker | 206,282 | 4,042,257 | −7.40 (ring macro read into the window sum and multiply) | ccf9a8e: +0.61 / +0.79 / +3.02, area 4.35 mm² |
+| rbd_phase_tracker | 206,282 | 4,042,257 | −7.40 (ring macro read into the window sum and multiply) | afeb2c7 (revised tracker, its branch): −1.42 (slot select into the drift sums) / +0.92 / +2.98, 603,187 cells, 7.84 mm²; ccf9a8e: +0.61 / +0.79 / +3.02, area 4.35 mm² |
 | rbd_preamble_est | 319,932 | 3,570,116 | +1.80 | |
 | rbd_preamble_detector | 148,850 | 2,527,611 | +0.35 | eb6e927: +3.81 / +2.47 / +2.07 |
 | rbd_sample_ring | 5,535 | 2,511,608 | −0.39 (macro read through SECDED into the event queue) | 44313f2: 0.00 |
