@@ -356,8 +356,8 @@ The findings, their severity, their fix and their coverage are given in the foll
        that word a clock later through the registered grant. The context is left out of the
        choice until then, so it requests at most every third clock.
      - Timing unit test, 8.00 clocks a symbol for one context, 0.977 symbols a clock over eight
-       contexts and 0.965 with the detector busy. The change was not synthesized
-       again in this release.
+       contexts and 0.965 with the detector busy. syn/units.sh on c853be5:
+       +0.45 ns register to register, +0.41 ns input to register.
 
 
 3. Front end against its model

@@ -138,7 +138,7 @@ are those of the requirements.
 | Decoder clocks per iteration, QPSK 1/3 1,536 bits, clean | 162 | 150.5 | `make test TESTS=ldpc_decoder` |
 | Formal: job queue and context manager at four contexts, safety for all depths (formal/README.md) | proven | job queue unit assertions, order, kill and dispatch (k-induction, depth 4) and head progress proven, every-job progress not decided; context manager unit assertions proven, commit, outcome, region, progress and release timed out at 1,200 s; measured before the merge of this release, under heavy load | `make formal` |
 | Mutants: 52 rows, 21 added from seed roanne-bdm-closure in the stable units | every one killed or proved equivalent | 52 run: 42 killed, 7 proved equivalent by eqy (M01, M04, M13, M25, M30, M37, M47), M48 and M56 waived, M14 open, in `.ci/run` on da243d5 | `make mutants`, `make formal` |
-| Synthesis of every unit of rbd_top, 96 MHz, slow corner, worst register-to-register setup slack | ≥ 0 | −0.39 ns register to register and −0.05 ns input to register (timing engine on 0b40824, cut afterwards in c853be5 and not synthesized again). Revised phase tracker on its branch (afeb2c7) −1.42 ns. LDPC decoder not timed. Every other unit meets on its latest run (table below) | `make synth-units` |
+| Synthesis of every unit of rbd_top, 96 MHz, slow corner, worst register-to-register setup slack | ≥ 0 | Timing engine on c853be5: +0.45 ns register to register, +0.41 ns input to register (−0.39 and −0.05 ns on 0b40824). Revised phase tracker on its branch (afeb2c7) −1.42 ns. LDPC decoder not timed. Every other unit meets on its latest run (table below) | `make synth-units` |
 | `.ci/run` on a clean clone, 8 cores | under 45 minutes | 41.5 minutes (2,488 s) on da243d5, with an accuracy model run at low priority beside it for its first 15 minutes; control_plane failed to build there and was fixed in 31372ce | `.ci/run` |
 
 The 16APSK figure on ad4af2a is coarse, because every point of its bracket lay below 1% and the
@@ -199,7 +199,7 @@ own after the change. The following table gives the figures, with cells and area
 |---|---|---|---|---|
 | rbd_ldpc_decoder | 1,079,813 | 28,101,478 | −0.89 (lane group memory event after an APP macro read) | whole decoder not re-timed; lane group alone +1.54 and dematcher +1.45 on 3123df4 and 90a8a42, layer controller +5.53 on 79b8ca5 |
 | rbd_llr_pool | 10,125 | 9,820,766 | +0.61 | |
-| rbd_timing | 291,466 | 4,079,900 | −0.36 (Farrow Z stage after the gain lookup) | 0b40824: −0.39 (ring request arbiter through the word limit into the fetch threshold) / −0.05 (ring request ready into the same threshold) / +2.91, 305,644 cells, 4.69 mm², every other endpoint at +0.42 or better (the issue stage registers), the Farrow, gain and loop stages above +1.0; ef21156: −0.23 (Farrow gain stage) / +0.07 / −0.24 (ring request, 7.24 ns against 6.99); bc5b64f: −1.34 (burst length lookup into the fetch bounds) / −0.68 (estimate into the fetch reach) / +2.88, 303,606 cells, 4.64 mm² |
+| rbd_timing | 291,466 | 4,079,900 | −0.36 (Farrow Z stage after the gain lookup) | c853be5: +0.45 (ring word store bypass, issue stage) / +0.41 (fetch word) / +2.69, 311,127 cells, 4.74 mm²; 0b40824: −0.39 (ring request arbiter through the word limit into the fetch threshold) / −0.05 (ring request ready into the same threshold) / +2.91, 305,644 cells, 4.69 mm², every other endpoint at +0.42 or better (the issue stage registers), the Farrow, gain and loop stages above +1.0; ef21156: −0.23 (Farrow gain stage) / +0.07 / −0.24 (ring request, 7.24 ns against 6.99); bc5b64f: −1.34 (burst length lookup into the fetch bounds) / −0.68 (estimate into the fetch reach) / +2.88, 303,606 cells, 4.64 mm² |
 | rbd_phase_tracker | 206,282 | 4,042,257 | −7.40 (ring macro read into the window sum and multiply) | afeb2c7 (revised tracker, its branch): −1.42 (slot select into the drift sums) / +0.92 / +2.98, 603,187 cells, 7.84 mm²; ccf9a8e: +0.61 / +0.79 / +3.02, area 4.35 mm² |
 | rbd_preamble_est | 319,932 | 3,570,116 | +1.80 | |
 | rbd_preamble_detector | 148,850 | 2,527,611 | +0.35 | eb6e927: +3.81 / +2.47 / +2.07 |
@@ -243,7 +243,7 @@ runs, only register data pins are timed. A missing unit netlist or report sectio
 target.
 
 The target was not run in this release, because `make synth-units` results existed for only
-two of the 19 units (rbd_timing on 0b40824 and the revised phase tracker on its branch) by the end
+two of the 19 units (rbd_timing and the revised phase tracker on its branch) by the end
 of the session. It was checked on a two-unit netlist
 written for the purpose.
 
@@ -262,7 +262,7 @@ The following table gives the result of each netlist in this release.
 
 | Netlist | Cells | Reset check | Own testbench |
 |---|---|---|---|
-| rbd_timing on 0b40824 | 305,644 | passed, 6 control outputs known in 200 clocks after reset | not built, Icarus stops in rbd_pkg |
+| rbd_timing on c853be5 | 311,127 | passed, 6 control outputs known in 200 clocks after reset (also on 0b40824) | not built, Icarus stops in rbd_pkg |
 | rbd_phase_tracker on afeb2c7 (its branch) | 603,187 | not run, above 400,000 cells | not run |
 | The other 17 units and rbd_top | | not run, no netlist synthesized in this release | not run |
 
@@ -336,10 +336,11 @@ listed in `dv/known_failures.txt` fail and do not fail CI.
 11. The phase tracker passes at most 0.92 symbols per clock over all contexts, and a burst's
     last symbol leaves it 656 clocks after its last write, against the architecture's 150 clocks
     for tracker and demapper together.
-12. Timing at 96 MHz is not shown for the timing engine. On 0b40824 it gave −0.39 ns register
+12. The timing engine meets 96 MHz by less than 0.5 ns. On 0b40824 it gave −0.39 ns register
     to register (the ring request arbiter through the word limit into the fetch threshold) and
-    −0.05 ns input to register. The threshold now follows the grant by a clock. The change (c853be5) passes the timing unit test at 8.00 clocks a symbol for one context,
-    and was not synthesized again in this release.
+    −0.05 ns input to register. The threshold now follows the grant by a clock. On the change (c853be5) it gives +0.45 ns register to register and
+    +0.41 ns input to register, and the timing unit test passes at 8.00 clocks a symbol for one
+    context. The top-level tests were not run on the change.
     The whole LDPC decoder was not timed. Its synthesis (syn/units.sh with SYNTH_HIERARCHICAL=1)
     stopped for hours in the flow's second coarse pass (PROC_DLATCH, after the first pass has
     converted every process), while Yosys reads the decoder with the flow's options and runs
@@ -350,9 +351,9 @@ listed in `dv/known_failures.txt` fail and do not fail CI.
     taken to the 0.5 ns that placement needs. They were not synthesized in this release. The revised phase tracker on its
     branch (afeb2c7) gave −1.42 ns register to register (the slot select into the drift sums).
 13. `rbd_top` has not been synthesized or timed as one design. `make top-sta` needs the netlist of
-    every unit, and two of the 19 (rbd_timing on 0b40824 and the revised phase
-    tracker on its branch) were synthesized in this release. `make gate` ran
-    only the reset check, on the rbd_timing netlist of 0b40824, which passed: no unit testbench builds in Icarus 13, the
+    every unit, and two of the 19 (rbd_timing and the revised phase tracker on
+    its branch) were synthesized in this release. `make gate` ran
+    only the reset check, on the rbd_timing netlists of 0b40824 and c853be5, which passed: no unit testbench builds in Icarus 13, the
     top-level testbenches use classes and DPI-C, and the decoder and rbd_top are too large for
     Icarus in the machine's memory. No layout was finished in this release (see Layout).
 14. The LOOP reset value 0xF7 turns the timing loop's integral path off, so a symbol rate offset
