@@ -350,10 +350,10 @@ listed in `dv/known_failures.txt` fail and do not fail CI.
     52d7a96), plan table (+0.15 ns on fc56eb8) and sample ring (0.00 ns on 44313f2) were not
     taken to the 0.5 ns that placement needs. They were not synthesized in this release. The revised phase tracker on its
     branch (afeb2c7) gave −1.42 ns register to register (the slot select into the drift sums).
-13. `rbd_top` has not been synthesized or timed as one design. `make top-sta` needs the netlist of
-    every unit, and two of the 19 (rbd_timing and the revised phase tracker on
-    its branch) were synthesized in this release. `make gate` ran
-    only the reset check, on the rbd_timing netlists of 0b40824 and c853be5, which passed: no unit testbench builds in Icarus 13, the
+13. `rbd_top` has not been synthesized or timed as one design. `make top-sta` needs the netlist
+    of every unit, and two of the 19 (rbd_timing and the revised phase tracker on its branch)
+    were synthesized in this release. `make gate` ran only the reset check, on the rbd_timing
+    netlists of 0b40824 and c853be5, which passed. No unit testbench builds in Icarus 13, the
     top-level testbenches use classes and DPI-C, and the decoder and rbd_top are too large for
     Icarus in the machine's memory. No layout was finished in this release (see Layout).
 14. The LOOP reset value 0xF7 turns the timing loop's integral path off, so a symbol rate offset
