@@ -347,7 +347,6 @@ The findings, their severity, their fix and their coverage are given in the foll
        widens the smoothing and is not reported.
      - Fixed-point model: 0 of 2,000 found at boundary 3 of 7 at 15 dB. top_cycle_slip stays a
        known failure.
-<<<<<<< HEAD
    * - P1
      - Outcome claims arrive every clock for contexts that are freed, allocated again and claimed
        a few clocks later. Claims always won over an expired watchdog, so the expiry waited as
@@ -383,7 +382,6 @@ The findings, their severity, their fix and their coverage are given in the foll
        alone and on a job ganged across all four. Top-level test top_decoder_counts, whose
        earlier version gave one log entry per faulted read and the rest in MEM_LOST on this
        design, and which is a known failure until its present version has run.
-=======
    * - S1
      - syn/units.sh on rbd_timing at 0b40824 gave −0.39 ns register to register. The ring
        request arbiter's grant picked the context's word through a 64-way multiplexer, which was
@@ -396,7 +394,6 @@ The findings, their severity, their fix and their coverage are given in the foll
      - Timing unit test, 8.00 clocks a symbol for one context, 0.977 symbols a clock over eight
        contexts and 0.965 with the detector busy. syn/units.sh on c853be5:
        +0.45 ns register to register, +0.41 ns input to register.
->>>>>>> syn
 
 
 3. Front end against its model
