@@ -300,8 +300,16 @@ module rbd_tb_top_env
 
   scoreboard sb = new("scoreboard");
 
+  // A test that must match some status words by other means than their
+  // terminal sets own_packets and takes every packet from test_packets
+  bit      own_packets = 1'b0;
+  packet_t test_packets[$];
+
   always @(posedge clk) begin
-    while (switch_sink.packets.size() != 0) sb.add_packet(switch_sink.packets.pop_front());
+    while (switch_sink.packets.size() != 0) begin
+      if (own_packets) test_packets.push_back(switch_sink.packets.pop_front());
+      else sb.add_packet(switch_sink.packets.pop_front());
+    end
   end
 
   // ==========================================================================

@@ -178,6 +178,8 @@ static const constant_t constants[] = {
 #ifdef RBD_ERRLOG_CLEAR
   FIELD(RBD_ERRLOG_CLEAR),
 #endif
+  FIELD(RBD_SW_UNKNOWN_SHIFT),   FIELD(RBD_SW_UNKNOWN_MASK),    FIELD(RBD_RW2_UNKNOWN_SHIFT),
+  FIELD(RBD_RW2_UNKNOWN_MASK),   FIELD(RBD_RW2_BANK),
 };
 
 #define CONSTANTS ((int)(sizeof(constants) / sizeof(constants[0])))

@@ -305,12 +305,13 @@ listed in `dv/known_failures.txt` fail and do not fail CI.
 18. Late with ring overrun is reached at the ports only with the output stalled, the LLR regions
     exhausted and the decode deadline raised (top_ring_overrun). Overrun of the detector's window
     read was not reached.
-19. The top-level tests inject decoder memory errors into jobs on one lane group and on a pair,
-    not on all four or into the loader. Several bad words in one lane-group read are tested in
-    the ldpc_decoder unit test only.
-20. The top-level tests place plan double-bit errors in words 1 and 3 only. An uncorrectable word
-    0 or 2, whose fields are reported as zero and marked unknown, is tested in the plan_table,
-    scheduler and report unit tests only.
+19. Decoder memory errors are not injected into the loader at the top level. In
+    top_decoder_counts the queue gives each of the single-group jobs that receive several bad
+    words in one read to lane group 0, so lane groups 1 to 3 see such reads only as part of a job
+    ganged across all four groups.
+20. top_plan_words turns the plan scrubber off, so that only the walk reads the faulted entries
+    and its log and MEM_LOST counts are exact. With scrubbing on, the scrubber reads the bad words
+    too, and no top-level test checks the counts in that case.
 21. After the reset of top_reset_traffic the test reads back the symbol buffer, LLR pool and plan
     table, but not the ring, detector or decoder memories, whose sweeps are seen only by their
     done flags. Error log entries of scrub errors carry context and generation fields that are
@@ -333,6 +334,10 @@ listed in `dv/known_failures.txt` fail and do not fail CI.
     engine's Farrow and loop modules have no line figure.
 25. top_long_bursts takes about 4 minutes on a free core against the 5-minute budget of a CI
     test.
+26. top_plan_words and top_decoder_counts are listed as known failures because neither has
+    yet been run on the design with the plan ECC report and the decoder's error counts. On the
+    design before that change top_decoder_counts fails as intended, with MEM_LOST 0 where the
+    four sets must give 4, 12, 4 and 12.
 
 ## Tool notes
 
