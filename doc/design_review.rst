@@ -414,3 +414,15 @@ and the run that covers it are given in the following table.
        The RTL is unchanged.
      - The four top-level tests above, every detector hit, estimate and timing engine write
        equal.
+   * - M3
+     - Over the other top-level tests, run on the same front end with a different tracker, the
+       timing engine writes of 32 bursts differed from the model's by their number alone. Each
+       of these bursts was ended early, by an input stall in top_input_gap and by a ring overrun
+       of that tracker in top_r2_qpsk, top_qpsk_long, top_long_slips and top_alone_crowded. Its
+       writes were equal to the model's first writes, and the model always writes the whole
+       burst. Detector hits and estimates were equal in every burst compared.
+     - low
+     - Neither side changed. The timing stage can be enforced only in tests whose bursts all
+       run to their end, and the detector and estimate stages in every test.
+     - Reported in the stage summary of every top-level test. Enforced in none of the further
+       tests in this release (README known issues).

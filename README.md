@@ -248,10 +248,14 @@ listed in `dv/known_failures.txt` fail and do not fail CI.
    (0.067%) and 6 of 3,196 missed (0.19%). The figures through rbd_top in the results are those
    of the previous threshold.
 4. The top-level tests enforce the estimate and timing engine stages against the fixed twin only
-   in top_qpsk_clean, top_qpsk_noisy, top_edge_offsets and top_rate_offset. The detector stage
-   was found equal on those tests but is not enforced. The tracker output, LLR and slip stages
-   differ in every test, because the twin follows the revised tracker. The outcome allowances
-   against the model are not zero in load_full and top_rate_offset.
+   in top_qpsk_clean, top_qpsk_noisy, top_edge_offsets and top_rate_offset, and all three
+   front-end stages in top_plan_words and top_decoder_counts. Runs of 13 further tests on the
+   same front end with the revised tracker found every detector hit and estimate equal, and the
+   timing engine writes equal except in bursts ended early (design review M3). Those stages are
+   not enforced there, because the runs that would check the masks on this design did not get a
+   machine slot. The tracker output, LLR and slip stages differ in every test, because the twin
+   follows the revised tracker. The outcome allowances against the model are not zero in
+   load_full and top_rate_offset.
 5. top_alone_crowded and top_qpsk_long fail only because their LLRs differ from the fixed
    twin's, for the reason of item 4. In top_alone_crowded every stage of the watched burst is
    equal alone and among 15 bursts ending within 16 clocks of it.
