@@ -146,153 +146,264 @@ its queue full is dropped and counted on ``mem_event_lost``.
 5. Phase tracker
 ================
 
-The tracker derotates symbol n by the NCO phase ``phase0 + freq x n``, where ``phase0`` moves the
-estimator's phase from the preamble centre (symbol 31.5) to symbol 0. It measures the preamble
-phase over the unique word and the phase of each pilot block, and it unwraps each block phase
-against the previous one. Slips are tested against two tracks, each predicted as its phase plus
-the drift times the number of blocks since it was last updated. A block further from the fast
-track's prediction than the modulation's threshold is a slip candidate, from block 3 on. The
-candidate and the next two blocks are then averaged against the slow track's prediction, and the
-slip is taken at the candidate when the mean exceeds the threshold by the slip margin. A
-following block on the other side of the fast prediction drops the candidate as an outlier, and
-so does a mean below the margin. Near the end of a burst the candidate is tested on the blocks
-that remain. The thresholds are listed in the following table.
+The tracker removes frequency and phase from every symbol of a burst and passes the symbols to
+the demapper. It measures the preamble and each pilot block from the timing engine's write
+stream (``symbuf_wr``) as the symbols are written, so the symbol buffer's read port carries only
+the emission. All arithmetic below is in integers. Angles are unsigned turns in Q0.16 and wrap
+modulo 2^16, and a signed angle is the same 16 bits read in two's complement. ``>>>`` is an
+arithmetic shift, which rounds towards minus infinity.
+
+5.1 Burst geometry
+------------------
+
+Positions n count symbols from the first preamble symbol. A burst of D data symbols has
+B = ceil(D / 32) pilot blocks. Segment k (0 to B - 1) starts at 64 + 34k and holds
+len(k) = 32 data symbols, except the last, which holds D - 32(B - 1). Pilot block k closes
+segment k at positions p(k) = 64 + 34k + len(k) and p(k) + 1, and its centre is
+c(k) = 2p(k) + 1 in half symbols. The preamble centre is c(-1) = 63. Boundary b (1 to B - 1) lies
+in segment b, between blocks b - 1 and b. Segment 0 has no boundary and is never tested.
+
+5.2 CORDIC arithmetic
+---------------------
+
+Two CORDIC forms are used, from rbd_cordic_rotate and rbd_cordic_vector. Their arithmetic is
+exact as follows, with G = ceil(log2(I)) + 2 guard bits for I iterations and a table
+a(i) = floor(atan(2^-i) / (2 pi) x 2^T + 0.5) in 2^-T turns.
+
+**Rotation** ROT_w(x, y, theta) of w-bit inputs by the 16-bit angle theta, with I = w
+iterations and T = max(16, w) + G. When bits 15 and 14 of theta differ, x and y are negated and
+bit 15 is inverted, which turns the vector by half a turn. Then x and y are shifted left by G,
+and z is the angle as a signed T-bit value (the 16 bits followed by T - 16 zeros). Iteration i
+(0 to I - 1) forms, from the values before it, x - (y >>> i) and y + (x >>> i) with z - a(i) when
+z >= 0, or x + (y >>> i) and y - (x >>> i) with z + a(i) when z < 0. The result is multiplied by
+g = floor(2^(w + 2) / K + 0.5), where K is the product of sqrt(1 + 2^-2i) over the I iterations,
+then 2^(w + 1 + G) is added, the sum is shifted right by w + 2 + G (arithmetic) and saturated to
+w bits signed.
+
+**Vectoring** VEC(x, y) of a signed vector, with I = 16, G = 6 and T = 22. When x < 0, x and y
+are negated and z starts at 2^21 (half a turn), otherwise z starts at 0. After the shift left by
+G, iteration i forms x + (y >>> i) and y - (x >>> i) with z + a(i) when y >= 0, or x - (y >>> i)
+and y + (x >>> i) with z - a(i) when y < 0, with z modulo 2^22. The angle is
+((z + 32) mod 2^22) >> 6. The registers are wide enough that nothing overflows, so the result
+does not depend on the input width. Note that VEC(0, 0) is not zero, because every iteration then
+takes the y >= 0 branch.
+
+The CORDIC uses and their widths are listed in the following table.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 30 30
+   :widths: 34 22 44
 
-   * - Modulation
-     - Threshold
-     - Turns, Q0.16
-   * - QPSK
-     - pi/4
-     - 8192
-   * - 8PSK
-     - pi/8
-     - 4096
-   * - 16APSK
-     - pi/12
-     - 2731
+   * - Use
+     - Form
+     - Input
+   * - Symbol derotation, measure and emit
+     - ROT_12, 12 iterations
+     - Written symbol, 12 bits
+   * - Block phasor rotation by the drift
+     - ROT_14, 14 iterations
+     - Block phasor sign-extended to 14 bits
+   * - Block, preamble, window and drift angles
+     - VEC
+     - Sums as formed, up to 36 bits
 
-A block phase comes from two pilot symbols, so at Es/N0 = 6 dB its error is about 0.04 turns
-rms, and a test of single steps against the QPSK threshold of 1/8 turn fires on several percent
-of blocks. The margin is therefore scaled to the measured spread, an average of the slow track's
-deviation magnitude clipped at twice the threshold. The spread is about 0.93 of the block phase's
-standard deviation, against 0.99 when it was taken on the fast track, whose own error adds a
-third of the block variance. It is set to a quarter of the threshold by the preamble and updated
-by every accepted block after block 0, with weight 1/2 at block 1, 1/4 at blocks 2 and 3 and 1/8
-after that, so that a short burst learns it in a few blocks. The margin is 2 spreads. While 3
-spreads reach the threshold no block is a candidate and every block is accepted. In the slip
-model at 16APSK and 15 dB this gate is open for about 63% of blocks after block 30, against 25%
-for the previous rule of 3.5 spreads on the fast track.
+5.3 Measurement
+---------------
 
-An accepted block moves the fast track half way from its prediction to its phase, the slow track
-a quarter of the way and the drift by 1/8 of the fast track's difference. A slip moves both
-tracks to the block's phase. Because a slip is settled two blocks after its candidate, a segment
-is set up only once the blocks up to six ahead of it are measured.
+The NCO phase of position n is nco(n) = phase0 + f n (mod 2^16), where f is ``est.freq`` in
+turns per symbol (Q0.16) and phase0 = ``est.phase`` - ((f x 63) >>> 1) moves the estimator's
+phase from the preamble centre to position 0. Every written preamble and pilot symbol y(n) is
+derotated with its known symbol removed:
 
-Note that a true slip is missed where the spread closes the test. Its segment is then smoothed
-across the step, and the burst will usually fail to decode. This is accepted because a false
-repair rotates the rest of a burst that would otherwise decode. The slip test is modelled in
-floating point by ``dv/unit/phase_tracker/slip_model.py``, with 73-block bursts and no slip for
-the false slips and a step of twice the threshold at block 6 of 12 for the true ones. Its
-figures for 4,000 bursts per point are given in the following table, with the test of the
-previous release (3-block mean on the fast track, margin of 2.5 spreads) for comparison.
+    u(n) = ROT_12(y(n), -(nco(n) + r(n)))
 
-.. list-table::
-   :header-rows: 1
-   :widths: 20 14 33 33
+The reference r(n) is 8192 + 16384 q(n) for preamble symbol n, where q(n) is bits 2n + 1 and 2n
+of the unique word, and 8192 for a pilot. The block phasor is z(k) = u(p(k)) + u(p(k) + 1), 13
+bits signed, and its angle is theta(k) = VEC(z(k)). The preamble phasor is zP, the sum of u(n)
+over the 64 preamble symbols (18 bits signed), and its angle is thetaP = VEC(zP). The preamble
+energy E is the sum of i^2 + q^2 of the 64 written preamble words (29 bits unsigned), and
+P = zPx^2 + zPy^2 (36 bits unsigned).
 
-   * - Modulation
-     - Es/N0
-     - False slips per block, previous / this release
-     - True slips found, previous / this release
-   * - QPSK
-     - 0 dB
-     - 0.014% / 0.015%
-     - 12% / 10%
-   * - QPSK
-     - 6 dB
-     - 0 / 0
-     - 47% / 63%
-   * - QPSK
-     - 10 dB
-     - 0 / 0
-     - 90% / 97%
-   * - 8PSK
-     - 15 dB
-     - 0 / 0
-     - 82% / 92%
-   * - 16APSK
-     - 12.8 dB
-     - 0.002% / 0.001%
-     - 25% / 31%
-   * - 16APSK
-     - 15 dB
-     - 0 / 0
-     - 42% / 55%
-   * - 16APSK
-     - 20 dB
-     - 0 / 0
-     - 92% / 98%
+5.4 Es/N0 class
+---------------
 
-The two tests are equal within the model's spread at QPSK 0 dB, where neither finds many slips.
-
-The smoothed phase of block j is the mean of the unwrapped phases over j - r to j + r, where r is
-the largest radius up to 4 that stays inside the burst and does not cross a slip. A data symbol
-takes the straight line between the smoothed phases of the blocks on either side of its segment,
-with the preamble phase as the block before the first segment. In a segment closed by a slip each
-half takes the phase of its nearer block.
-
-Symbols leave in this order: the 64 preamble symbols, the pilots of blocks 0 to 4, then each
-segment's data followed by the pilots of the block five segments ahead. The last data symbol
-carries ``last``. After it the tracker releases the region and reports MET_SLIPS once.
-
-The tracker is one pipeline shared by all contexts. It issues one job per clock: an emit job for
-one symbol, a measure job, or a set-up job that forms a segment's smoothed phase and slope. A
-context has at most one emit or set-up job and one measure job in flight. An emit job advances
-its context's emission cursor in the clock after issue and frees the context then, so one context
-can emit every other clock. A set-up job writes its segment seven clocks after issue and does not
-wait for the CORDICs. A measure job is a run of up to 16 written symbols of one block, read in
-consecutive clocks while the job holds the issue slot. The later symbols of a run take the state
-word and the running sum of the symbol before from the pipeline instead of the state RAM, so a run
-costs one pass of 34 clocks plus its length. A pilot block is one run, and the preamble takes at
-least four.
-
-The pipeline stages are listed in the following table. The state word and block ring are macros,
-and each read is taken into flops before any logic sees it.
+The slip margin depends on the preamble's Es/N0 estimate P / (64E - P), which is placed in one
+of 16 classes without a divide. The class e is the number of thresholds j (0 to 14) for which
+1024 P >= E x R(j), with R(j) = round(65536 rho(j) / (1 + rho(j))) and rho(j) = 10^((2j - 2) / 10).
+The thresholds are listed in the following table, with the class's design Es/N0, which is its
+lower edge (-4 dB for class 0).
 
 .. list-table::
    :header-rows: 1
-   :widths: 14 86
+   :widths: 10 18 18 18 18 18
 
-   * - Stage
-     - Work
-   * - I
-     - Job choice, state word read
-   * - L
-     - Emission cursor advance and write-back, symbol position, state word registered
-   * - S
-     - Symbol buffer read, smoothing radius, block ring read
-   * - A
-     - NCO phase, interpolation product, block ring words registered
-   * - B
-     - Rotation angle, window sum, symbol buffer answer registered
-   * - R
-     - Window mean, CORDIC input
-   * - Q
-     - Segment slope, written a clock later (set-up jobs)
-   * - Rotation
-     - 9 clocks, then the block sum (stage P)
-   * - Vector
-     - 18 clocks at one iteration a stage, then the slip test and state write-back (stage W)
+   * - j
+     - R(j)
+     - j
+     - R(j)
+     - j
+     - R(j)
+   * - 0
+     - 25353
+     - 5
+     - 56570
+     - 10
+     - 64514
+   * - 1
+     - 32768
+     - 6
+     - 59578
+     - 11
+     - 64887
+   * - 2
+     - 40183
+     - 7
+     - 61646
+     - 12
+     - 65125
+   * - 3
+     - 46875
+     - 8
+     - 63027
+     - 13
+     - 65276
+   * - 4
+     - 52379
+     - 9
+     - 63930
+     - 14
+     - 65372
 
-Each 34-symbol segment needs 34 emit jobs, one measure run of two reads and one set-up job, so
-the tracker passes at most 34/37 = 0.92 symbols per clock over all contexts. That is below the
-one symbol per clock that the timing engine can write, because the pilots are read twice through
-the buffer's single read port and the set-up job takes an issue slot. The tracker's rates are
-given with its test results in section 7.
+5.5 Drift
+---------
+
+The product across boundary b is Q(b) = z(b) conj(z(b - 1)), each part 27 bits signed and
+formed exactly. The NCO already removes the preamble's frequency estimate, so the prior of the
+drift sum is real. The sum S (36 bits signed, never saturating) starts at
+((P x W_DRIFT) >> 16, 0), which weighs the preamble's frequency estimate as W_DRIFT / 64 blocks
+of products, because P is 1,024 times the power of one block phasor. A boundary becomes final
+when its test in the set-up of block b - 1 (section 5.6) is decided. S then gains Q(b) if no slip
+was declared there, and the product count n(S) is increased by one. Products across the
+boundaries still under test, and across declared slips, are therefore left out. The drift of a
+set-up is D = VEC(S) as it stands when the set-up starts, which is fixed by the block index.
+
+5.6 Set-up of a block
+---------------------
+
+The measurement of block m starts a set-up job. When m < B - 1 and m >= 4, the job sets up block
+k0 = m - 4. When m = B - 1 it is the burst's last job and sets up blocks k0 = max(0, B - 5) to
+B - 1. Otherwise no job starts. Jobs of one context run in block order, and each starts only
+after the previous one has updated S.
+
+The job first rotates the block phasors of blocks max(0, k0 - 4) to m back by the drift times
+their distance from k0:
+
+    v(i) = ROT_14(z(i), -((i - k0) D mod 2^16))
+
+Sums of v below are 18 bits signed.
+
+**Slip tests.** Boundaries b = max(1, k0 + 1) to m are tested. Let c be the last boundary
+declared a slip before this job, or 0. The left window holds blocks b - nL to b - 1 with
+nL = min(4, b - c), and the right window blocks b to m with nR = m - b + 1 (at most 4). With L
+and R the sums of v over the two windows, the step is the signed angle
+Delta = VEC(R) - VEC(L). A slip is found when the test is on and |Delta| > M (section 5.7), with
+|-32768| taken as 32768. The test of boundary k0 + 1 is final and declares the slip. The tests
+of later boundaries are provisional and only limit the smoothing, except in the last job, where
+every test is final. The slip count is the number of declared slips.
+
+**Smoothing.** For each block k set up by the job, the left extent a(k) is min(4, k - c(k)),
+where c(k) is the last boundary at or below k declared before or in this job, or 0. The right
+extent r(k) counts the boundaries k + 1, k + 2 and so on, up to m, before the first at which a
+slip was found in this job. The smoothed phase is
+
+    phi(k) = VEC(sum of v(i) over i = k - a(k) to k + r(k)) + (k - k0) D   (mod 2^16)
+
+Each distance counts blocks, so the last block, which may close a shorter segment, is taken one
+whole stride from its neighbour.
+
+5.7 Slip margin
+---------------
+
+The margin is M = min(65535, (SIGMA(e) x SHAPE(nL, nR, d) + 2048) >> 12), where e is the Es/N0
+class and d = min(15, n(S)) is the product count of the drift. The tables are generated at
+elaboration from the constants listed below, with round() to the nearest integer:
+
+    SIGMA(e) = round(Z_FALSE x 65536 / (2 pi) x sqrt(1 / (4 rho_e)))
+    SHAPE(nL, nR, d) = round(4096 x sqrt(1/nL + 1/nR + ((nL + nR) / 2)^2 V(d)))
+    V(d) = 1 / (1 / V_PRIOR + d^2 / 2)
+
+1/(4 rho_e) is the variance in square radians of one block phase at the class's design Es/N0
+rho_e, and V(d) is the drift's variance per block relative to it, from the preamble's frequency
+bound and d products. The test is on when M <= LIMIT of the modulation, which is
+round(65536 theta Z_FALSE / (Z_FALSE + Z_MISS)) for the slip angle theta (1/4, 1/8 or 1/12
+turn). So a margin of Z_FALSE deviations gives the false slip rate, and the test is switched off
+where a true slip would lie less than Z_MISS deviations beyond it. The constants are given in the
+following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 16 62
+
+   * - Constant
+     - Value
+     - Meaning
+   * - W_DRIFT
+     - 512
+     - Preamble prior in the drift sum, 8 blocks of products
+   * - Z_FALSE
+     - 4.42
+     - Two-sided Gaussian deviation for 10^-5 false slips per boundary
+   * - Z_MISS
+     - 2.33
+     - Deviation for 99% detection of a true slip
+   * - V_PRIOR
+     - 0.106
+     - Variance of the preamble's frequency over one 34-symbol stride, relative to a block phase
+   * - LIMIT
+     - 10728, 5364, 3576
+     - QPSK, 8PSK and 16APSK
+
+5.8 Interpolation and emission
+------------------------------
+
+Data symbol n of segment k takes its phase from the two blocks that close the segment. The left
+phase phiL is thetaP for k = 0 and phi(k - 1) otherwise, and the right phase phiR is phi(k). With
+anchor a = c(k - 1), span s = c(k) - a and offset o = 2n - a, all in half symbols, the
+segment's slope is delta x INV(s), where delta is phiR - phiL as a signed angle and
+INV(s) = floor((65536 + floor(s / 2)) / s). The phase is
+
+    psi(n) = phiL + ((delta x INV(s) x o) >>> 16)   (mod 2^16)
+
+When boundary k was declared a slip, psi(n) is phiL where 2o < s and phiR otherwise, so each half
+of the segment takes the phase of its nearer block.
+
+Every symbol leaves as ROT_12(y(n), -(nco(n) + psi(n))), where psi is thetaP for the preamble,
+theta(k) for the pilots of block k and the interpolated phase for data. Symbols leave in this
+order: the 64 preamble symbols, the pilots of blocks 0 to min(4, B - 1), then the data of each
+segment k followed by the pilots of block k + 5 where it exists. The last data symbol carries
+``last``. The demapper's amplitude and Es/N0 therefore see the preamble and the first five pilot
+blocks, or all of them in a shorter burst, before the first data symbol. After the last symbol
+the tracker releases the symbol region and sends MET_SLIPS once with the slip count.
+
+5.9 LLR region
+--------------
+
+The tracker asks for the context's LLR region (``POOL_LLR``) when the context reaches its first
+data symbol, and emits no data symbol of the context until the grant for its tag has been seen.
+Meanwhile the other contexts are served, and the waiting context holds its symbol region, so the
+timing engine and the ring absorb the wait. One request is presented at a time, to the context
+with the lowest number among those waiting. A request for a context that has been killed is
+taken and dropped by the region pool.
+
+5.10 Notes
+----------
+
+A slip of 30 degrees in a 16APSK burst at 15 dB cannot be found 99% of the time under a margin
+for 10^-5 false slips where the drift is known only from the preamble and a few blocks. For a
+block phase deviation of 5.1 degrees, a seven-block burst and a slip at boundary 3, even a joint
+fit of phase, drift and step over all blocks leaves a deviation of 5.9 degrees on the step,
+against the 4.4 degrees that the two rates need. The rule above then switches the test off at
+such boundaries.
 
 6. Demapper
 ===========
