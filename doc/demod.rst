@@ -278,14 +278,28 @@ lower edge (-4 dB for class 0).
 ---------
 
 The product across boundary b is Q(b) = z(b) conj(z(b - 1)), each part 27 bits signed and
-formed exactly. The NCO already removes the preamble's frequency estimate, so the prior of the
-drift sum is real. The sum S (36 bits signed, never saturating) starts at
-((P x W_DRIFT) >> 16, 0), which weighs the preamble's frequency estimate as W_DRIFT / 64 blocks
-of products, because P is 1,024 times the power of one block phasor. A boundary becomes final
-when its test in the set-up of block b - 1 (section 5.6) is decided. S then gains Q(b) if no slip
-was declared there, and the product count n(S) is increased by one. Products across the
-boundaries still under test, and across declared slips, are therefore left out. The drift of a
-set-up is D = VEC(S) as it stands when the set-up starts, which is fixed by the block index.
+formed exactly, with z taken as zero for a block outside the burst. The NCO already removes the
+preamble's frequency estimate, so the prior of the drift sum is real. The final sum S (36 bits
+signed, never saturating) starts at ((P x W_DRIFT) >> 16, 0), which weighs the preamble's
+frequency estimate as W_DRIFT / 64 blocks of products, because P is 1,024 times the power of one
+block phasor. A boundary becomes final when its test in the set-up of block b - 1 (section 5.6)
+is decided. S then gains Q(b) if no slip was declared there, and the product count n(S) is
+increased by one. The job drift D = VEC(S) is taken as S stands when a set-up job starts, which
+is fixed by the block index.
+
+A job also uses the products of its own boundaries k0 + 1 to k0 + 4, which are not yet final.
+Sums below are 36 bits signed. The drift of the test of boundary b leaves out the product across
+b itself:
+
+    D(b) = VEC(S + sum of Q(j) over j = k0 + 1 to k0 + 4, j != b)
+
+The smoothing drift leaves out the products across the boundaries at which this job found a
+slip:
+
+    Ds = VEC(S + sum of Q(j) over j = k0 + 1 to k0 + 4 not found)
+
+Both enter only as corrections to angles formed with D, as given below, so the window phasors
+are rotated once.
 
 5.6 Set-up of a block
 ---------------------
@@ -295,37 +309,45 @@ k0 = m - 4. When m = B - 1 it is the burst's last job and sets up blocks k0 = ma
 B - 1. Otherwise no job starts. Jobs of one context run in block order, and each starts only
 after the previous one has updated S.
 
-The job first rotates the block phasors of blocks max(0, k0 - 4) to m back by the drift times
-their distance from k0:
+The job first rotates the block phasors of blocks k0 - 4 to k0 + 4 back by the drift times their
+distance from k0, with zero for a block before 0 or after m:
 
-    v(i) = ROT_14(z(i), -((i - k0) D mod 2^16))
+    v(i) = ROT_14(z(i), ((k0 - i) D) mod 2^16)
 
 Sums of v below are 18 bits signed.
 
-**Slip tests.** Boundaries b = max(1, k0 + 1) to m are tested. Let c be the last boundary
-declared a slip before this job, or 0. The left window holds blocks b - nL to b - 1 with
-nL = min(4, b - c), and the right window blocks b to m with nR = m - b + 1 (at most 4). With L
-and R the sums of v over the two windows, the step is the signed angle
-Delta = VEC(R) - VEC(L). A slip is found when the test is on and |Delta| > M (section 5.7), with
-|-32768| taken as 32768. The test of boundary k0 + 1 is final and declares the slip. The tests
-of later boundaries are provisional and only limit the smoothing, except in the last job, where
-every test is final. The slip count is the number of declared slips.
+**Slip tests.** Boundaries b = k0 + 1 to m are tested. Let c be the last boundary declared a slip
+before this job, or 0. The left window holds blocks b - nL to b - 1 with nL = min(4, b - c), and
+the right window blocks b to m with nR = m - b + 1 (at most 4). With L and R the sums of v over
+the two windows, the step is the signed angle
+
+    Delta(b) = VEC(R) - VEC(L) - (((nL + nR) x (D(b) - D)) >>> 1)   (mod 2^16)
+
+where D(b) - D is read as a signed angle and the product is formed in 21 bits. Its size is
+|Delta(b)|, with |-32768| taken as 32768. A slip inside a right window also shows, reduced, at
+the boundaries before it, so only the tested boundary with the largest size can be found, the
+lowest b winning a tie. It is found when its test is on and its size exceeds the margin M
+(section 5.7). The test of boundary k0 + 1 is final and declares the slip. The tests of later
+boundaries are provisional and only limit the smoothing, except in the last job, where every
+test is final. The slip count is the number of declared slips.
 
 **Smoothing.** For each block k set up by the job, the left extent a(k) is min(4, k - c(k)),
 where c(k) is the last boundary at or below k declared before or in this job, or 0. The right
 extent r(k) counts the boundaries k + 1, k + 2 and so on, up to m, before the first at which a
 slip was found in this job. The smoothed phase is
 
-    phi(k) = VEC(sum of v(i) over i = k - a(k) to k + r(k)) + (k - k0) D   (mod 2^16)
+    phi(k) = VEC(W) + (k - k0) D + (((a(k) - r(k)) x (Ds - D)) >>> 1)   (mod 2^16)
 
-Each distance counts blocks, so the last block, which may close a shorter segment, is taken one
-whole stride from its neighbour.
+where W is the sum of v(i) over i = k - a(k) to k + r(k), Ds - D is read as a signed angle, and
+the product is formed in 21 bits. Each distance counts blocks, so the last block, which may close
+a shorter segment, is taken one whole stride from its neighbour.
 
 5.7 Slip margin
 ---------------
 
 The margin is M = min(65535, (SIGMA(e) x SHAPE(nL, nR, d) + 2048) >> 12), where e is the Es/N0
-class and d = min(15, n(S)) is the product count of the drift. The tables are generated at
+class and d = min(15, n(S) + t - 1) counts the products in the test's drift, t being the number
+of boundaries the job tests. The tables are generated at
 elaboration from the constants listed below, with round() to the nearest integer:
 
     SIGMA(e) = round(Z_FALSE x 65536 / (2 pi) x sqrt(1 / (4 rho_e)))

@@ -46,3 +46,5 @@ lint_off -rule UNUSEDPARAM -file "*/rbd_ldpc_pkg.sv"
 
 // The timing engine package is compiled into every build and only the engine uses its constants
 lint_off -rule UNUSEDPARAM -file "*/rbd_timing_pkg.sv"
+// The dematcher's region request port stays until its request logic is removed
+lint_off -rule UNUSEDSIGNAL -file "*/rbd_top.sv" -match "*dematcher_req*"

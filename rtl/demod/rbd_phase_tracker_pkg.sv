@@ -1,5 +1,5 @@
 // ============================================================================
-// rbd_phase_tracker_pkg.sv : phase tracker state, constants and burst geometry
+// rbd_phase_tracker_pkg.sv : phase tracker sizes, tables and burst geometry
 // ============================================================================
 
 package rbd_phase_tracker_pkg;
@@ -7,155 +7,161 @@ package rbd_phase_tracker_pkg;
   import rbd_pkg::*;
 
   // ==========================================================================
-  // Sizes and constants
+  // Sizes
   // ==========================================================================
 
   localparam int POS_W = SYMLEN_W;
   localparam int BLOCK_W = 7;
-  localparam int RING = 16;
-  localparam int RING_BITS = $clog2(RING);
-  localparam int UNWRAP_W = PHASE_W + 4;  // turns, Q4.16
-  localparam int PREFIX_W = UNWRAP_W + BLOCK_W;
-  localparam int ACC_W = SAMPLE_W + 8;
-  // Interpolation slope in 2^-32 turns per half symbol. It holds a step of
-  // two turns across a full segment and 67 degrees across the shortest one.
-  localparam int SLOPE_W = UNWRAP_W + 8;
-  localparam int RECIP_W = 17;
-  localparam int HALF_POS_W = POS_W + 2;
+  localparam int Z_RING = 16;
+  localparam int Z_RING_W = $clog2(Z_RING);
+  localparam int SEG_RING = 8;
+  localparam int SEG_RING_W = $clog2(SEG_RING);
+  localparam int Z_W = SAMPLE_W + 1;  // block phasor
+  localparam int ZP_W = SAMPLE_W + 6;  // preamble phasor
+  localparam int Y_W = Z_W + 1;  // block phasor after the drift rotation
+  localparam int SUM_W = 18;  // window sums
+  localparam int ENERGY_W = 2 * SAMPLE_W + 5;
+  localparam int POWER_W = 2 * ZP_W;
+  localparam int PRODUCT_W = 2 * Z_W + 1;
+  localparam int DRIFT_W = 36;
+  localparam int CLASS_W = 4;
+  localparam int CLASSES = 16;
+  localparam int SLIP_W = 8;
   localparam int LOOKAHEAD = 4;
+  localparam int WINDOW = 2 * LOOKAHEAD + 1;
+  localparam int TESTS = LOOKAHEAD;
+  localparam int SMOOTHS = LOOKAHEAD + 1;
+  localparam int HALF_POS_W = POS_W + 2;
   localparam int SEGMENT_STRIDE = SEGMENT_SYMBOLS + PILOT_SYMBOLS;
   localparam int MAX_SPAN = 2 * (PREAMBLE_SYMBOLS + SEGMENT_SYMBOLS) + 2;
+  localparam int INV_W = 17;
+  localparam int SLOPE_W = PHASE_W + INV_W + 1;
+  localparam int SHAPE_W = 14;
+  localparam int SIGMA_W = 16;
 
-  typedef logic signed [UNWRAP_W-1:0] unwrap_t;
-  typedef logic signed [PREFIX_W-1:0] prefix_t;
-  typedef logic signed [ACC_W-1:0] acc_t;
   typedef logic [PHASE_W-1:0] turn_t;
   typedef logic [POS_W-1:0] pos_t;
   typedef logic [BLOCK_W-1:0] block_t;
-  typedef logic signed [PHASE_W+1:0] pend_sum_t;
+  typedef logic signed [Z_W-1:0] z_t;
+  typedef logic signed [Y_W-1:0] y_t;
+  typedef logic signed [SUM_W-1:0] sum_t;
+  typedef logic signed [DRIFT_W-1:0] drift_sum_t;
+  typedef logic [CLASS_W-1:0] class_t;
+  typedef logic signed [PRODUCT_W-1:0] product_t;
 
-  localparam logic [DLEN_W-1:0] SEGMENT_ROUND = DLEN_W'(SEGMENT_SYMBOLS - 1);
-  localparam logic [5:0] PREAMBLE_LAST = 6'(PREAMBLE_SYMBOLS - 1);
-  localparam logic [5:0] PILOT_LAST = 6'(PILOT_SYMBOLS - 1);
-  localparam logic [BLOCK_W:0] LOOKAHEAD_WIDE = (BLOCK_W + 1)'(LOOKAHEAD);
-  localparam logic [LOOKAHEAD:0] RADIUS_ONE = 1;
+  // ==========================================================================
+  // Set-up jobs in flight
+  // ==========================================================================
 
-  // Reference angles in turns: pi/4 for the pilots and pi/4 + q pi/2 for the
-  // preamble
-  localparam turn_t EIGHTH_TURN = turn_t'(1 << (PHASE_W - 3));
-  localparam turn_t QUARTER_TURN = turn_t'(1 << (PHASE_W - 2));
+  localparam int SLOTS = 8;
+  localparam int JOB_SLOT_W = $clog2(SLOTS);
+  localparam int BANKS = 4;
+  localparam int BANK_W = $clog2(BANKS);
 
-  // Slip thresholds, half the phase ambiguity of each constellation
-  localparam turn_t SLIP_QPSK = turn_t'(1 << (PHASE_W - 3));
-  localparam turn_t SLIP_8PSK = turn_t'(1 << (PHASE_W - 4));
-  localparam turn_t SLIP_16APSK = turn_t'(((1 << PHASE_W) + 12) / 24);
+  typedef logic [JOB_SLOT_W-1:0] slot_t;
 
-  // 1 / (2r + 1) in Q.16 for the smoothing radius r
-  localparam logic [LOOKAHEAD:0][16:0] WINDOW_INVERSE = {
-    17'd7282, 17'd9362, 17'd13107, 17'd21845, 17'd65536
-  };
+  typedef struct packed {
+    logic [CTX_W-1:0] ctx;
+    rbd_tag_t         tag;
+    block_t           newest;
+    block_t           first;
+    logic             last;
+    turn_t            drift;
+    class_t           esn0_class;
+    logic [3:0]       products;
+    block_t           last_slip;
+    rbd_mod_e         modulation;
+  } desc_t;
 
-  // 2^16 / span for phase interpolation, span in half symbols
-  function automatic logic [MAX_SPAN:0][RECIP_W-1:0] span_table();
-    logic [MAX_SPAN:0][RECIP_W-1:0] table_value;
-    table_value[0] = '0;
-    for (int span = 1; span <= MAX_SPAN; span++) begin
-      table_value[span] = RECIP_W'(unsigned'(((1 << 16) + span / 2) / span));
+  // ==========================================================================
+  // Slip margin constants
+  // ==========================================================================
+
+  localparam real PI = 3.14159265358979323846;
+  localparam int W_DRIFT = 512;
+  localparam real Z_FALSE = 4.42;
+  localparam real Z_MISS = 2.33;
+  localparam real V_PRIOR = 0.106;
+
+  // Es/N0 class thresholds R(j) = 65536 rho / (1 + rho), rho from -2 dB in 2 dB steps
+  function automatic logic [CLASSES-2:0][15:0] class_table();
+    logic [CLASSES-2:0][15:0] table_value;
+    for (int j = 0; j < CLASSES - 1; j++) begin
+      real rho;
+      rho            = $pow(10.0, real'(2 * j - 2) / 10.0);
+      table_value[j] = 16'($rtoi(65536.0 * rho / (1.0 + rho) + 0.5));
     end
     return table_value;
   endfunction
 
-  localparam logic [MAX_SPAN:0][RECIP_W-1:0] SPAN_INVERSE = span_table();
+  // Margin per class in turns, Q0.16, before the window shape
+  function automatic logic [CLASSES-1:0][SIGMA_W-1:0] sigma_table();
+    logic [CLASSES-1:0][SIGMA_W-1:0] table_value;
+    for (int e = 0; e < CLASSES; e++) begin
+      real rho;
+      rho = $pow(10.0, real'(e == 0 ? -4 : 2 * e - 4) / 10.0);
+      table_value[e] =
+          SIGMA_W'($rtoi(Z_FALSE * 65536.0 / (2.0 * PI) * $sqrt(1.0 / (4.0 * rho)) + 0.5));
+    end
+    return table_value;
+  endfunction
+
+  // Window shape in Q.12 by left blocks, right blocks and drift products
+  function automatic logic [TESTS-1:0][TESTS-1:0][15:0][SHAPE_W-1:0] shape_table();
+    logic [TESTS-1:0][TESTS-1:0][15:0][SHAPE_W-1:0] table_value;
+    for (int left = 1; left <= TESTS; left++) begin
+      for (int right = 1; right <= TESTS; right++) begin
+        for (int d = 0; d < 16; d++) begin
+          real variance;
+          real centre;
+          variance = 1.0 / (1.0 / V_PRIOR + real'(d * d) / 2.0);
+          centre = real'(left + right) / 2.0;
+          table_value[left-1][right-1][d] = SHAPE_W
+              '($rtoi(4096.0 * $sqrt(1.0 / left + 1.0 / right + centre * centre * variance) + 0.5));
+        end
+      end
+    end
+    return table_value;
+  endfunction
+
+  // Largest margin at which a slip of the modulation's angle is still found
+  function automatic logic [15:0] limit_of(real turns);
+    return 16'($rtoi(65536.0 * turns * Z_FALSE / (Z_FALSE + Z_MISS) + 0.5));
+  endfunction
+
+  localparam logic [CLASSES-2:0][15:0] CLASS_THRESHOLD = class_table();
+  localparam logic [CLASSES-1:0][SIGMA_W-1:0] SIGMA = sigma_table();
+  localparam logic [TESTS-1:0][TESTS-1:0][15:0][SHAPE_W-1:0] SHAPE = shape_table();
+  localparam logic [15:0] LIMIT_QPSK = limit_of(1.0 / 4.0);
+  localparam logic [15:0] LIMIT_8PSK = limit_of(1.0 / 8.0);
+  localparam logic [15:0] LIMIT_16APSK = limit_of(1.0 / 12.0);
 
   // ==========================================================================
-  // Jobs and emission stages
+  // Interpolation
   // ==========================================================================
 
-  typedef enum logic [1:0] {
-    JOB_MEASURE,
-    JOB_SETUP,
-    JOB_EMIT
-  } job_e;
+  // floor((2^16 + floor(span / 2)) / span), span in half symbols
+  function automatic logic [MAX_SPAN:0][INV_W-1:0] span_table();
+    logic [MAX_SPAN:0][INV_W-1:0] table_value;
+    table_value[0] = '0;
+    for (int span = 1; span <= MAX_SPAN; span++) begin
+      table_value[span] = INV_W'(unsigned'(((1 << 16) + span / 2) / span));
+    end
+    return table_value;
+  endfunction
 
-  typedef enum logic [2:0] {
-    EMIT_PREAMBLE,
-    EMIT_FIRST_PILOTS,
-    EMIT_DATA,
-    EMIT_PILOTS,
-    EMIT_DONE
-  } emit_e;
+  localparam logic [MAX_SPAN:0][INV_W-1:0] SPAN_INVERSE = span_table();
 
-  // ==========================================================================
-  // Per-context tracking state in RAM
-  // ==========================================================================
-
-  // The emit word is rewritten by each emit job one clock after issue; the
-  // measure word travels with its job through both CORDICs
-  typedef struct packed {
-    emit_e      e_stage;
-    block_t     e_block;
-    logic [5:0] e_index;
-    unwrap_t    s_prev;
-  } emit_word_t;
-
-  typedef struct packed {
-    logic                      m_done;
-    logic                      m_preamble;
-    block_t                    m_block;
-    logic [5:0]                m_index;
-    acc_t                      acc_x;
-    acc_t                      acc_y;
-    unwrap_t                   phase_preamble;
-    unwrap_t                   phase_last;
-    logic signed [PHASE_W-1:0] drift;
-    prefix_t                   prefix;
-    logic [RING-1:0]           slips;
-    logic [7:0]                slip_count;
-    unwrap_t                   track;
-    unwrap_t                   slow_track;
-    logic [1:0]                gap;
-    logic [1:0]                pend;
-    logic                      pend_negative;
-    pend_sum_t                 pend_sum;
-    turn_t                     spread;
-  } measure_word_t;
-
-  typedef struct packed {
-    logic                      m_done;
-    logic                      m_preamble;
-    block_t                    m_block;
-    logic [5:0]                m_index;
-    acc_t                      acc_x;
-    acc_t                      acc_y;
-    unwrap_t                   phase_preamble;
-    unwrap_t                   phase_last;
-    logic signed [PHASE_W-1:0] drift;
-    prefix_t                   prefix;
-    logic [RING-1:0]           slips;
-    logic [7:0]                slip_count;
-    unwrap_t                   track;
-    unwrap_t                   slow_track;
-    logic [1:0]                gap;
-    logic [1:0]                pend;
-    logic                      pend_negative;
-    pend_sum_t                 pend_sum;
-    turn_t                     spread;
-    emit_e                     e_stage;
-    block_t                    e_block;
-    logic [5:0]                e_index;
-    logic                      seg_ready;
-    logic                      seg_slip;
-    unwrap_t                   s_prev;
-    unwrap_t                   s_cur;
-    logic signed [SLOPE_W-1:0] slope;
-  } track_t;
-
-  localparam int EMIT_WORD_W = $bits(emit_word_t);
-  localparam int MEASURE_WORD_W = $bits(measure_word_t);
+  // Reference angles of the known symbols
+  localparam turn_t EIGHTH_TURN = turn_t'(1 << (PHASE_W - 3));
+  localparam turn_t QUARTER_TURN = turn_t'(1 << (PHASE_W - 2));
 
   // ==========================================================================
   // Burst geometry
   // ==========================================================================
+
+  localparam logic [DLEN_W-1:0] SEGMENT_ROUND = DLEN_W'(SEGMENT_SYMBOLS - 1);
+  localparam logic [HALF_POS_W-1:0] PREAMBLE_CENTRE = HALF_POS_W'(PREAMBLE_SYMBOLS - 1);
 
   function automatic block_t block_count(logic [DLEN_W-1:0] data_len);
     return block_t'((data_len + SEGMENT_ROUND) >> $clog2(SEGMENT_SYMBOLS));
@@ -173,22 +179,13 @@ package rbd_phase_tracker_pkg;
     return pos_t'(PREAMBLE_SYMBOLS) + pos_t'(k) * pos_t'(SEGMENT_STRIDE);
   endfunction
 
-  function automatic pos_t pilot_pos(block_t k, logic [5:0] index, logic [DLEN_W-1:0] data_len);
-    return segment_start(k) + pos_t'(segment_len(k, data_len)) + pos_t'(index);
+  function automatic pos_t pilot_pos(block_t k, logic [DLEN_W-1:0] data_len);
+    return segment_start(k) + pos_t'(segment_len(k, data_len));
   endfunction
 
   // Centre of pilot block k in half symbols
   function automatic logic [HALF_POS_W-1:0] pilot_centre(block_t k, logic [DLEN_W-1:0] data_len);
-    return (HALF_POS_W'(pilot_pos(k, 6'd0, data_len)) << 1) + 1'b1;
-  endfunction
-
-  localparam logic [HALF_POS_W-1:0] PREAMBLE_CENTRE = HALF_POS_W'(PREAMBLE_SYMBOLS - 1);
-
-  // Track phase carried over gap blocks by the drift
-  function automatic unwrap_t predict(unwrap_t phase, logic signed [PHASE_W-1:0] drift,
-                                      logic [1:0] gap);
-    return phase + (gap[0] ? unwrap_t'(drift) : unwrap_t'(0)) +
-        (gap[1] ? unwrap_t'(drift) <<< 1 : unwrap_t'(0));
+    return (HALF_POS_W'(pilot_pos(k, data_len)) << 1) + 1'b1;
   endfunction
 
 endpackage

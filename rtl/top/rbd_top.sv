@@ -203,6 +203,9 @@ module rbd_top
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Regions
+  // The tracker takes the LLR region, so the dematcher's request is dropped
+  logic dematcher_req_valid;
+  rbd_region_req_t dematcher_req;
   logic [REGION_PORTS-1:0] region_req_valid;
   logic [REGION_PORTS-1:0] region_req_ready;
   rbd_region_req_t region_req[REGION_PORTS];
@@ -677,6 +680,9 @@ module rbd_top
       .est                 (est),
       .region_grant_valid  (region_grant_valid),
       .region_grant        (region_grant),
+      .symbuf_wr_valid     (symbuf_wr_valid),
+      .symbuf_wr_ready     (symbuf_wr_ready),
+      .symbuf_wr           (symbuf_wr),
       .sym_written_valid   (sym_written_valid),
       .sym_written         (sym_written),
       .sym_freed_valid     (sym_freed_valid),
@@ -689,6 +695,9 @@ module rbd_top
       .sym_valid           (sym_valid),
       .sym_ready           (sym_ready),
       .sym                 (sym),
+      .region_req_valid    (region_req_valid[REGION_LLR]),
+      .region_req_ready    (region_req_ready[REGION_LLR]),
+      .region_req          (region_req[REGION_LLR]),
       .region_release_valid(region_release_valid[REGION_SYMBOL]),
       .region_release_ready(region_release_ready[REGION_SYMBOL]),
       .region_release      (region_release[REGION_SYMBOL]),
@@ -733,9 +742,9 @@ module rbd_top
       .llr_valid         (llr_valid),
       .llr_ready         (llr_ready),
       .llr               (llr),
-      .region_req_valid  (region_req_valid[REGION_LLR]),
-      .region_req_ready  (region_req_ready[REGION_LLR]),
-      .region_req        (region_req[REGION_LLR]),
+      .region_req_valid  (dematcher_req_valid),
+      .region_req_ready  (1'b1),
+      .region_req        (dematcher_req),
       .region_grant_valid(region_grant_valid),
       .region_grant      (region_grant),
       .chunk_req_valid   (chunk_req_valid),

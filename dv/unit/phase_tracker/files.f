@@ -1,9 +1,9 @@
 rtl/demod/rbd_symbuf.sv
 rtl/demod/rbd_phase_tracker_pkg.sv
-rtl/demod/rbd_phase_tracker_cursor.sv
-rtl/demod/rbd_phase_tracker_step.sv
-rtl/demod/rbd_phase_tracker_cordic.sv
-rtl/demod/rbd_phase_tracker_state.sv
-rtl/demod/rbd_phase_tracker_issue.sv
+rtl/demod/rbd_phase_tracker_measure.sv
+rtl/demod/rbd_phase_tracker_drift.sv
+rtl/demod/rbd_phase_tracker_setup.sv
+rtl/demod/rbd_phase_tracker_smooth.sv
+rtl/demod/rbd_phase_tracker_emit.sv
 rtl/demod/rbd_phase_tracker_output.sv
 rtl/demod/rbd_phase_tracker.sv

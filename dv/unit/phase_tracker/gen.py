@@ -29,16 +29,27 @@ def constellation(mod):
 
 # (ctx, gen, modulation, data symbols, frequency turns/symbol, residual frequency,
 #  phase turns, residual phase, slips as (symbol, jump in turns), killed)
+# The residual frequencies stay near what the preamble estimator leaves at
+# 15 dB (about 1.4e-4 turns per symbol rms), because the tracker weighs the
+# preamble's frequency as eight blocks of pilot products and a larger
+# residual bends the phase of the first blocks by design.
 plans = [
-    (5, 1, 0, 200, 0.013, 2.0e-4, 0.30, 0.04, [], False),
-    (9, 2, 0, 256, -0.021, -1.5e-4, 0.71, -0.03, [(64 + 3 * 34 + 16, 0.25)], False),
+    (5, 1, 0, 200, 0.013, 1.0e-4, 0.30, 0.04, [], False),
+    (9, 2, 0, 256, -0.021, -1.0e-4, 0.71, -0.03, [(64 + 3 * 34 + 16, 0.25)], False),
     (12, 3, 1, 40, 0.002, 1.0e-4, 0.10, 0.02, [], False),
     (20, 4, 1, 300, -0.004, 0.0, 0.55, 0.0, [(64 + 5 * 34 + 16, -0.125)], False),
     (33, 5, 0, 150, 0.007, 0.0, 0.20, 0.0, [], True),
     # Ten 8PSK blocks with a residual frequency and no slip. The block step is
     # then steady and well inside the threshold, so a slip is only reported
     # if the drift estimate runs away from it.
-    (40, 6, 1, 300, 0.009, 2.0e-4, 0.40, 0.01, [], False),
+    (40, 6, 1, 300, 0.009, 1.0e-4, 0.40, 0.01, [], False),
+    # Slips at early, middle and late boundaries: boundaries 1, 19 and 37 of
+    # a long burst, the last boundary of a three-block burst, which only the
+    # last set-up job judges, and boundary 1 of a five-block burst
+    (50, 7, 0, 1200, -0.011, 5.0e-5, 0.65, 0.02,
+     [(64 + 1 * 34 + 16, 0.25), (64 + 19 * 34 + 16, -0.25), (64 + 37 * 34 + 8, 0.25)], False),
+    (51, 8, 1, 70, 0.017, -5.0e-5, 0.05, -0.01, [(64 + 2 * 34 + 3, 0.125)], False),
+    (52, 9, 0, 150, -0.003, 0.0, 0.90, 0.03, [(64 + 1 * 34 + 16, -0.25)], False),
 ]
 
 bursts = []

@@ -11,8 +11,10 @@ module tb_phase_tracker;
 
   localparam int WATCHDOG = 200_000;
   localparam int SEED = 3;
-  localparam int BURSTS = 6;
-  localparam int MAX_SYMBOLS = 512;
+  localparam int BURSTS = 9;
+  localparam int MAX_SYMBOLS = 1400;
+  localparam int TAIL_LIMIT = 290;  // tracker share of the 300-clock tail
+  localparam int LLR_HOLD = 3000;
   localparam int REGION_SYMBOLS = 256;
   localparam real TOLERANCE = 24.0;  // LSB, about 2.7 degrees at SYMBOL_RMS
   localparam int KILL_AFTER = 120;
@@ -93,6 +95,40 @@ module tb_phase_tracker;
       .sweep_done        (sweep_done)
   );
 
+  // LLR regions are granted a clock after the request is taken, as the
+  // region pool does, unless the test holds them back
+  logic              region_req_valid;
+  logic              region_req_ready;
+  rbd_region_req_t   region_req;
+  logic              llr_grant_valid = 1'b0;
+  rbd_region_t       llr_grant;
+  logic              llr_hold = 1'b0;
+  logic              any_grant_valid;
+  rbd_region_t       any_grant;
+  int                llr_requests = 0;
+
+  assign region_req_ready = !llr_hold && !region_grant_valid;
+  assign any_grant_valid  = region_grant_valid || llr_grant_valid;
+  assign any_grant        = region_grant_valid ? region_grant : llr_grant;
+
+  always @(posedge clk) begin
+    llr_grant_valid <= rst_n && region_req_valid && region_req_ready;
+    llr_grant.tag    <= region_req.tag;
+    llr_grant.pool   <= POOL_LLR;
+    llr_grant.region <= '0;
+    if (rst_n && region_req_valid && region_req_ready) begin
+      llr_requests++;
+      for (int b = 0; b < BURSTS; b++) begin
+        if (int'(region_req.tag.ctx) == burst_ctx[b] && int'(region_req.tag.gen) == burst_gen[b])
+          granted[b] = 1'b1;
+      end
+      if (region_req.pool != POOL_LLR) begin
+        $display("ERROR: region request for the symbol pool");
+        $fatal(1, "bad region request");
+      end
+    end
+  end
+
   rbd_phase_tracker dut (
       .clk                 (clk),
       .rst_n               (rst_n),
@@ -103,8 +139,11 @@ module tb_phase_tracker;
       .est_valid           (est_valid),
       .est_ready           (est_ready),
       .est                 (est),
-      .region_grant_valid  (region_grant_valid),
-      .region_grant        (region_grant),
+      .region_grant_valid  (any_grant_valid),
+      .region_grant        (any_grant),
+      .symbuf_wr_valid     (symbuf_wr_valid),
+      .symbuf_wr_ready     (symbuf_wr_ready),
+      .symbuf_wr           (symbuf_wr),
       .sym_written_valid   (sym_written_valid),
       .sym_written         (sym_written),
       .sym_freed_valid     (sym_freed_valid),
@@ -117,6 +156,9 @@ module tb_phase_tracker;
       .sym_valid           (sym_valid),
       .sym_ready           (sym_ready),
       .sym                 (sym),
+      .region_req_valid    (region_req_valid),
+      .region_req_ready    (region_req_ready),
+      .region_req          (region_req),
       .region_release_valid(region_release_valid),
       .region_release_ready(region_release_ready),
       .region_release      (region_release),
@@ -168,8 +210,14 @@ module tb_phase_tracker;
   int      symbols_in = 0;
   int      room_stalls = 0;
   int      written_at      [BURSTS];
+  bit      enabled         [BURSTS];
+  bit      granted         [BURSTS];
+  bit      recording = 1'b0;
+  int      words           [BURSTS] [$];
+  int      compared        [BURSTS];
   int      write_from      [BURSTS];
   int      ended_at        [BURSTS];
+  int      out_cycles[$];
 
   task automatic check(input bit condition, input string message);
     if (!condition) begin
@@ -253,6 +301,15 @@ module tb_phase_tracker;
       check(b >= 0, "symbol for an unknown burst");
       if (b >= 0) begin
         check(!killed_now[b], "symbol of a killed burst");
+        check(sym.kind != SYM_DATA || granted[b], "data symbol before the LLR region");
+        if (!burst_killed[b]) begin
+          if (recording) words[b].push_back({sym.i, sym.q});
+          else if (compared[b] < words[b].size()) begin
+            check(words[b][compared[b]] == int'({sym.i, sym.q}), $sformatf(
+                  "ctx %0d symbol %0d differs from the first full pass", burst_ctx[b], emitted[b]));
+            compared[b]++;
+          end
+        end
         if (!burst_killed[b]) begin
           check(expected[b].size() > 0, $sformatf("extra symbol for ctx %0d", burst_ctx[b]));
           if (expected[b].size() > 0) begin
@@ -278,6 +335,7 @@ module tb_phase_tracker;
         end
         emitted[b]++;
         if (sym.last) ended_at[b] = cycles;
+        out_cycles.push_back(cycles);
         last_out = cycles;
         symbols_out++;
       end
@@ -320,6 +378,9 @@ module tb_phase_tracker;
   task automatic start_bursts();
     for (int b = 0; b < BURSTS; b++) begin
       rbd_tag_t tag;
+      compared[b] = 0;
+      granted[b]  = 1'b0;
+      if (!enabled[b]) continue;
       tag.ctx                   = CTX_W'(burst_ctx[b]);
       tag.gen                   = GEN_W'(burst_gen[b]);
       ctx_start_valid           = 1'b1;
@@ -367,14 +428,15 @@ module tb_phase_tracker;
     do begin
       pending = 1'b0;
       for (int n = 0; n < BURSTS; n++) begin
-        if (written[n] < burst_len[n] && !killed_now[n]) pending = 1'b1;
+        if (enabled[n] && written[n] < burst_len[n] && !killed_now[n]) pending = 1'b1;
       end
       wrote = 1'b0;
-      if (full_rate && written[b] < burst_len[b] && !killed_now[b] &&
+      if (full_rate && enabled[b] && written[b] < burst_len[b] && !killed_now[b] &&
           cycles >= written_at[b] + WRITE_SPACING && cycles >= write_from[b] &&
           written[b] >= freed[b] + REGION_SYMBOLS)
         room_stalls++;
-      if (written[b] < burst_len[b] && !killed_now[b] && written[b] < freed[b] + REGION_SYMBOLS &&
+      if (enabled[b] && written[b] < burst_len[b] && !killed_now[b] &&
+          written[b] < freed[b] + REGION_SYMBOLS &&
           (full_rate ? cycles >= written_at[b] + WRITE_SPACING && cycles >= write_from[b] :
           ($urandom % 3) != 0)) begin
         if (first_write < 0) first_write = cycles;
@@ -425,13 +487,15 @@ module tb_phase_tracker;
     do begin
       repeat (100) @(negedge clk);
       open = 1'b0;
-      for (int b = 0; b < BURSTS; b++) if (!burst_killed[b] && expected[b].size() > 0) open = 1'b1;
+      for (int b = 0; b < BURSTS; b++)
+        if (enabled[b] && !burst_killed[b] && expected[b].size() > 0) open = 1'b1;
     end while (open);
     repeat (200) @(negedge clk);
   endtask
 
   initial begin
     void'($urandom(SEED));
+    for (int b = 0; b < BURSTS; b++) enabled[b] = 1'b1;
     if (!$value$plusargs("CASE_DIR=%s", case_dir)) $fatal(1, "no CASE_DIR");
     load();
     ctrl = '0;
@@ -458,12 +522,24 @@ module tb_phase_tracker;
     // Full pass; the context start goes in the first clock after reset
     rst_n = 1'b1;
     load_expected();
-    checking = 1'b1;
+    checking  = 1'b1;
+    recording = 1'b1;
     start_bursts();
     wait (sweep_done);
     @(negedge clk);
+
+    // LLR regions are held back at first, so every context waits for one
+    // after its pilots while the writes go on
+    llr_hold = 1'b1;
+    fork
+      begin
+        repeat (LLR_HOLD) @(negedge clk);
+        llr_hold = 1'b0;
+      end
+    join_none
     write_symbols();
     wait_drained();
+    recording = 1'b0;
 
     check_ends();
 
@@ -486,6 +562,8 @@ module tb_phase_tracker;
              symbols_in, last_write - first_write, symbols_out, last_out - first_write, room_stalls);
     $display("full rate: last symbol out %0d clocks after the last write", last_out - last_write);
     check(room_stalls == 0, "writes stalled by a full region");
+
+    out_cycles.delete();
 
     // Bursts that end in the same clock, the oldest taking the tracker first.
     // The killed burst starts at once so that its kill lands while the others
@@ -512,6 +590,37 @@ module tb_phase_tracker;
       end
       $display("ending together: first burst done %0d clocks and last %0d clocks after the last write",
                first_end - last_write, last_end - last_write);
+      begin
+        int drained;
+        drained = 0;
+        foreach (out_cycles[i]) if (out_cycles[i] > last_write) drained++;
+        $display("ending together: %0d symbols out in the %0d clocks after the last write",
+                 drained, last_end - last_write);
+      end
+    end
+
+    // The longest burst alone at full rate, for the tail
+    begin
+      int longest;
+      longest = 0;
+      for (int b = 0; b < BURSTS; b++) begin
+        enabled[b] = 1'b0;
+        if (!burst_killed[b] && burst_len[b] > burst_len[longest]) longest = b;
+      end
+      enabled[longest] = 1'b1;
+      for (int b = 0; b < BURSTS; b++) burst_gen[b] = (burst_gen[b] + 1) % (1 << GEN_W);
+      load_expected();
+      start_bursts();
+      write_from[longest] = cycles;
+      write_symbols();
+      wait_drained();
+      check_ends();
+      $display("alone: ctx %0d, %0d symbols, last symbol out %0d clocks after the last write",
+               burst_ctx[longest], burst_len[longest], ended_at[longest] - last_write);
+      check(ended_at[longest] - last_write <= TAIL_LIMIT, "tail of a burst alone too long");
+    end
+    for (int b = 0; b < BURSTS; b++) begin
+      if (!burst_killed[b]) check(words[b].size() > 0, "no recorded output");
     end
 
     $display("largest symbol error %.1f LSB", worst);
@@ -522,6 +631,7 @@ module tb_phase_tracker;
 
   task automatic check_ends();
     for (int b = 0; b < BURSTS; b++) begin
+      if (!enabled[b]) continue;
       if (burst_killed[b]) begin
         check(releases[b] == 0 && slips_seen[b] < 0, "end of a killed burst reported");
       end else begin

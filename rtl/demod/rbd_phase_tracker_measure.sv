@@ -1,0 +1,314 @@
+// ============================================================================
+// rbd_phase_tracker_measure.sv : preamble and pilot phasors from the writes
+// ============================================================================
+
+module rbd_phase_tracker_measure
+  import rbd_pkg::*;
+  import rbd_phase_tracker_pkg::*;
+#(
+    parameter int CONTEXTS = 64
+) (
+    input  logic                                  clk,
+    input  logic                                  rst_n,
+    input  logic                                  wr_valid,
+    input  rbd_symbuf_wr_t                        wr,
+    input  logic           [        CONTEXTS-1:0] live,
+    input  rbd_tag_t                              ctx_tag       [CONTEXTS],
+    input  logic           [          DLEN_W-1:0] ctx_data_len  [CONTEXTS],
+    input  logic signed    [          FREQ_W-1:0] ctx_freq      [CONTEXTS],
+    input  turn_t                                 ctx_phase0    [CONTEXTS],
+    input  logic                                  start_valid,
+    input  logic           [$clog2(CONTEXTS)-1:0] start_ctx,
+    // Block phasor, written to the set-up ring
+    output logic                                  z_valid,
+    output rbd_tag_t                              z_tag,
+    output block_t                                z_block,
+    output z_t                                    z_x,
+    output z_t                                    z_y,
+    // Block and preamble angles
+    output logic                                  angle_valid,
+    output rbd_tag_t                              angle_tag,
+    output logic                                  angle_preamble,
+    output block_t                                angle_block,
+    output turn_t                                 angle,
+    // Es/N0 class and drift prior
+    output logic                                  prior_valid,
+    output rbd_tag_t                              prior_tag,
+    output class_t                                prior_class,
+    output drift_sum_t                            prior_sum
+);
+
+  localparam int CTX_BITS = $clog2(CONTEXTS);
+  localparam int ROTATE_LATENCY = (SAMPLE_W + 1) / 2 + 3;
+  localparam int VECTOR_LATENCY = 10;
+
+  // ==========================================================================
+  // Per-context position of the next pilot block
+  // ==========================================================================
+
+  block_t                next_block[CONTEXTS];
+  pos_t                  next_pilot[CONTEXTS];
+  logic   [ENERGY_W-1:0] energy    [CONTEXTS];
+
+  // ==========================================================================
+  // Stage 1: symbol class
+  // ==========================================================================
+
+  typedef struct packed {
+    logic [CTX_BITS-1:0] ctx;
+    rbd_tag_t            tag;
+    pos_t                pos;
+    logic                preamble;
+    logic                group_first;
+    logic                group_last;
+    block_t              block;
+  } side_t;
+
+  logic                       s1_valid;
+  side_t                      s1_side;
+  logic signed [SAMPLE_W-1:0] s1_x;
+  logic signed [SAMPLE_W-1:0] s1_y;
+  logic        [CTX_BITS-1:0] in_ctx;
+  pos_t                       in_pos;
+  logic                       in_live;
+  logic                       in_preamble;
+  logic                       in_pilot_first;
+  logic                       in_pilot_second;
+
+  assign in_ctx          = wr.tag.ctx;
+  assign in_pos          = wr.index;
+  assign in_live         = wr_valid && live[in_ctx] && ctx_tag[in_ctx] == wr.tag;
+  assign in_preamble     = in_pos < pos_t'(PREAMBLE_SYMBOLS);
+  assign in_pilot_first  = in_pos == next_pilot[in_ctx];
+  assign in_pilot_second = in_pos == next_pilot[in_ctx] + 1'b1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) s1_valid <= 1'b0;
+    else s1_valid <= in_live && (in_preamble || in_pilot_first || in_pilot_second);
+  end
+
+  always_ff @(posedge clk) begin
+    s1_side.ctx         <= in_ctx;
+    s1_side.tag         <= wr.tag;
+    s1_side.pos         <= in_pos;
+    s1_side.preamble    <= in_preamble;
+    s1_side.group_first <= in_preamble ? in_pos == '0 : in_pilot_first;
+    s1_side.group_last  <= in_preamble ? in_pos == pos_t'(PREAMBLE_SYMBOLS - 1) : in_pilot_second;
+    s1_side.block       <= next_block[in_ctx];
+    s1_x                <= signed'(wr.data[SAMPLE_W-1:0]);
+    s1_y                <= signed'(wr.data[IQ_W-1:SAMPLE_W]);
+  end
+
+  // The next block's pilot position is set as its predecessor's second pilot
+  // is taken, so a write in the next clock already sees it
+  always_ff @(posedge clk) begin
+    if (start_valid) begin
+      next_block[start_ctx] <= '0;
+      next_pilot[start_ctx] <= pilot_pos('0, ctx_data_len[start_ctx]);
+    end else if (in_live && !in_preamble && in_pilot_second) begin
+      next_block[in_ctx] <= next_block[in_ctx] + 1'b1;
+      next_pilot[in_ctx] <= pilot_pos(next_block[in_ctx] + 1'b1, ctx_data_len[in_ctx]);
+    end
+  end
+
+  // ==========================================================================
+  // Stage 2: NCO angle and symbol energy
+  // ==========================================================================
+
+  logic                         s2_valid;
+  side_t                        s2_side;
+  logic signed [  SAMPLE_W-1:0] s2_x;
+  logic signed [  SAMPLE_W-1:0] s2_y;
+  turn_t                        s2_angle;
+  logic        [2*SAMPLE_W-1:0] s2_power;
+  turn_t                        s1_reference;
+  turn_t                        s1_nco;
+
+  assign s1_reference = s1_side.preamble ?
+      EIGHTH_TURN + QUARTER_TURN * turn_t'(UNIQUE_WORD[2*s1_side.pos[5:0]+:2]) : EIGHTH_TURN;
+  assign s1_nco = ctx_phase0[s1_side.ctx] +
+      turn_t'(unsigned'(32'(ctx_freq[s1_side.ctx]) * signed'(32'(s1_side.pos))));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) s2_valid <= 1'b0;
+    else s2_valid <= s1_valid;
+  end
+
+  always_ff @(posedge clk) begin
+    s2_side <= s1_side;
+    s2_x <= s1_x;
+    s2_y <= s1_y;
+    s2_angle <= -(s1_nco + s1_reference);
+    s2_power <= unsigned'((2 * SAMPLE_W)'(s1_x) * (2 * SAMPLE_W)'(s1_x)) +
+        unsigned'((2 * SAMPLE_W)'(s1_y) * (2 * SAMPLE_W)'(s1_y));
+  end
+
+  // Preamble energy
+  always_ff @(posedge clk) begin
+    if (s2_valid && s2_side.preamble) begin
+      energy[s2_side.ctx] <= (s2_side.group_first ? '0 : energy[s2_side.ctx]) + ENERGY_W'(s2_power);
+    end
+  end
+
+  // ==========================================================================
+  // Derotation and accumulation
+  // ==========================================================================
+
+  logic                             rot_valid;
+  logic signed [      SAMPLE_W-1:0] rot_x;
+  logic signed [      SAMPLE_W-1:0] rot_y;
+  side_t       [ROTATE_LATENCY-1:0] rot_delay;
+  side_t                            rot_side;
+
+  rbd_cordic_rotate #(
+      .WIDTH               (SAMPLE_W),
+      .ANGLE_W             (PHASE_W),
+      .ITERATIONS          (SAMPLE_W),
+      .ITERATIONS_PER_STAGE(2)
+  ) u_rotate (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (s2_valid),
+      .in_x     (s2_x),
+      .in_y     (s2_y),
+      .in_angle (s2_angle),
+      .out_valid(rot_valid),
+      .out_x    (rot_x),
+      .out_y    (rot_y)
+  );
+
+  always_ff @(posedge clk) begin
+    rot_delay[0] <= s2_side;
+    for (int k = 1; k < ROTATE_LATENCY; k++) rot_delay[k] <= rot_delay[k-1];
+  end
+
+  assign rot_side = rot_delay[ROTATE_LATENCY-1];
+
+  logic signed [ZP_W-1:0] acc_x [CONTEXTS];
+  logic signed [ZP_W-1:0] acc_y [CONTEXTS];
+  logic signed [ZP_W-1:0] sum_x;
+  logic signed [ZP_W-1:0] sum_y;
+
+  assign sum_x = (rot_side.group_first ? '0 : acc_x[rot_side.ctx]) + ZP_W'(rot_x);
+  assign sum_y = (rot_side.group_first ? '0 : acc_y[rot_side.ctx]) + ZP_W'(rot_y);
+
+  always_ff @(posedge clk) begin
+    if (rot_valid) begin
+      acc_x[rot_side.ctx] <= sum_x;
+      acc_y[rot_side.ctx] <= sum_y;
+    end
+  end
+
+  // ==========================================================================
+  // Group end: block phasor, angle and preamble power
+  // ==========================================================================
+
+  logic                   group_valid;
+  side_t                  group_side;
+  logic signed [ZP_W-1:0] group_x;
+  logic signed [ZP_W-1:0] group_y;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) group_valid <= 1'b0;
+    else group_valid <= rot_valid && rot_side.group_last;
+  end
+
+  always_ff @(posedge clk) begin
+    group_side <= rot_side;
+    group_x    <= sum_x;
+    group_y    <= sum_y;
+  end
+
+  assign z_valid = group_valid && !group_side.preamble;
+  assign z_tag   = group_side.tag;
+  assign z_block = group_side.block;
+  assign z_x     = Z_W'(group_x);
+  assign z_y     = Z_W'(group_y);
+
+  side_t [VECTOR_LATENCY-1:0] vec_delay;
+  logic  [      SAMPLE_W+6:0] unused_magnitude;
+
+  rbd_cordic_vector #(
+      .WIDTH               (ZP_W),
+      .ANGLE_W             (PHASE_W),
+      .ITERATIONS          (PHASE_W),
+      .ITERATIONS_PER_STAGE(2)
+  ) u_vector (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .in_valid     (group_valid),
+      .in_x         (group_x),
+      .in_y         (group_y),
+      .out_valid    (angle_valid),
+      .out_magnitude(unused_magnitude),
+      .out_angle    (angle)
+  );
+
+  always_ff @(posedge clk) begin
+    vec_delay[0] <= group_side;
+    for (int k = 1; k < VECTOR_LATENCY; k++) vec_delay[k] <= vec_delay[k-1];
+  end
+
+  assign angle_tag      = vec_delay[VECTOR_LATENCY-1].tag;
+  assign angle_preamble = vec_delay[VECTOR_LATENCY-1].preamble;
+  assign angle_block    = vec_delay[VECTOR_LATENCY-1].block;
+
+  // ==========================================================================
+  // Es/N0 class and drift prior
+  // ==========================================================================
+
+  logic                    p1_valid;
+  rbd_tag_t                p1_tag;
+  logic     [ POWER_W-1:0] p1_power;
+  logic     [ENERGY_W-1:0] p1_energy;
+  logic                    p2_valid;
+  rbd_tag_t                p2_tag;
+  logic     [ CLASSES-2:0] p2_pass;
+  logic     [POWER_W+15:0] p2_prior;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      p1_valid    <= 1'b0;
+      p2_valid    <= 1'b0;
+      prior_valid <= 1'b0;
+    end else begin
+      p1_valid    <= group_valid && group_side.preamble;
+      p2_valid    <= p1_valid;
+      prior_valid <= p2_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    p1_tag    <= group_side.tag;
+    p1_power  <= unsigned'(POWER_W'(group_x * group_x)) + unsigned'(POWER_W'(group_y * group_y));
+    p1_energy <= energy[group_side.ctx];
+    p2_tag    <= p1_tag;
+    p2_prior  <= (POWER_W + 16)'(p1_power) * (POWER_W + 16)'(W_DRIFT);
+    for (int j = 0; j < CLASSES - 1; j++) begin
+      p2_pass[j] <= ((POWER_W + 10)'(p1_power) << 10) >=
+          (POWER_W + 10)'(p1_energy) * (POWER_W + 10)'(CLASS_THRESHOLD[j]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    prior_tag   <= p2_tag;
+    prior_sum   <= DRIFT_W'(p2_prior >> 16);
+    prior_class <= class_t'($countones(p2_pass));
+  end
+
+  logic unused_inputs;
+  assign unused_inputs = ^{unused_magnitude, wr.region};
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  a_group_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s1_valid && !s1_side.preamble |-> s1_side.pos >= pos_t'(PREAMBLE_SYMBOLS));
+  a_rotate_in_step :
+  assert property (@(posedge clk) disable iff (!rst_n) rot_valid |-> rot_side.tag.ctx == rot_side.ctx);
+`endif
+
+endmodule

@@ -1,0 +1,638 @@
+// ============================================================================
+// rbd_phase_tracker_setup.sv : set-up jobs, window rotation and slip tests
+// ============================================================================
+
+module rbd_phase_tracker_setup
+  import rbd_pkg::*;
+  import rbd_phase_tracker_pkg::*;
+#(
+    parameter int CONTEXTS = 64
+) (
+    input  logic                      clk,
+    input  logic                      rst_n,
+    input  logic       [CONTEXTS-1:0] live,
+    input  rbd_tag_t                  ctx_tag      [CONTEXTS],
+    input  block_t                    ctx_blocks   [CONTEXTS],
+    input  rbd_mod_e                  ctx_mod      [CONTEXTS],
+    // Measured block phasors and preamble class
+    input  logic                      z_valid,
+    input  rbd_tag_t                  z_tag,
+    input  block_t                    z_block,
+    input  z_t                        z_x,
+    input  z_t                        z_y,
+    input  logic                      prior_valid,
+    input  rbd_tag_t                  prior_tag,
+    input  class_t                    prior_class,
+    // Drift state
+    input  drift_sum_t                sum_x        [CONTEXTS],
+    input  drift_sum_t                sum_y        [CONTEXTS],
+    input  logic       [         3:0] products     [CONTEXTS],
+    input  turn_t                     drift        [CONTEXTS],
+    input  logic       [CONTEXTS-1:0] drift_ready,
+    // Jobs decided, for the smoothing
+    output logic                      decide,
+    output slot_t                     decide_slot,
+    output logic       [   TESTS-1:0] found_now,
+    output desc_t                     slot_desc    [   SLOTS],
+    output y_t                        bank_x       [   BANKS][WINDOW],
+    output y_t                        bank_y       [   BANKS][WINDOW],
+    output product_t                  product_x    [   SLOTS][ TESTS],
+    output product_t                  product_y    [   SLOTS][ TESTS],
+    input  logic                      done_valid,
+    input  slot_t                     done_slot,
+    input  logic       [   TESTS-1:0] done_declared,
+    output logic       [  SLIP_W-1:0] slip_count   [CONTEXTS]
+);
+
+  localparam int CTX_BITS = $clog2(CONTEXTS);
+  localparam int JOB_DEPTH = 32;
+  localparam int ROTATE_LATENCY = (Y_W + 1) / 2 + 3;
+  localparam int VECTOR_LATENCY = 10;
+  localparam int DRIFT_LATENCY = PHASE_W + 2;
+
+  typedef logic [CTX_BITS-1:0] ctx_t;
+  typedef logic signed [BLOCK_W+1:0] index_t;
+
+  class_t                         esn0_class   [CONTEXTS];
+  block_t                         last_slip    [CONTEXTS];
+  logic   [         CONTEXTS-1:0] busy;
+
+  // ==========================================================================
+  // Block phasor ring
+  // ==========================================================================
+
+  logic                           ring_rd_en;
+  logic   [CTX_BITS+Z_RING_W-1:0] ring_rd_addr;
+  logic   [            2*Z_W-1:0] ring_rd_data;
+
+  rbd_ram_2p #(
+      .WIDTH(2 * Z_W),
+      .DEPTH(CONTEXTS * Z_RING)
+  ) u_ring (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .wr_en  (z_valid),
+      .wr_addr({z_tag.ctx, z_block[Z_RING_W-1:0]}),
+      .wr_data({z_y, z_x}),
+      .rd_en  (ring_rd_en),
+      .rd_addr(ring_rd_addr),
+      .rd_data(ring_rd_data)
+  );
+
+  // ==========================================================================
+  // Job queue
+  // ==========================================================================
+
+  typedef struct packed {
+    rbd_tag_t tag;
+    block_t   block;
+  } job_t;
+
+  logic                           job_push;
+  job_t                           job_in;
+  logic                           job_in_ready;
+  logic                           job_valid;
+  logic                           job_pop;
+  job_t                           job_head;
+  logic [$clog2(JOB_DEPTH+1)-1:0] unused_job_level;
+
+  assign job_push = z_valid && live[z_tag.ctx] && ctx_tag[z_tag.ctx] == z_tag &&
+      (z_block >= block_t'(LOOKAHEAD) || z_block == ctx_blocks[z_tag.ctx] - 1'b1);
+  assign job_in = '{tag: z_tag, block: z_block};
+
+  rbd_fifo #(
+      .T    (job_t),
+      .DEPTH(JOB_DEPTH)
+  ) u_jobs (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (job_push),
+      .in_ready (job_in_ready),
+      .in_data  (job_in),
+      .out_valid(job_valid),
+      .out_ready(job_pop),
+      .out_data (job_head),
+      .level    (unused_job_level)
+  );
+
+  // ==========================================================================
+  // Job issue
+  // ==========================================================================
+
+  slot_t next_slot;
+  ctx_t head_ctx;
+  logic head_live;
+  logic head_last;
+  logic head_start;
+  logic rotating;
+  logic [3:0] rotate_index;
+  slot_t rotate_slot;
+  logic rotate_done;
+
+  assign head_ctx = job_head.tag.ctx;
+  assign head_live = live[head_ctx] && ctx_tag[head_ctx] == job_head.tag;
+  assign head_last = job_head.block == ctx_blocks[head_ctx] - 1'b1;
+  assign rotate_done = rotating && rotate_index == 4'(WINDOW - 1);
+  assign head_start  = job_valid && head_live && drift_ready[head_ctx] && !busy[head_ctx] &&
+      (!rotating || rotate_done);
+  assign job_pop = job_valid && (!head_live || head_start);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rotating     <= 1'b0;
+      rotate_index <= '0;
+      next_slot    <= '0;
+    end else if (head_start) begin
+      rotating     <= 1'b1;
+      rotate_index <= '0;
+      next_slot    <= next_slot + 1'b1;
+    end else if (rotate_done) begin
+      rotating <= 1'b0;
+    end else if (rotating) begin
+      rotate_index <= rotate_index + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (head_start) begin
+      rotate_slot <= next_slot;
+      slot_desc[next_slot].ctx <= head_ctx;
+      slot_desc[next_slot].tag <= job_head.tag;
+      slot_desc[next_slot].newest <= job_head.block;
+      slot_desc[next_slot].last <= head_last;
+      slot_desc[next_slot].first      <= job_head.block > block_t'(LOOKAHEAD) ?
+          job_head.block - block_t'(LOOKAHEAD) : '0;
+      slot_desc[next_slot].drift <= drift[head_ctx];
+      slot_desc[next_slot].esn0_class <= esn0_class[head_ctx];
+      slot_desc[next_slot].products <= products[head_ctx];
+      slot_desc[next_slot].last_slip <= last_slip[head_ctx];
+      slot_desc[next_slot].modulation <= ctx_mod[head_ctx];
+    end
+  end
+
+  // ==========================================================================
+  // Window read and rotation by the drift
+  // ==========================================================================
+
+  desc_t  rotate_desc;
+  index_t rotate_block;
+  logic   rotate_present;
+
+  assign rotate_desc = slot_desc[rotate_slot];
+  assign rotate_block = index_t'(rotate_desc.first) + index_t'(rotate_index) - index_t'(LOOKAHEAD);
+  assign rotate_present = rotate_block >= 0 && rotate_block <= index_t'(rotate_desc.newest);
+  assign ring_rd_en = rotating;
+  assign ring_rd_addr = {rotate_desc.ctx, rotate_block[Z_RING_W-1:0]};
+
+  typedef struct packed {
+    slot_t      slot;
+    logic [3:0] index;
+    logic       present;
+  } rot_side_t;
+
+  logic      ra_valid;
+  rot_side_t ra_side;
+  turn_t     ra_angle;
+  logic      rb_valid;
+  rot_side_t rb_side;
+  turn_t     rb_angle;
+  z_t        rb_x;
+  z_t        rb_y;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ra_valid <= 1'b0;
+      rb_valid <= 1'b0;
+    end else begin
+      ra_valid <= rotating;
+      rb_valid <= ra_valid;
+    end
+  end
+
+  // The ring word is registered before it is used
+  always_ff @(posedge clk) begin
+    ra_side  <= '{slot: rotate_slot, index: rotate_index, present: rotate_present};
+    ra_angle <= turn_t'(unsigned'(32'(rotate_desc.drift) * (32'(LOOKAHEAD) - 32'(rotate_index))));
+    rb_side  <= ra_side;
+    rb_angle <= ra_angle;
+    rb_x     <= z_t'(ring_rd_data[Z_W-1:0]);
+    rb_y     <= z_t'(ring_rd_data[2*Z_W-1:Z_W]);
+  end
+
+  // Blocks outside the burst count as zero
+  z_t rb_masked_x;
+  z_t rb_masked_y;
+  z_t rb_before_x;
+  z_t rb_before_y;
+
+  assign rb_masked_x = rb_side.present ? rb_x : '0;
+  assign rb_masked_y = rb_side.present ? rb_y : '0;
+
+  always_ff @(posedge clk) begin
+    rb_before_x <= rb_masked_x;
+    rb_before_y <= rb_masked_y;
+  end
+
+  // Products across the boundaries first + 1 to first + 4
+  logic      rc_valid;
+  rot_side_t rc_side;
+  product_t  rc_x;
+  product_t  rc_y;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) rc_valid <= 1'b0;
+    else rc_valid <= rb_valid && rb_side.index > 4'(LOOKAHEAD);
+  end
+
+  always_ff @(posedge clk) begin
+    rc_side <= rb_side;
+    rc_x    <= product_t'(rb_masked_x * rb_before_x) + product_t'(rb_masked_y * rb_before_y);
+    rc_y    <= product_t'(rb_masked_y * rb_before_x) - product_t'(rb_masked_x * rb_before_y);
+    if (rc_valid) begin
+      product_x[rc_side.slot][2'(rc_side.index-4'(LOOKAHEAD+1))] <= rc_x;
+      product_y[rc_side.slot][2'(rc_side.index-4'(LOOKAHEAD+1))] <= rc_y;
+    end
+  end
+
+  logic                           rot_valid;
+  y_t                             rot_x;
+  y_t                             rot_y;
+  rot_side_t [ROTATE_LATENCY-1:0] rot_delay;
+  rot_side_t                      rot_side;
+
+  rbd_cordic_rotate #(
+      .WIDTH               (Y_W),
+      .ANGLE_W             (PHASE_W),
+      .ITERATIONS          (Y_W),
+      .ITERATIONS_PER_STAGE(2)
+  ) u_rotate (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (rb_valid),
+      .in_x     (Y_W'(rb_masked_x)),
+      .in_y     (Y_W'(rb_masked_y)),
+      .in_angle (rb_angle),
+      .out_valid(rot_valid),
+      .out_x    (rot_x),
+      .out_y    (rot_y)
+  );
+
+  always_ff @(posedge clk) begin
+    rot_delay[0] <= rb_side;
+    for (int k = 1; k < ROTATE_LATENCY; k++) rot_delay[k] <= rot_delay[k-1];
+  end
+
+  assign rot_side = rot_delay[ROTATE_LATENCY-1];
+
+  // Rotated phasors, one bank per job in flight
+
+  always_ff @(posedge clk) begin
+    if (rot_valid) begin
+      bank_x[rot_side.slot[BANK_W-1:0]][rot_side.index] <= rot_x;
+      bank_y[rot_side.slot[BANK_W-1:0]][rot_side.index] <= rot_y;
+    end
+  end
+
+  // ==========================================================================
+  // Drift of each test, with its own boundary left out
+  // ==========================================================================
+
+  logic             pd_valid;
+  slot_t            pd_slot;
+  drift_sum_t       pd_total_x;
+  drift_sum_t       pd_total_y;
+  logic             td_issue;
+  logic       [1:0] td_index;
+  slot_t            td_slot;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) pd_valid <= 1'b0;
+    else pd_valid <= rc_valid && rc_side.index == 4'(WINDOW - 1);
+  end
+
+  ctx_t pd_ctx;
+  assign pd_ctx = slot_desc[rc_side.slot].ctx;
+
+  always_ff @(posedge clk) begin
+    if (rc_valid && rc_side.index == 4'(WINDOW - 1)) begin
+      pd_slot <= rc_side.slot;
+      pd_total_x <= sum_x[pd_ctx] + DRIFT_W'(product_x[rc_side.slot][0]) +
+        DRIFT_W'(product_x[rc_side.slot][1]) + DRIFT_W'(product_x[rc_side.slot][2]) +
+        DRIFT_W'(rc_x);
+      pd_total_y <= sum_y[pd_ctx] + DRIFT_W'(product_y[rc_side.slot][0]) +
+        DRIFT_W'(product_y[rc_side.slot][1]) + DRIFT_W'(product_y[rc_side.slot][2]) +
+        DRIFT_W'(rc_y);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      td_issue <= 1'b0;
+      td_index <= '0;
+    end else if (pd_valid) begin
+      td_issue <= 1'b1;
+      td_index <= '0;
+    end else if (td_issue) begin
+      td_issue <= td_index != 2'(TESTS - 1);
+      td_index <= td_index + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) if (pd_valid) td_slot <= pd_slot;
+
+  typedef struct packed {
+    slot_t      slot;
+    logic [1:0] index;
+  } td_side_t;
+
+  logic                         td_out_valid;
+  turn_t                        td_angle;
+  td_side_t [DRIFT_LATENCY-1:0] td_delay;
+  td_side_t                     td_side;
+  logic     [        DRIFT_W:0] unused_td_magnitude;
+  turn_t                        test_drift          [SLOTS][TESTS];
+
+  rbd_cordic_vector #(
+      .WIDTH               (DRIFT_W),
+      .ANGLE_W             (PHASE_W),
+      .ITERATIONS          (PHASE_W),
+      .ITERATIONS_PER_STAGE(1)
+  ) u_test_drift (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .in_valid     (td_issue),
+      .in_x         (pd_total_x - DRIFT_W'(product_x[td_slot][td_index])),
+      .in_y         (pd_total_y - DRIFT_W'(product_y[td_slot][td_index])),
+      .out_valid    (td_out_valid),
+      .out_magnitude(unused_td_magnitude),
+      .out_angle    (td_angle)
+  );
+
+  always_ff @(posedge clk) begin
+    td_delay[0] <= '{slot: td_slot, index: td_index};
+    for (int k = 1; k < DRIFT_LATENCY; k++) td_delay[k] <= td_delay[k-1];
+    if (td_out_valid) test_drift[td_side.slot][td_side.index] <= td_angle;
+  end
+
+  assign td_side = td_delay[DRIFT_LATENCY-1];
+
+  // ==========================================================================
+  // Test windows
+  // ==========================================================================
+
+  logic  t1_valid;
+  slot_t t1_slot;
+  desc_t t1_desc;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) t1_valid <= 1'b0;
+    else t1_valid <= rot_valid && rot_side.index == 4'(WINDOW - 1);
+  end
+
+  always_ff @(posedge clk) t1_slot <= rot_side.slot;
+
+  assign t1_desc = slot_desc[t1_slot];
+
+  // Left and right block counts of boundary first + 1 + q
+  logic [TESTS-1:0]      t1_test;
+  logic [TESTS-1:0][2:0] t1_left;
+  logic [TESTS-1:0][2:0] t1_right;
+  logic [      4:0]      t1_count;
+
+  always_comb begin
+    for (int q = 0; q < TESTS; q++) begin
+      block_t boundary;
+      block_t since;
+      boundary    = t1_desc.first + block_t'(q + 1);
+      since       = boundary - t1_desc.last_slip;
+      t1_test[q]  = boundary <= t1_desc.newest;
+      t1_left[q]  = since >= block_t'(LOOKAHEAD) ? 3'(LOOKAHEAD) : 3'(since);
+      t1_right[q] = 3'(t1_desc.newest - boundary + 1'b1);
+    end
+    t1_count = 5'(t1_desc.products) + 5'($countones(t1_test)) - 5'd1;
+  end
+
+  // Sums of each window, L0 R0 L1 R1 and so on
+  sum_t                             t2_sum_x     [2*TESTS];
+  sum_t                             t2_sum_y     [2*TESTS];
+  logic                             t2_valid;
+  slot_t                            t2_slot;
+  logic  [  TESTS-1:0]              t2_test;
+  logic  [  TESTS-1:0][SHAPE_W-1:0] t2_shape;
+  logic  [SIGMA_W-1:0]              t2_sigma;
+  logic  [        3:0]              window_blocks[  SLOTS] [TESTS];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) t2_valid <= 1'b0;
+    else t2_valid <= t1_valid;
+  end
+
+  always_ff @(posedge clk) begin
+    if (t1_valid) begin
+      t2_slot  <= t1_slot;
+      t2_test  <= t1_test;
+      t2_sigma <= SIGMA[t1_desc.esn0_class];
+      for (int q = 0; q < TESTS; q++) begin
+        sum_t left_x;
+        sum_t left_y;
+        sum_t right_x;
+        sum_t right_y;
+        left_x  = '0;
+        left_y  = '0;
+        right_x = '0;
+        right_y = '0;
+        for (int i = 0; i < WINDOW; i++) begin
+          if (i <= q + LOOKAHEAD && i >= q + LOOKAHEAD + 1 - int'(t1_left[q])) begin
+            left_x = left_x + sum_t'(bank_x[t1_slot[BANK_W-1:0]][i]);
+            left_y = left_y + sum_t'(bank_y[t1_slot[BANK_W-1:0]][i]);
+          end
+          if (i >= q + LOOKAHEAD + 1 && i <= q + LOOKAHEAD + int'(t1_right[q])) begin
+            right_x = right_x + sum_t'(bank_x[t1_slot[BANK_W-1:0]][i]);
+            right_y = right_y + sum_t'(bank_y[t1_slot[BANK_W-1:0]][i]);
+          end
+        end
+        t2_sum_x[2*q] <= left_x;
+        t2_sum_y[2*q] <= left_y;
+        t2_sum_x[2*q+1] <= right_x;
+        t2_sum_y[2*q+1] <= right_y;
+        t2_shape[q] <= t1_test[q] ? SHAPE[t1_left[q]-1'b1][t1_right[q]-1'b1][
+            t1_count > 5'd15 ? 4'hF : 4'(t1_count)] : '0;
+        window_blocks[t1_slot][q] <= 4'(t1_left[q]) + 4'(t1_right[q]);
+      end
+    end
+  end
+
+  // Margins and their switch, formed while the windows go through the CORDIC
+  logic [TESTS-1:0][15:0] margin [SLOTS];
+  logic [TESTS-1:0]       test_on[SLOTS];
+  logic [TESTS-1:0]       tested [SLOTS];
+
+  always_ff @(posedge clk) begin
+    if (t2_valid) begin
+      logic [15:0] limit;
+      case (slot_desc[t2_slot].modulation)
+        MOD_QPSK: limit = LIMIT_QPSK;
+        MOD_8PSK: limit = LIMIT_8PSK;
+        default:  limit = LIMIT_16APSK;
+      endcase
+      tested[t2_slot] <= t2_test;
+      for (int q = 0; q < TESTS; q++) begin
+        logic [SIGMA_W+SHAPE_W-1:0] product;
+        logic [SIGMA_W+SHAPE_W-1:0] rounded;
+        product = t2_sigma * t2_shape[q];
+        rounded = (product + (SIGMA_W + SHAPE_W)'(2048)) >> 12;
+        margin[t2_slot][q]  <= rounded > 65535 ? 16'hFFFF : 16'(rounded);
+        test_on[t2_slot][q] <= t2_test[q] && rounded <= (SIGMA_W + SHAPE_W)'(limit);
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Window angles and slip decisions
+  // ==========================================================================
+
+  logic        test_issue;
+  logic  [2:0] test_index;
+  slot_t       test_slot;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      test_issue <= 1'b0;
+      test_index <= '0;
+    end else if (t2_valid) begin
+      test_issue <= 1'b1;
+      test_index <= '0;
+    end else if (test_issue) begin
+      test_issue <= test_index != 3'(2 * TESTS - 1);
+      test_index <= test_index + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) if (t2_valid) test_slot <= t2_slot;
+
+  typedef struct packed {
+    slot_t      slot;
+    logic [2:0] index;
+  } test_side_t;
+
+  logic                            test_out_valid;
+  turn_t                           test_angle;
+  test_side_t [VECTOR_LATENCY-1:0] test_delay;
+  test_side_t                      test_side;
+  logic       [           SUM_W:0] unused_test_magnitude;
+
+  rbd_cordic_vector #(
+      .WIDTH               (SUM_W),
+      .ANGLE_W             (PHASE_W),
+      .ITERATIONS          (PHASE_W),
+      .ITERATIONS_PER_STAGE(2)
+  ) u_test_vector (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .in_valid     (test_issue),
+      .in_x         (t2_sum_x[test_index]),
+      .in_y         (t2_sum_y[test_index]),
+      .out_valid    (test_out_valid),
+      .out_magnitude(unused_test_magnitude),
+      .out_angle    (test_angle)
+  );
+
+  always_ff @(posedge clk) begin
+    test_delay[0] <= '{slot: test_slot, index: test_index};
+    for (int k = 1; k < VECTOR_LATENCY; k++) test_delay[k] <= test_delay[k-1];
+  end
+
+  assign test_side = test_delay[VECTOR_LATENCY-1];
+
+  turn_t test_angles[2*TESTS];
+
+  always_ff @(posedge clk) begin
+    if (test_out_valid) test_angles[test_side.index] <= test_angle;
+    decide_slot <= test_side.slot;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) decide <= 1'b0;
+    else decide <= test_out_valid && test_side.index == 3'(2 * TESTS - 1);
+  end
+
+  // The step is taken back by half the window span times the drift change.
+  // A slip inside a right window also shows, reduced, at the boundaries
+  // before it, so only the largest step of a job can be a slip.
+  logic [TESTS-1:0][16:0] size;
+
+  always_comb begin
+    turn_t job_drift;
+    int    largest;
+    job_drift = slot_desc[decide_slot].drift;
+    largest   = 0;
+    for (int q = 0; q < TESTS; q++) begin
+      turn_t change;
+      turn_t correction;
+      turn_t step;
+      change = test_drift[decide_slot][q] - job_drift;
+      correction = turn_t'((21'(signed'(change)) *
+                            21'(signed'({1'b0, window_blocks[decide_slot][q]}))) >>> 1);
+      step = test_angles[2*q+1] - test_angles[2*q] - correction;
+      size[q] = step[PHASE_W-1] ? 17'(-signed'({1'b1, step})) : 17'({1'b0, step});
+      if (!tested[decide_slot][q]) size[q] = '0;
+    end
+    for (int q = 1; q < TESTS; q++) if (size[q] > size[largest]) largest = q;
+    for (int q = 0; q < TESTS; q++) begin
+      found_now[q] = q == largest && test_on[decide_slot][q] && size[q] > 17'(margin[decide_slot][q]);
+    end
+  end
+
+  // ==========================================================================
+  // Per-context state
+  // ==========================================================================
+
+  logic  prior_live;
+  desc_t done_desc;
+  logic  done_live;
+
+  assign prior_live = prior_valid && ctx_tag[prior_tag.ctx] == prior_tag;
+  assign done_desc  = slot_desc[done_slot];
+  assign done_live  = done_valid && live[done_desc.ctx] && ctx_tag[done_desc.ctx] == done_desc.tag;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      busy <= '0;
+    end else begin
+      if (head_start) busy[head_ctx] <= 1'b1;
+      if (done_valid) busy[done_desc.ctx] <= 1'b0;
+      if (prior_live) busy[prior_tag.ctx] <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (done_live) begin
+      slip_count[done_desc.ctx] <= slip_count[done_desc.ctx] + SLIP_W'($countones(done_declared));
+      if (!done_desc.last && done_declared[0]) last_slip[done_desc.ctx] <= done_desc.first + 1'b1;
+    end
+    if (prior_live) begin
+      esn0_class[prior_tag.ctx] <= prior_class;
+      last_slip[prior_tag.ctx]  <= '0;
+      slip_count[prior_tag.ctx] <= '0;
+    end
+  end
+
+  logic unused_inputs;
+  assign unused_inputs = ^{rotate_desc, rot_side, rc_side.present, t1_desc, done_desc, unused_job_level,
+                           unused_test_magnitude, unused_td_magnitude};
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  a_job_queue_room :
+  assert property (@(posedge clk) disable iff (!rst_n) job_push |-> job_in_ready);
+  a_test_sums_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      t1_valid |-> !test_issue || test_index == 3'(2 * TESTS - 1));
+  a_drift_before_decision :
+  assert property (@(posedge clk) disable iff (!rst_n) decide |-> !td_issue || td_slot != decide_slot);
+`endif
+
+endmodule

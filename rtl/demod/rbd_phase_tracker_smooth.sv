@@ -1,0 +1,356 @@
+// ============================================================================
+// rbd_phase_tracker_smooth.sv : smoothed block phases of a set-up job
+// ============================================================================
+
+module rbd_phase_tracker_smooth
+  import rbd_pkg::*;
+  import rbd_phase_tracker_pkg::*;
+#(
+    parameter int CONTEXTS = 64
+) (
+    input  logic                               clk,
+    input  logic                               rst_n,
+    input  logic        [        CONTEXTS-1:0] live,
+    input  rbd_tag_t                           ctx_tag      [CONTEXTS],
+    input  drift_sum_t                         sum_x        [CONTEXTS],
+    input  drift_sum_t                         sum_y        [CONTEXTS],
+    // Decided job
+    input  logic                               decide,
+    input  slot_t                              decide_slot,
+    input  logic        [           TESTS-1:0] found_now,
+    input  desc_t                              slot_desc    [   SLOTS],
+    input  y_t                                 bank_x       [   BANKS][WINDOW],
+    input  y_t                                 bank_y       [   BANKS][WINDOW],
+    input  product_t                           product_x    [   SLOTS][ TESTS],
+    input  product_t                           product_y    [   SLOTS][ TESTS],
+    output logic                               done_valid,
+    output slot_t                              done_slot,
+    output logic        [           TESTS-1:0] done_declared,
+    // Final product to the drift sum
+    output logic                               commit_valid,
+    output logic        [$clog2(CONTEXTS)-1:0] commit_ctx,
+    output logic                               commit_add,
+    output logic signed [       PRODUCT_W-1:0] commit_x,
+    output logic signed [       PRODUCT_W-1:0] commit_y,
+    // Smoothed phase of each block, in block order per context
+    output logic                               seg_valid,
+    output rbd_tag_t                           seg_tag,
+    output block_t                             seg_block,
+    output turn_t                              seg_phase,
+    output logic                               seg_slip
+);
+
+  localparam int VECTOR_LATENCY = 10;
+  localparam int DRIFT_LATENCY = PHASE_W + 2;
+
+  // ==========================================================================
+  // Smoothing windows and commit
+  // ==========================================================================
+
+  logic              s0_valid;
+  slot_t             s0_slot;
+  logic  [TESTS-1:0] s0_found;
+  desc_t             s0_desc;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) s0_valid <= 1'b0;
+    else s0_valid <= decide;
+  end
+
+  always_ff @(posedge clk) begin
+    s0_slot  <= decide_slot;
+    s0_found <= found_now;
+  end
+
+  assign s0_desc = slot_desc[s0_slot];
+
+  logic [  TESTS-1:0]             s0_declared;
+  logic [  TESTS-1:0]             s0_tested;
+  logic [SMOOTHS-1:0]             s0_smooth;
+  logic [SMOOTHS-1:0][WINDOW-1:0] s0_mask;
+  logic [SMOOTHS-1:0]             s0_slip;
+  logic [SMOOTHS-1:0][       3:0] s0_lean;
+
+  always_comb begin
+    for (int q = 0; q < TESTS; q++) begin
+      s0_tested[q]   = s0_desc.first + block_t'(q + 1) <= s0_desc.newest;
+      s0_declared[q] = s0_found[q] && (s0_desc.last || q == 0);
+    end
+    for (int p = 0; p < SMOOTHS; p++) begin
+      block_t block;
+      block_t cut;
+      block_t since;
+      int     left;
+      int     right;
+      logic   open;
+      block        = s0_desc.first + block_t'(p);
+      s0_smooth[p] = p == 0 || (s0_desc.last && block <= s0_desc.newest);
+      cut          = s0_desc.last_slip;
+      for (int q = 0; q < TESTS; q++) begin
+        if (q < p && s0_declared[q]) cut = s0_desc.first + block_t'(q + 1);
+      end
+      since = block - cut;
+      left  = since >= block_t'(LOOKAHEAD) ? LOOKAHEAD : int'(since);
+      right = 0;
+      open  = 1'b1;
+      for (int q = 0; q < TESTS; q++) begin
+        if (q >= p) begin
+          if (open && s0_tested[q] && !s0_found[q]) right = right + 1;
+          else open = 1'b0;
+        end
+      end
+      for (int i = 0; i < WINDOW; i++) begin
+        s0_mask[p][i] = i >= p + LOOKAHEAD - left && i <= p + LOOKAHEAD + right;
+      end
+      s0_lean[p] = 4'(left - right);
+      if (p == 0) s0_slip[p] = s0_desc.last_slip == s0_desc.first && s0_desc.first != '0;
+      else s0_slip[p] = s0_declared[p-1];
+    end
+  end
+
+  assign commit_valid = s0_valid && live[s0_desc.ctx] && ctx_tag[s0_desc.ctx] == s0_desc.tag &&
+      !s0_desc.last;
+  assign commit_ctx = s0_desc.ctx;
+  assign commit_add = !s0_declared[0];
+  assign commit_x = product_x[s0_slot][0];
+  assign commit_y = product_y[s0_slot][0];
+
+
+  // Drift of the smoothing, without the products across slips found here
+  drift_sum_t sd_x;
+  drift_sum_t sd_y;
+  logic       sd_valid;
+  slot_t      sd_slot;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) sd_valid <= 1'b0;
+    else sd_valid <= s0_valid;
+  end
+
+  always_ff @(posedge clk) begin
+    drift_sum_t total_x;
+    drift_sum_t total_y;
+    total_x = sum_x[s0_desc.ctx];
+    total_y = sum_y[s0_desc.ctx];
+    for (int q = 0; q < TESTS; q++) begin
+      if (!s0_found[q]) begin
+        total_x = total_x + DRIFT_W'(product_x[s0_slot][q]);
+        total_y = total_y + DRIFT_W'(product_y[s0_slot][q]);
+      end
+    end
+    sd_x    <= total_x;
+    sd_y    <= total_y;
+    sd_slot <= s0_slot;
+  end
+
+  logic                      sd_out_valid;
+  turn_t                     sd_angle;
+  slot_t [DRIFT_LATENCY-1:0] sd_delay;
+  logic  [        DRIFT_W:0] unused_sd_magnitude;
+
+  rbd_cordic_vector #(
+      .WIDTH               (DRIFT_W),
+      .ANGLE_W             (PHASE_W),
+      .ITERATIONS          (PHASE_W),
+      .ITERATIONS_PER_STAGE(1)
+  ) u_smooth_drift (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .in_valid     (sd_valid),
+      .in_x         (sd_x),
+      .in_y         (sd_y),
+      .out_valid    (sd_out_valid),
+      .out_magnitude(unused_sd_magnitude),
+      .out_angle    (sd_angle)
+  );
+
+  always_ff @(posedge clk) begin
+    sd_delay[0] <= sd_slot;
+    for (int k = 1; k < DRIFT_LATENCY; k++) sd_delay[k] <= sd_delay[k-1];
+  end
+
+  // ==========================================================================
+  // Smoothing sums and angles
+  // ==========================================================================
+
+  logic                            s1_valid;
+  slot_t                           s1_slot;
+  logic  [SMOOTHS-1:0][WINDOW-1:0] s1_mask;
+  logic  [SMOOTHS-1:0]             smooth_wanted[SLOTS];
+  logic  [SMOOTHS-1:0]             smooth_slip  [SLOTS];
+  logic  [SMOOTHS-1:0][       3:0] smooth_lean  [SLOTS];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) s1_valid <= 1'b0;
+    else s1_valid <= s0_valid;
+  end
+
+  always_ff @(posedge clk) begin
+    s1_slot <= s0_slot;
+    s1_mask <= s0_mask;
+    if (s0_valid) begin
+      smooth_wanted[s0_slot] <= s0_smooth;
+      smooth_slip[s0_slot]   <= s0_slip;
+      smooth_lean[s0_slot]   <= s0_lean;
+    end
+  end
+
+  sum_t  s2_sum_x [SMOOTHS];
+  sum_t  s2_sum_y [SMOOTHS];
+  logic  s2_valid;
+  slot_t s2_slot;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) s2_valid <= 1'b0;
+    else s2_valid <= s1_valid;
+  end
+
+  always_ff @(posedge clk) begin
+    if (s1_valid) begin
+      s2_slot <= s1_slot;
+      for (int p = 0; p < SMOOTHS; p++) begin
+        sum_t total_x;
+        sum_t total_y;
+        total_x = '0;
+        total_y = '0;
+        for (int i = 0; i < WINDOW; i++) begin
+          if (s1_mask[p][i]) begin
+            total_x = total_x + sum_t'(bank_x[s1_slot[BANK_W-1:0]][i]);
+            total_y = total_y + sum_t'(bank_y[s1_slot[BANK_W-1:0]][i]);
+          end
+        end
+        s2_sum_x[p] <= total_x;
+        s2_sum_y[p] <= total_y;
+      end
+    end
+  end
+
+  logic        smooth_issue;
+  logic  [2:0] smooth_index;
+  slot_t       smooth_slot;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      smooth_issue <= 1'b0;
+      smooth_index <= '0;
+    end else if (s2_valid) begin
+      smooth_issue <= 1'b1;
+      smooth_index <= '0;
+    end else if (smooth_issue) begin
+      smooth_issue <= smooth_index != 3'(SMOOTHS - 1);
+      smooth_index <= smooth_index + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) if (s2_valid) smooth_slot <= s2_slot;
+
+  typedef struct packed {
+    slot_t      slot;
+    logic [2:0] index;
+  } smooth_side_t;
+
+  logic                              smooth_out_valid;
+  turn_t                             smooth_angle;
+  smooth_side_t [VECTOR_LATENCY-1:0] smooth_delay;
+  smooth_side_t                      smooth_side;
+  logic         [           SUM_W:0] unused_smooth_magnitude;
+  turn_t                             smooth_angles           [2][SMOOTHS];
+
+  rbd_cordic_vector #(
+      .WIDTH               (SUM_W),
+      .ANGLE_W             (PHASE_W),
+      .ITERATIONS          (PHASE_W),
+      .ITERATIONS_PER_STAGE(2)
+  ) u_smooth_vector (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .in_valid     (smooth_issue),
+      .in_x         (s2_sum_x[smooth_index]),
+      .in_y         (s2_sum_y[smooth_index]),
+      .out_valid    (smooth_out_valid),
+      .out_magnitude(unused_smooth_magnitude),
+      .out_angle    (smooth_angle)
+  );
+
+  always_ff @(posedge clk) begin
+    smooth_delay[0] <= '{slot: smooth_slot, index: smooth_index};
+    for (int k = 1; k < VECTOR_LATENCY; k++) smooth_delay[k] <= smooth_delay[k-1];
+    if (smooth_out_valid) smooth_angles[smooth_side.slot[0]][smooth_side.index] <= smooth_angle;
+  end
+
+  assign smooth_side = smooth_delay[VECTOR_LATENCY-1];
+
+  // ==========================================================================
+  // Smoothed phases, once the smoothing drift is known
+  // ==========================================================================
+
+  logic        out_run;
+  logic  [2:0] out_index;
+  slot_t       out_slot;
+  turn_t       out_drift;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_run   <= 1'b0;
+      out_index <= '0;
+    end else if (sd_out_valid) begin
+      out_run   <= 1'b1;
+      out_index <= '0;
+    end else if (out_run) begin
+      out_run   <= out_index != 3'(SMOOTHS - 1);
+      out_index <= out_index + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (sd_out_valid) begin
+      out_slot  <= sd_delay[DRIFT_LATENCY-1];
+      out_drift <= sd_angle;
+    end
+  end
+
+  desc_t out_desc;
+  assign out_desc = slot_desc[out_slot];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) seg_valid <= 1'b0;
+    else
+      seg_valid <= out_run && smooth_wanted[out_slot][out_index] && live[out_desc.ctx] &&
+        ctx_tag[out_desc.ctx] == out_desc.tag;
+  end
+
+  always_ff @(posedge clk) begin
+    turn_t change;
+    turn_t correction;
+    change = out_drift - out_desc.drift;
+    correction = turn_t'((21'(signed'(change)) *
+                          21'(signed'(smooth_lean[out_slot][out_index]))) >>> 1);
+    seg_tag <= out_desc.tag;
+    seg_block <= out_desc.first + block_t'(out_index);
+    seg_phase  <= smooth_angles[out_slot[0]][out_index] +
+        turn_t'(unsigned'(32'(out_desc.drift) * 32'(out_index))) + correction;
+    seg_slip <= smooth_slip[out_slot][out_index];
+  end
+
+  assign done_valid    = s0_valid;
+  assign done_slot     = s0_slot;
+  assign done_declared = s0_declared;
+
+  logic unused_inputs;
+  assign unused_inputs = ^{out_desc, s0_desc, unused_smooth_magnitude, unused_sd_magnitude};
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  a_smooth_sums_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s1_valid |-> !smooth_issue || smooth_index == 3'(SMOOTHS - 1));
+  a_angles_before_drift :
+  assert property (@(posedge clk) disable iff (!rst_n) sd_out_valid |-> !smooth_issue && !out_run);
+  a_one_slip_a_job :
+  assert property (@(posedge clk) disable iff (!rst_n) s0_valid |-> $countones(s0_found) <= 1);
+`endif
+
+endmodule
