@@ -113,7 +113,7 @@ module rbd_phase_tracker
     end
 
     if (region_grant_valid && region_grant.pool == POOL_SYMBOL) begin
-      ctx_region[region_grant.tag.ctx] <= SREGION_W'(region_grant.region);
+      ctx_region[region_grant.tag.ctx] <= region_grant.region;
     end
   end
 

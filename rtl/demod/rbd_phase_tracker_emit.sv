@@ -152,13 +152,14 @@ module rbd_phase_tracker_emit
         PIECE_PREAMBLE: ready = preamble_ready[c];
         PIECE_FIRST, PIECE_PILOT: ready = measured[c] > piece_block[c];
         PIECE_DATA: ready = set_up[c] > piece_block[c] && llr_granted[c];
+        PIECE_DONE: ready = 1'b0;
         default: ready = 1'b0;
       endcase
       eligible[c] = live[c] && !busy[c] && ready;
     end
   end
 
-  assign pick = eligible != '0 && outstanding < 3'(PREPARED);
+  assign pick = eligible != '0 && outstanding < 3'(unsigned'(PREPARED));
 
   rbd_rr_arbiter #(
       .N(CONTEXTS)
@@ -209,6 +210,7 @@ module rbd_phase_tracker_emit
         pick_next       = PIECE_DATA;
         pick_next_block = block - block_t'(LOOKAHEAD);
       end
+      PIECE_DONE: ;
       default: ;
     endcase
   end
@@ -285,6 +287,11 @@ module rbd_phase_tracker_emit
         p1.burst_end    <= block == blocks - 1'b1;
         p1.freed_counts <= 1'b1;
       end
+      PIECE_PILOT, PIECE_DONE: begin
+        p1.start  <= pilot_pos(block, data_len);
+        p1.length <= 6'(PILOT_SYMBOLS - 1);
+        p1.freed  <= segment_start(block - block_t'(LOOKAHEAD));
+      end
       default: begin
         p1.start  <= pilot_pos(block, data_len);
         p1.length <= 6'(PILOT_SYMBOLS - 1);
@@ -331,9 +338,10 @@ module rbd_phase_tracker_emit
     p3_run.right = p3_right;
     p3_run.slope = SLOPE_W'(signed'(p3_delta)) * SLOPE_W'(signed'({1'b0, SPAN_INVERSE[p3.span]}));
     case (p3.piece)
-      PIECE_PREAMBLE: p3_run.left = preamble_angle[p3.ctx];
-      PIECE_DATA:     p3_run.left = p3_left;
-      default:        p3_run.left = p3_theta;
+      PIECE_PREAMBLE:                       p3_run.left = preamble_angle[p3.ctx];
+      PIECE_DATA:                           p3_run.left = p3_left;
+      PIECE_FIRST, PIECE_PILOT, PIECE_DONE: p3_run.left = p3_theta;
+      default:                              p3_run.left = p3_theta;
     endcase
   end
 
@@ -374,7 +382,7 @@ module rbd_phase_tracker_emit
   logic                issue;
   logic                run_end;
 
-  assign issue        = running && credit_used < CREDIT_W'(OUT_DEPTH);
+  assign issue        = running && credit_used < CREDIT_W'(unsigned'(OUT_DEPTH));
   assign run_end      = issue && run_index == run.geometry.length;
   assign prepared_pop = prepared_valid && (!running || run_end);
 
@@ -430,9 +438,10 @@ module rbd_phase_tracker_emit
     e1_side.last <= run.geometry.burst_end && run_index == run.geometry.length;
     e1_side.live <= 1'b0;
     case (run.geometry.piece)
-      PIECE_PREAMBLE: e1_side.kind <= SYM_PREAMBLE;
-      PIECE_DATA:     e1_side.kind <= SYM_DATA;
-      default:        e1_side.kind <= SYM_PILOT;
+      PIECE_PREAMBLE:                       e1_side.kind <= SYM_PREAMBLE;
+      PIECE_DATA:                           e1_side.kind <= SYM_DATA;
+      PIECE_FIRST, PIECE_PILOT, PIECE_DONE: e1_side.kind <= SYM_PILOT;
+      default:                              e1_side.kind <= SYM_PILOT;
     endcase
   end
 
@@ -664,7 +673,7 @@ module rbd_phase_tracker_emit
       region_req
   ));
   a_credit :
-  assert property (@(posedge clk) disable iff (!rst_n) credit_used <= CREDIT_W'(OUT_DEPTH));
+  assert property (@(posedge clk) disable iff (!rst_n) credit_used <= CREDIT_W'(unsigned'(OUT_DEPTH)));
   a_segment_in_order :
   assert property (@(posedge clk) disable iff (!rst_n) seg_live |-> seg_block == set_up[seg_tag.ctx]);
 `endif

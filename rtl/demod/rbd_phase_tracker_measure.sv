@@ -189,8 +189,8 @@ module rbd_phase_tracker_measure
   logic signed [ZP_W-1:0] sum_x;
   logic signed [ZP_W-1:0] sum_y;
 
-  assign sum_x = (rot_side.group_first ? '0 : acc_x[rot_side.ctx]) + ZP_W'(rot_x);
-  assign sum_y = (rot_side.group_first ? '0 : acc_y[rot_side.ctx]) + ZP_W'(rot_y);
+  assign sum_x = rot_side.group_first ? ZP_W'(rot_x) : acc_x[rot_side.ctx] + ZP_W'(rot_x);
+  assign sum_y = rot_side.group_first ? ZP_W'(rot_y) : acc_y[rot_side.ctx] + ZP_W'(rot_y);
 
   always_ff @(posedge clk) begin
     if (rot_valid) begin
@@ -283,7 +283,7 @@ module rbd_phase_tracker_measure
     p1_power  <= unsigned'(POWER_W'(group_x * group_x)) + unsigned'(POWER_W'(group_y * group_y));
     p1_energy <= energy[group_side.ctx];
     p2_tag    <= p1_tag;
-    p2_prior  <= (POWER_W + 16)'(p1_power) * (POWER_W + 16)'(W_DRIFT);
+    p2_prior  <= (POWER_W + 16)'(p1_power) * (POWER_W + 16)'(unsigned'(W_DRIFT));
     for (int j = 0; j < CLASSES - 1; j++) begin
       p2_pass[j] <= ((POWER_W + 10)'(p1_power) << 10) >=
           (POWER_W + 10)'(p1_energy) * (POWER_W + 10)'(CLASS_THRESHOLD[j]);
@@ -292,7 +292,7 @@ module rbd_phase_tracker_measure
 
   always_ff @(posedge clk) begin
     prior_tag   <= p2_tag;
-    prior_sum   <= DRIFT_W'(p2_prior >> 16);
+    prior_sum   <= signed'(DRIFT_W'(p2_prior >> 16));
     prior_class <= class_t'($countones(p2_pass));
   end
 

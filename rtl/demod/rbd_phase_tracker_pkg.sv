@@ -89,7 +89,7 @@ package rbd_phase_tracker_pkg;
     for (int j = 0; j < CLASSES - 1; j++) begin
       real rho;
       rho            = $pow(10.0, real'(2 * j - 2) / 10.0);
-      table_value[j] = 16'($rtoi(65536.0 * rho / (1.0 + rho) + 0.5));
+      table_value[j] = 16'(unsigned'($rtoi(65536.0 * rho / (1.0 + rho) + 0.5)));
     end
     return table_value;
   endfunction
@@ -100,8 +100,8 @@ package rbd_phase_tracker_pkg;
     for (int e = 0; e < CLASSES; e++) begin
       real rho;
       rho = $pow(10.0, real'(e == 0 ? -4 : 2 * e - 4) / 10.0);
-      table_value[e] =
-          SIGMA_W'($rtoi(Z_FALSE * 65536.0 / (2.0 * PI) * $sqrt(1.0 / (4.0 * rho)) + 0.5));
+      table_value[e] = SIGMA_W
+          '(unsigned'($rtoi(Z_FALSE * 65536.0 / (2.0 * PI) * $sqrt(1.0 / (4.0 * rho)) + 0.5)));
     end
     return table_value;
   endfunction
@@ -116,8 +116,11 @@ package rbd_phase_tracker_pkg;
           real centre;
           variance = 1.0 / (1.0 / V_PRIOR + real'(d * d) / 2.0);
           centre = real'(left + right) / 2.0;
-          table_value[left-1][right-1][d] = SHAPE_W
-              '($rtoi(4096.0 * $sqrt(1.0 / left + 1.0 / right + centre * centre * variance) + 0.5));
+          table_value[left-1][right-1][d] = SHAPE_W'(unsigned'($rtoi(
+              4096.0 * $sqrt(
+                  1.0 / real'(left) + 1.0 / real'(right) + centre * centre * variance
+              ) + 0.5
+          )));
         end
       end
     end
@@ -126,7 +129,7 @@ package rbd_phase_tracker_pkg;
 
   // Largest margin at which a slip of the modulation's angle is still found
   function automatic logic [15:0] limit_of(real turns);
-    return 16'($rtoi(65536.0 * turns * Z_FALSE / (Z_FALSE + Z_MISS) + 0.5));
+    return 16'(unsigned'($rtoi(65536.0 * turns * Z_FALSE / (Z_FALSE + Z_MISS) + 0.5)));
   endfunction
 
   localparam logic [CLASSES-2:0][15:0] CLASS_THRESHOLD = class_table();

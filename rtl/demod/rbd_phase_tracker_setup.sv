@@ -132,7 +132,7 @@ module rbd_phase_tracker_setup
   assign head_ctx = job_head.tag.ctx;
   assign head_live = live[head_ctx] && ctx_tag[head_ctx] == job_head.tag;
   assign head_last = job_head.block == ctx_blocks[head_ctx] - 1'b1;
-  assign rotate_done = rotating && rotate_index == 4'(WINDOW - 1);
+  assign rotate_done = rotating && rotate_index == 4'(unsigned'(WINDOW - 1));
   assign head_start  = job_valid && head_live && drift_ready[head_ctx] && !busy[head_ctx] &&
       (!rotating || rotate_done);
   assign job_pop = job_valid && (!head_live || head_start);
@@ -212,7 +212,7 @@ module rbd_phase_tracker_setup
   // The ring word is registered before it is used
   always_ff @(posedge clk) begin
     ra_side  <= '{slot: rotate_slot, index: rotate_index, present: rotate_present};
-    ra_angle <= turn_t'(unsigned'(32'(rotate_desc.drift) * (32'(LOOKAHEAD) - 32'(rotate_index))));
+    ra_angle <= turn_t'(unsigned'(int'(rotate_desc.drift) * (LOOKAHEAD - int'(rotate_index))));
     rb_side  <= ra_side;
     rb_angle <= ra_angle;
     rb_x     <= z_t'(ring_rd_data[Z_W-1:0]);
@@ -225,8 +225,8 @@ module rbd_phase_tracker_setup
   z_t rb_before_x;
   z_t rb_before_y;
 
-  assign rb_masked_x = rb_side.present ? rb_x : '0;
-  assign rb_masked_y = rb_side.present ? rb_y : '0;
+  assign rb_masked_x = rb_side.present ? rb_x : z_t'(0);
+  assign rb_masked_y = rb_side.present ? rb_y : z_t'(0);
 
   always_ff @(posedge clk) begin
     rb_before_x <= rb_masked_x;
@@ -241,7 +241,7 @@ module rbd_phase_tracker_setup
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) rc_valid <= 1'b0;
-    else rc_valid <= rb_valid && rb_side.index > 4'(LOOKAHEAD);
+    else rc_valid <= rb_valid && rb_side.index > 4'(unsigned'(LOOKAHEAD));
   end
 
   always_ff @(posedge clk) begin
@@ -249,8 +249,8 @@ module rbd_phase_tracker_setup
     rc_x    <= product_t'(rb_masked_x * rb_before_x) + product_t'(rb_masked_y * rb_before_y);
     rc_y    <= product_t'(rb_masked_y * rb_before_x) - product_t'(rb_masked_x * rb_before_y);
     if (rc_valid) begin
-      product_x[rc_side.slot][2'(rc_side.index-4'(LOOKAHEAD+1))] <= rc_x;
-      product_y[rc_side.slot][2'(rc_side.index-4'(LOOKAHEAD+1))] <= rc_y;
+      product_x[rc_side.slot][2'(rc_side.index-4'(unsigned'(LOOKAHEAD+1)))] <= rc_x;
+      product_y[rc_side.slot][2'(rc_side.index-4'(unsigned'(LOOKAHEAD+1)))] <= rc_y;
     end
   end
 
@@ -307,14 +307,14 @@ module rbd_phase_tracker_setup
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) pd_valid <= 1'b0;
-    else pd_valid <= rc_valid && rc_side.index == 4'(WINDOW - 1);
+    else pd_valid <= rc_valid && rc_side.index == 4'(unsigned'(WINDOW - 1));
   end
 
   ctx_t pd_ctx;
   assign pd_ctx = slot_desc[rc_side.slot].ctx;
 
   always_ff @(posedge clk) begin
-    if (rc_valid && rc_side.index == 4'(WINDOW - 1)) begin
+    if (rc_valid && rc_side.index == 4'(unsigned'(WINDOW - 1))) begin
       pd_slot <= rc_side.slot;
       pd_total_x <= sum_x[pd_ctx] + DRIFT_W'(product_x[rc_side.slot][0]) +
         DRIFT_W'(product_x[rc_side.slot][1]) + DRIFT_W'(product_x[rc_side.slot][2]) +
@@ -333,7 +333,7 @@ module rbd_phase_tracker_setup
       td_issue <= 1'b1;
       td_index <= '0;
     end else if (td_issue) begin
-      td_issue <= td_index != 2'(TESTS - 1);
+      td_issue <= td_index != 2'(unsigned'(TESTS - 1));
       td_index <= td_index + 1'b1;
     end
   end
@@ -386,7 +386,7 @@ module rbd_phase_tracker_setup
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) t1_valid <= 1'b0;
-    else t1_valid <= rot_valid && rot_side.index == 4'(WINDOW - 1);
+    else t1_valid <= rot_valid && rot_side.index == 4'(unsigned'(WINDOW - 1));
   end
 
   always_ff @(posedge clk) t1_slot <= rot_side.slot;
@@ -409,7 +409,7 @@ module rbd_phase_tracker_setup
       t1_left[q]  = since >= block_t'(LOOKAHEAD) ? 3'(LOOKAHEAD) : 3'(since);
       t1_right[q] = 3'(t1_desc.newest - boundary + 1'b1);
     end
-    t1_count = 5'(t1_desc.products) + 5'($countones(t1_test)) - 5'd1;
+    t1_count = 5'(t1_desc.products) + 5'(unsigned'($countones(t1_test))) - 5'd1;
   end
 
   // Sums of each window, L0 R0 L1 R1 and so on
@@ -473,14 +473,15 @@ module rbd_phase_tracker_setup
       case (slot_desc[t2_slot].modulation)
         MOD_QPSK: limit = LIMIT_QPSK;
         MOD_8PSK: limit = LIMIT_8PSK;
-        default:  limit = LIMIT_16APSK;
+        MOD_16APSK: limit = LIMIT_16APSK;
+        default: limit = LIMIT_16APSK;
       endcase
       tested[t2_slot] <= t2_test;
       for (int q = 0; q < TESTS; q++) begin
         logic [SIGMA_W+SHAPE_W-1:0] product;
         logic [SIGMA_W+SHAPE_W-1:0] rounded;
-        product = t2_sigma * t2_shape[q];
-        rounded = (product + (SIGMA_W + SHAPE_W)'(2048)) >> 12;
+        product = (SIGMA_W + SHAPE_W)'(t2_sigma) * (SIGMA_W + SHAPE_W)'(t2_shape[q]);
+        rounded = (product + (SIGMA_W + SHAPE_W)'(unsigned'(2048))) >> 12;
         margin[t2_slot][q]  <= rounded > 65535 ? 16'hFFFF : 16'(rounded);
         test_on[t2_slot][q] <= t2_test[q] && rounded <= (SIGMA_W + SHAPE_W)'(limit);
       end
@@ -503,7 +504,7 @@ module rbd_phase_tracker_setup
       test_issue <= 1'b1;
       test_index <= '0;
     end else if (test_issue) begin
-      test_issue <= test_index != 3'(2 * TESTS - 1);
+      test_issue <= test_index != 3'(unsigned'(2 * TESTS - 1));
       test_index <= test_index + 1'b1;
     end
   end
@@ -553,7 +554,7 @@ module rbd_phase_tracker_setup
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) decide <= 1'b0;
-    else decide <= test_out_valid && test_side.index == 3'(2 * TESTS - 1);
+    else decide <= test_out_valid && test_side.index == 3'(unsigned'(2 * TESTS - 1));
   end
 
   // The step is taken back by half the window span times the drift change.
@@ -574,7 +575,7 @@ module rbd_phase_tracker_setup
       correction = turn_t'((21'(signed'(change)) *
                             21'(signed'({1'b0, window_blocks[decide_slot][q]}))) >>> 1);
       step = test_angles[2*q+1] - test_angles[2*q] - correction;
-      size[q] = step[PHASE_W-1] ? 17'(-signed'({1'b1, step})) : 17'({1'b0, step});
+      size[q] = step[PHASE_W-1] ? unsigned'(-signed'({1'b1, step})) : {1'b0, step};
       if (!tested[decide_slot][q]) size[q] = '0;
     end
     for (int q = 1; q < TESTS; q++) if (size[q] > size[largest]) largest = q;
@@ -607,7 +608,9 @@ module rbd_phase_tracker_setup
 
   always_ff @(posedge clk) begin
     if (done_live) begin
-      slip_count[done_desc.ctx] <= slip_count[done_desc.ctx] + SLIP_W'($countones(done_declared));
+      slip_count[done_desc.ctx] <= slip_count[done_desc.ctx] + SLIP_W'(unsigned'($countones(
+          done_declared
+      )));
       if (!done_desc.last && done_declared[0]) last_slip[done_desc.ctx] <= done_desc.first + 1'b1;
     end
     if (prior_live) begin
@@ -630,7 +633,7 @@ module rbd_phase_tracker_setup
   assert property (@(posedge clk) disable iff (!rst_n) job_push |-> job_in_ready);
   a_test_sums_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      t1_valid |-> !test_issue || test_index == 3'(2 * TESTS - 1));
+      t1_valid |-> !test_issue || test_index == 3'(unsigned'(2 * TESTS - 1)));
   a_drift_before_decision :
   assert property (@(posedge clk) disable iff (!rst_n) decide |-> !td_issue || td_slot != decide_slot);
 `endif

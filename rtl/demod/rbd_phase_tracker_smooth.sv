@@ -102,7 +102,7 @@ module rbd_phase_tracker_smooth
       for (int i = 0; i < WINDOW; i++) begin
         s0_mask[p][i] = i >= p + LOOKAHEAD - left && i <= p + LOOKAHEAD + right;
       end
-      s0_lean[p] = 4'(left - right);
+      s0_lean[p] = 4'(unsigned'(left - right));
       if (p == 0) s0_slip[p] = s0_desc.last_slip == s0_desc.first && s0_desc.first != '0;
       else s0_slip[p] = s0_declared[p-1];
     end
@@ -237,7 +237,7 @@ module rbd_phase_tracker_smooth
       smooth_issue <= 1'b1;
       smooth_index <= '0;
     end else if (smooth_issue) begin
-      smooth_issue <= smooth_index != 3'(SMOOTHS - 1);
+      smooth_issue <= smooth_index != 3'(unsigned'(SMOOTHS - 1));
       smooth_index <= smooth_index + 1'b1;
     end
   end
@@ -297,7 +297,7 @@ module rbd_phase_tracker_smooth
       out_run   <= 1'b1;
       out_index <= '0;
     end else if (out_run) begin
-      out_run   <= out_index != 3'(SMOOTHS - 1);
+      out_run   <= out_index != 3'(unsigned'(SMOOTHS - 1));
       out_index <= out_index + 1'b1;
     end
   end
@@ -346,7 +346,7 @@ module rbd_phase_tracker_smooth
 `ifndef SYNTHESIS
   a_smooth_sums_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      s1_valid |-> !smooth_issue || smooth_index == 3'(SMOOTHS - 1));
+      s1_valid |-> !smooth_issue || smooth_index == 3'(unsigned'(SMOOTHS - 1)));
   a_angles_before_drift :
   assert property (@(posedge clk) disable iff (!rst_n) sd_out_valid |-> !smooth_issue && !out_run);
   a_one_slip_a_job :
