@@ -30,23 +30,23 @@ tracker's state words and burst geometry, and rbd_timing_pkg the timing engine's
    * - rbd_symbuf
      - 32 regions of 256 symbols with SECDED, owner check, scrubbing and sweep
    * - rbd_phase_tracker
-     - NCO derotation, pilot block phases, smoothing, interpolation and slip repair
+     - NCO derotation, pilot block phases, smoothing, interpolation and slip tests
    * - rbd_demapper
      - Data-aided amplitude and Es/N0, normalization, max-log LLRs, burst metrics
    * - rbd_demapper_llr
      - Normalization, distance metrics, per-bit minima and LLR scaling
    * - rbd_demapper_metrics
      - Es/N0, power and noise reports through log and power-of-two tables
-   * - rbd_phase_tracker_cursor
-     - Symbol position, smoothing radius and emission order of a tracker job
-   * - rbd_phase_tracker_cordic
-     - Derotation, pilot accumulation and block angle
-   * - rbd_phase_tracker_step
-     - Unwrapping, slip test and drift of each block phase
-   * - rbd_phase_tracker_issue
-     - Job choice over the contexts, measurement runs and output credit
-   * - rbd_phase_tracker_state
-     - Per-context state words in RAM and their forwarding within a run
+   * - rbd_phase_tracker_measure
+     - Preamble and pilot phasors, angles, Es/N0 class and drift prior from the writes
+   * - rbd_phase_tracker_drift
+     - Per-context drift sum and its angle
+   * - rbd_phase_tracker_setup
+     - Set-up jobs, block phasor ring, window rotation and slip tests
+   * - rbd_phase_tracker_smooth
+     - Smoothing windows, smoothing drift and smoothed block phases
+   * - rbd_phase_tracker_emit
+     - Emission order, LLR region request, interpolation and derotation
    * - rbd_phase_tracker_output
      - Symbol queue with kill filtering, region release and slip report
 
@@ -323,10 +323,10 @@ the two windows, the step is the signed angle
 
     Delta(b) = VEC(R) - VEC(L) - (((nL + nR) x (D(b) - D)) >>> 1)   (mod 2^16)
 
-where D(b) - D is read as a signed angle and the product is formed in 21 bits. Its size is
-|Delta(b)|, with |-32768| taken as 32768. A slip inside a right window also shows, reduced, at
-the boundaries before it, so only the tested boundary with the largest size can be found, the
-lowest b winning a tie. It is found when its test is on and its size exceeds the margin M
+where D(b) - D is read as a signed angle and the product is formed in 21 bits. Its size is the
+magnitude of Delta(b), with -32768 taken as 32768, and an untested boundary has size 0. A slip
+inside a right window also shows, reduced, at the boundaries before it, so only the tested
+boundary with the largest size can be found, the lowest b winning a tie. It is found when its test is on and its size exceeds the margin M
 (section 5.7). The test of boundary k0 + 1 is final and declares the slip. The tests of later
 boundaries are provisional and only limit the smoothing, except in the last job, where every
 test is final. The slip count is the number of declared slips.
@@ -417,7 +417,53 @@ timing engine and the ring absorb the wait. One request is presented at a time, 
 with the lowest number among those waiting. A request for a context that has been killed is
 taken and dropped by the region pool.
 
-5.10 Notes
+5.10 Implementation
+-------------------
+
+The measurement follows the write stream with its own rotation and vectoring CORDICs, so it
+takes one written symbol per clock. The block phasors go into a ring of 16 blocks per context
+(a two-port RAM), and the block angles into a second ring that the emission reads for the pilots.
+
+A set-up job reads its nine window blocks in nine clocks, one a clock, so a new job can start
+every nine clocks. Four vectorings on 36 bits give the test drifts while the rotated phasors
+return, the eight window angles follow, and the decision, the smoothing sums and the smoothing
+drift come after them. The smoothed phases of a job leave about 62 clocks after it starts, one
+a clock. Jobs of different contexts overlap, with up to eight in flight. A job that finds its
+context's drift angle still being formed after the previous job's commit waits at the head of
+the job queue, which holds 32 entries.
+
+The emission keeps a piece cursor per context (preamble, a first pilot block, a data segment or a
+later pilot block). A piece is ready when its angle is measured, or when its block is set up and
+the context holds its LLR region. A round-robin pick among the ready contexts prepares one run
+in three clocks (ring reads registered, then the interpolation slope), and up to four prepared
+runs wait in a queue. The run engine sends one symbol a clock, within a credit of 24 symbols that
+matches the output queue. A symbol reads the symbol buffer one clock after issue, and the answer
+is registered before the rotation. The symbol region is released and MET_SLIPS is sent once the
+last data symbol has been read.
+
+Every stored word is registered after its RAM read before any logic uses it. No synthesis run
+of the revised tracker has been made, so its timing at 96 MHz is not known.
+
+The tracker's rates from ``make test TESTS=phase_tracker`` are given in the following table.
+The test writes nine bursts of 70 to 1,200 data symbols at up to one symbol per clock over all
+bursts and one every eight clocks per burst.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 70 30
+
+   * - Measurement
+     - Result
+   * - Region-full stalls of the writes at full rate
+     - 0
+   * - Symbols out per clock while eight bursts drain after the last write
+     - 1.0 (1,083 in 1,083 clocks)
+   * - Last symbol out after the last write, 1,340-symbol burst alone
+     - 241 clocks
+   * - First and last burst done after the last write, eight bursts ending together
+     - 429 and 1,083 clocks
+
+5.11 Notes
 ----------
 
 A slip of 30 degrees in a 16APSK burst at 15 dB cannot be found 99% of the time under a margin
@@ -425,7 +471,15 @@ for 10^-5 false slips where the drift is known only from the preamble and a few 
 block phase deviation of 5.1 degrees, a seven-block burst and a slip at boundary 3, even a joint
 fit of phase, drift and step over all blocks leaves a deviation of 5.9 degrees on the step,
 against the 4.4 degrees that the two rates need. The rule above then switches the test off at
-such boundaries.
+such boundaries, and the slip is smoothed over and not reported.
+
+The drift's prior assumes that the preamble's frequency error is near its bound. A frequency
+bias in the estimator makes the first blocks' drift too small, which bends their smoothed phases
+and, at high Es/N0, can declare false slips.
+
+The product count d is capped at 15, so the margin of a long burst does not shrink further as
+its drift improves. In the fixed-point model this keeps the 16APSK test on at only 5% of the
+boundaries of the longest burst at 15 dB.
 
 6. Demapper
 ===========
@@ -497,36 +551,18 @@ traffic and an access in the first clock after reset. The results of
        leaves a data symbol of a ready context in the input stage
      - pass
    * - phase_tracker
-     - Frequency and phase residuals removed, a slip of pi/2 (QPSK) and of pi/4 (8PSK) midway
-       between pilot blocks detected and repaired, slip count, order, region release, kill, the
-       six bursts again at the timing engine's full rate and again ending together
-     - pass, largest symbol error 19.8 LSB
+     - Frequency and phase residuals removed, slips of pi/2 (QPSK) and pi/4 (8PSK) at early,
+       middle and late boundaries of bursts of 3 to 38 blocks counted once each, order, no data
+       symbol before its LLR region with grants held back for 3,000 clocks, region release,
+       kill, the nine bursts again at full rate, ending together and the longest alone, with
+       every symbol equal to the first full pass
+     - pass, largest symbol error 17.0 LSB
    * - timing
      - Farrow response against the cubic model with a fractional start, a drift of 1,500 ppm
        tracked from a start 0.3 samples off, full-region stall, ring overrun claim, kill
      - pass, 1.15 LSB and 53.7 LSB
 
-The phase tracker test repeats its six bursts (1,714 symbols) twice more with no backpressure.
-The writes come at up to one symbol per clock over the bursts and one every eight clocks for each
-burst, first as they fall and then timed so that every burst ends in the same clock. Its
-figures are given in the following table, with the previous release (set-up jobs written back
-after both CORDICs) for comparison.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 52 24 24
-
-   * - Measurement
-     - This release
-     - Previous release
-   * - Region-full stalls of the writes at full rate
-     - 0
-     - 0
-   * - Last symbol out after the last write, full rate
-     - 656 clocks
-     - 739 clocks
-   * - First and last burst done after the last write, ending together
-     - 290 and 1,013 clocks
-     - 289 and 1,079 clocks
+The phase tracker's rates from this test are given in section 5.10. Its expected symbols are
+the ideal ones, because the fixed-point model of the tracker is not yet joined to the test.
 
 The ring ECC claim of the timing engine is not covered by these tests.

@@ -177,3 +177,58 @@ The findings, their severity, their fix and their coverage are given in the foll
        sixth event source.
      - Unit tests of the LLR pool, the decoder and the symbol buffer with a stalled event queue.
        Top-level tests top_lost_events, top_detector_errors and top_counters.
+   * - T1
+     - A slip test that stops the smoothing at slips needs block k + 7 before block k is final,
+       272 symbols ahead, but a symbol region holds 256, so the context stalls until the ring
+       overruns.
+     - high
+     - Block k is set up when block k + 4 is measured. Each boundary up to it is judged with the
+       blocks then present on its right, and only the test with four blocks on the right, or the
+       burst's last set-up, declares a slip.
+     - Unit test phase_tracker, no region-full stall at full rate. The longest QPSK bursts at
+       12 dB through rbd_top have not been run.
+   * - T2
+     - A margin for one false slip in 10,000 longest bursts, switched off above the half-angle
+       threshold, turns the test off for 16APSK at 15 dB.
+     - high
+     - The margin is set for about 10^-5 false slips per boundary from the preamble's Es/N0
+       class, the window sizes and the drift's error, and the test is off where a true slip
+       would be found less than 99% of the time. See T6 for the short bursts.
+     - Fixed-point model sweep of ``make accuracy``, 2,360,000 boundaries a point: 1.3e-5 at QPSK
+       10 dB and 8.1e-6 at 16APSK 20 dB, test off at QPSK 0 dB and 16APSK 12.8 dB.
+   * - T3
+     - A running drift that includes the product across the boundary under test absorbs part of
+       the slip.
+     - medium
+     - Each test corrects its step with a drift that leaves out the product across its own
+       boundary, and the final drift sum leaves out declared slips.
+     - Unit test phase_tracker, slips at boundaries 1, 2, 3, 5, 19, 37 and the last boundary of
+       a three-block burst, each counted once.
+   * - T4
+     - A drift summed over every block measured so far depends on how far the writes run ahead
+       of the emission, so the same burst gives different LLRs alone and among others.
+     - high
+     - Every set-up value follows from the block index, and jobs of one context run in block
+       order. The demapper's estimate takes the preamble and the first five pilot blocks.
+     - Unit test phase_tracker, nine bursts under four write patterns, every symbol equal. The
+       rbd_top test of one burst alone and among 15 has not been run.
+   * - T5
+     - The dematcher took the LLR region at the first LLR, and the shared pipeline stalled behind
+       the first context without one.
+     - medium
+     - The tracker asks for the LLR region when a context reaches its first data symbol and
+       emits no data of that context until the grant. Other contexts pass it.
+     - Unit test phase_tracker, grants held back for 3,000 clocks, no data symbol before its
+       grant. The rbd_top test with the regions exhausted has not been run.
+   * - T6
+     - top_cycle_slip's 16APSK bursts hold seven blocks, with 30 degree slips at boundaries 3
+       and 4 at 15 dB. With 5.1 degrees on one block phase, even a joint fit of phase, drift and
+       step over all seven blocks leaves 5.9 degrees on the step, where 10^-5 false slips and 99%
+       detection need 4.4. No margin meets both rates there.
+     - medium
+     - None in the rule. The test stays off at those boundaries, so the slip only widens the
+       smoothing and is not reported. A margin low enough to find it gives several percent false
+       slips per boundary, which every slips field would show. top_cycle_slip stays a known
+       failure for those two bursts.
+     - top_cycle_slip on 8e9cb15: QPSK and 8PSK slips reported once each, 16APSK 0 of 2, all six
+       bursts decoded. Fixed-point model: 0 of 2,000 found at boundary 3 of 7 at 15 dB.
