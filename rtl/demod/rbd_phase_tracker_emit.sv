@@ -155,18 +155,30 @@ module rbd_phase_tracker_emit
         PIECE_DONE: ready = 1'b0;
         default: ready = 1'b0;
       endcase
-      eligible[c] = live[c] && !busy[c] && ready;
+      eligible[c] = live[c] && ready;
     end
   end
 
-  assign pick = eligible != '0 && outstanding < 3'(unsigned'(PREPARED));
+  // The pick works on the readiness of the clock before, so that the
+  // arbiter starts from flops. A context picked in that clock is already
+  // marked busy and drops out here.
+  logic [CONTEXTS-1:0] eligible_held;
+  logic [CONTEXTS-1:0] request;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) eligible_held <= '0;
+    else eligible_held <= eligible;
+  end
+
+  assign request = eligible_held & ~busy & live;
+  assign pick    = request != '0 && outstanding < 3'(unsigned'(PREPARED));
 
   rbd_rr_arbiter #(
       .N(CONTEXTS)
   ) u_pick (
       .clk        (clk),
       .rst_n      (rst_n),
-      .request    (eligible),
+      .request    (request),
       .advance    (pick),
       .grant      (unused_grant),
       .grant_index(pick_ctx)
@@ -233,25 +245,43 @@ module rbd_phase_tracker_emit
     logic [7:0]            span;
   } geometry_t;
 
-  logic                  p1_valid;
-  geometry_t             p1;
-  logic                  p2_valid;
-  geometry_t             p2;
-  logic                  p3_valid;
-  geometry_t             p3;
-  turn_t                 p3_theta;
-  logic      [PHASE_W:0] p3_segment;
+  logic                   p0_valid;
+  ctx_t                   p0_ctx;
+  rbd_tag_t               p0_tag;
+  piece_e                 p0_piece;
+  block_t                 p0_block;
+  logic      [DLEN_W-1:0] p0_data_len;
+  block_t                 p0_blocks;
+  logic                   p1_valid;
+  geometry_t              p1;
+  logic                   p2_valid;
+  geometry_t              p2;
+  logic                   p3_valid;
+  geometry_t              p3;
+  turn_t                  p3_theta;
+  logic      [ PHASE_W:0] p3_segment;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      p0_valid <= 1'b0;
       p1_valid <= 1'b0;
       p2_valid <= 1'b0;
       p3_valid <= 1'b0;
     end else begin
-      p1_valid <= pick;
+      p0_valid <= pick;
+      p1_valid <= p0_valid;
       p2_valid <= p1_valid;
       p3_valid <= p2_valid;
     end
+  end
+
+  always_ff @(posedge clk) begin
+    p0_ctx      <= pick_ctx;
+    p0_tag      <= ctx_tag[pick_ctx];
+    p0_piece    <= piece[pick_ctx];
+    p0_block    <= piece_block[pick_ctx];
+    p0_data_len <= ctx_data_len[pick_ctx];
+    p0_blocks   <= ctx_blocks[pick_ctx];
   end
 
   always_ff @(posedge clk) begin
@@ -259,18 +289,18 @@ module rbd_phase_tracker_emit
     block_t                  blocks;
     block_t                  block;
     logic   [HALF_POS_W-1:0] target;
-    data_len = ctx_data_len[pick_ctx];
-    blocks   = ctx_blocks[pick_ctx];
-    block    = piece_block[pick_ctx];
+    data_len = p0_data_len;
+    blocks   = p0_blocks;
+    block    = p0_block;
     target   = pilot_centre(block, data_len);
     p1 <= '0;
-    p1.ctx <= pick_ctx;
-    p1.tag <= ctx_tag[pick_ctx];
-    p1.piece <= piece[pick_ctx];
+    p1.ctx <= p0_ctx;
+    p1.tag <= p0_tag;
+    p1.piece <= p0_piece;
     p1.block <= block;
     p1.anchor <= block == '0 ? PREAMBLE_CENTRE : pilot_centre(block - 1'b1, data_len);
     p1.span <= 8'(target - (block == '0 ? PREAMBLE_CENTRE : pilot_centre(block - 1'b1, data_len)));
-    case (piece[pick_ctx])
+    case (p0_piece)
       PIECE_PREAMBLE: begin
         p1.start        <= '0;
         p1.length       <= 6'(PREAMBLE_SYMBOLS - 1);

@@ -545,39 +545,55 @@ module rbd_phase_tracker_setup
 
   assign test_side = test_delay[VECTOR_LATENCY-1];
 
-  turn_t test_angles[2*TESTS];
+  turn_t test_angles [2*TESTS];
+  logic  sizing;
+  slot_t sizing_slot;
 
   always_ff @(posedge clk) begin
     if (test_out_valid) test_angles[test_side.index] <= test_angle;
-    decide_slot <= test_side.slot;
+    sizing_slot <= test_side.slot;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) decide <= 1'b0;
-    else decide <= test_out_valid && test_side.index == 3'(unsigned'(2 * TESTS - 1));
+    if (!rst_n) sizing <= 1'b0;
+    else sizing <= test_out_valid && test_side.index == 3'(unsigned'(2 * TESTS - 1));
   end
 
-  // The step is taken back by half the window span times the drift change.
-  // A slip inside a right window also shows, reduced, at the boundaries
-  // before it, so only the largest step of a job can be a slip.
+  // The step is taken back by half the window span times the drift change
+  logic [TESTS-1:0][16:0] size_now;
   logic [TESTS-1:0][16:0] size;
 
   always_comb begin
     turn_t job_drift;
-    int    largest;
-    job_drift = slot_desc[decide_slot].drift;
-    largest   = 0;
+    job_drift = slot_desc[sizing_slot].drift;
     for (int q = 0; q < TESTS; q++) begin
       turn_t change;
       turn_t correction;
       turn_t step;
-      change = test_drift[decide_slot][q] - job_drift;
+      change = test_drift[sizing_slot][q] - job_drift;
       correction = turn_t'((21'(signed'(change)) *
-                            21'(signed'({1'b0, window_blocks[decide_slot][q]}))) >>> 1);
+                            21'(signed'({1'b0, window_blocks[sizing_slot][q]}))) >>> 1);
       step = test_angles[2*q+1] - test_angles[2*q] - correction;
-      size[q] = step[PHASE_W-1] ? unsigned'(-signed'({1'b1, step})) : {1'b0, step};
-      if (!tested[decide_slot][q]) size[q] = '0;
+      size_now[q] = step[PHASE_W-1] ? unsigned'(-signed'({1'b1, step})) : {1'b0, step};
+      if (!tested[sizing_slot][q]) size_now[q] = '0;
     end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) decide <= 1'b0;
+    else decide <= sizing;
+  end
+
+  always_ff @(posedge clk) begin
+    decide_slot <= sizing_slot;
+    size        <= size_now;
+  end
+
+  // A slip inside a right window also shows, reduced, at the boundaries
+  // before it, so only the largest step of a job can be a slip
+  always_comb begin
+    int largest;
+    largest = 0;
     for (int q = 1; q < TESTS; q++) if (size[q] > size[largest]) largest = q;
     for (int q = 0; q < TESTS; q++) begin
       found_now[q] = q == largest && test_on[decide_slot][q] && size[q] > 17'(margin[decide_slot][q]);
