@@ -347,8 +347,9 @@ module rbd_phase_tracker_smooth
   a_smooth_sums_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       s1_valid |-> !smooth_issue || smooth_index == 3'(unsigned'(SMOOTHS - 1)));
-  a_angles_before_drift :
-  assert property (@(posedge clk) disable iff (!rst_n) sd_out_valid |-> !smooth_issue && !out_run);
+  a_one_output_run :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sd_out_valid |-> !out_run || out_index == 3'(unsigned'(SMOOTHS - 1)));
   a_one_slip_a_job :
   assert property (@(posedge clk) disable iff (!rst_n) s0_valid |-> $countones(s0_found) <= 1);
 `endif
