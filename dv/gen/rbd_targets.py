@@ -26,7 +26,7 @@ import rbd_burst
 # ============================================================================
 
 ROOT              = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
-MODEL_SOURCES     = ("dv/model/rbd_model.c", "dv/model/rbd_ldpc_model.c")
+MODEL_SOURCES     = "dv/model/rbd_model.f"
 CARRIERS          = 16
 PERIOD            = 16  # clocks per sample at 3 Msym/s
 AMPLITUDE         = 256.0
@@ -62,6 +62,11 @@ BOOTSTRAP_DRAWS     = 400
 FIT_LOW             = 0.001
 FIT_HIGH            = 0.25
 CODEWORD_POOL       = 64
+
+# Sweep programs of the model
+TRACK_SOURCES = ("dv/model/rbd_track_sweep.c", "dv/model/rbd_model_be.c")
+WIDTH_SOURCES = ("dv/model/rbd_width_sweep.c", "dv/model/rbd_ldpc_model.c")
+TARGET_FALSE_SLIPS = 1e-5
 
 # Outcome codes
 OUT_DECODED  = 0
@@ -109,7 +114,8 @@ rbd_burst.transmit = fast_transmit
 def load_model(build):
     os.makedirs(build, exist_ok=True)
     library = os.path.join(build, f"librbd_model_{os.getpid()}.so")
-    sources = [os.path.join(ROOT, source) for source in MODEL_SOURCES]
+    with open(os.path.join(ROOT, MODEL_SOURCES)) as handle:
+        sources = [os.path.join(ROOT, line.strip()) for line in handle if line.strip()]
     subprocess.run(["gcc", "-std=c99", "-O2", "-shared", "-fPIC", "-o", library, *sources, "-lm"], check=True)
     model = ctypes.CDLL(library)
     table = os.path.join(os.path.dirname(py3gpp.codes.__file__), "bg2.csv")
@@ -118,7 +124,7 @@ def load_model(build):
     return model
 
 
-def run_burst(model, twin, burst, i, q, noise, detect_factor):
+def run_burst(model, twin, burst, i, q, noise, detect_factor, norm=NORM_EIGHTHS):
     nominal = 2 * OFFSET_SYMBOLS
     start = nominal - 2 * 8 - WINDOW_MARGIN
     count = 2 * burst.length + 2 * (2 * 8 + WINDOW_MARGIN)
@@ -132,7 +138,7 @@ def run_burst(model, twin, burst, i, q, noise, detect_factor):
     status = model.rbd_model_rx_burst(
         twin, window.ctypes.data_as(ctypes.POINTER(ctypes.c_int)), len(window), nominal - start, -1,
         burst.data_symbols, rbd_burst.MODULATION_CODE[burst.modulation], burst.rate_index, burst.payload_bytes,
-        max(1, int(noise)), detect_factor, NORM_EIGHTHS, ITERATION_MAX, payload, ctypes.byref(outcome),
+        max(1, int(noise)), detect_factor, norm, ITERATION_MAX, payload, ctypes.byref(outcome),
         ctypes.byref(iterations), metrics)
     if status != 0:
         raise RuntimeError("model rejected a burst")
@@ -147,12 +153,15 @@ def run_burst(model, twin, burst, i, q, noise, detect_factor):
 def _model_point(job):
     """Trials at one Es/N0. A pool of encoded bursts is reused with fresh
     offsets, phase and noise, because the encoder costs more than the model."""
-    build, mode, payload_bytes, esn0_db, trials, seed = job
-    saved = os.path.join(build, f"{mode}_{esn0_db:+.2f}_{trials}_{seed}.json")
+    build, mode, payload_bytes, esn0_db, trials, seed, norm, w_drift = job
+    suffix = ("" if norm == NORM_EIGHTHS else f"_norm{norm}") + ("" if w_drift is None else f"_w{w_drift}")
+    saved = os.path.join(build, f"{mode}_{esn0_db:+.2f}_{trials}_{seed}{suffix}.json")
     if os.path.exists(saved):
         with open(saved) as handle:
             return json.load(handle)
     model = load_model(build)
+    if w_drift is not None:
+        model.rbd_model_set_tracker(w_drift, ctypes.c_double(4.42), ctypes.c_double(2.33), ctypes.c_double(0.106))
     modulation, rate_index = MODES[mode]
     rng = np.random.default_rng(seed)
     pool = [rbd_burst.Burst(rng, 0, OFFSET_SYMBOLS, payload_bytes, modulation, rate_index, amplitude=AMPLITUDE)
@@ -167,7 +176,7 @@ def _model_point(job):
         burst.freq = float(rng.uniform(-FREQ_LIMIT, FREQ_LIMIT))
         burst.phase = float(rng.uniform(0, 2 * math.pi))
         i, q = rbd_burst.carrier_stream(rng, [burst], slot_symbols, 1, esn0_db, AMPLITUDE)
-        good, outcome = run_burst(model, 0, burst, i, q, noise, DETECT_RESET_UQ44)
+        good, outcome = run_burst(model, 0, burst, i, q, noise, DETECT_RESET_UQ44, norm)
         errors[0] += not good
         missed += outcome == OUT_NO_BURST
         # The double twin has no threshold, so its errors are decoding and estimation only
@@ -181,9 +190,9 @@ def _model_point(job):
     return row
 
 
-def model_sweep(build, mode, points, trials, seed, workers):
+def model_sweep(build, mode, points, trials, seed, workers, norm=NORM_EIGHTHS, w_drift=None):
     os.makedirs(build, exist_ok=True)
-    jobs = [(build, mode, REFERENCE_BYTES, float(x), trials, seed * 100_000 + int(round((x + 50) * 100)))
+    jobs = [(build, mode, REFERENCE_BYTES, float(x), trials, seed * 100_000 + int(round((x + 50) * 100)), norm, w_drift)
             for x in points]
     with multiprocessing.Pool(workers) as pool:
         rows = pool.map(_model_point, jobs)
@@ -204,6 +213,126 @@ def model_false_detection(build, trials, seed):
                                DETECT_RESET_UQ44)
         hits += outcome != OUT_NO_BURST
     return hits
+
+
+# ============================================================================
+# Tracker and width sweeps
+# ============================================================================
+
+
+def build_program(build, name, sources):
+    os.makedirs(build, exist_ok=True)
+    program = os.path.join(build, name)
+    subprocess.run(["gcc", "-std=c99", "-O2", "-Wall", "-Wextra", "-Werror", "-o", program,
+                    *[os.path.join(ROOT, source) for source in sources], "-lm"], check=True)
+    return program
+
+
+def _run_program(command):
+    result = subprocess.run(command, capture_output=True, text=True, check=True)
+    return result.stdout.strip()
+
+
+def parse_fields(line, names):
+    """Values that follow each of `names` in a sweep program's line."""
+    words = line.replace(":", " ").split()
+    values = {}
+    for name in names:
+        if name not in words:
+            raise RuntimeError(f"no {name} in: {line}")
+        values[name] = float(words[words.index(name) + 1])
+    return values
+
+
+def cached(build, name, plan, run):
+    """Rows of a sweep, read back when the same plan has already run."""
+    saved = os.path.join(build, f"{name}.json")
+    if os.path.exists(saved):
+        with open(saved) as handle:
+            result = json.load(handle)
+        if result["plan"] == plan:
+            return result["rows"]
+    rows = run()
+    with open(saved, "w") as handle:
+        json.dump({"plan": plan, "rows": rows}, handle, indent=1)
+    return rows
+
+
+def tracker_sweep(build, plan, workers):
+    return cached(build, "tracker", plan, lambda: _tracker_sweep(build, plan, workers))
+
+
+def width_sweep(build, plan, workers):
+    return cached(build, "widths", plan, lambda: _width_sweep(build, plan, workers))
+
+
+def _tracker_sweep(build, plan, workers):
+    """False slips per boundary of the tracker model on slip-free bursts of
+    synthetic timing engine words, each point split over seeds."""
+    program = build_program(build, "track_sweep", TRACK_SOURCES)
+    chunks = plan.get("chunks", 4)
+    jobs = []
+    for modulation, esn0_db in plan["points"]:
+        for chunk in range(chunks):
+            jobs.append([program, modulation, str(esn0_db), str(plan["data_symbols"]),
+                         str(plan["bursts"] // chunks), str(plan["seed"] + chunk), "-1"])
+    with multiprocessing.Pool(workers) as pool:
+        lines = pool.map(_run_program, jobs)
+    rows = []
+    for index, (modulation, esn0_db) in enumerate(plan["points"]):
+        boundaries = slips = 0
+        tested = 0.0
+        for line in lines[index * chunks:(index + 1) * chunks]:
+            values = parse_fields(line, ("boundaries", "tested", "slips"))
+            boundaries += int(values["boundaries"])
+            slips += int(values["slips"])
+            tested += values["tested"] * values["boundaries"]
+        rows.append({"modulation": modulation, "esn0_db": esn0_db, "bursts": plan["bursts"] // chunks * chunks,
+                     "boundaries": boundaries, "tested": int(round(tested)), "false_slips": slips,
+                     "upper95": clopper_upper(slips, boundaries)})
+    return rows
+
+
+def print_tracker(rows):
+    print("tracker model, slip-free bursts of synthetic words, false slips per boundary:")
+    for row in rows:
+        print(f"  {row['modulation']:6s} {row['esn0_db']:5.1f} dB  {row['false_slips']:4d} in {row['boundaries']:9d} "
+              f"boundaries ({row['bursts']} bursts), test on at {row['tested']} of them, rate "
+              f"{row['false_slips'] / row['boundaries']:.2e}, 95% upper bound {row['upper95']:.2e}")
+
+
+def _width_sweep(build, plan, workers):
+    """Frame errors of the fixed decoder against the double twin on an ideal
+    channel, for each width set, on the same noise."""
+    program = build_program(build, "width_sweep", WIDTH_SOURCES)
+    table = os.path.join(os.path.dirname(py3gpp.codes.__file__), "bg2.csv")
+    jobs = []
+    for mode, esn0_db in plan["points"].items():
+        for index, config in enumerate(plan["configs"]):
+            command = [program, table, mode, str(esn0_db), str(plan["trials"]), str(plan["seed"]),
+                       *[str(value) for value in config]]
+            if index == 0:
+                command.append("double")
+            jobs.append(command)
+    with multiprocessing.Pool(workers) as pool:
+        lines = pool.map(_run_program, jobs)
+    rows = []
+    for line, command in zip(lines, jobs):
+        fixed = line.split("fixed ")[1].split()[0].split("/")
+        row = {"mode": command[2], "esn0_db": float(command[3]), "config": [float(v) for v in command[6:11]],
+               "errors_fixed": int(fixed[0]), "trials": int(fixed[1])}
+        if "double " in line:
+            row["errors_double"] = int(line.split("double ")[1].split("/")[0])
+        rows.append(row)
+    return rows
+
+
+def print_widths(rows):
+    print("fixed decoder widths on an ideal channel (unit LSB/nat, LLR_W, Q_W, R_W, NORM eighths, +8 rounds):")
+    for row in rows:
+        double = f", double twin {row['errors_double']}" if "errors_double" in row else ""
+        config = " ".join(f"{value:g}" for value in row["config"])
+        print(f"  {row['mode']} {row['esn0_db']:+.2f} dB  [{config}]  {row['errors_fixed']}/{row['trials']}{double}")
 
 
 # ============================================================================
@@ -564,6 +693,10 @@ def accuracy(args):
     plan = load_cases(args.cases[0])
     report = {"cases": args.cases[0], "modes": {}}
 
+    # Tracker false slips and decoder widths, on the model alone
+    report["tracker"] = tracker_sweep(os.path.join(args.out, "sweep"), plan["tracker"], args.processes)
+    report["widths"] = width_sweep(os.path.join(args.out, "sweep"), plan["widths"], args.processes)
+
     # Double-precision and fixed-point model sweeps
     model_rows = {}
     for mode, sweep in plan["model"].items():
@@ -626,6 +759,7 @@ def accuracy(args):
 
     # Every figure must come from completed runs and meet its target
     verdict = not failed
+    verdict &= all(row["false_slips"] <= TARGET_FALSE_SLIPS * row["boundaries"] for row in report["tracker"])
     for mode, result in report["modes"].items():
         loss = result.get("loss_db", [None])[0]
         verdict &= loss is not None and loss < TARGET_LOSS_DB
@@ -641,6 +775,8 @@ def accuracy(args):
 
 
 def print_report(report):
+    print_tracker(report["tracker"])
+    print_widths(report["widths"])
     for mode, result in report["modes"].items():
         print(f"{mode}: 1% point, double model {result['point_double'][0]:.2f} dB "
               f"[{result['point_double'][1]:.2f}, {result['point_double'][2]:.2f}], "
@@ -672,6 +808,37 @@ def print_report(report):
         print(f"simulation speed: median {np.median(rates):.0f} clocks per second over {len(rates)} runs "
               f"of 16 carriers")
     print(f"largest outcome latency {report['largest_latency']} clocks")
+
+
+def model_only(args):
+    """The steps of the accuracy run that need no rbd_top: tracker false
+    slips, decoder widths and the 1% points of both model twins."""
+    os.makedirs(args.out, exist_ok=True)
+    plan = load_cases(args.cases[0])
+    report = {"cases": args.cases[0], "modes": {}}
+    report["tracker"] = tracker_sweep(os.path.join(args.out, "sweep"), plan["tracker"], args.processes)
+    print_tracker(report["tracker"])
+    report["widths"] = width_sweep(os.path.join(args.out, "sweep"), plan["widths"], args.processes)
+    print_widths(report["widths"])
+    for mode, sweep in plan["model"].items():
+        rows = model_sweep(os.path.join(args.out, "model"), mode, sweep["points"], sweep["trials"], sweep["seed"],
+                           args.processes)
+        double_rows = [(r["esn0_db"], r["errors_double"], r["trials"]) for r in rows]
+        fixed_rows = [(r["esn0_db"], r["errors_fixed"], r["trials"]) for r in rows]
+        report["modes"][mode] = {"model_double": double_rows, "model_fixed": fixed_rows,
+                                 "point_double": list(fit_with_interval(double_rows, 1)[:3]),
+                                 "point_fixed": list(fit_with_interval(fixed_rows, 2)[:3])}
+        result = report["modes"][mode]
+        print(f"{mode}: 1% point, double model {result['point_double'][0]:.2f} dB "
+              f"[{result['point_double'][1]:.2f}, {result['point_double'][2]:.2f}], fixed model "
+              f"{result['point_fixed'][0]:.2f} dB [{result['point_fixed'][1]:.2f}, {result['point_fixed'][2]:.2f}]")
+        for table, name in ((double_rows, "double"), (fixed_rows, "fixed")):
+            print(f"  {name:8s} " + "  ".join(f"{x:+.2f} dB {e}/{n}" for x, e, n in table))
+    with open(os.path.join(args.out, "sweeps.json"), "w") as handle:
+        json.dump(report, handle, indent=1)
+    verdict = all(row["false_slips"] <= TARGET_FALSE_SLIPS * row["boundaries"] for row in report["tracker"])
+    print("FALSE SLIP RATE MET" if verdict else "FALSE SLIP RATE MISSED")
+    return 0 if verdict else 1
 
 
 def top_only(args):
@@ -738,7 +905,7 @@ def print_pooled(case, runs):
 
 def main(argv):
     parser = argparse.ArgumentParser(description="Long runs for the accuracy and load targets.")
-    parser.add_argument("command", choices=("accuracy", "figures", "top", "model", "false", "case", "load"))
+    parser.add_argument("command", choices=("accuracy", "figures", "top", "model", "sweeps", "false", "case", "load"))
     parser.add_argument("out", help="build folder")
     parser.add_argument("--cases", nargs="+", default=["dv/tests/cases/accuracy.json"])
     parser.add_argument("--case", default="dv/tests/cases/accuracy_top.json")
@@ -748,6 +915,8 @@ def main(argv):
     parser.add_argument("--esn0", type=float, default=10.0)
     parser.add_argument("--slots", type=int, default=4)
     parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--norm", type=int, default=NORM_EIGHTHS, help="fixed decoder normalization, eighths")
+    parser.add_argument("--w-drift", type=int, default=None, help="tracker drift prior weight of the fixed twin")
     parser.add_argument("--processes", type=int, default=3)
     parser.add_argument("--finished", action="store_true", help="read back finished runs only")
     args = parser.parse_args(argv)
@@ -762,8 +931,11 @@ def main(argv):
         return accuracy(args)
     if args.command == "top":
         return top_only(args)
+    if args.command == "sweeps":
+        return model_only(args)
     if args.command == "model":
-        rows = model_sweep(args.out, args.mode, args.points, args.trials, args.seed, args.processes)
+        rows = model_sweep(args.out, args.mode, args.points, args.trials, args.seed, args.processes, args.norm,
+                           args.w_drift)
         with open(os.path.join(args.out, f"model_{args.mode}.json"), "w") as handle:
             json.dump(rows, handle, indent=1)
         return 0
