@@ -457,11 +457,11 @@ bursts and one every eight clocks per burst.
    * - Region-full stalls of the writes at full rate
      - 0
    * - Symbols out per clock while eight bursts drain after the last write
-     - 1.0 (1,083 in 1,083 clocks)
+     - 1.0 (1,086 in 1,086 clocks)
    * - Last symbol out after the last write, 1,340-symbol burst alone
-     - 241 clocks
+     - 244 clocks
    * - First and last burst done after the last write, eight bursts ending together
-     - 429 and 1,083 clocks
+     - 432 and 1,086 clocks
 
 5.11 Notes
 ----------
@@ -555,14 +555,15 @@ traffic and an access in the first clock after reset. The results of
        middle and late boundaries of bursts of 3 to 38 blocks counted once each, order, no data
        symbol before its LLR region with grants held back for 3,000 clocks, region release,
        kill, the nine bursts again at full rate, ending together and the longest alone, with
-       every symbol equal to the first full pass
-     - pass, largest symbol error 17.0 LSB
+       every symbol equal to the first full pass and to the fixed-point model
+     - pass, 10,922 symbols equal to the model, largest error 17.0 LSB from the ideal
    * - timing
      - Farrow response against the cubic model with a fractional start, a drift of 1,500 ppm
        tracked from a start 0.3 samples off, full-region stall, ring overrun claim, kill
      - pass, 1.15 LSB and 53.7 LSB
 
-The phase tracker's rates from this test are given in section 5.10. Its expected symbols are
-the ideal ones, because the fixed-point model of the tracker is not yet joined to the test.
+The phase tracker's rates from this test are given in section 5.10. Each burst's symbols and
+slip count are compared bit for bit with the fixed-point model of section 5 (rbd_model_track over
+DPI), and each symbol also with the ideal one within 24 LSB.
 
 The ring ECC claim of the timing engine is not covered by these tests.

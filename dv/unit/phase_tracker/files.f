@@ -7,3 +7,4 @@ rtl/demod/rbd_phase_tracker_smooth.sv
 rtl/demod/rbd_phase_tracker_emit.sv
 rtl/demod/rbd_phase_tracker_output.sv
 rtl/demod/rbd_phase_tracker.sv
+-f dv/model/rbd_model.f

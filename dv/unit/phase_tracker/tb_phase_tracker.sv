@@ -5,6 +5,19 @@
 module tb_phase_tracker;
   import rbd_pkg::*;
 
+  // Fixed-point model of the tracker
+  import "DPI-C" function int rbd_model_track(
+    input int modulation,
+    input int data_symbols,
+    input int freq,
+    input int phase,
+    input int word[4096],
+    output int kind[4096],
+    output int emitted[4096],
+    output int position[4096],
+    output int slips
+  );
+
   // ==========================================================================
   // Settings
   // ==========================================================================
@@ -218,6 +231,10 @@ module tb_phase_tracker;
   int      write_from      [BURSTS];
   int      ended_at        [BURSTS];
   int      out_cycles[$];
+  int      model_words     [BURSTS] [$];
+  int      model_kinds     [BURSTS] [$];
+  int      model_slips     [BURSTS];
+  int      model_matches = 0;
 
   task automatic check(input bit condition, input string message);
     if (!condition) begin
@@ -256,9 +273,25 @@ module tb_phase_tracker;
     end
     $fclose(file);
     for (int b = 0; b < BURSTS; b++) begin
+      int words_in[4096];
+      int kinds_out[4096];
+      int words_out[4096];
+      int positions[4096];
+      int count;
       file = $fopen($sformatf("%s/rx_%0d.txt", case_dir, burst_ctx[b]), "r");
       for (int n = 0; n < burst_len[b]; n++) void'($fscanf(file, "%d %d", rx_i[b][n], rx_q[b][n]));
       $fclose(file);
+      for (int n = 0; n < 4096; n++) words_in[n] = 0;
+      for (int n = 0; n < burst_len[b]; n++) begin
+        words_in[n] = int'({SAMPLE_W'(rx_q[b][n]), SAMPLE_W'(rx_i[b][n])});
+      end
+      count = rbd_model_track(burst_mod[b], burst_data[b], burst_freq[b], burst_phase[b], words_in,
+                              kinds_out, words_out, positions, model_slips[b]);
+      if (count != burst_len[b]) $fatal(1, "model gave %0d symbols for ctx %0d", count, burst_ctx[b]);
+      for (int n = 0; n < count; n++) begin
+        model_kinds[b].push_back(kinds_out[n]);
+        model_words[b].push_back(words_out[n] & 32'hFF_FFFF);
+      end
     end
   endtask
 
@@ -302,6 +335,13 @@ module tb_phase_tracker;
       if (b >= 0) begin
         check(!killed_now[b], "symbol of a killed burst");
         check(sym.kind != SYM_DATA || granted[b], "data symbol before the LLR region");
+        if (!burst_killed[b] && emitted[b] < model_words[b].size()) begin
+          check(int'({sym.q, sym.i}) == model_words[b][emitted[b]] &&
+                int'(sym.kind) == model_kinds[b][emitted[b]], $sformatf(
+                "ctx %0d symbol %0d: %06h kind %0d, model %06h kind %0d", burst_ctx[b], emitted[b],
+                {sym.q, sym.i}, sym.kind, model_words[b][emitted[b]], model_kinds[b][emitted[b]]));
+          if (int'({sym.q, sym.i}) == model_words[b][emitted[b]]) model_matches++;
+        end
         if (!burst_killed[b]) begin
           if (recording) words[b].push_back({sym.i, sym.q});
           else if (compared[b] < words[b].size()) begin
@@ -623,7 +663,7 @@ module tb_phase_tracker;
       if (!burst_killed[b]) check(words[b].size() > 0, "no recorded output");
     end
 
-    $display("largest symbol error %.1f LSB", worst);
+    $display("largest symbol error %.1f LSB, %0d symbols equal to the model", worst, model_matches);
     if (errors == 0) $display("TEST PASSED");
     else $fatal(1, "TEST FAILED with %0d errors", errors);
     $finish;
@@ -637,6 +677,8 @@ module tb_phase_tracker;
       end else begin
         check(expected[b].size() == 0, $sformatf(
               "ctx %0d: %0d symbols missing", burst_ctx[b], expected[b].size()));
+        check(slips_seen[b] == model_slips[b], $sformatf(
+              "ctx %0d: %0d slips reported, model %0d", burst_ctx[b], slips_seen[b], model_slips[b]));
         check(slips_seen[b] == burst_slips[b], $sformatf(
               "ctx %0d: %0d slips reported, %0d made", burst_ctx[b], slips_seen[b], burst_slips[b]
               ));
