@@ -194,8 +194,11 @@ The findings, their severity, their fix and their coverage are given in the foll
      - The margin is set for about 10^-5 false slips per boundary from the preamble's Es/N0
        class, the window sizes and the drift's error, and the test is off where a true slip
        would be found less than 99% of the time. See T6 for the short bursts.
-     - Fixed-point model sweep of ``make accuracy``, 2,360,000 boundaries a point: 1.3e-5 at QPSK
-       10 dB and 8.1e-6 at 16APSK 20 dB, test off at QPSK 0 dB and 16APSK 12.8 dB.
+     - Tracker step of ``make accuracy`` (fixed-point model, 40,000 slip-free longest bursts a
+       point): 66 false slips in 4,720,000 boundaries at 16APSK 20 dB (1.4e-5, 95% upper bound
+       1.7e-5), none at QPSK 0 dB and 16APSK 12.8 dB, where the test is off. Short bursts are
+       worse: 1.0e-4 to 1.7e-4 per boundary for QPSK at 15 dB with 408 data symbols, in 4,000
+       bursts of the model sweep.
    * - T3
      - A running drift that includes the product across the boundary under test absorbs part of
        the slip.
