@@ -434,9 +434,9 @@ the job queue, which holds 32 entries.
 
 The emission keeps a piece cursor per context (preamble, a first pilot block, a data segment or a
 later pilot block). A piece is ready when its angle is measured, or when its block is set up and
-the context holds its LLR region. A round-robin pick among the ready contexts prepares one run
-in three clocks (ring reads registered, then the interpolation slope), and up to four prepared
-runs wait in a queue. The run engine sends one symbol a clock, within a credit of 24 symbols that
+the context holds its LLR region. A round-robin pick among the contexts that were ready in the
+clock before prepares one run in four clocks (context words taken, geometry, ring reads
+registered, then the interpolation slope), and up to four prepared runs wait in a queue. The run engine sends one symbol a clock, within a credit of 24 symbols that
 matches the output queue. A symbol reads the symbol buffer one clock after issue, and the answer
 is registered before the rotation. The symbol region is released and MET_SLIPS is sent once the
 last data symbol has been read.
