@@ -218,29 +218,24 @@ listed in `dv/known_failures.txt` fail and do not fail CI.
    slips and every QPSK slip.
 8. `make load` (dv/long/load_full) meets target 1 but fails its check against the model on
    ad4af2a: all 448 bursts decode, but burst 386 needs 10 iterations against the model's 5.
-9. top_cycle_slip fails: the +30 degree 16APSK slip at block 3 of 7 at 15 dB is not reported (0
-   slips against 1), although every burst decodes. One early block 12 degrees off lifts the
-   measured spread to 7.9 degrees after two blocks, which closes the slip test before the slip
-   arrives. A starting noise estimate from the preamble would be needed and is not built. In the
-   slip model, 55% of true 16APSK slips are found at 15 dB and 10% of QPSK slips at 0 dB, where the
-   new test is no better than the old one.
-10. The tracker still repairs slips that were never sent: 23, 10 and 3 of 512 16APSK 2/3 bursts at
-   14, 17 and 20 dB on ad4af2a (117, 81 and 86 before 8734be6). top_mixed fails on one such burst
-   (terminal 53, 16APSK at 17 dB, one slip reported, decoded), because the scoreboard requires the
-   slips field to equal the slips sent.
-11. The phase tracker passes at most 0.92 symbols per clock over all contexts, because each
-   34-symbol segment also takes two pilot reads and a set-up job through one issue slot and the
-   symbol buffer's one read port. A burst's last symbol leaves it 656 clocks after its last write,
-   against the architecture's 150 clocks for tracker and demapper together. The last six segments
-   wait for the last pilot block, so about 240 symbols remain after the last write and even one
-   symbol per clock would miss 150 clocks. A measurement pass takes 34 clocks since the vector
-   CORDIC does one iteration a stage.
+9. top_cycle_slip fails on the revised tracker for its two 16APSK bursts: the 30 degree slips at
+   boundaries 3 and 4 of 7 blocks at 15 dB are not reported, because the slip test is off there
+   under the 99% rule (design review T6). The QPSK and 8PSK slips are reported once each, and all
+   six bursts decode (8e9cb15).
+10. top_mixed fails on 99c4621 (revised tracker with fe's frequency term): two QPSK bursts at
+   17 dB with phase noise report false slips (terminals 32 and 143), and terminal 128 ends late
+   by the watchdog, whose cause is not located (its estimate also differs from the model's).
+   Before fe's term, 30 of 159 bursts reported false slips.
+11. top_r2_qpsk fails with the revised tracker (24a19a5): of 16 QPSK 1/3 1,536-bit bursts at 10 dB
+   that end together, 4 decode, 5 end not converged and 7 end late (5 ring overrun, 2 queue
+   deadline). The cause is not located. The previous tracker passes this test.
 12. Timing at 96 MHz misses in the timing engine before placement: −0.23 ns in the Farrow gain
    stage and its ring request port 7.24 ns after the clock against the 6.99 ns that the SDC
    allows (ef21156). Registering the request would add a clock to the 8-clock per-context loop.
-   These figures move by about 0.4 ns between runs of near-identical logic. The phase tracker
-   (+0.61 ns), symbol buffer (+0.33 ns), plan table (+0.15 ns) and sample ring (0.00 ns) meet with
-   little margin, which placement may use up. The whole LDPC decoder was not re-timed after its
+   These figures move by about 0.4 ns between runs of near-identical logic. The symbol buffer
+   (+0.33 ns), plan table (+0.15 ns) and sample ring (0.00 ns) meet with little margin, which
+   placement may use up. The revised phase tracker has not been synthesized (a run was stopped in
+   technology mapping after an hour on the loaded machine), so its timing is not known. The whole LDPC decoder was not re-timed after its
    lane group changes (a run on 3905c53 stopped after 2 hours 48 minutes in Yosys when the
    build disk filled).
 13. `rbd_top` has not been synthesized as one design, so the paths between units are timed only
