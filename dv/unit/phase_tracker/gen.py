@@ -52,6 +52,14 @@ plans = [
     (52, 9, 0, 150, -0.003, 0.0, 0.90, 0.03, [(64 + 1 * 34 + 16, -0.25)], False),
 ]
 
+# With "crowd", sixteen long QPSK bursts on other contexts, as on sixteen
+# carriers at once
+for n, ctx in enumerate([0, 1, 2, 3, 6, 7, 8, 10, 11, 13, 14, 15, 16, 17, 18, 19]):
+    if len(sys.argv) < 3 or sys.argv[2] != "crowd":
+        break
+    plans.append((ctx, 10 + n % 5, 0, 2340, 0.001 * (n - 8), 4.0e-5 * ((n % 3) - 1), 0.06 * n, 0.01,
+                  [], False))
+
 bursts = []
 for ctx, gen, mod, data, freq, dfreq, phase, dphase, slips, killed in plans:
     blocks = (data + SEGMENT - 1) // SEGMENT

@@ -2,8 +2,13 @@
 // tb_phase_tracker.sv : phase tracker with the symbol buffer, slip repair
 // ============================================================================
 
-module tb_phase_tracker;
+module tb_phase_tracker
   import rbd_pkg::*;
+#(
+    parameter int BURSTS      = 9,
+    parameter int MAX_SYMBOLS = 1400,
+    parameter int WATCHDOG    = 400_000
+);
 
   // Fixed-point model of the tracker
   import "DPI-C" function int rbd_model_track(
@@ -22,10 +27,7 @@ module tb_phase_tracker;
   // Settings
   // ==========================================================================
 
-  localparam int WATCHDOG = 200_000;
   localparam int SEED = 3;
-  localparam int BURSTS = 9;
-  localparam int MAX_SYMBOLS = 1400;
   localparam int TAIL_LIMIT = 290;  // tracker share of the 300-clock tail
   localparam int LLR_HOLD = 3000;
   localparam int REGION_SYMBOLS = 256;

@@ -1,0 +1,11 @@
+rtl/demod/rbd_symbuf.sv
+rtl/demod/rbd_phase_tracker_pkg.sv
+rtl/demod/rbd_phase_tracker_measure.sv
+rtl/demod/rbd_phase_tracker_drift.sv
+rtl/demod/rbd_phase_tracker_setup.sv
+rtl/demod/rbd_phase_tracker_smooth.sv
+rtl/demod/rbd_phase_tracker_emit.sv
+rtl/demod/rbd_phase_tracker_output.sv
+rtl/demod/rbd_phase_tracker.sv
+-f dv/model/rbd_model.f
+dv/unit/phase_tracker/tb_phase_tracker.sv

@@ -229,7 +229,12 @@ listed in `dv/known_failures.txt` fail and do not fail CI.
 11. top_r2_qpsk fails with the revised tracker (24a19a5): of 16 QPSK 1/3 1,536-bit bursts at 10 dB
    that end together, 4 decode, 5 end not converged and 7 end late (5 ring overrun, 2 queue
    deadline). The cause is not located. The previous tracker passes this test.
-12. Timing at 96 MHz misses in the timing engine before placement: −0.23 ns in the Farrow gain
+12. phase_tracker_crowd fails its region-stall check: with 25 bursts written at up to one symbol
+   per clock over all of them (one every 8 clocks per burst), the revised tracker passes 0.92
+   symbols per clock while the writes arrive, and 12 writes find their region full. Every one of
+   the 134,630 symbols it emits equals the fixed-point model, and it drains at one symbol per
+   clock once the writes stop. The nine-burst phase_tracker test has no stall.
+13. Timing at 96 MHz misses in the timing engine before placement: −0.23 ns in the Farrow gain
    stage and its ring request port 7.24 ns after the clock against the 6.99 ns that the SDC
    allows (ef21156). Registering the request would add a clock to the 8-clock per-context loop.
    These figures move by about 0.4 ns between runs of near-identical logic. The symbol buffer
@@ -238,67 +243,67 @@ listed in `dv/known_failures.txt` fail and do not fail CI.
    technology mapping after an hour on the loaded machine), so its timing is not known. The whole LDPC decoder was not re-timed after its
    lane group changes (a run on 3905c53 stopped after 2 hours 48 minutes in Yosys when the
    build disk filled).
-13. `rbd_top` has not been synthesized as one design, so the paths between units are timed only
+14. `rbd_top` has not been synthesized as one design, so the paths between units are timed only
     against the SDC port budgets, and the paths from the layer controllers into the lane groups
     only in the decoder's own run of ce8af27. No layout, gate-level check or coverage run exists.
-14. The LOOP reset value 0xF7 turns the timing loop's integral path off. A symbol rate offset of
+15. The LOOP reset value 0xF7 turns the timing loop's integral path off. A symbol rate offset of
     ±100 ppm leaves 0.21 to 0.32 samples of timing error at the end of a 2,538-symbol burst (about
     0.3 dB of timing SNR at 6 dB, no burst lost in top_rate_offset). Long bursts at high Es/N0 were
     not run with a rate offset.
-15. When the timing engine's chosen job needs a ring word in a clock where the ring serves the
+16. When the timing engine's chosen job needs a ring word in a clock where the ring serves the
     detector, no job issues in that clock. The unit rate is unchanged (0.975 symbols per clock),
     and the effect at full load was checked by top_r1_apsk, top_back_to_back and top_long_bursts,
     not by `make load`.
-16. The stray LLR beat with `last` set before a first burst, seen in earlier probe runs, was not
+17. The stray LLR beat with `last` set before a first burst, seen in earlier probe runs, was not
     seen in any top-level test or in load_full with the environment's check of every beat into
     the dematcher and the decoder. The check lets a beat of a just-ended context through for 64
     clocks after its commit, because beats inside a pipeline at a kill still arrive.
-17. Late with ring overrun is reached at the ports only with the output stalled, the LLR regions
+18. Late with ring overrun is reached at the ports only with the output stalled, the LLR regions
     exhausted by eight short bursts a carrier on 14 carriers, and the decode deadline raised to
     19,000 clocks (top_ring_overrun). Overrun of the detector's window read was not reached.
-18. Decoder memory errors are injected into jobs on one lane group and on a pair, not into jobs on
+19. Decoder memory errors are injected into jobs on one lane group and on a pair, not into jobs on
     all four or into the loader. Where a watchdog kill lands inside a decoder load or output is
     observed in the run, not set, because a burst's arm moves by up to 40 clocks.
-19. The decoder logs one memory event per read of a lane group, so a second bad word in the same
+20. The decoder logs one memory event per read of a lane group, so a second bad word in the same
     APP, check message or hard decision read is neither logged nor counted in MEM_LOST. An event
     lost behind a source's held event is counted in the unit tests, but no top-level test
     produces one (every error placed close together there was logged). Symbol buffer errors are
     checked at the buffer's event port, not read back from the error log.
-20. A plan entry with an uncorrectable word 0 is reported with the slot read from the bad word
+21. A plan entry with an uncorrectable word 0 is reported with the slot read from the bad word
     (slot 25 for an entry of slot 1 in a probe run), and a bad word 2 can name a wrong terminal
     in the same way. The specification does not say which slot, carrier and terminal such an
     entry reports, so the tests place plan double-bit errors in words 1 and 3.
-21. A descriptor refused for an uncorrectable segment sends no detected end, so the next window
+22. A descriptor refused for an uncorrectable segment sends no detected end, so the next window
     on its carrier can detect the refused burst's own tail (the detector unit test leaves those
     57 windows out of its false detection count).
-22. The dematcher's park holds eight chunks and its tail queue four tails, so a context that waits
+23. The dematcher's park holds eight chunks and its tail queue four tails, so a context that waits
     for its LLR region with more chunks than that still holds up the other contexts' writes, and
     when every region is held by those contexts the writes resume only after a watchdog kill.
-23. Errors of two memories in one clock, which the log enters in memory code order, are not
+24. Errors of two memories in one clock, which the log enters in memory code order, are not
     checked at the top level, because only plan errors can be aimed at a clock without traffic.
     A reset in the middle of traffic with RAM reads and writes in flight is not tested.
-24. The idle noise floor takes samples from the clock a burst's last sample arrives, so the RRC
+25. The idle noise floor takes samples from the clock a burst's last sample arrives, so the RRC
     tail of its last symbols enters the average and biases the floor slightly high. The size of
     the bias was not measured.
-25. Formal proofs run at 2 contexts, the job queue's kill and dispatch properties are bounded at
+26. Formal proofs run at 2 contexts, the job queue's kill and dispatch properties are bounded at
     depth 17 and both progress properties are bounded. Jobs do not arrive before their arm in
     the proof. Yosys reads the units with SYNTHESIS defined, so their own assertions are not in
     the proofs. Under heavy load the context manager's progress task can reach its 480 s limit.
-26. Mutant M14 (extra check message reads in the LDPC lane group) survives and has no finished
+27. Mutant M14 (extra check message reads in the LDPC lane group) survives and has no finished
     equivalence proof, because the reads change the macro's read enable and only unused read
     data differs. It is in `dv/mutants/open.tsv`.
-27. top_long_bursts takes about 4 minutes on a free core against the 5-minute budget of a CI
+28. top_long_bursts takes about 4 minutes on a free core against the 5-minute budget of a CI
     test. Its 0.25 Msym/s 4,096-symbol burst alone spans 1.57 of the 1.60 million clocks
     simulated, so fewer slots would not shorten it.
-25. top_alone_crowded fails because it requires the LLRs and slip count of its watched burst to
+26. top_alone_crowded fails because it requires the LLRs and slip count of its watched burst to
     equal the fixed twin's, and the twin's stage records are still empty in this tree. The burst's
     detector hit, estimate, symbol writes, tracker output, LLRs and slip count run alone and among
     15 bursts that end within 16 clocks of it are equal, and all 17 bursts decode.
-26. top_llr_regions fails: with every LLR region held by jobs queued behind the stalled output,
+27. top_llr_regions fails: with every LLR region held by jobs queued behind the stalled output,
     the tracker passed no symbol for 2,376 clocks while a context that holds its region had
     symbols ready (limit 2,048), and 8 bursts ended late by the watchdog. No request waited past
     a free region. A context waiting for its region in the dematcher still holds up the others.
-27. top_long_slips fails: every 90 degree QPSK slip at boundary 1 (symbol 114) at 12 dB is lost,
+28. top_long_slips fails: every 90 degree QPSK slip at boundary 1 (symbol 114) at 12 dB is lost,
     in 4,096-symbol and in 498-symbol bursts alike. Of those 12 bursts, 7 decode with no slip
     reported and 5 end not converged, and the fixed twin's slip count differs from the design's
     on exactly these 12. Slips at
