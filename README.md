@@ -295,20 +295,23 @@ listed in `dv/known_failures.txt` fail and do not fail CI.
 28. top_long_bursts takes about 4 minutes on a free core against the 5-minute budget of a CI
     test. Its 0.25 Msym/s 4,096-symbol burst alone spans 1.57 of the 1.60 million clocks
     simulated, so fewer slots would not shorten it.
-26. top_alone_crowded fails because it requires the LLRs and slip count of its watched burst to
+29. top_alone_crowded fails because it requires the LLRs and slip count of its watched burst to
     equal the fixed twin's, and the twin's stage records are still empty in this tree. The burst's
     detector hit, estimate, symbol writes, tracker output, LLRs and slip count run alone and among
     15 bursts that end within 16 clocks of it are equal, and all 17 bursts decode.
-27. top_llr_regions fails: with every LLR region held by jobs queued behind the stalled output,
+30. top_llr_regions fails: with every LLR region held by jobs queued behind the stalled output,
     the tracker passed no symbol for 2,376 clocks while a context that holds its region had
     symbols ready (limit 2,048), and 8 bursts ended late by the watchdog. No request waited past
     a free region. A context waiting for its region in the dematcher still holds up the others.
-28. top_long_slips fails: every 90 degree QPSK slip at boundary 1 (symbol 114) at 12 dB is lost,
+31. top_long_slips fails: every 90 degree QPSK slip at boundary 1 (symbol 114) at 12 dB is lost,
     in 4,096-symbol and in 498-symbol bursts alike. Of those 12 bursts, 7 decode with no slip
     reported and 5 end not converged, and the fixed twin's slip count differs from the design's
     on exactly these 12. Slips at
     the middle and late boundaries (59 and 116 of 118, 6 and 11 of 12) are found, and the 4,096-symbol
-    bursts on 12 carriers caused no ring overrun and no late outcome.
+    bursts on 12 carriers caused no ring overrun and no late outcome. These figures are for the
+    previous tracker. With the revised tracker (99c4621) every slip count equals the one sent,
+    including boundary 1, but 7 of 36 bursts end late (4 ring overrun, 3 watchdog), the same
+    failure as top_r2_qpsk, whose cause is not located.
 
 ## Tool notes
 
