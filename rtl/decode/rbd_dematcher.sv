@@ -14,31 +14,28 @@ module rbd_dematcher
     parameter type      chunk_req_t = rbd_decode_pkg::rbd_chunk_req_t,
     parameter type      chunk_rsp_t = rbd_decode_pkg::rbd_chunk_rsp_t
 ) (
-    input  logic            clk,
-    input  logic            rst_n,
-    input  logic            ctx_start_valid,
-    input  ctx_start_t      ctx_start,
-    input  logic            kill_valid,
-    input  rbd_kill_t       kill,
-    input  logic            llr_valid,
-    output logic            llr_ready,
-    input  llr_beat_t       llr,
-    output logic            region_req_valid,
-    input  logic            region_req_ready,
-    output rbd_region_req_t region_req,
-    input  logic            region_grant_valid,
-    input  rbd_region_t     region_grant,
-    output logic            chunk_req_valid,
-    input  logic            chunk_req_ready,
-    output chunk_req_t      chunk_req,
-    input  logic            chunk_rsp_valid,
-    input  chunk_rsp_t      chunk_rsp,
-    output logic            job_valid,
-    input  logic            job_ready,
-    output job_t            job,
-    output logic            claim_valid,
-    input  logic            claim_ready,
-    output rbd_claim_t      claim
+    input  logic        clk,
+    input  logic        rst_n,
+    input  logic        ctx_start_valid,
+    input  ctx_start_t  ctx_start,
+    input  logic        kill_valid,
+    input  rbd_kill_t   kill,
+    input  logic        llr_valid,
+    output logic        llr_ready,
+    input  llr_beat_t   llr,
+    input  logic        region_grant_valid,
+    input  rbd_region_t region_grant,
+    output logic        chunk_req_valid,
+    input  logic        chunk_req_ready,
+    output chunk_req_t  chunk_req,
+    input  logic        chunk_rsp_valid,
+    input  chunk_rsp_t  chunk_rsp,
+    output logic        job_valid,
+    input  logic        job_ready,
+    output job_t        job,
+    output logic        claim_valid,
+    input  logic        claim_ready,
+    output rbd_claim_t  claim
 );
 
   // ==========================================================================
@@ -50,7 +47,6 @@ module rbd_dematcher
   logic [CONTEXTS-1:0]                ctx_active;
   logic [CONTEXTS-1:0]                ctx_started;
   logic [CONTEXTS-1:0]                ctx_failed;
-  logic [CONTEXTS-1:0]                ctx_has_region;
   logic [CONTEXTS-1:0]                ctx_live;
   logic [CONTEXTS-1:0][    GEN_W-1:0] ctx_gen;
   logic [CONTEXTS-1:0][LREGION_W-1:0] ctx_region;
@@ -64,25 +60,19 @@ module rbd_dematcher
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ctx_active     <= '0;
-      ctx_started    <= '0;
-      ctx_failed     <= '0;
-      ctx_has_region <= '0;
+      ctx_active  <= '0;
+      ctx_started <= '0;
+      ctx_failed  <= '0;
     end else begin
       if (state_write) ctx_started[state_ctx] <= 1'b1;
       if (failed_set) ctx_failed[failed_ctx] <= 1'b1;
-      if (region_grant_valid && region_grant.pool == POOL_LLR &&
-          ctx_gen[region_grant.tag.ctx] == region_grant.tag.gen) begin
-        ctx_has_region[region_grant.tag.ctx] <= 1'b1;
-      end
       if (kill_valid && ctx_gen[kill.tag.ctx] == kill.tag.gen) begin
         ctx_active[kill.tag.ctx] <= 1'b0;
       end
       if (ctx_start_valid) begin
-        ctx_active[ctx_start.tag.ctx]     <= 1'b1;
-        ctx_started[ctx_start.tag.ctx]    <= 1'b0;
-        ctx_failed[ctx_start.tag.ctx]     <= 1'b0;
-        ctx_has_region[ctx_start.tag.ctx] <= 1'b0;
+        ctx_active[ctx_start.tag.ctx]  <= 1'b1;
+        ctx_started[ctx_start.tag.ctx] <= 1'b0;
+        ctx_failed[ctx_start.tag.ctx]  <= 1'b0;
       end
     end
   end
@@ -101,7 +91,6 @@ module rbd_dematcher
   logic                 chunk_valid;
   logic                 chunk_ready;
   rbd_dematcher_flush_t chunk_entry;
-  logic                 tail_hold;
   logic                 tail_valid;
   logic                 tail_ready;
   rbd_dematcher_tail_t  tail;
@@ -111,28 +100,24 @@ module rbd_dematcher
       .llr_beat_t (llr_beat_t),
       .ctx_start_t(ctx_start_t)
   ) u_place (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .ctx_start_valid (ctx_start_valid),
-      .ctx_start       (ctx_start),
-      .ctx_live        (ctx_live),
-      .ctx_gen         (ctx_gen),
-      .ctx_started     (ctx_started),
-      .llr_valid       (llr_valid),
-      .llr_ready       (llr_ready),
-      .llr             (llr),
-      .state_write     (state_write),
-      .state_ctx       (state_ctx),
-      .region_req_valid(region_req_valid),
-      .region_req_ready(region_req_ready),
-      .region_req      (region_req),
-      .chunk_valid     (chunk_valid),
-      .chunk_ready     (chunk_ready),
-      .chunk_entry     (chunk_entry),
-      .tail_hold       (tail_hold),
-      .tail_valid      (tail_valid),
-      .tail_ready      (tail_ready),
-      .tail            (tail)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .ctx_start_valid(ctx_start_valid),
+      .ctx_start      (ctx_start),
+      .ctx_live       (ctx_live),
+      .ctx_gen        (ctx_gen),
+      .ctx_started    (ctx_started),
+      .llr_valid      (llr_valid),
+      .llr_ready      (llr_ready),
+      .llr            (llr),
+      .state_write    (state_write),
+      .state_ctx      (state_ctx),
+      .chunk_valid    (chunk_valid),
+      .chunk_ready    (chunk_ready),
+      .chunk_entry    (chunk_entry),
+      .tail_valid     (tail_valid),
+      .tail_ready     (tail_ready),
+      .tail           (tail)
   );
 
   // ==========================================================================
@@ -146,24 +131,18 @@ module rbd_dematcher
   logic                 job_room;
   rbd_dematcher_tail_t  job_entry;
 
-  rbd_dematcher_tail #(
-      .CFG(CFG)
-  ) u_tail (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .ctx_live      (ctx_live),
-      .ctx_gen       (ctx_gen),
-      .ctx_has_region(ctx_has_region),
-      .tail_hold     (tail_hold),
-      .tail_valid    (tail_valid),
-      .tail_ready    (tail_ready),
-      .tail          (tail),
-      .fill_valid    (fill_valid),
-      .fill_ready    (fill_ready),
-      .fill          (fill),
-      .job_push      (job_push),
-      .job_room      (job_room),
-      .job_entry     (job_entry)
+  rbd_dematcher_tail u_tail (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .tail_valid(tail_valid),
+      .tail_ready(tail_ready),
+      .tail      (tail),
+      .fill_valid(fill_valid),
+      .fill_ready(fill_ready),
+      .fill      (fill),
+      .job_push  (job_push),
+      .job_room  (job_room),
+      .job_entry (job_entry)
   );
 
   // ==========================================================================
@@ -190,7 +169,6 @@ module rbd_dematcher
       .rst_n          (rst_n),
       .ctx_live       (ctx_live),
       .ctx_gen        (ctx_gen),
-      .ctx_has_region (ctx_has_region),
       .ctx_region     (ctx_region),
       .entry_valid    (entry_valid),
       .entry_ready    (entry_ready),

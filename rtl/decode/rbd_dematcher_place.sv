@@ -23,13 +23,9 @@ module rbd_dematcher_place
     input  llr_beat_t                                                    llr,
     output logic                                                         state_write,
     output logic                 [                 CTX_W-1:0]            state_ctx,
-    output logic                                                         region_req_valid,
-    input  logic                                                         region_req_ready,
-    output rbd_region_req_t                                              region_req,
     output logic                                                         chunk_valid,
     input  logic                                                         chunk_ready,
     output rbd_dematcher_flush_t                                         chunk_entry,
-    output logic                                                         tail_hold,
     output logic                                                         tail_valid,
     input  logic                                                         tail_ready,
     output rbd_dematcher_tail_t                                          tail
@@ -41,9 +37,6 @@ module rbd_dematcher_place
 
   localparam int CONTEXTS = int'(CFG.NUM_CONTEXTS);
   localparam int CHUNK_SLOT_W = $clog2(CHUNK_LLRS);
-  localparam int REQUEST_FIFO_DEPTH = 4;
-  localparam int REQUEST_LEVEL_W = $clog2(REQUEST_FIFO_DEPTH + 1);
-  localparam logic [REQUEST_LEVEL_W-1:0] REQUEST_LEVEL_MAX = REQUEST_LEVEL_W'(REQUEST_FIFO_DEPTH);
   localparam logic [NCB_W-1:0] CHUNK_STEP = NCB_W'(CHUNK_LLRS);
   localparam logic [CHUNK_SLOT_W-1:0] LAST_SLOT = CHUNK_SLOT_W'(CHUNK_LLRS - 1);
 
@@ -131,7 +124,6 @@ module rbd_dematcher_place
   logic                                  stage2_fresh;
   logic                                  stage2_advance;
   logic                                  stage2_alive;
-  logic                                  stage2_first;
   rbd_tag_t                              stage2_tag;
   logic                                  stage2_last;
   rbd_dematcher_desc_t                   stage2_desc;
@@ -270,11 +262,8 @@ module rbd_dematcher_place
     return difference[CHUNK_INDEX_W-1:0];
   endfunction
 
-  logic             [        STREAMS-1:0] stage2_merge;
-  logic                                   request_busy;
-  logic                                   request_push;
-  logic             [REQUEST_LEVEL_W-1:0] request_level;
-  rbd_chunk_index_t                       stage2_pool_chunk[STREAMS];
+  logic             [STREAMS-1:0] stage2_merge;
+  rbd_chunk_index_t               stage2_pool_chunk[STREAMS];
 
   always_comb begin
     for (int s = 0; s < STREAMS; s++) begin
@@ -296,12 +285,7 @@ module rbd_dematcher_place
   end
 
   assign stage2_advance = stage2_valid && (!stage3_valid || stage3_done);
-  // A first beat waits only while the request queue could not take its
-  // request, counting the one that stage 2 raises in this clock
-  assign request_push = stage2_valid && stage2_fresh && stage2_alive && stage2_first;
-  assign request_busy = request_level + REQUEST_LEVEL_W'(request_push) >= REQUEST_LEVEL_MAX;
-  assign stage1_advance = stage1_valid && (!stage2_valid || stage2_advance) &&
-      !(stage1_first && stage1_alive && request_busy);
+  assign stage1_advance = stage1_valid && (!stage2_valid || stage2_advance);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -323,7 +307,6 @@ module rbd_dematcher_place
       stage2_tag   <= stage1_beat.tag;
       stage2_last  <= stage1_beat.last;
       stage2_alive <= stage1_alive;
-      stage2_first <= stage1_first;
       stage2_desc  <= desc_rd;
       stage2_state <= stage1_next_state;
       stage2_flush <= stage1_flush;
@@ -337,31 +320,6 @@ module rbd_dematcher_place
 
   assign state_write = stage2_valid && stage2_fresh && stage2_alive;
   assign state_ctx   = stage2_tag.ctx;
-
-  // ==========================================================================
-  // Region requests
-  // ==========================================================================
-
-  rbd_region_req_t request_in;
-  logic            request_in_ready;
-
-  assign request_in.tag  = stage2_tag;
-  assign request_in.pool = POOL_LLR;
-
-  rbd_fifo #(
-      .T    (rbd_region_req_t),
-      .DEPTH(REQUEST_FIFO_DEPTH)
-  ) u_request_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (request_push),
-      .in_ready (request_in_ready),
-      .in_data  (request_in),
-      .out_valid(region_req_valid),
-      .out_ready(region_req_ready),
-      .out_data (region_req),
-      .level    (request_level)
-  );
 
   // ==========================================================================
   // Stage 3: hand the chunks over one per clock, then the tail
@@ -416,8 +374,6 @@ module rbd_dematcher_place
       end
     end
   end
-
-  assign tail_hold  = stage3_valid && stage3_last;
   assign tail_valid = stage3_done && stage3_last;
   assign tail.tag   = stage3_tag;
   assign tail.desc  = stage3_desc;
@@ -429,13 +385,6 @@ module rbd_dematcher_place
 `ifndef SYNTHESIS
   a_beat_no_hazard :
   assert property (@(posedge clk) disable iff (!rst_n) llr_fire |-> !hazard);
-  a_request_room :
-  assert property (@(posedge clk) disable iff (!rst_n) request_push |-> request_in_ready);
-  a_request_level :
-  assert property (@(posedge clk) disable iff (!rst_n) request_level <= REQUEST_LEVEL_MAX);
-  a_request_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      region_req_valid && !region_req_ready |=> region_req_valid);
   a_stream_starts :
   assert property (@(posedge clk) disable iff (!rst_n)
       setup3_valid |-> setup3_desc.start[1] + CHUNK_STEP < setup3_desc.pass_length);

@@ -16,7 +16,6 @@ module rbd_dematcher_writer
     input  logic                                                             rst_n,
     input  logic                 [int'(CFG.NUM_CONTEXTS)-1:0]                ctx_live,
     input  logic                 [int'(CFG.NUM_CONTEXTS)-1:0][    GEN_W-1:0] ctx_gen,
-    input  logic                 [int'(CFG.NUM_CONTEXTS)-1:0]                ctx_has_region,
     input  logic                 [int'(CFG.NUM_CONTEXTS)-1:0][LREGION_W-1:0] ctx_region,
     input  logic                                                             entry_valid,
     output logic                                                             entry_ready,
@@ -45,17 +44,15 @@ module rbd_dematcher_writer
 
   localparam int FLUSH_FIFO_DEPTH = 8;
   localparam int CLAIM_FIFO_DEPTH = 4;
-  localparam int PARK_DEPTH = 8;
   localparam int JOB_SLOTS = 4;
+  localparam int JOB_LEVEL_W = $clog2(JOB_SLOTS + 1);
+  localparam logic [JOB_LEVEL_W-1:0] JOB_LEVEL_MAX = JOB_LEVEL_W'(JOB_SLOTS);
   localparam int LLR_MAX = 31;
 
   localparam int LEVEL_W = $clog2(CLAIM_FIFO_DEPTH + 1);
   localparam logic [LEVEL_W-1:0] CLAIM_ROOM = LEVEL_W'(CLAIM_FIFO_DEPTH - 3);
   localparam int FLUSH_LEVEL_W = $clog2(FLUSH_FIFO_DEPTH + 1);
   localparam logic [FLUSH_LEVEL_W-1:0] FLUSH_LEVEL_MAX = FLUSH_LEVEL_W'(FLUSH_FIFO_DEPTH);
-  localparam int PARK_W = $clog2(PARK_DEPTH);
-  localparam int PARK_LEVEL_W = $clog2(PARK_DEPTH + 1);
-  localparam logic [PARK_LEVEL_W-1:0] PARK_LEVEL_MAX = PARK_LEVEL_W'(PARK_DEPTH);
   localparam logic signed [CH_LLR_W:0] SUM_MAX = (CH_LLR_W + 1)'(LLR_MAX);
   localparam logic signed [CH_LLR_W:0] SUM_MIN = -SUM_MAX;
 
@@ -88,134 +85,37 @@ module rbd_dematcher_writer
   );
 
   // ==========================================================================
-  // Parked entries
-  // ==========================================================================
-
-  // An entry whose context still waits for its region, or has older entries
-  // parked, moves here so that the entries of other contexts can pass it. The
-  // oldest entry whose context is ready is taken first, which keeps the order
-  // within each context. With the park full, the queue waits at its head.
-  logic                 [  PARK_DEPTH-1:0] park_valid;
-  rbd_dematcher_flush_t                    park_entry      [PARK_DEPTH];
-  logic                 [  PARK_DEPTH-1:0] park_valid_next;
-  rbd_dematcher_flush_t                    park_entry_next [PARK_DEPTH];
-  logic                 [PARK_LEVEL_W-1:0] park_level;
-  logic                 [  PARK_DEPTH-1:0] park_alive;
-  logic                 [  PARK_DEPTH-1:0] park_ready;
-  logic                 [  PARK_DEPTH-1:0] park_same;
-  logic                                    park_any;
-  logic                 [      PARK_W-1:0] park_pick;
-  logic                 [      PARK_W-1:0] park_slot;
-  logic                                    park_remove;
-  logic                                    park_append;
-  logic                                    head_alive;
-  logic                                    head_hold;
-  logic                                    current_take;
-
-  assign head_alive = alive(flush_head.tag);
-
-  always_comb begin
-    park_any  = 1'b0;
-    park_pick = '0;
-    for (int slot = PARK_DEPTH - 1; slot >= 0; slot--) begin
-      park_alive[slot] = alive(park_entry[slot].tag);
-      park_ready[slot] = park_valid[slot] &&
-          (!park_alive[slot] || ctx_has_region[park_entry[slot].tag.ctx]);
-      park_same[slot] = park_valid[slot] && park_entry[slot].tag == flush_head.tag;
-      if (park_ready[slot]) begin
-        park_any  = 1'b1;
-        park_pick = PARK_W'(unsigned'(slot));
-      end
-    end
-  end
-
-  assign head_hold = flush_valid && head_alive &&
-      (!ctx_has_region[flush_head.tag.ctx] || park_same != '0);
-  assign park_append = head_hold && park_level != PARK_LEVEL_MAX;
-
-  // Take out the picked entry, close the gap, append the queue head
-  always_comb begin
-    park_slot = PARK_W'(park_level - PARK_LEVEL_W'(park_remove));
-    for (int slot = 0; slot < PARK_DEPTH; slot++) begin
-      park_valid_next[slot] = park_valid[slot];
-      park_entry_next[slot] = park_entry[slot];
-      if (park_remove && PARK_W'(unsigned'(slot)) >= park_pick) begin
-        if (slot < PARK_DEPTH - 1) begin
-          park_valid_next[slot] = park_valid[slot+1];
-          park_entry_next[slot] = park_entry[slot+1];
-        end else begin
-          park_valid_next[slot] = 1'b0;
-        end
-      end
-      if (park_append && PARK_W'(unsigned'(slot)) == park_slot) begin
-        park_valid_next[slot] = 1'b1;
-        park_entry_next[slot] = flush_head;
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      park_valid <= '0;
-      park_level <= '0;
-    end else begin
-      park_valid <= park_valid_next;
-      park_level <= park_level + PARK_LEVEL_W'(park_append) - PARK_LEVEL_W'(park_remove);
-    end
-  end
-
-  always_ff @(posedge clk) park_entry <= park_entry_next;
-
-  // ==========================================================================
   // Job store
   // ==========================================================================
 
-  // Markers can pass each other in the park, so a marker finds its job by tag
-  rbd_dematcher_flush_t                 current;
-  logic                                 current_valid;
-  logic                                 current_alive;
-  logic                                 marker_take;
-  logic                                 job_found;
-  rbd_dematcher_tail_t                  job_found_entry;
-  logic                 [JOB_SLOTS-1:0] job_slot_valid;
-  rbd_dematcher_tail_t                  job_slot        [JOB_SLOTS];
-  logic                 [JOB_SLOTS-1:0] job_slot_free;
-  logic                 [JOB_SLOTS-1:0] job_slot_match;
+  // Tails are filled in arrival order and their markers pass the chunk queue
+  // in the same order, so the job at the head of this queue is the marker's
+  rbd_dematcher_flush_t                   current;
+  logic                                   current_valid;
+  logic                                   current_alive;
+  logic                                   current_take;
+  logic                                   marker_take;
+  logic                                   job_found;
+  rbd_dematcher_tail_t                    job_found_entry;
+  logic                                   job_store_ready;
+  logic                 [JOB_LEVEL_W-1:0] job_level;
 
-  assign job_room = job_slot_valid != '1;
+  rbd_fifo #(
+      .T    (rbd_dematcher_tail_t),
+      .DEPTH(JOB_SLOTS)
+  ) u_job_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (job_push),
+      .in_ready (job_store_ready),
+      .in_data  (job_entry),
+      .out_valid(job_found),
+      .out_ready(marker_take),
+      .out_data (job_found_entry),
+      .level    (job_level)
+  );
 
-  always_comb begin
-    job_slot_free   = '0;
-    job_slot_match  = '0;
-    job_found       = 1'b0;
-    job_found_entry = job_slot[0];
-    for (int slot = JOB_SLOTS - 1; slot >= 0; slot--) begin
-      if (!job_slot_valid[slot]) begin
-        job_slot_free       = '0;
-        job_slot_free[slot] = 1'b1;
-      end
-      if (job_slot_valid[slot] && job_slot[slot].tag == current.tag) begin
-        job_slot_match[slot] = 1'b1;
-        job_found            = 1'b1;
-        job_found_entry      = job_slot[slot];
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      job_slot_valid <= '0;
-    end else begin
-      job_slot_valid <= (job_slot_valid & ~(marker_take ? job_slot_match : '0)) |
-          (job_push ? job_slot_free : '0);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int slot = 0; slot < JOB_SLOTS; slot++) begin
-      if (job_push && job_slot_free[slot]) job_slot[slot] <= job_entry;
-    end
-  end
+  assign job_room = job_store_ready;
 
   // ==========================================================================
   // Chunk writer
@@ -242,9 +142,9 @@ module rbd_dematcher_writer
   rbd_chunk_t                        read_data;
   logic                              rsp_error;
 
-  assign current_valid = park_any || (flush_valid && !head_hold);
-  assign current       = park_any ? park_entry[park_pick] : flush_head;
-  assign current_alive = park_any ? park_alive[park_pick] : head_alive;
+  assign current_valid = flush_valid;
+  assign current       = flush_head;
+  assign current_alive = alive(flush_head.tag);
   assign work_alive    = alive(work_tag);
   assign chunk_fire    = chunk_req_valid && chunk_req_ready;
 
@@ -302,8 +202,7 @@ module rbd_dematcher_writer
     endcase
   end
 
-  assign park_remove = current_take && park_any;
-  assign flush_pop   = (current_take && !park_any) || park_append;
+  assign flush_pop = current_take;
 
   // A merge leaves its source when the read is issued and waits in the work
   // register. A failed read drops it, and the context is marked failed.
@@ -413,12 +312,10 @@ module rbd_dematcher_writer
   a_marker_has_job :
   assert property (@(posedge clk) disable iff (!rst_n)
       writer_state == WRITER_NEXT && current_valid && current.marker |-> job_found);
-  a_job_slot_free :
-  assert property (@(posedge clk) disable iff (!rst_n) job_push |-> job_slot_free != '0);
-  a_park_level :
-  assert property (@(posedge clk) disable iff (!rst_n) park_level <= PARK_LEVEL_MAX && $countones(
-      park_valid
-  ) == int'(park_level));
+  a_job_room :
+  assert property (@(posedge clk) disable iff (!rst_n) job_push |-> job_store_ready);
+  a_job_level :
+  assert property (@(posedge clk) disable iff (!rst_n) job_level <= JOB_LEVEL_MAX);
   a_job_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       job_stalled |-> job_valid && job == job_before);

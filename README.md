@@ -277,6 +277,13 @@ listed in `dv/known_failures.txt` fail and do not fail CI.
 24. top_long_bursts takes about 4 minutes on a free core against the 5-minute budget of a CI
     test. Its 0.25 Msym/s 4,096-symbol burst alone spans 1.57 of the 1.60 million clocks
     simulated, so fewer slots would not shorten it.
+25. top_r2_qpsk fails with the rebuilt phase tracker: of 16 QPSK 1/3 1,536-bit bursts ending
+    together, 4 decode, 5 do not converge and 7 end late (5 by ring overrun, 2 by the queue
+    deadline), where all 16 decoded before the rebuild. The same outcomes come without the
+    dematcher's region change, so the cause lies in the tracker's throughput or output, and it
+    was not located.
+26. top_region_reuse fails with the rebuilt phase tracker because one of its 64 bursts reports a
+    slip that was never sent. All 64 decode.
 
 ## Tool notes
 
