@@ -338,3 +338,15 @@ The findings, their severity, their fix and their coverage are given in the foll
      - Estimates equal to the model on every burst of top_qpsk_clean, top_qpsk_noisy,
        top_edge_offsets and top_rate_offset before F6, compared by the model's author. The
        comparison after F6 waits for the model to take the same term.
+   * - D9
+     - A context that waits for its LLR region with more chunks than the dematcher's park of D7
+       holds stops every other context's writes, and when those contexts hold every region the
+       writes resume only after a watchdog kill.
+     - high
+     - With the region taken by the tracker (T5), no beat reaches the dematcher for a context
+       without one. The dematcher takes the region from the grant broadcast, and its region
+       requests, park and tail reordering are removed, so its chunks and tail fills pass in
+       arrival order.
+     - Dematcher unit test, with one context's grant withheld until the others of its phase
+       have been checked and none of its beats sent before its grant. No top-level test yet
+       exhausts the regions with short bursts while the output is stalled.

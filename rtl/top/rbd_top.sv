@@ -209,9 +209,6 @@ module rbd_top
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Regions
-  // The tracker takes the LLR region, so the dematcher's request is dropped
-  logic dematcher_req_valid;
-  rbd_region_req_t dematcher_req;
   logic [REGION_PORTS-1:0] region_req_valid;
   logic [REGION_PORTS-1:0] region_req_ready;
   rbd_region_req_t region_req[REGION_PORTS];
@@ -749,9 +746,6 @@ module rbd_top
       .llr_valid         (llr_valid),
       .llr_ready         (llr_ready),
       .llr               (llr),
-      .region_req_valid  (dematcher_req_valid),
-      .region_req_ready  (1'b1),
-      .region_req        (dematcher_req),
       .region_grant_valid(region_grant_valid),
       .region_grant      (region_grant),
       .chunk_req_valid   (chunk_req_valid),

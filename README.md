@@ -312,6 +312,13 @@ listed in `dv/known_failures.txt` fail and do not fail CI.
     previous tracker. With the revised tracker (99c4621) every slip count equals the one sent,
     including boundary 1, but 7 of 36 bursts end late (4 ring overrun, 3 watchdog), the same
     failure as top_r2_qpsk, whose cause is not located.
+25. top_r2_qpsk fails with the rebuilt phase tracker: of 16 QPSK 1/3 1,536-bit bursts ending
+    together, 4 decode, 5 do not converge and 7 end late (5 by ring overrun, 2 by the queue
+    deadline), where all 16 decoded before the rebuild. The same outcomes come without the
+    dematcher's region change, so the cause lies in the tracker's throughput or output, and it
+    was not located.
+26. top_region_reuse fails with the rebuilt phase tracker because one of its 64 bursts reports a
+    slip that was never sent. All 64 decode.
 
 ## Tool notes
 
