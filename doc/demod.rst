@@ -22,11 +22,17 @@ tracker's state words and burst geometry, and rbd_timing_pkg the timing engine's
    * - Module
      - Function
    * - rbd_timing
-     - Job issue, ring reads, per-context state, gain to SYMBOL_RMS, symbol output
+     - Job issue, per-context state, loop state RAM and taps
+   * - rbd_timing_fetch
+     - Ring word prefetch, registered ring request and per-context word store
    * - rbd_timing_farrow
      - Cubic Farrow interpolation of the on-time and mid-point strobes
+   * - rbd_timing_gain
+     - Per-burst gain to SYMBOL_RMS and scaling of the interpolants
    * - rbd_timing_loop
      - Gardner detector, proportional-integral loop and next strobe
+   * - rbd_timing_output
+     - Symbol queue with kill filtering, output credit and ring error claims
    * - rbd_symbuf
      - 32 regions of 256 symbols with SECDED, owner check, scrubbing and sweep
    * - rbd_phase_tracker
@@ -97,32 +103,243 @@ symbol region when it accepts the estimate, a few clocks ahead of the first symb
 3. Timing engine
 ================
 
-The on-time strobe of symbol k starts at ``start_sample + start_frac / 256`` and the mid-point
-strobe lies one sample earlier. Both are cubic Lagrange interpolants of four ring samples in Farrow
-form. The square of the fraction is formed as the loop state is written and the cube beside the
-coefficients, and the three products are summed and rounded once, so the polynomial takes one
-pipeline stage. The Gardner error is
-Re{y*(k - 1/2) (y(k) - y(k - 1))}, positive when the strobes are late, and the next strobe is
-placed two samples on, less the loop output. The error is first divided by 16, so that the reset
-values of the loop register give a stable loop in noise. The loop output is the scaled error
-shifted right by ``ctrl.loop_kp_shift`` plus an integrator fed by the scaled error shifted by
-``ctrl.loop_ki_shift``, and it is limited to half a sample. A shift of 15 turns its path off, so
-the strobes then follow the feedforward estimate exactly.
+3.1 Operation
+-------------
 
-The LOOP reset value sets a proportional shift of 7 and turns the integral path off, because with
+The timing engine turns a burst's samples in the ring into one symbol per symbol period. Symbol k
+of a burst is interpolated at its on-time strobe, and a second interpolant is taken one sample
+earlier, half a symbol before it, for the Gardner detector. Both are cubic Lagrange interpolants
+in Farrow form. The interpolants are scaled by a gain from the descriptor's expected amplitude,
+so that symbols reach SYMBOL_RMS (512 LSB). A proportional-integral loop moves the strobe of the
+next symbol from the Gardner error. Symbol k is written to position k of the burst's region in
+the symbol buffer.
+
+Every value written depends only on the burst's samples, its estimate, its descriptor and the
+loop shifts latched when the estimate is accepted, never on traffic. The arithmetic is given below
+in the order it is done, and a model that follows it is bit-exact. Every shift right is arithmetic
+and rounds toward minus infinity, so a rounding term is added where rounding to nearest is
+wanted. Products and sums are formed at full width unless a width is given.
+
+3.2 Gain
+--------
+
+The gain is formed once per burst from ``desc.amplitude`` (a, UQ12.4) by rbd_reciprocal and a
+scale by one sixth, which removes the factor six of the Farrow coefficients. Its steps are given
+in the following table. The result is a 16-bit mantissa G and a right shift S, and an
+interpolant v (six times the sample value) is scaled to about v x 512 / (6 x amplitude).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Value
+     - Rule
+   * - L
+     - Position of the leading one of a (0 to 15). For a = 0, the mantissa M is 65,535 and L is 0.
+   * - n
+     - a shifted left by 15 − L (16 bits, bit 15 set)
+   * - D
+     - 4n (18 bits, UQ1.17)
+   * - T[j]
+     - floor((2^20 + floor(d_j / 2)) / d_j) with d_j = 257 + 2j, for j = 0 to 127 (12 bits, UQ0.12)
+   * - s
+     - T[n bits 14 to 8]
+   * - P
+     - D x s (30 bits, UQ1.29)
+   * - E
+     - Bits 29 to 10 of the ones' complement of P (20 bits, UQ1.19)
+   * - R
+     - s x E (32 bits, UQ1.31)
+   * - M
+     - Bits 31 to 16 of (R + 2^15 + 2^13) modulo 2^32
+   * - G
+     - floor(M x 10,923 / 2^14), kept to 16 bits
+   * - S
+     - L + 4
+
+3.3 Samples and strobes
+-----------------------
+
+Sample n of a carrier is the carrier's n-th sample as counted by ``sample_count``. It sits in ring
+word floor(n / 4), lane n mod 4, with I in bits 24·lane to 24·lane + 11 and Q in the 12 bits
+above, both signed. x(n) below stands for either component, and the I and Q chains are computed
+alike.
+
+The strobe of a symbol is a sample number p (32 bits, modulo 2^32) and a fraction f (16 bits).
+Symbol 0 has p = ``est.start_sample`` and f = 256 x ``est.start_frac``. The fraction used by the
+interpolator is μ = floor(f / 16) (12 bits). The on-time interpolant uses the samples
+x(p − 1), x(p), x(p + 1) and x(p + 2), and the mid-point interpolant x(p − 2), x(p − 1), x(p)
+and x(p + 1), at the same μ.
+
+3.4 Farrow interpolator
+-----------------------
+
+For the four samples (b, x0, x1, x2) of a chain, the coefficients are formed exactly (17 bits,
+signed) as follows:
+
+- c0 = 6·x0
+- c1 = −2·b − 3·x0 + 6·x1 − x2
+- c2 = 3·b − 6·x0 + 3·x1
+- c3 = −b + 3·x0 − 3·x1 + x2
+
+The powers of the fraction are kept with 16 fractional bits. They are m1 = 16·μ,
+m2 = floor(μ² / 2^8) and m3 = floor(m2·μ / 2^12), each 16 bits and unsigned. The interpolant, six
+times the sample value, is
+
+   v = (2^16·c0 + c1·m1 + c2·m2 + c3·m3 + 2^15) >> 16
+
+which fits in 19 bits signed. The four interpolants of a symbol are v_on_i, v_on_q, v_mid_i and
+v_mid_q.
+
+3.5 Scaling
+-----------
+
+Each interpolant is scaled by the burst's gain and saturated to 12 bits:
+
+   y = clip((((v·G) >> (S − 1)) + 1) >> 1, −2047, 2047)
+
+The product v·G is 36 bits signed. The value −2048 is never produced. This gives y_on_i, y_on_q,
+y_mid_i and y_mid_q.
+
+3.6 Gardner detector and loop
+-----------------------------
+
+The loop state of a burst is the strobe (p, f), an integrator I (24 bits signed), the previous
+on-time symbol (w_i, w_q) and the symbol count k. At symbol 0, I, w_i and w_q are zero. The
+proportional shift Kp and the integral shift Ki are ``ctrl.loop_kp_shift`` and
+``ctrl.loop_ki_shift`` as latched when the burst's estimate is accepted.
+
+The Gardner error of symbol k is zero for k = 0 and otherwise
+
+   e = ((y_on_i − w_i)·y_mid_i + (y_on_q − w_q)·y_mid_q) >> 4
+
+It is positive when the strobes are late. The division by 16 gives a narrow loop at the reset
+shifts. The loop filter rounds each shift to nearest by adding half of its divisor, with
+h(K) = 2^(K−1) for K from 1 to 14 and h(0) = 0.
+
+- The proportional term is p_term = (e + h(Kp)) >> Kp, or zero when Kp is 15.
+- The integrator becomes I' = I + ((e + h(Ki)) >> Ki) modulo 2^24, or stays I when Ki is 15.
+- The step is u = clip(p_term + I', −2^15, 2^15), with the sum taken modulo 2^24 first.
+
+The next strobe is (p, f) + 2 samples − u/2^16, computed as the 48-bit word 2^16·p + f plus 2^17
+minus u (sign-extended), modulo 2^48. The loop state becomes that strobe, I', (y_on_i, y_on_q) and
+k + 1. A limit of half a sample on u keeps the advance between 1.5 and 2.5 samples a symbol.
+
+The LOOP reset value sets Kp to 7 and Ki to 15, which turns the integral path off, because with
 any integral path the timing wanders over a long burst at Es/N0 of 0 to 3 dB. Without it, a symbol
 rate offset leaves a timing error that grows with the offset (about 0.04 samples at 20 ppm by the
 end of a 2,538-symbol burst in a model of the loop arithmetic). Software can set an integral shift
-where terminals have larger clock offsets.
+where terminals have larger clock offsets. With both shifts at 15 the strobes follow the
+feedforward estimate exactly.
 
-The gain is 512 x 16 / ``desc.amplitude``, formed once per burst from rbd_reciprocal. A job handles
-one symbol of one context and may read one ring word, which it requests only when the carrier's
-``sample_count`` covers the samples the burst will take from it. That is the whole word except for
-the last words of a burst, so a burst whose carrier stops in the middle of a word still ends. The
-engine issues one job per clock over all contexts, and a context waits for its previous job, which
-writes its loop state seven clocks after issue, so one context is served every eight clocks. A ring
-response with status overrun or ECC ends the context with a claim (late with ring overrun, or
-memory error with ring ECC).
+3.7 Symbol output
+-----------------
+
+Symbol k is written as one ``rbd_symbuf_wr_t`` with the burst's tag, its symbol buffer region,
+index k and data {y_on_q, y_on_i}, Q in bits 23 to 12 and I in bits 11 to 0. After each accepted
+write, ``sym_written`` carries the burst's tag and the count k + 1. A burst of L symbols
+(``desc.burst_len``) gives symbols 0 to L − 1, in order.
+
+3.8 Ring reads and the burst end
+--------------------------------
+
+Ring words are read ahead of the symbols into a store of four words per context, where word w
+sits in slot w mod 4. Counted from the word that holds the first tap (p − 2) of the context's next
+strobe, up to four words may be in the store or requested. A word is requested only when the
+carrier's ``sample_count`` covers every sample the burst can still take from it. That is the whole
+word, except near the burst end, where the bound (the reach) is p + 3·(L − k) for the next symbol
+k, because the strobe moves at most 2.5 samples a symbol and the last tap of the burst lies below
+it. The reach is set at each state write-back and is open before the first one. A word that starts at or past the reach is never requested. Samples of a word beyond
+``sample_count`` are never used by a tap, so their contents do not reach the output.
+
+The reach of the last symbol is one sample past its last tap, so a burst whose carrier stops just
+after its last tap still ends, provided the word holding that tap is not needed by an earlier
+symbol. Otherwise the burst waits until ``sample_count`` reaches the reach of the symbol before
+the last.
+
+A ring response with status overrun or ECC for a live context ends the context with a claim (late
+with ring overrun, or memory error with ring ECC). Because words are read ahead of the symbols,
+the symbols of the burst still in the pipeline or queue are dropped, and none is written after
+the claim. A kill ends the context in the same way.
+
+3.9 Scheduling
+--------------
+
+A job computes one symbol of one context. The engine issues at most one job a clock, chosen
+round-robin among the contexts that are active and not busy, and that hold their gain, the words
+of the job in the store, room in their symbol buffer region and an entry in the symbol queue. The
+job stages are listed in the following table, in clocks from issue.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 10 80
+
+   * - Clock
+     - Stage
+     - Work
+   * - 0
+     - I
+     - Job choice, loop state and word store read
+   * - 1
+     - S
+     - State of a fresh context, state being written back, or state read, and the five taps
+   * - 2
+     - F
+     - Farrow coefficients and cube of the fraction
+   * - 3
+     - P
+     - Polynomial in the fraction
+   * - 4
+     - Y
+     - Gain product
+   * - 5
+     - Z
+     - Rounding shift and saturation, symbol queued
+   * - 6
+     - D
+     - Gardner error, rounding halves and nominal strobe step
+   * - 7
+     - L
+     - Loop filter and next strobe
+   * - 8
+     - G
+     - Loop state written back with the square of the next fraction
+
+The next job of a context may issue in the write-back clock, and it then takes the state being
+written instead of the stored one. One context is served every eight clocks. After the write-back
+a job needs two words in the store from the first word of its strobe. The store's counts take
+the write-back one clock later, so in the write-back clock and the next they still count from
+the previous strobe, and three words are needed, which cover both words wherever the strobe
+moved. A job also issues when every word up to the reach is in the
+store. Issue never waits for the ring.
+
+Ring requests leave a register, one a clock at most, chosen round-robin among the contexts that
+may read a word. A context is left out of the choice in the clock after each request and in the two
+clocks after its write-back, because its bounds are then being updated. The ring
+answers two clocks after it takes a request, and the word is written to the store one clock
+later. A context's gain is formed within six clocks of the estimate, before its first job.
+
+The issue rates measured by ``make test TESTS=timing`` are given in the following table. Every
+sample is held in the ring and the symbol buffer never holds a write back. The detector is busy
+when it asks for the ring in every clock, so that the ring serves the engine at most every other
+clock.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 20 20
+
+   * - Measurement
+     - This release
+     - Previous release
+   * - Clocks per symbol for one context
+     - 8.00
+     - 8.00
+   * - Symbols per clock over eight contexts
+     - 0.976
+     - 0.975
+   * - Symbols per clock over eight contexts, detector busy
+     - 0.964
+     - 0.747
 
 4. Symbol buffer
 ================
@@ -726,9 +943,9 @@ last two stages multiply the difference by the scale and then round and saturate
 ===============
 
 Each unit has a self-checking testbench with expected values from a Python model written from the
-burst format and the algorithms above. The demapper's testbench also takes every LLR and report
-from the fixed-point model of the reference model over DPI. Every testbench applies backpressure, a reset under
-traffic and an access in the first clock after reset. The results of
+burst format and the algorithms above. The demapper's and the timing engine's testbenches also
+compare every output with the fixed-point model over DPI. Every testbench applies backpressure, a
+reset under traffic and an access in the first clock after reset. The results of
 ``make test TESTS="symbuf demapper phase_tracker timing"`` are given in the following table.
 
 .. list-table::
@@ -758,12 +975,311 @@ traffic and an access in the first clock after reset. The results of
        every symbol equal to the first full pass and to the fixed-point model
      - pass, 10,922 symbols equal to the model, largest error 17.0 LSB from the ideal
    * - timing
-     - Farrow response against the cubic model with a fractional start, a drift of 1,500 ppm
-       tracked from a start 0.3 samples off, full-region stall, ring overrun claim, kill
-     - pass, 1.15 LSB and 53.7 LSB
+     - Every write equal bit for bit to the fixed-point model over DPI, with LOOP written during
+       each burst, Farrow response against the cubic model with a fractional start, a drift of
+       1,500 ppm tracked from a start 0.3 samples off, rate with the detector reading the ring,
+       full-region stall, ring overrun claim, kill
+     - pass, 0.76 LSB and 49.5 LSB
 
 The phase tracker's rates from this test are given in section 5.10. Each burst's symbols and
 slip count are compared bit for bit with the fixed-point model of section 5 (rbd_model_track over
 DPI), and each symbol also with the ideal one within 24 LSB.
 
 The ring ECC claim of the timing engine is not covered by these tests.
+
+8. Revised phase tracker
+========================
+
+The fixed-point twin's tracker follows the revised design of this section, which is to replace
+the tracker of section 5. The RTL of the revised tracker does not yet meet the load tests, so the
+tracker in this release is that of section 5, and its output, LLRs and slip counts differ from the
+twin's.
+
+The tracker removes frequency and phase from every symbol of a burst and passes the symbols to
+the demapper. It measures the preamble and each pilot block from the timing engine's write
+stream (``symbuf_wr``) as the symbols are written, so the symbol buffer's read port carries only
+the emission. All arithmetic below is in integers. Angles are unsigned turns in Q0.16 and wrap
+modulo 2^16, and a signed angle is the same 16 bits read in two's complement. ``>>>`` is an
+arithmetic shift, which rounds towards minus infinity.
+
+8.1 Burst geometry
+------------------
+
+Positions n count symbols from the first preamble symbol. A burst of D data symbols has
+B = ceil(D / 32) pilot blocks. Segment k (0 to B - 1) starts at 64 + 34k and holds
+len(k) = 32 data symbols, except the last, which holds D - 32(B - 1). Pilot block k closes
+segment k at positions p(k) = 64 + 34k + len(k) and p(k) + 1, and its centre is
+c(k) = 2p(k) + 1 in half symbols. The preamble centre is c(-1) = 63. Boundary b (1 to B - 1) lies
+in segment b, between blocks b - 1 and b. Segment 0 has no boundary and is never tested.
+
+8.2 CORDIC arithmetic
+---------------------
+
+Two CORDIC forms are used, from rbd_cordic_rotate and rbd_cordic_vector. Their arithmetic is
+exact as follows, with G = ceil(log2(I)) + 2 guard bits for I iterations and a table
+a(i) = floor(atan(2^-i) / (2 pi) x 2^T + 0.5) in 2^-T turns.
+
+**Rotation** ROT_w(x, y, theta) of w-bit inputs by the 16-bit angle theta, with I = w
+iterations and T = max(16, w) + G. When bits 15 and 14 of theta differ, x and y are negated and
+bit 15 is inverted, which turns the vector by half a turn. Then x and y are shifted left by G,
+and z is the angle as a signed T-bit value (the 16 bits followed by T - 16 zeros). Iteration i
+(0 to I - 1) forms, from the values before it, x - (y >>> i) and y + (x >>> i) with z - a(i) when
+z >= 0, or x + (y >>> i) and y - (x >>> i) with z + a(i) when z < 0. The result is multiplied by
+g = floor(2^(w + 2) / K + 0.5), where K is the product of sqrt(1 + 2^-2i) over the I iterations,
+then 2^(w + 1 + G) is added, the sum is shifted right by w + 2 + G (arithmetic) and saturated to
+w bits signed.
+
+**Vectoring** VEC(x, y) of a signed vector, with I = 16, G = 6 and T = 22. When x < 0, x and y
+are negated and z starts at 2^21 (half a turn), otherwise z starts at 0. After the shift left by
+G, iteration i forms x + (y >>> i) and y - (x >>> i) with z + a(i) when y >= 0, or x - (y >>> i)
+and y + (x >>> i) with z - a(i) when y < 0, with z modulo 2^22. The angle is
+((z + 32) mod 2^22) >> 6. The registers are wide enough that nothing overflows, so the result
+does not depend on the input width. Note that VEC(0, 0) is not zero, because every iteration then
+takes the y >= 0 branch.
+
+The CORDIC uses and their widths are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 44
+
+   * - Use
+     - Form
+     - Input
+   * - Symbol derotation, measure and emit
+     - ROT_12, 12 iterations
+     - Written symbol, 12 bits
+   * - Block phasor rotation by the drift
+     - ROT_14, 14 iterations
+     - Block phasor sign-extended to 14 bits
+   * - Block, preamble, window and drift angles
+     - VEC
+     - Sums as formed, up to 36 bits
+
+8.3 Measurement
+---------------
+
+The NCO phase of position n is nco(n) = phase0 + f n (mod 2^16), where f is ``est.freq`` in
+turns per symbol (Q0.16) and phase0 = ``est.phase`` - ((f x 63) >>> 1) moves the estimator's
+phase from the preamble centre to position 0. Every written preamble and pilot symbol y(n) is
+derotated with its known symbol removed:
+
+    u(n) = ROT_12(y(n), -(nco(n) + r(n)))
+
+The reference r(n) is 8192 + 16384 q(n) for preamble symbol n, where q(n) is bits 2n + 1 and 2n
+of the unique word, and 8192 for a pilot. The block phasor is z(k) = u(p(k)) + u(p(k) + 1), 13
+bits signed, and its angle is theta(k) = VEC(z(k)). The preamble phasor is zP, the sum of u(n)
+over the 64 preamble symbols (18 bits signed), and its angle is thetaP = VEC(zP). The preamble
+energy E is the sum of i^2 + q^2 of the 64 written preamble words (29 bits unsigned), and
+P = zPx^2 + zPy^2 (36 bits unsigned).
+
+8.4 Es/N0 class
+---------------
+
+The slip margin depends on the preamble's Es/N0 estimate P / (64E - P), which is placed in one
+of 16 classes without a divide. The class e is the number of thresholds j (0 to 14) for which
+1024 P >= E x R(j), with R(j) = round(65536 rho(j) / (1 + rho(j))) and rho(j) = 10^((2j - 2) / 10).
+The thresholds are listed in the following table, with the class's design Es/N0, which is its
+lower edge (-4 dB for class 0).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 18 18 18 18
+
+   * - j
+     - R(j)
+     - j
+     - R(j)
+     - j
+     - R(j)
+   * - 0
+     - 25353
+     - 5
+     - 56570
+     - 10
+     - 64514
+   * - 1
+     - 32768
+     - 6
+     - 59578
+     - 11
+     - 64887
+   * - 2
+     - 40183
+     - 7
+     - 61646
+     - 12
+     - 65125
+   * - 3
+     - 46875
+     - 8
+     - 63027
+     - 13
+     - 65276
+   * - 4
+     - 52379
+     - 9
+     - 63930
+     - 14
+     - 65372
+
+8.5 Drift
+---------
+
+The product across boundary b is Q(b) = z(b) conj(z(b - 1)), each part 27 bits signed and
+formed exactly, with z taken as zero for a block outside the burst. The NCO already removes the
+preamble's frequency estimate, so the prior of the drift sum is real. The final sum S (36 bits
+signed, never saturating) starts at ((P x W_DRIFT) >> 16, 0), which weighs the preamble's
+frequency estimate as W_DRIFT / 64 blocks of products, because P is 1,024 times the power of one
+block phasor. A boundary becomes final when its test in the set-up of block b - 1 (section 8.6)
+is decided. S then gains Q(b) if no slip was declared there, and the product count n(S) is
+increased by one. The job drift D = VEC(S) is taken as S stands when a set-up job starts, which
+is fixed by the block index.
+
+A job also uses the products of its own boundaries k0 + 1 to k0 + 4, which are not yet final.
+Sums below are 36 bits signed. The drift of the test of boundary b leaves out the product across
+b itself:
+
+    D(b) = VEC(S + sum of Q(j) over j = k0 + 1 to k0 + 4, j != b)
+
+The smoothing drift leaves out the products across the boundaries at which this job found a
+slip:
+
+    Ds = VEC(S + sum of Q(j) over j = k0 + 1 to k0 + 4 not found)
+
+Both enter only as corrections to angles formed with D, as given below, so the window phasors
+are rotated once.
+
+8.6 Set-up of a block
+---------------------
+
+The measurement of block m starts a set-up job. When m < B - 1 and m >= 4, the job sets up block
+k0 = m - 4. When m = B - 1 it is the burst's last job and sets up blocks k0 = max(0, B - 5) to
+B - 1. Otherwise no job starts. Jobs of one context run in block order, and each starts only
+after the previous one has updated S.
+
+The job first rotates the block phasors of blocks k0 - 4 to k0 + 4 back by the drift times their
+distance from k0, with zero for a block before 0 or after m:
+
+    v(i) = ROT_14(z(i), ((k0 - i) D) mod 2^16)
+
+Sums of v below are 18 bits signed.
+
+**Slip tests.** Boundaries b = k0 + 1 to m are tested. Let c be the last boundary declared a slip
+before this job, or 0. The left window holds blocks b - nL to b - 1 with nL = min(4, b - c), and
+the right window blocks b to m with nR = m - b + 1 (at most 4). With L and R the sums of v over
+the two windows, the step is the signed angle
+
+    Delta(b) = VEC(R) - VEC(L) - (((nL + nR) x (D(b) - D)) >>> 1)   (mod 2^16)
+
+where D(b) - D is read as a signed angle and the product is formed in 21 bits. Its size is the
+magnitude of Delta(b), with -32768 taken as 32768, and an untested boundary has size 0. A slip
+inside a right window also shows, reduced, at the boundaries before it, so only the tested
+boundary with the largest size can be found, the lowest b winning a tie. It is found when its test is on and its size exceeds the margin M
+(section 8.7). The test of boundary k0 + 1 is final and declares the slip. The tests of later
+boundaries are provisional and only limit the smoothing, except in the last job, where every
+test is final. The slip count is the number of declared slips.
+
+**Smoothing.** For each block k set up by the job, the left extent a(k) is min(4, k - c(k)),
+where c(k) is the last boundary at or below k declared before or in this job, or 0. The right
+extent r(k) counts the boundaries k + 1, k + 2 and so on, up to m, before the first at which a
+slip was found in this job. The smoothed phase is
+
+    phi(k) = VEC(W) + (k - k0) D + (((a(k) - r(k)) x (Ds - D)) >>> 1)   (mod 2^16)
+
+where W is the sum of v(i) over i = k - a(k) to k + r(k), Ds - D is read as a signed angle, and
+the product is formed in 21 bits. Each distance counts blocks, so the last block, which may close
+a shorter segment, is taken one whole stride from its neighbour.
+
+8.7 Slip margin
+---------------
+
+The margin is M = min(65535, (SIGMA(e) x SHAPE(nL, nR, d) + 2048) >> 12), where e is the Es/N0
+class and d = min(15, n(S) + t - 1) counts the products in the test's drift, t being the number
+of boundaries the job tests. The tables are generated at
+elaboration from the constants listed below, with round() to the nearest integer:
+
+    SIGMA(e) = round(Z_FALSE x 65536 / (2 pi) x sqrt(1 / (4 rho_e)))
+    SHAPE(nL, nR, d) = round(4096 x sqrt(1/nL + 1/nR + ((nL + nR) / 2)^2 V(d)))
+    V(d) = 1 / (1 / V_PRIOR + d^2 / 2)
+
+1/(4 rho_e) is the variance in square radians of one block phase at the class's design Es/N0
+rho_e, and V(d) is the drift's variance per block relative to it, from the preamble's frequency
+bound and d products. The test is on when M <= LIMIT of the modulation, which is
+round(65536 theta Z_FALSE / (Z_FALSE + Z_MISS)) for the slip angle theta (1/4, 1/8 or 1/12
+turn). So a margin of Z_FALSE deviations gives the false slip rate, and the test is switched off
+where a true slip would lie less than Z_MISS deviations beyond it. The constants are given in the
+following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 16 62
+
+   * - Constant
+     - Value
+     - Meaning
+   * - W_DRIFT
+     - 512
+     - Preamble prior in the drift sum, 8 blocks of products
+   * - Z_FALSE
+     - 4.42
+     - Two-sided Gaussian deviation for 10^-5 false slips per boundary
+   * - Z_MISS
+     - 2.33
+     - Deviation for 99% detection of a true slip
+   * - V_PRIOR
+     - 0.106
+     - Variance of the preamble's frequency over one 34-symbol stride, relative to a block phase
+   * - LIMIT
+     - 10728, 5364, 3576
+     - QPSK, 8PSK and 16APSK
+
+8.8 Interpolation and emission
+------------------------------
+
+Data symbol n of segment k takes its phase from the two blocks that close the segment. The left
+phase phiL is thetaP for k = 0 and phi(k - 1) otherwise, and the right phase phiR is phi(k). With
+anchor a = c(k - 1), span s = c(k) - a and offset o = 2n - a, all in half symbols, the
+segment's slope is delta x INV(s), where delta is phiR - phiL as a signed angle and
+INV(s) = floor((65536 + floor(s / 2)) / s). The phase is
+
+    psi(n) = phiL + ((delta x INV(s) x o) >>> 16)   (mod 2^16)
+
+When boundary k was declared a slip, psi(n) is phiL where 2o < s and phiR otherwise, so each half
+of the segment takes the phase of its nearer block.
+
+Every symbol leaves as ROT_12(y(n), -(nco(n) + psi(n))), where psi is thetaP for the preamble,
+theta(k) for the pilots of block k and the interpolated phase for data. Symbols leave in this
+order: the 64 preamble symbols, the pilots of blocks 0 to min(4, B - 1), then the data of each
+segment k followed by the pilots of block k + 5 where it exists. The last data symbol carries
+``last``. The demapper's amplitude and Es/N0 therefore see the preamble and the first five pilot
+blocks, or all of them in a shorter burst, before the first data symbol. After the last symbol
+the tracker releases the symbol region and sends MET_SLIPS once with the slip count.
+
+8.9 LLR region
+--------------
+
+The tracker asks for the context's LLR region (``POOL_LLR``) when the context reaches its first
+data symbol, and emits no data symbol of the context until the grant for its tag has been seen.
+Meanwhile the other contexts are served, and the waiting context holds its symbol region, so the
+timing engine and the ring absorb the wait. One request is presented at a time, to the context
+with the lowest number among those waiting. A request for a context that has been killed is
+taken and dropped by the region pool.
+
+8.10 Notes
+----------
+
+A slip of 30 degrees in a 16APSK burst at 15 dB cannot be found 99% of the time under a margin
+for 10^-5 false slips where the drift is known only from the preamble and a few blocks. For a
+block phase deviation of 5.1 degrees, a seven-block burst and a slip at boundary 3, even a joint
+fit of phase, drift and step over all blocks leaves a deviation of 5.9 degrees on the step,
+against the 4.4 degrees that the two rates need. The rule above then switches the test off at
+such boundaries, and the slip is smoothed over and not reported.
+
+The drift's prior assumes that the preamble's frequency error is near its bound. A frequency
+bias in the estimator makes the first blocks' drift too small, which bends their smoothed phases
+and, at high Es/N0, can declare false slips.
+
+The product count d is capped at 15, so the margin of a long burst does not shrink further as
+its drift improves. In the fixed-point model this keeps the 16APSK test on at only 5% of the
+boundaries of the longest burst at 15 dB.

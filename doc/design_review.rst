@@ -7,8 +7,10 @@ Roanne-BDM design review
 
 The architecture plan was reviewed against the requirements before design work began. Each finding
 is a concrete case worked through the plan, with the fix taken into the design. A second reading
-of the plan added cases D1 to D4. The column "Covered by" names the test or run that covers the
-case and says whether it exists in this release.
+of the plan added cases D1 to D4. Cases E1 to E4 and F1 to F8 were found when the timing engine
+and the preamble units were specified bit for bit and a fixed-point model was written from the
+text, and T1 to T6 come from the review of the revised phase tracker. The column "Covered by"
+names the test or run that covers the case and says whether it exists in this release.
 
 2. Findings
 ===========
@@ -177,6 +179,132 @@ The findings, their severity, their fix and their coverage are given in the foll
        sixth event source.
      - Unit tests of the LLR pool, the decoder and the symbol buffer with a stalled event queue.
        Top-level tests top_lost_events, top_detector_errors and top_counters.
+   * - D9
+     - A context that waits for its LLR region with more chunks than the dematcher's park of D7
+       holds stops every other context's writes, and when those contexts hold every region the
+       writes resume only after a watchdog kill.
+     - high
+     - With the region taken by the tracker (T5), no beat reaches the dematcher for a context
+       without one. The dematcher takes the region from the grant broadcast, and its region
+       requests, park and tail reordering are removed, so its chunks and tail fills pass in
+       arrival order.
+     - Dematcher unit test, with one context's grant withheld until the others of its phase
+       have been checked and none of its beats sent before its grant. No top-level test yet
+       exhausts the regions with short bursts while the output is stalled.
+   * - E1
+     - When the timing engine's chosen job needed a ring word in a clock where the ring served
+       the detector, no job issued. With the detector asking for the ring in every clock, eight
+       contexts got 0.747 symbols a clock.
+     - medium
+     - Ring words are read ahead into a store of four words per context, and a job issues only
+       when its words are in the store, so issue never waits for the ring.
+     - Timing unit test, eight bursts with the detector busy, 0.964 symbols a clock against a
+       bound of 0.95.
+   * - E2
+     - The timing engine's gain stage missed 96 MHz by 0.23 ns, and its ring request left 7.24 ns
+       after the clock against the 6.99 ns of the port budget. Registering the request or
+       splitting the stage each added a clock to the eight-clock loop of a context.
+     - high
+     - The request leaves a register, and the gain takes a product stage and a rounding stage.
+       The ring is off the job loop since E1, and a context's next job issues in the clock its
+       state is written back and takes that state, so a context is still served every eight
+       clocks.
+     - Timing unit test (8.00 clocks a symbol for one context). syn/units.sh on rbd_timing at
+       bc5b64f met the gain stage and the request port (register to output +2.88 ns) but found
+       −1.34 ns from the write-back's length lookup into the fetch bounds and −0.68 ns from the
+       estimate into the reach. Both were cut in later commits, which were not synthesized again.
+   * - E3
+     - Each timing engine job read the loop shifts from the LOOP register, so a write to LOOP
+       during a burst took effect at a symbol set by traffic.
+     - low
+     - The shifts are latched per context when the estimate is accepted.
+     - Not covered. No test writes LOOP during a burst.
+   * - E4
+     - With words read ahead, a ring error is found up to three words before the symbols that
+       need them, and the symbols of the burst still in flight would be written after its claim.
+     - low
+     - A ring error marks the context killed, which drops those symbols at the queue's head.
+     - Timing unit test, ring overrun case, which fails on any write after the claim.
+   * - F1
+     - The detection threshold took the larger of the idle floor and the last decoded burst's
+       noise estimate when the window was dispatched. Both change with load (the floor with the
+       clocks at which windows open and close, the estimate with when a decode finishes), so the
+       same burst could pass alone and fail among 15 others, and no bit-exact model could follow.
+     - high
+     - The decoded burst's estimate is no longer used. The ingress restores the floor from a
+       checkpoint 32 to 95 samples before the nominal start at each window request and holds it
+       to 32 samples past the nominal end, so the window floor depends only on the carrier's
+       samples and the window positions.
+     - Ingress unit test, 285 window floors equal to the model of the preamble specification.
+       Detector unit test for target 3. A burst that gets no context and a request more than
+       33 samples late are outside the rule, which the known issues list.
+   * - F2
+     - The idle floor took samples from the clock a burst's detected end was passed, so the RRC
+       tail of its last symbols and the early edge of a burst that arrived early entered the
+       average.
+     - medium
+     - The hold of F1 covers the 8-symbol timing range and an 8-symbol RRC tail on each side.
+       With dv/unit/ingress/floor_bias.py (1,000 slots, 132-symbol bursts, 24-symbol gaps, NOISE
+       8) the floor read 5.3 % high at 0 dB and 43 % high at 10 dB before, and 0.7 % high at both
+       after, with its rms spread down from 7.4 % and 32 % to 5.8 %.
+     - floor_bias.py, run by hand. Detector unit test, false and missed detection no worse.
+   * - F3
+     - A descriptor refused for an uncorrectable segment sent no end, so the next window on its
+       carrier could detect the refused burst's own tail. With the nominal end alone, 5 of 57
+       empty windows after a refused late 10 dB burst still passed.
+     - medium
+     - The refused window is still loaded and searched from the start and length held apart
+       from the descriptor table. Its end is the found start plus 2L, or the nominal end when
+       nothing passes, and it claims memory error.
+     - Detector unit test, the 57 windows after refused bursts counted as empty windows, none
+       detected.
+   * - F4
+     - The exclusion after a burst used the carrier's last end as it stood when the next window
+       was evaluated. Under load the estimator can lag, so the previous burst's end could be
+       missing and its tail searched.
+     - medium
+     - A window is not dispatched while an earlier hit on its carrier has neither sent its end
+       nor been killed.
+     - Detector and estimator unit tests, with the estimator's claims followed by kills.
+   * - F5
+     - A kill in the clock in which the detector loaded its hit register passed the dead
+       context's hit to the estimator, which then sent an estimate and an end for it.
+     - low
+     - A kill in the clock of the decision drops the result.
+     - Detector unit test with kills at random clocks. No test aims a kill at that clock.
+   * - F6
+     - The frequency cascade runs on the samples at the detected half-symbol hypothesis before the
+       timing is known. The unique word's intersymbol interference at a timing offset of τ
+       symbols biased the estimate by about −3.3·10^−3·τ turns per symbol, −8.5·10^−4 at a
+       quarter symbol. That is about 10 degrees per pilot stride, and the tracker, which starts
+       its drift from this estimate, declared false slips on clean 40 dB bursts in the
+       fixed-point model, where it was found.
+     - high
+     - The reported frequency adds 27 times the fine offset (Q5.10 samples) in Q0.24, which
+       leaves under 2·10^−5 turns per symbol for τ within ±0.25. The tap derotation keeps the
+       uncorrected value.
+     - Estimator unit test, rms frequency error at 20 dB 9.0·10^−5 turns per symbol (from
+       4.67·10^−4) and at −0.5 dB 2.09·10^−3 (from 2.18·10^−3).
+   * - F7
+     - The specification did not say whether 63·f of the tap derotation is reduced to 24 bits
+       before or after its shift. The two readings differ by half a turn for offsets above about
+       0.8 % of the symbol rate. Found when the fixed-point model was written from the text.
+     - low
+     - The text now gives the RTL's order: the product at full width, the shift, then the
+       reduction modulo 2^24.
+     - Estimates equal to the model, with the term of F6 on both sides, on every burst of
+       top_qpsk_clean, top_qpsk_noisy, top_edge_offsets and top_rate_offset (45 bursts) and on
+       the 1,595 estimates of the estimator unit test, compared by the model's author.
+   * - F8
+     - The decoder's normalization of 6 eighths with a floor takes the whole of a check message
+       of 1 LSB and half of one of 2 LSB. On an ideal channel the fixed decoder then needs about
+       0.1 dB more than the double twin at 16APSK 2/3 (211 against 40 frame errors in 4,000 at
+       9.5 dB).
+     - medium
+     - Normalization of 7 eighths with the same floor, at the same widths (LLR unit 1/2 nat,
+       LLR_W 6, Q_W 8, R_W 6): 42 errors at 16APSK and 10 against the double twin's 78 at QPSK
+       1/3, -0.8 dB.
+     - Width step of make accuracy (dv/tests/cases/accuracy.json, "widths").
    * - T1
      - A slip test that stops the smoothing at slips needs block k + 7 before block k is final,
        272 symbols ahead, but a symbol region holds 256, so the context stalls until the ring
@@ -235,7 +363,7 @@ The findings, their severity, their fix and their coverage are given in the foll
        failure for those two bursts.
      - top_cycle_slip on 8e9cb15: QPSK and 8PSK slips reported once each, 16APSK 0 of 2, all six
        bursts decoded. Fixed-point model: 0 of 2,000 found at boundary 3 of 7 at 15 dB.
-   * - M1
+   * - T7
      - A true slip at boundary j of a burst is declared three times by the revised tracker's slip
        test. The final test of boundary j - 2 has a right window of four blocks of which two are
        past the slip, that of j - 1 has three, and the last set-up job also declares the
@@ -243,110 +371,50 @@ The findings, their severity, their fix and their coverage are given in the foll
        QPSK at 15 dB with 408 data symbols and a 90 degree slip at boundary 6 gives slips at 4, 5
        and 6 in every burst.
      - high
-     - Proposed to the tracker's specification: in each set-up job the test with the largest
-       excess over its margin is taken first, and each find bounds the windows of the others
-       before they are tested again. The model gives one slip per burst with it.
+     - In each set-up job the test with the largest excess over its margin is taken first, and
+       each find bounds the windows of the others before they are tested again. The model gives one slip per burst with it.
      - Tracker model sweep (dv/model/rbd_track_sweep.c) and top_cycle_slip.
+
+
+3. Front end against its model
+==============================
+
+The fixed-point model of the noise floor, preamble detector, preamble estimator and timing engine
+(dv/model/rbd_model_fe.c) was written from the specification alone. It was run on the samples of
+top_qpsk_clean, top_qpsk_noisy, top_edge_offsets and top_rate_offset (45 bursts on 16 carriers),
+and its window floors, detector hits, estimates and timing engine writes were compared with the
+design's records of the same bursts (the stage dump and probe log of the top-level environment).
+With the front-end changes F1 to F7 and E1 to E4 in the RTL, all of them are equal. The
+estimator and timing engine unit tests compare every estimate and every write with the model
+(1,595 estimates and 1,000 writes). Each difference found on the way, the side that was changed
+and the run that covers it are given in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 28 24
+
+   * - Id
+     - Difference
+     - Severity
+     - Resolution
+     - Covered by
+   * - M1
+     - The estimator's phase was specified as the carrier phase at the preamble centre. The
+       unique word is removed by quarter turns, which leaves its common rotation of 1/8 turn,
+       and the RTL subtracts it while the text did not say so. A model written from the text
+       reported every phase 1/8 turn high.
+     - low
+     - Text changed. The preamble specification (section 4.7) now subtracts 1/8 turn from the
+       angle of the centre tap. The RTL is unchanged.
+     - The four top-level tests above, every estimate equal.
    * - M2
-     - The preamble frequency estimate depends on the fractional timing. At 40 dB with no
-       frequency offset it reads -8.5e-4 cycles per symbol at 0.25 and 0.75 symbols, +4.0e-4 at
-       0.375 and 0.875, and 0 at whole and half symbols, in both model twins. That is 10 degrees
-       per pilot stride, and a tracker that takes its drift prior from the preamble then declares
-       false slips at high Es/N0 (4 to 17 in a 19-block 16APSK burst at 40 dB).
-     - high
-     - Open. The lag cascade runs on samples at the detected half-symbol hypothesis, before the
-       timing estimate, so the intersymbol interference of an off-peak sample against the fixed
-       unique word biases it.
-     - Fixed twin on generated bursts (rbd_targets.py model). No test fails on it yet.
-   * - M3
-     - The decoder's normalization of 6 eighths with a floor takes the whole of a check message
-       of 1 LSB and half of one of 2 LSB. On an ideal channel the fixed decoder then needs about
-       0.1 dB more than the double twin at 16APSK 2/3 (211 against 40 frame errors in 4,000 at
-       9.5 dB).
+     - The specification gave the front end's algorithms but not their arithmetic (rounding of
+       the differential products, tie-breaks of the pair search, both CORDICs, the frequency
+       cascade, the Farrow powers, the gain and the loop filter). A model written from it was one
+       LSB off in frequency, phase and start fraction and in most symbol writes.
      - medium
-     - Normalization of 7 eighths with the same floor, at the same widths (LLR unit 1/2 nat,
-       LLR_W 6, Q_W 8, R_W 6): 42 errors at 16APSK and 10 against the double twin's 78 at QPSK
-       1/3, -0.8 dB.
-     - Width step of make accuracy (dv/tests/cases/accuracy.json, "widths").
-   * - F1
-     - The detection threshold took the larger of the idle floor and the last decoded burst's
-       noise estimate when the window was dispatched. Both change with load (the floor with the
-       clocks at which windows open and close, the estimate with when a decode finishes), so the
-       same burst could pass alone and fail among 15 others, and no bit-exact model could follow.
-     - high
-     - The decoded burst's estimate is no longer used. The ingress restores the floor from a
-       checkpoint 32 to 95 samples before the nominal start at each window request and holds it
-       to 32 samples past the nominal end, so the window floor depends only on the carrier's
-       samples and the window positions.
-     - Ingress unit test, 285 window floors equal to the model of the preamble specification.
-       Detector unit test for target 3. A burst that gets no context and a request more than
-       33 samples late are outside the rule, which the known issues list.
-   * - F2
-     - The idle floor took samples from the clock a burst's detected end was passed, so the RRC
-       tail of its last symbols and the early edge of a burst that arrived early entered the
-       average.
-     - medium
-     - The hold of F1 covers the 8-symbol timing range and an 8-symbol RRC tail on each side.
-       With dv/unit/ingress/floor_bias.py (1,000 slots, 132-symbol bursts, 24-symbol gaps, NOISE
-       8) the floor read 5.3 % high at 0 dB and 43 % high at 10 dB before, and 0.7 % high at both
-       after, with its rms spread down from 7.4 % and 32 % to 5.8 %.
-     - floor_bias.py, run by hand. Detector unit test, false and missed detection no worse.
-   * - F3
-     - A descriptor refused for an uncorrectable segment sent no end, so the next window on its
-       carrier could detect the refused burst's own tail. With the nominal end alone, 5 of 57
-       empty windows after a refused late 10 dB burst still passed.
-     - medium
-     - The refused window is still loaded and searched from the start and length held apart
-       from the descriptor table. Its end is the found start plus 2L, or the nominal end when
-       nothing passes, and it claims memory error.
-     - Detector unit test, the 57 windows after refused bursts counted as empty windows, none
-       detected.
-   * - F4
-     - The exclusion after a burst used the carrier's last end as it stood when the next window
-       was evaluated. Under load the estimator can lag, so the previous burst's end could be
-       missing and its tail searched.
-     - medium
-     - A window is not dispatched while an earlier hit on its carrier has neither sent its end
-       nor been killed.
-     - Detector and estimator unit tests, with the estimator's claims followed by kills.
-   * - F5
-     - A kill in the clock in which the detector loaded its hit register passed the dead
-       context's hit to the estimator, which then sent an estimate and an end for it.
-     - low
-     - A kill in the clock of the decision drops the result.
-     - Detector unit test with kills at random clocks. No test aims a kill at that clock.
-   * - F6
-     - The frequency cascade runs on the samples at the detected half-symbol hypothesis before the
-       timing is known. The unique word's intersymbol interference at a timing offset of τ
-       symbols biased the estimate by about −3.3·10^−3·τ turns per symbol, −8.5·10^−4 at a
-       quarter symbol. That is about 10 degrees per pilot stride, and the tracker, which starts
-       its drift from this estimate, declared false slips on clean 40 dB bursts in the
-       fixed-point model, where it was found.
-     - high
-     - The reported frequency adds 27 times the fine offset (Q5.10 samples) in Q0.24, which
-       leaves under 2·10^−5 turns per symbol for |τ| ≤ 0.25. The tap derotation keeps the
-       uncorrected value.
-     - Estimator unit test, rms frequency error at 20 dB 9.0·10^−5 turns per symbol (from
-       4.67·10^−4) and at −0.5 dB 2.09·10^−3 (from 2.18·10^−3).
-   * - F7
-     - The specification did not say whether 63·f of the tap derotation is reduced to 24 bits
-       before or after its shift. The two readings differ by half a turn for offsets above about
-       0.8 % of the symbol rate. Found when the fixed-point model was written from the text.
-     - low
-     - The text now gives the RTL's order: the product at full width, the shift, then the
-       reduction modulo 2^24.
-     - Estimates equal to the model on every burst of top_qpsk_clean, top_qpsk_noisy,
-       top_edge_offsets and top_rate_offset before F6, compared by the model's author. The
-       comparison after F6 waits for the model to take the same term.
-   * - D9
-     - A context that waits for its LLR region with more chunks than the dematcher's park of D7
-       holds stops every other context's writes, and when those contexts hold every region the
-       writes resume only after a watchdog kill.
-     - high
-     - With the region taken by the tracker (T5), no beat reaches the dematcher for a context
-       without one. The dematcher takes the region from the grant broadcast, and its region
-       requests, park and tail reordering are removed, so its chunks and tail fills pass in
-       arrival order.
-     - Dematcher unit test, with one context's grant withheld until the others of its phase
-       have been checked and none of its beats sent before its grant. No top-level test yet
-       exhausts the regions with short bursts while the output is stalled.
+     - Text changed. The preamble specification (sections 2 to 4) and the timing engine section
+       of the demodulator specification now give every width, rounding and order of operations.
+       The RTL is unchanged.
+     - The four top-level tests above, every detector hit, estimate and timing engine write
+       equal.

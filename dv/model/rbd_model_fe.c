@@ -1,7 +1,6 @@
 /* ============================================================================
  * rbd_model_fe.c : fixed-point front end, floor to symbol writes
  * ============================================================================ */
-#include <math.h>
 #include <stdlib.h>
 #include <string.h>
 
@@ -18,19 +17,13 @@
 #define HYPOTHESES       RBD_FE_HYPOTHESES
 #define PAIRS            (HYPOTHESES - 1)
 
-#define SAMPLE_W     12
-#define SAMPLE_MAX   2047
-#define Z_SHIFT      8
-#define REF_SHIFT    4
-#define FACTOR_FRAC  4
-#define NOISE_MAX    65535
-#define FREQ_ONE     65536
-#define FRAC_ONE     256
-#define SYMBOL_RMS   512
-#define SHIFT_OFF    15
-#define NOISE_SHIFT_MAX 12
-
-#define TWO_PI 6.283185307179586476925286766559
+#define SAMPLE_W         12
+#define Z_SHIFT          8
+#define REF_SHIFT        4
+#define FACTOR_FRAC      4
+#define NOISE_MAX        65535
+#define SHIFT_OFF        15
+#define NOISE_SHIFT_MAX  12
 
 static const char unique_word_hex[] = "27078790D8419FFB11FE98682C47F16F";
 
@@ -115,11 +108,11 @@ static cint_t sample_at(int n) {
 /* ============================================================================
  * Ingress noise floor
  * ============================================================================ */
-#define FLOOR_ACC_W    28
-#define FLOOR_COUNT_MAX 16383
-#define CHECKPOINT_MASK 63
-#define HOLD_TAIL      32
-#define RESTORE_LEAD   32
+#define FLOOR_ACC_W      28
+#define FLOOR_COUNT_MAX  16383
+#define CHECKPOINT_MASK  63
+#define HOLD_TAIL        32
+#define RESTORE_LEAD     32
 
 typedef struct {
   long long accumulator;
@@ -164,12 +157,13 @@ int rbd_fe_noise_floor(const int *samples, int count, const int *nominal, const 
       long long restore = ((long long)nominal[window] - RESTORE_LEAD) & ~(long long)CHECKPOINT_MASK;
       if (restore > n) break;
       floor[window] = (int)((state.accumulator >> state.depth) & 0xFFFF);
+      if (floor[window] < 1) floor[window] = 1;
       hold_end = (long long)nominal[window] + 2LL * length[window] + HOLD_TAIL;
       window++;
     }
     if (n < count && n >= hold_end) {
       cint_t x = sample_at(n);
-      floor_update(&state, (x.re * x.re + x.im * x.im) >> Z_SHIFT, shift);
+      floor_update(&state, (x.re * x.re + x.im * x.im + (1 << (Z_SHIFT - 1))) >> Z_SHIFT, shift);
     }
   }
   return 0;
@@ -243,17 +237,16 @@ static int detect(int nominal, int previous_end, const rbd_fe_cfg_t *cfg, rbd_fe
 /* ============================================================================
  * Preamble estimator
  * ============================================================================ */
-#define LAGS            3
-#define TAPS            5
-#define GROUP_MAX       5
-#define EST_SAMPLES     131
-#define STORE_SAMPLES   164
-#define VECTOR_ITER     16
-#define ROTATE_ITER     18
-#define ROTATE_INPUT    16000
-#define ROTATE_GAIN     159188
-#define HALF_TURN_16    32768
-#define EIGHTH_TURN_16  8192
+#define LAGS             3
+#define TAPS             5
+#define GROUP_MAX        5
+#define STORE_SAMPLES    164
+#define VECTOR_ITER      16
+#define ROTATE_ITER      18
+#define ROTATE_INPUT     16000
+#define ROTATE_GAIN      159188
+#define EIGHTH_TURN_16   8192
+#define ISI_SLOPE        27
 
 static const int vector_table[VECTOR_ITER] = {524288, 309505, 163534, 83012, 41667, 20854,
                                               10430,  5215,   2608,   1304,  652,   326,
@@ -415,7 +408,6 @@ static int estimate(int nominal, int data_symbols, rbd_fe_out_t *out) {
     long long residual = wrap_signed(((long long)angle[t] << 8) - (f << lag_shifts[t]), 24);
     f = wrap_signed(f + (residual >> lag_shifts[t]), 24);
   }
-  out->freq = (int)wrap_signed((f + 128) >> 8, 16);
 
   /* Derotation phasors about the preamble centre */
   rotation = wrap_signed((63 * f) >> 1, 24);
@@ -471,6 +463,10 @@ static int estimate(int nominal, int data_symbols, rbd_fe_out_t *out) {
   }
   out->phase = (angle[centre] - EIGHTH_TURN_16) & 0xFFFF;
 
+  /* The lags were taken at the detected hypothesis, and the offset's
+     intersymbol interference turns their angles by a known slope */
+  out->freq = (int)wrap_signed(wrap_signed(f + ISI_SLOPE * offset + 128, 24) >> 8, 16);
+
   /* Results */
   out->start_sample = (int)(nominal - WINDOW_EARLY + out->hypothesis + (offset >> 10));
   out->start_frac = (int)((offset >> 2) & 0xFF);
@@ -484,16 +480,15 @@ static int estimate(int nominal, int data_symbols, rbd_fe_out_t *out) {
 /* ============================================================================
  * Timing engine
  * ============================================================================ */
-#define RECIP_ENTRIES  128
-#define RECIP_ONE      (1LL << 20)
-#define SIXTH          10923
-#define GAIN_SHIFT_BIAS 4
-#define SYMBOL_LIMIT   2047
-#define STEP_LIMIT     (1LL << 15)
-#define LOOP_STATE_W   24
-#define STROBE_W       48
-#define FRAC_BITS      16
-#define MU_SHIFT       4
+#define RECIP_ONE        (1LL << 20)
+#define SIXTH            10923
+#define GAIN_SHIFT_BIAS  4
+#define SYMBOL_LIMIT     2047
+#define STEP_LIMIT       (1LL << 15)
+#define LOOP_STATE_W     24
+#define STROBE_W         48
+#define FRAC_BITS        16
+#define MU_SHIFT         4
 
 typedef struct {
   long long mantissa;
@@ -615,5 +610,76 @@ int rbd_fe_run(const int *samples, int count, int nominal, int previous_end, int
   if (!detect(nominal, previous_end, cfg, out)) return 0;
   length = estimate(nominal, data_symbols, out);
   timing_engine(length, cfg, out);
+  return 0;
+}
+
+/* ============================================================================
+ * Single stages, for the unit testbenches
+ * ============================================================================ */
+int rbd_fe_estimate(const int *samples, int count, int nominal, int hypothesis, int phasor_re,
+                    int phasor_im, int data_symbols, rbd_fe_out_t *out) {
+  if (samples == NULL || out == NULL || count <= 0) return -1;
+  if (hypothesis < 0 || hypothesis >= HYPOTHESES || data_symbols < 1 || data_symbols > MAX_DATA) return -1;
+  memset(out, 0, sizeof(*out));
+  stream = samples;
+  stream_count = count;
+
+  out->detected = 1;
+  out->hypothesis = hypothesis;
+  out->phasor_re = phasor_re;
+  out->phasor_im = phasor_im;
+  estimate(nominal, data_symbols, out);
+  return 0;
+}
+
+int rbd_fe_timing(const int *samples, int count, int start_sample, int start_frac, int length,
+                  int amplitude, int kp_shift, int ki_shift, int *word) {
+  static rbd_fe_out_t out;
+  rbd_fe_cfg_t cfg;
+  int n;
+
+  if (samples == NULL || word == NULL || count <= 0) return -1;
+  if (length < 1 || length > RBD_FE_MAX_SYMBOLS || start_frac < 0 || start_frac > 255) return -1;
+  stream = samples;
+  stream_count = count;
+
+  memset(&cfg, 0, sizeof(cfg));
+  cfg.amplitude = amplitude;
+  cfg.loop_kp_shift = kp_shift;
+  cfg.loop_ki_shift = ki_shift;
+  out.start_sample = start_sample;
+  out.start_frac = start_frac;
+  timing_engine(length, &cfg, &out);
+  for (n = 0; n < length; n++) word[n] = out.word[n];
+  return 0;
+}
+
+int rbd_fe_detect_estimate(const int *samples, int count, int nominal, int previous_end,
+                           int data_symbols, int detect_factor, int noise, int *fields) {
+  static rbd_fe_out_t out;
+
+  if (samples == NULL || fields == NULL || count <= 0) return -1;
+  if (data_symbols < 1 || data_symbols > MAX_DATA) return -1;
+  memset(&out, 0, sizeof(out));
+  memset(fields, 0, sizeof(int) * RBD_FE_FIELDS);
+  stream = samples;
+  stream_count = count;
+
+  {
+    rbd_fe_cfg_t cfg;
+    memset(&cfg, 0, sizeof(cfg));
+    cfg.detect_factor = detect_factor;
+    cfg.noise = noise;
+    if (!detect(nominal, previous_end, &cfg, &out)) return 0;
+  }
+  estimate(nominal, data_symbols, &out);
+  fields[RBD_FE_FIELD_DETECTED] = 1;
+  fields[RBD_FE_FIELD_HYPOTHESIS] = out.hypothesis;
+  fields[RBD_FE_FIELD_START] = out.start_sample;
+  fields[RBD_FE_FIELD_FRAC] = out.start_frac;
+  fields[RBD_FE_FIELD_FREQ] = out.freq;
+  fields[RBD_FE_FIELD_PHASE] = out.phase;
+  fields[RBD_FE_FIELD_END] = out.end_sample;
+  fields[RBD_FE_FIELD_TIMING] = out.met_timing;
   return 0;
 }

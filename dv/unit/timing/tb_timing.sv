@@ -1,5 +1,5 @@
 // ============================================================================
-// tb_timing.sv : Farrow, drift tracking, region stall and issue rate
+// tb_timing.sv : model compare, drift tracking, region stall and issue rate
 // ============================================================================
 
 module tb_timing;
@@ -24,6 +24,7 @@ module tb_timing;
   localparam int RATE_SYMBOLS = 250;
   localparam int RATE_SKIP = 16;  // symbols left out while the window fills
   localparam int PARALLEL = 8;
+  localparam real BUSY_RATE = 0.95;  // symbols per clock with the detector busy
 
   // Returned for samples the ring does not hold yet
   localparam logic [SAMPLE_W-1:0] JUNK = 12'h7A5;
@@ -109,10 +110,10 @@ module tb_timing;
   int         amplitude;
   int         kp_shift;
   int         ki_shift;
-  int         ring_i              [MAX_SAMPLES];
-  int         ring_q              [MAX_SAMPLES];
-  real        want_i              [MAX_SYMBOLS];
-  real        want_q              [MAX_SYMBOLS];
+  int         ring_i               [MAX_SAMPLES];
+  int         ring_q               [MAX_SAMPLES];
+  real        want_i               [MAX_SYMBOLS];
+  real        want_q               [MAX_SYMBOLS];
   int         errors = 0;
   int         cycles = 0;
   int         received = 0;
@@ -126,14 +127,16 @@ module tb_timing;
   bit         stop_armed = 1'b0;
   bit         overrun_mode = 1'b0;
   int         other_writes = 0;
-  rbd_claim_t claims              [          $];
+  rbd_claim_t claims               [          $];
   bit         full_speed = 1'b0;
   bit         granting = 1'b0;
-  int         tag_written         [   CONTEXTS];
-  int         tag_skip_clock      [   CONTEXTS];
-  int         tag_last_clock      [   CONTEXTS];
-  bit         filled              [   CARRIERS];
+  int         tag_written          [   CONTEXTS];
+  int         tag_skip_clock       [   CONTEXTS];
+  int         tag_last_clock       [   CONTEXTS];
+  bit         filled               [   CARRIERS];
   bit         stop_at_end = 1'b0;
+  bit         detector_busy = 1'b0;
+  bit         ring_turn = 1'b0;
   int         tail_samples;
 
   task automatic check(input bit condition, input string message);
@@ -142,6 +145,24 @@ module tb_timing;
       if (errors < 20) $display("ERROR %0t: %s", $time, message);
     end
   endtask
+
+  // Exact symbols from the fixed-point model
+  import "DPI-C" function int rbd_fe_timing(
+    input int samples[MAX_SAMPLES],
+    input int count,
+    input int start_sample,
+    input int start_frac,
+    input int length,
+    input int amplitude,
+    input int kp_shift,
+    input int ki_shift,
+    output int word[MAX_SYMBOLS]
+  );
+
+  int packed_samples[MAX_SAMPLES];
+  int exact_word[MAX_SYMBOLS];
+  int exact_checked = 0;
+  int exact_errors = 0;
 
   task automatic load_case(input int file);
     int data;
@@ -164,6 +185,20 @@ module tb_timing;
     for (int k = 0; k < symbols; k++) void'($fscanf(data, "%f %f", want_i[k], want_q[k]));
     $fclose(data);
     farrow_case = case_name == "farrow";
+    foreach (packed_samples[n]) packed_samples[n] = 0;
+    for (int n = 0; n < samples; n++)
+      packed_samples[n] = int'({8'h00, SAMPLE_W'(ring_q[n]), SAMPLE_W'(ring_i[n])});
+    void'(rbd_fe_timing(
+        packed_samples,
+        samples,
+        start_sample,
+        start_frac,
+        symbols,
+        amplitude,
+        kp_shift,
+        ki_shift,
+        exact_word
+    ));
   endtask
 
   // ==========================================================================
@@ -202,9 +237,15 @@ module tb_timing;
   // Symbol buffer and tracker stand-in
   // ==========================================================================
 
+  // A busy detector asks for the ring in every clock, and the ring's turn
+  // passes to the engine only after each detector read
+  always @(posedge clk) begin
+    ring_turn <= !(tim_ring_req_valid && tim_ring_req_ready);
+  end
+
   always @(negedge clk) begin
     symbuf_wr_ready    <= full_speed || ($urandom % 4) != 0;
-    tim_ring_req_ready <= full_speed || ($urandom % 5) != 0;
+    tim_ring_req_ready <= detector_busy ? ring_turn : full_speed || ($urandom % 5) != 0;
     claim_ready        <= 1'b1;
     region_req_ready   <= !granting && ($urandom % 2) != 0;
   end
@@ -219,6 +260,17 @@ module tb_timing;
       check(symbuf_wr.tag == case_tag && int'(symbuf_wr.region) == 7, "write tag or region");
       check(k == received, $sformatf("symbol %0d written, %0d expected", k, received));
       check(k < freed_count + REGION_SYMBOLS, "write beyond the free part of the region");
+      if (k < symbols) exact_checked++;
+      if (k < symbols && symbuf_wr.data != IQ_W'(exact_word[k])) begin
+        exact_errors++;
+        check(1'b0, $sformatf(
+              "%s symbol %0d written %06h, model %06h",
+              case_name,
+              k,
+              symbuf_wr.data,
+              IQ_W'(exact_word[k])
+              ));
+      end
       if (k < symbols) begin
         error = $sqrt(
             (real'($signed(
@@ -322,6 +374,11 @@ module tb_timing;
     hold_freed         = 1'b1;
     worst              = 0.0;
     send_estimate(number);
+
+    // The loop shifts are latched with the estimate, so a write to LOOP
+    // during the burst must not change a symbol
+    ctrl.loop_kp_shift = 4'(kp_shift) ^ 4'd5;
+    ctrl.loop_ki_shift = 4'(ki_shift) ^ 4'd9;
     wait (received >= REGION_SYMBOLS || received >= symbols);
     repeat (200) @(negedge clk);
     check(received == REGION_SYMBOLS || symbols < REGION_SYMBOLS, "full region did not stall");
@@ -383,13 +440,42 @@ module tb_timing;
     $display("tail: carrier stopped after %0d samples", tail_samples);
   endtask
 
+  // Eight bursts on their own carriers with every sample held, from the
+  // first estimate to the last write
+  task automatic run_parallel(input int number, output real aggregate);
+    int first_clock;
+    int last_clock;
+    int total;
+    int first_ctx;
+    first_ctx = 9 + number;
+    for (int n = 0; n < PARALLEL; n++) begin
+      tag_written[first_ctx+n] = 0;
+      filled[8+n] = 1'b1;
+    end
+    repeat (2) @(negedge clk);
+    first_clock = cycles;
+    for (int n = 0; n < PARALLEL; n++) begin
+      carrier = 8 + n;
+      send_estimate(number + n);
+    end
+    total = 0;
+    while (total < PARALLEL * RATE_SYMBOLS) begin
+      @(negedge clk);
+      total = 0;
+      for (int n = 0; n < PARALLEL; n++) total += tag_written[first_ctx+n];
+    end
+    last_clock = 0;
+    for (int n = 0; n < PARALLEL; n++) begin
+      if (tag_last_clock[first_ctx+n] > last_clock) last_clock = tag_last_clock[first_ctx+n];
+    end
+    aggregate = real'(total) / real'(last_clock - first_clock);
+    repeat (20) @(negedge clk);
+  endtask
+
   // With every sample held and no back-pressure, one context shows the
   // engine's own interval and eight contexts its aggregate rate
   task automatic run_rate_cases();
     int  first_ctx;
-    int  first_clock;
-    int  last_clock;
-    int  total;
     real interval;
     real aggregate;
 
@@ -412,25 +498,16 @@ module tb_timing;
     check(interval <= CONTEXT_INTERVAL, $sformatf(
           "one context takes %.2f clocks per symbol", interval));
 
-    for (int n = 0; n < PARALLEL; n++) filled[8+n] = 1'b1;
-    repeat (2) @(negedge clk);
-    first_clock = cycles;
-    for (int n = 0; n < PARALLEL; n++) begin
-      carrier = 8 + n;
-      send_estimate(20 + n);
-    end
-    total = 0;
-    while (total < PARALLEL * RATE_SYMBOLS) begin
-      @(negedge clk);
-      total = 0;
-      for (int n = 0; n < PARALLEL; n++) total += tag_written[9+20+n];
-    end
-    last_clock = 0;
-    for (int n = 0; n < PARALLEL; n++) begin
-      if (tag_last_clock[9+20+n] > last_clock) last_clock = tag_last_clock[9+20+n];
-    end
-    aggregate = real'(total) / real'(last_clock - first_clock);
+    run_parallel(20, aggregate);
     $display("rate: %.3f symbols per clock over %0d contexts", aggregate, PARALLEL);
+
+    detector_busy = 1'b1;
+    run_parallel(30, aggregate);
+    detector_busy = 1'b0;
+    $display("rate: %.3f symbols per clock over %0d contexts with the detector busy", aggregate,
+             PARALLEL);
+    check(aggregate >= BUSY_RATE, $sformatf(
+          "%.3f symbols per clock with the detector busy", aggregate));
     full_speed = 1'b0;
   endtask
 
@@ -468,6 +545,8 @@ module tb_timing;
     run_stop_cases();
     run_rate_cases();
 
+    $display("model: %0d writes compared, %0d differ", exact_checked, exact_errors);
+    check(exact_checked > 0, "no write compared with the model");
     if (errors == 0) $display("TEST PASSED");
     else $fatal(1, "TEST FAILED with %0d errors", errors);
     $finish;
