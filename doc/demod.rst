@@ -652,11 +652,16 @@ the job queue, which holds 32 entries.
 The emission keeps a piece cursor per context (preamble, a first pilot block, a data segment or a
 later pilot block). A piece is ready when its angle is measured, or when its block is set up and
 the context holds its LLR region. A round-robin pick among the contexts that were ready in the
-clock before prepares one run in four clocks (context words taken, geometry, ring reads
-registered, then the interpolation slope), and up to four prepared runs wait in a queue. The run engine sends one symbol a clock, within a credit of 24 symbols that
-matches the output queue. A symbol reads the symbol buffer one clock after issue, and the answer
-is registered before the rotation. The symbol region is released and MET_SLIPS is sent once the
-last data symbol has been read.
+clock before prepares one run in four clocks (context words taken, geometry, ring reads registered,
+then the interpolation slope), and up to four prepared runs wait in a queue. Four lanes take runs
+from the queue and send one symbol a clock, taking turns, within a credit of 24 symbols that
+matches the output queue. The symbols of up to four contexts are interleaved because the dematcher
+accepts a beat of a context only three clocks after the previous beat of the same context. A run
+waits at the head of the queue while a lane holds its context, so each context's symbols leave in
+order, and the next run of a context alone starts in the clock after the last symbol of its
+previous run. A symbol reads the symbol buffer one clock after issue, and the answer is registered
+before the rotation. The symbol region is released and MET_SLIPS is sent once the last data symbol
+has been read.
 
 Every stored word is registered after its RAM read before any logic uses it. No synthesis run
 of the revised tracker has been made, so its timing at 96 MHz is not known.
@@ -986,6 +991,7 @@ slip count are compared bit for bit with the fixed-point model of section 5 (rbd
 DPI), and each symbol also with the ideal one within 24 LSB.
 
 The ring ECC claim of the timing engine is not covered by these tests.
+
 
 8. Revised phase tracker
 ========================

@@ -63,8 +63,10 @@ module rbd_phase_tracker_emit
   localparam int ROTATE_LATENCY = (SAMPLE_W + 1) / 2 + 3;
   localparam int PREPARED = 4;
   localparam int CREDIT_W = $clog2(OUT_DEPTH + 1);
+  localparam int LANES = 4;
 
   typedef logic [CTX_BITS-1:0] ctx_t;
+  typedef logic [$clog2(LANES)-1:0] lane_t;
 
   typedef enum logic [2:0] {
     PIECE_PREAMBLE,
@@ -402,39 +404,75 @@ module rbd_phase_tracker_emit
   end
 
   // ==========================================================================
-  // Run engine
+  // Run lanes
   // ==========================================================================
 
-  logic                running;
-  run_t                run;
-  logic [         5:0] run_index;
-  logic [CREDIT_W-1:0] credit_used;
-  logic                issue;
-  logic                run_end;
+  // Runs of different contexts take turns, one symbol a clock, because the
+  // dematcher accepts a second beat of one context only three clocks after
+  // the first. One run at a time would pass a third of a symbol a clock.
+  logic  [   LANES-1:0] lane_busy;
+  run_t                 lane_run    [LANES];
+  logic  [         5:0] lane_index  [LANES];
+  logic  [   LANES-1:0] lane_grant;
+  lane_t                issue_lane;
+  run_t                 run;
+  logic  [         5:0] run_index;
+  logic  [CREDIT_W-1:0] credit_used;
+  logic                 issue;
+  logic                 run_end;
+  logic  [   LANES-1:0] lane_open;
+  logic  [   LANES-1:0] lane_clash;
+  lane_t                fill_lane;
 
-  assign issue        = running && credit_used < CREDIT_W'(unsigned'(OUT_DEPTH));
-  assign run_end      = issue && run_index == run.geometry.length;
-  assign prepared_pop = prepared_valid && (!running || run_end);
+  assign issue     = lane_busy != '0 && credit_used < CREDIT_W'(unsigned'(OUT_DEPTH));
+  assign run       = lane_run[issue_lane];
+  assign run_index = lane_index[issue_lane];
+  assign run_end   = issue && run_index == run.geometry.length;
+
+  rbd_rr_arbiter #(
+      .N(LANES)
+  ) u_lane_turn (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .request    (lane_busy),
+      .advance    (issue),
+      .grant      (lane_grant),
+      .grant_index(issue_lane)
+  );
+
+  // A run enters a free lane, or the lane that ends in this clock, and waits
+  // while another lane still holds its context, which keeps each context's
+  // symbols in order
+  always_comb begin
+    lane_open = ~lane_busy | (run_end ? lane_grant : '0);
+    for (int l = 0; l < LANES; l++) begin
+      lane_clash[l] = lane_busy[l] && !(run_end && lane_grant[l]) &&
+          lane_run[l].geometry.ctx == prepared.geometry.ctx;
+    end
+    fill_lane = '0;
+    for (int l = LANES - 1; l >= 0; l--) if (lane_open[l]) fill_lane = lane_t'(l);
+  end
+
+  assign prepared_pop = prepared_valid && lane_open != '0 && lane_clash == '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      running     <= 1'b0;
-      run_index   <= '0;
+      lane_busy   <= '0;
       credit_used <= '0;
     end else begin
       credit_used <= credit_used + CREDIT_W'(issue) - CREDIT_W'(out_pop);
-      if (prepared_pop) begin
-        running   <= 1'b1;
-        run_index <= '0;
-      end else if (run_end) begin
-        running <= 1'b0;
-      end else if (issue) begin
-        run_index <= run_index + 1'b1;
-      end
+      if (run_end) lane_busy[issue_lane] <= 1'b0;
+      if (prepared_pop) lane_busy[fill_lane] <= 1'b1;
     end
   end
 
-  always_ff @(posedge clk) if (prepared_pop) run <= prepared;
+  always_ff @(posedge clk) begin
+    if (issue) lane_index[issue_lane] <= run_index + 1'b1;
+    if (prepared_pop) begin
+      lane_run[fill_lane]   <= prepared;
+      lane_index[fill_lane] <= '0;
+    end
+  end
 
   // ==========================================================================
   // Symbol pipeline
@@ -702,6 +740,20 @@ module rbd_phase_tracker_emit
       region_req_valid && !region_req_ready |=> region_req_valid && $stable(
       region_req
   ));
+  logic lanes_distinct;
+
+  always_comb begin
+    lanes_distinct = 1'b1;
+    for (int l = 0; l < LANES; l++) begin
+      for (int m = l + 1; m < LANES; m++) begin
+        if (lane_busy[l] && lane_busy[m] && lane_run[l].geometry.ctx == lane_run[m].geometry.ctx)
+          lanes_distinct = 1'b0;
+      end
+    end
+  end
+
+  a_lane_contexts :
+  assert property (@(posedge clk) disable iff (!rst_n) lanes_distinct);
   a_credit :
   assert property (@(posedge clk) disable iff (!rst_n) credit_used <= CREDIT_W'(unsigned'(OUT_DEPTH)));
   a_segment_in_order :

@@ -341,9 +341,6 @@ listed in `dv/known_failures.txt` fail and do not fail CI.
    17 dB with phase noise report false slips (terminals 32 and 143), and terminal 128 ends late
    by the watchdog, whose cause is not located (its estimate also differs from the model's).
    Before fe's term, 30 of 159 bursts reported false slips.
-28. top_r2_qpsk fails with the revised tracker (24a19a5): of 16 QPSK 1/3 1,536-bit bursts at 10 dB
-   that end together, 4 decode, 5 end not converged and 7 end late (5 ring overrun, 2 queue
-   deadline). The cause is not located. The previous tracker passes this test.
 29. phase_tracker_crowd fails its region-stall check: with 25 bursts written at up to one symbol
    per clock over all of them (one every 8 clocks per burst), the revised tracker passes 0.92
    symbols per clock while the writes arrive, and 12 writes find their region full. Every one of
