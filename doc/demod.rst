@@ -575,8 +575,13 @@ elaboration from the constants listed below, with round() to the nearest integer
 rho_e, and V(d) is the drift's variance per block relative to it, from the preamble's frequency
 bound and d products. The test is on when M <= LIMIT of the modulation, which is
 round(65536 theta Z_FALSE / (Z_FALSE + Z_MISS)) for the slip angle theta (1/4, 1/8 or 1/12
-turn). So a margin of Z_FALSE deviations gives the false slip rate, and the test is switched off
-where a true slip would lie less than Z_MISS deviations beyond it. The constants are given in the
+turn). So the margin lies Z_FALSE deviations from zero, and the test is switched off where a
+true slip would lie less than Z_MISS deviations beyond it.
+
+Z_FALSE is set above the two-sided Gaussian value for 10^-5 (4.42) because only the largest of
+up to four steps in a job can be found, and V(d) leaves out the second-order noise of the product
+sum. With 4.42 the fixed-point model declared 3e-5 to 1.2e-4 false slips per boundary on QPSK
+bursts between 6 and 15 dB, and 5.0 brings them to 2e-5 or below. The constants are given in the
 following table.
 
 .. list-table::
@@ -590,8 +595,8 @@ following table.
      - 512
      - Preamble prior in the drift sum, 8 blocks of products
    * - Z_FALSE
-     - 4.42
-     - Two-sided Gaussian deviation for 10^-5 false slips per boundary
+     - 5.0
+     - Margin in deviations, for about 10^-5 false slips per boundary
    * - Z_MISS
      - 2.33
      - Deviation for 99% detection of a true slip
@@ -599,7 +604,7 @@ following table.
      - 0.106
      - Variance of the preamble's frequency over one 34-symbol stride, relative to a block phase
    * - LIMIT
-     - 10728, 5364, 3576
+     - 11176, 5588, 3725
      - QPSK, 8PSK and 16APSK
 
 5.8 Interpolation and emission
@@ -692,8 +697,11 @@ A slip of 30 degrees in a 16APSK burst at 15 dB cannot be found 99% of the time 
 for 10^-5 false slips where the drift is known only from the preamble and a few blocks. For a
 block phase deviation of 5.1 degrees, a seven-block burst and a slip at boundary 3, even a joint
 fit of phase, drift and step over all blocks leaves a deviation of 5.9 degrees on the step,
-against the 4.4 degrees that the two rates need. The rule above then switches the test off at
-such boundaries, and the slip is smoothed over and not reported.
+against the 4.1 degrees that the two rates need. The rule above then switches the test off at
+such boundaries, and the slip is smoothed over and not reported. The test is kept off rather
+than run with a lower margin, because a margin small enough to find these slips would declare
+false slips at several percent of the boundaries of every such burst, and each false slip is
+reported and stops the smoothing.
 
 The drift's prior assumes that the preamble's frequency error is near its bound. A frequency
 bias in the estimator makes the first blocks' drift too small, which bends their smoothed phases

@@ -355,7 +355,7 @@ The findings, their severity, their fix and their coverage are given in the foll
      - top_cycle_slip's 16APSK bursts hold seven blocks, with 30 degree slips at boundaries 3
        and 4 at 15 dB. With 5.1 degrees on one block phase, even a joint fit of phase, drift and
        step over all seven blocks leaves 5.9 degrees on the step, where 10^-5 false slips and 99%
-       detection need 4.4. No margin meets both rates there.
+       detection need 4.1. No margin meets both rates there.
      - medium
      - None in the rule. The test stays off at those boundaries, so the slip only widens the
        smoothing and is not reported. A margin low enough to find it gives several percent false

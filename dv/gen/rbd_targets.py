@@ -161,7 +161,7 @@ def _model_point(job):
             return json.load(handle)
     model = load_model(build)
     if w_drift is not None:
-        model.rbd_model_set_tracker(w_drift, ctypes.c_double(4.42), ctypes.c_double(2.33), ctypes.c_double(0.106))
+        model.rbd_model_set_tracker(w_drift, ctypes.c_double(5.0), ctypes.c_double(2.33), ctypes.c_double(0.106))
     modulation, rate_index = MODES[mode]
     rng = np.random.default_rng(seed)
     pool = [rbd_burst.Burst(rng, 0, OFFSET_SYMBOLS, payload_bytes, modulation, rate_index, amplitude=AMPLITUDE)

@@ -185,7 +185,7 @@ static int block_centre(int k, int blocks, int data_symbols) {
  * Tracker constants
  * ============================================================================ */
 #define W_DRIFT 512
-#define Z_FALSE 4.42
+#define Z_FALSE 5.0
 #define Z_MISS  2.33
 #define V_PRIOR 0.106
 

@@ -79,7 +79,7 @@ package rbd_phase_tracker_pkg;
 
   localparam real PI = 3.14159265358979323846;
   localparam int W_DRIFT = 512;
-  localparam real Z_FALSE = 4.42;
+  localparam real Z_FALSE = 5.0;
   localparam real Z_MISS = 2.33;
   localparam real V_PRIOR = 0.106;
 
