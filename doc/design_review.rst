@@ -321,12 +321,13 @@ The findings, their severity, their fix and their coverage are given in the foll
      - high
      - The margin is set for about 10^-5 false slips per boundary from the preamble's Es/N0
        class, the window sizes and the drift's error, and the test is off where a true slip
-       would be found less than 99% of the time. See T6 for the short bursts.
-     - Tracker step of ``make accuracy`` (fixed-point model, 40,000 slip-free longest bursts a
-       point): 66 false slips in 4,720,000 boundaries at 16APSK 20 dB (1.4e-5, 95% upper bound
-       1.7e-5), none at QPSK 0 dB and 16APSK 12.8 dB, where the test is off. Short bursts are
-       worse: 1.0e-4 to 1.7e-4 per boundary for QPSK at 15 dB with 408 data symbols, in 4,000
-       bursts of the model sweep.
+       would be found less than 99% of the time. See T6 for the short bursts and T9 for the
+       value of Z_FALSE.
+     - Tracker sweep program (dv/model/rbd_track_sweep.c) with Z_FALSE 5.0, slip-free bursts:
+       QPSK at 6, 10 and 12 dB with 816 data symbols 1.8e-5, 6e-6 and 1.6e-5 per boundary (9, 3
+       and 8 in 500,000), QPSK at 15 dB with 408 data symbols none in 480,000, 8PSK at 15 dB 1
+       in 400,000, 16APSK at 20 dB with 3,794 data symbols 1 in 472,000. The tracker step of
+       ``make accuracy`` was not run with Z_FALSE 5.0.
    * - T3
      - A running drift that includes the product across the boundary under test absorbs part of
        the slip.
@@ -374,6 +375,29 @@ The findings, their severity, their fix and their coverage are given in the foll
      - In each set-up job the test with the largest excess over its margin is taken first, and
        each find bounds the windows of the others before they are tested again. The model gives one slip per burst with it.
      - Tracker model sweep (dv/model/rbd_track_sweep.c) and top_cycle_slip.
+   * - T8
+     - The tracker sent each segment as one run of up to 32 symbols of one context, and the
+       dematcher accepts a beat of a context only three clocks after the previous one. The
+       tracker was then held to about 0.35 symbols a clock at the top level, below the 0.5 of 16
+       carriers at 3 Msym/s, and bursts ended late by ring overrun (top_r2_qpsk 6 of 16, and 32
+       of 48 in a QPSK 1/3 accuracy run).
+     - high
+     - Four lanes hold runs of different contexts and send their symbols in turn, one a clock,
+       so up to four contexts are interleaved. A context's next run waits while a lane holds
+       the context, which keeps its symbols in order.
+     - top_r2_qpsk, 16 of 16 decoded and equal to the model in every stage. Unit test
+       phase_tracker, rates unchanged.
+   * - T9
+     - With Z_FALSE at the two-sided Gaussian value for 10^-5 (4.42), the model declared 3e-5 to
+       1.2e-4 false slips per boundary on QPSK bursts between 6 and 15 dB, because only the
+       largest of up to four steps in a job is found and V(d) leaves out the second-order noise
+       of the product sum. top_region_reuse reported one false slip at 12 dB, equal to the
+       model's.
+     - medium
+     - Z_FALSE is 5.0 in the RTL, the model and the specification. The QPSK slips of
+       top_cycle_slip and top_long_slips are still found in every burst of the sweep, and the
+       8PSK slips at 15 dB in 97% of them.
+     - Tracker sweep program, figures in T2, and top_region_reuse.
 
 
 3. Front end against its model

@@ -129,7 +129,7 @@ are those of the requirements.
 | Front end against the fixed-point model, bit for bit | every record equal | Estimator unit test 1,595 of 1,595 estimates, timing unit test every write, demapper unit test 1,855 LLR beats and 39 reports. Top level: estimates and timing engine writes of all 45 bursts of top_qpsk_clean, top_qpsk_noisy, top_edge_offsets and top_rate_offset, enforced. Detector hits equal on those tests, not enforced | `make test` |
 | Timing engine interval for one context | 8 clocks per symbol | 8.00 clocks, 0.976 symbols per clock over 8 contexts, 0.965 with the detector reading the ring (0.747 before the read-ahead) | `make test TESTS=timing` |
 | Symbol rate offset of 0, ±20 and ±100 ppm, 2,538-symbol QPSK and 8PSK bursts at 6 dB and short 16APSK 4/5 bursts at 30 dB | every burst within ±20 ppm decodes | 30 of 30 decoded (6 at each offset), timing error at the end of a long burst up to 0.10 samples at ±20 ppm and 0.32 samples at ±100 ppm, on 9230f93 | `make test TESTS=top_rate_offset` |
-| Phase tracker rate over all contexts | 1 symbol per clock | 0.92 symbols per clock, last symbol 656 clocks after its last write | `make test TESTS=phase_tracker` |
+| Phase tracker rate over all contexts | 1 symbol per clock | 1.0 symbols per clock while eight bursts drain (1,086 in 1,086 clocks), last symbol of a 1,340-symbol burst alone 244 clocks after its last write, on 9c7db3e | `make test TESTS=phase_tracker` |
 | Decoder clocks per iteration, 16APSK 2/3 256 bits (Zc 36), clean | 68 | 64.0 | `make test TESTS=ldpc_decoder` |
 | Decoder clocks per iteration, 16APSK 2/3 1,536 bits, clean | 75 | 72.0 | `make test TESTS=ldpc_decoder` |
 | Decoder clocks per iteration, QPSK 1/3 1,536 bits, clean | 162 | 150.5 | `make test TESTS=ldpc_decoder` |
@@ -269,12 +269,17 @@ listed in `dv/known_failures.txt` fail and do not fail CI.
    it would still fail.
 9. `make load` was not run. On ad4af2a it met target 1 but failed its check against the model,
     one burst needing 10 iterations against the model's 5.
-10. The revised tracker's model gives 1.4e-5 false slips per boundary at 16APSK 20 dB, above the
-    architecture's 1e-5, and 1e-4 to 1.7e-4 in short QPSK bursts at 15 dB. Its 16APSK test at
-    15 dB is on at only 5% of the boundaries of the longest burst.
-11. The phase tracker passes at most 0.92 symbols per clock over all contexts, and a burst's
-    last symbol leaves it 656 clocks after its last write, against the architecture's 150 clocks
-    for tracker and demapper together.
+10. The tracker's slip margin is set for about 1e-5 false slips per boundary, and the model's
+    sweep gives up to 1.8e-5 (QPSK at 6 dB and 12 dB, 816 data symbols, Z_FALSE 5.0, design
+    review T9). Its 16APSK test at 15 dB is on at only 5% of the boundaries of the longest
+    burst, and 8PSK slips at 15 dB in 352-symbol bursts are found in 97% of bursts, short of the
+    99% aimed at. The tracker step of `make accuracy` was not run with Z_FALSE 5.0.
+11. The phase tracker was measured in its unit test, with no demapper behind it: a 1,340-symbol
+    burst alone leaves it 244 clocks after its last write. The demapper's pipeline after it was
+    not included in that measurement, against the 300 clocks of the architecture's budget. At one write a clock
+    over 25 bursts (phase_tracker_crowd) one burst's writes stall for 15 clocks on a full region,
+    because the emission, which also runs at one symbol a clock, served other contexts' runs
+    first. The pick has no priority for a context whose region is nearly full.
 12. Timing at 96 MHz is not shown for the timing engine. On bc5b64f it gave −1.34 ns register to
     register (the write-back's length lookup into the fetch bounds) and −0.68 ns input to
     register (the estimate into the fetch reach). Both paths were cut afterwards, the first by a
