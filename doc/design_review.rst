@@ -189,8 +189,8 @@ The findings, their severity, their fix and their coverage are given in the foll
        requests, park and tail reordering are removed, so its chunks and tail fills pass in
        arrival order.
      - Dematcher unit test, with one context's grant withheld until the others of its phase
-       have been checked and none of its beats sent before its grant. No top-level test yet
-       exhausts the regions with short bursts while the output is stalled.
+       have been checked and none of its beats sent before its grant. top_llr_regions on
+       7a75f8f.
    * - E1
      - When the timing engine's chosen job needed a ring word in a clock where the ring served
        the detector, no job issued. With the detector asking for the ring in every clock, eight
@@ -313,8 +313,9 @@ The findings, their severity, their fix and their coverage are given in the foll
      - Block k is set up when block k + 4 is measured. Each boundary up to it is judged with the
        blocks then present on its right, and only the test with four blocks on the right, or the
        burst's last set-up, declares a slip.
-     - Unit test phase_tracker, no region-full stall at full rate. The longest QPSK bursts at
-       12 dB through rbd_top have not been run.
+     - Unit test phase_tracker, no region-full stall at full rate. top_long_slips (the longest
+       QPSK bursts at 12 dB with slips) on 99c4621, every slip count equal to the one sent. Not
+       run on the final commit.
    * - T2
      - A margin for one false slip in 10,000 longest bursts, switched off above the half-angle
        threshold, turns the test off for 16APSK at 15 dB.
@@ -342,8 +343,9 @@ The findings, their severity, their fix and their coverage are given in the foll
      - high
      - Every set-up value follows from the block index, and jobs of one context run in block
        order. The demapper's estimate takes the preamble and the first five pilot blocks.
-     - Unit test phase_tracker, nine bursts under four write patterns, every symbol equal. The
-       rbd_top test of one burst alone and among 15 has not been run.
+     - Unit test phase_tracker, nine bursts under four write patterns, every symbol equal.
+       top_alone_crowded on 9c7db3e, every stage of the watched burst equal alone and among 15
+       bursts that end within 16 clocks of it, and all 17 bursts equal to the model.
    * - T5
      - The dematcher took the LLR region at the first LLR, and the shared pipeline stalled behind
        the first context without one.
@@ -351,7 +353,8 @@ The findings, their severity, their fix and their coverage are given in the foll
      - The tracker asks for the LLR region when a context reaches its first data symbol and
        emits no data of that context until the grant. Other contexts pass it.
      - Unit test phase_tracker, grants held back for 3,000 clocks, no data symbol before its
-       grant. The rbd_top test with the regions exhausted has not been run.
+       grant. top_llr_regions on 7a75f8f, regions exhausted behind a stalled output, all 52
+       bursts equal to the model in every stage.
    * - T6
      - top_cycle_slip's 16APSK bursts hold seven blocks, with 30 degree slips at boundaries 3
        and 4 at 15 dB. With 5.1 degrees on one block phase, even a joint fit of phase, drift and

@@ -232,13 +232,11 @@ the gate-level check, and coverage of the top-level tests.
 Each line is an open defect, a missed target or a feature not yet built, with its reason. Tests
 listed in `dv/known_failures.txt` fail and do not fail CI.
 
-1. Target 2 misses for QPSK 1/3 through rbd_top: 2.16 dB on 3905c53, not measured again. The
-   phase tracker in rbd_top is still the previous design. The revised tracker of the demodulator
-   specification (section 8), which the fixed twin follows and which loses 0.23 dB there against
-   the double twin, was built in RTL this release and matched the model bit for bit in its unit
-   test, but it ended 7 of 16 long QPSK bursts late in top_r2_qpsk (5 ring overrun, 2 queue
-   deadline) and bursts late in top_long_slips, with the cause not located, so it is not in this
-   release. This release made one design attempt (the revised tracker) after six earlier ones.
+1. Target 2 misses for QPSK 1/3 through rbd_top: 2.16 dB on 3905c53, with the previous tracker,
+   not measured again. The revised tracker of the demodulator specification (section 5), which
+   the fixed twin follows and which loses 0.23 dB there against the double twin, is now in
+   rbd_top, but target 2 was not measured through rbd_top with it. This release made one design
+   attempt (the revised tracker) after six earlier ones.
 2. Target 2 for 16APSK 2/3 is met through rbd_top on ad4af2a at 0.37 dB only by a coarse fit,
    and was not measured again. The fixed twin lost 0.69 dB against the double twin before the
    estimator's frequency correction (design review F6) and the normalization of 7/8 (F8), both in
@@ -249,24 +247,26 @@ listed in `dv/known_failures.txt` fail and do not fail CI.
    of the previous threshold.
 4. The top-level tests enforce the estimate and timing engine stages against the fixed twin only
    in top_qpsk_clean, top_qpsk_noisy, top_edge_offsets and top_rate_offset. The detector stage
-   was found equal on those tests but is not enforced. The tracker output, LLR and slip stages
-   differ in every test, because the twin follows the revised tracker. The outcome allowances
-   against the model are not zero in load_full and top_rate_offset.
-5. top_alone_crowded and top_qpsk_long fail only because their LLRs differ from the fixed
-   twin's, for the reason of item 4. In top_alone_crowded every stage of the watched burst is
-   equal alone and among 15 bursts ending within 16 clocks of it.
-6. top_llr_regions fails: with every LLR region held behind the stalled output, the tracker
-   passed no symbol for 2,376 clocks (limit 2,048) while a context holding its region had
-   symbols ready, and 8 short bursts ended late by the watchdog, none after waiting past a free
-   region. The dematcher's park of eight chunks and tail queue of four remain, so a context with
-   more chunks waiting for its region still holds up the others. Taking the region in the
-   tracker (design review T5) comes with the revised tracker.
-7. top_long_slips fails: every 90 degree QPSK slip at boundary 1 at 12 dB is lost, in long and
-   short bursts alike (7 of 12 decode with no slip reported, 5 end not converged). Slips at the
-   middle and late boundaries are found, and no ring overrun or late outcome occurs.
-8. top_cycle_slip fails: the +30 degree 16APSK slip at block 3 of 7 at 15 dB is not reported.
-   Under the revised tracker's rule the test is off at those boundaries (design review T6), so
-   it would still fail.
+   was found equal on those tests but is not enforced. The LLR and slip stages are enforced only
+   in top_alone_crowded. With the revised tracker the tracker output, LLR and slip stages were
+   equal to the twin in every burst of top_r2_qpsk, top_alone_crowded and top_back_to_back on
+   9c7db3e, and reported only in the other tests. The outcome allowances against the model are
+   not zero in load_full and top_rate_offset.
+5. top_qpsk_long failed only because its LLRs differed from the fixed twin's while the previous
+   tracker was in rbd_top. It was not run with the revised tracker in this session.
+6. top_llr_regions failed with the previous tracker (no symbol passed for 2,376 clocks while a
+   context holding its region had symbols ready). With the revised tracker, which takes the LLR
+   region before a context's first data symbol (design review T5), and the dematcher's park and
+   tail queue removed (D9), it passed on 7a75f8f in the verifier's run, with all 52 bursts equal
+   to the twin in every stage. It was not run on 9c7db3e in this session.
+7. top_long_slips failed with the previous tracker, which lost every 90 degree QPSK slip at
+   boundary 1 at 12 dB. With the revised tracker on 99c4621 every slip count equalled the one
+   sent, boundary 1 included, but 7 of 36 bursts ended late, as in top_r2_qpsk before the
+   tracker's lanes (design review T8). It was not run on 9c7db3e in this session.
+8. top_cycle_slip fails for its two 16APSK bursts: the 30 degree slips at boundaries 3 and 4 of
+   7 blocks at 15 dB are not reported, because the slip test is off there under the 99% rule
+   (design review T6). On 8e9cb15 the QPSK and 8PSK slips were reported once each, and all six
+   bursts decoded. It was not run with Z_FALSE 5.0 in this session.
 9. `make load` was not run. On ad4af2a it met target 1 but failed its check against the model,
     one burst needing 10 iterations against the model's 5.
 10. The tracker's slip margin is set for about 1e-5 false slips per boundary, and the model's
@@ -275,11 +275,11 @@ listed in `dv/known_failures.txt` fail and do not fail CI.
     burst, and 8PSK slips at 15 dB in 352-symbol bursts are found in 97% of bursts, short of the
     99% aimed at. The tracker step of `make accuracy` was not run with Z_FALSE 5.0.
 11. The phase tracker was measured in its unit test, with no demapper behind it: a 1,340-symbol
-    burst alone leaves it 244 clocks after its last write. The demapper's pipeline after it was
-    not included in that measurement, against the 300 clocks of the architecture's budget. At one write a clock
-    over 25 bursts (phase_tracker_crowd) one burst's writes stall for 15 clocks on a full region,
-    because the emission, which also runs at one symbol a clock, served other contexts' runs
-    first. The pick has no priority for a context whose region is nearly full.
+    burst alone leaves it 244 clocks after its last write. The demapper's pipeline after it was not
+    included in that measurement, against the 300 clocks of the architecture's budget. At one write
+    a clock over 25 bursts (phase_tracker_crowd) one burst's writes stall for 15 clocks on a full
+    region, because the emission, which also runs at one symbol a clock, served other contexts'
+    runs first. The pick has no priority for a context whose region is nearly full.
 12. Timing at 96 MHz is not shown for the timing engine. On bc5b64f it gave −1.34 ns register to
     register (the write-back's length lookup into the fetch bounds) and −0.68 ns input to
     register (the estimate into the fetch reach). Both paths were cut afterwards, the first by a
@@ -338,30 +338,18 @@ listed in `dv/known_failures.txt` fail and do not fail CI.
     engine's Farrow and loop modules have no line figure.
 25. top_long_bursts takes about 4 minutes on a free core against the 5-minute budget of a CI
     test.
-26. top_cycle_slip fails on the revised tracker for its two 16APSK bursts: the 30 degree slips at
-   boundaries 3 and 4 of 7 blocks at 15 dB are not reported, because the slip test is off there
-   under the 99% rule (design review T6). The QPSK and 8PSK slips are reported once each, and all
-   six bursts decode (8e9cb15).
-27. top_mixed fails on 99c4621 (revised tracker with fe's frequency term): two QPSK bursts at
-   17 dB with phase noise report false slips (terminals 32 and 143), and terminal 128 ends late
-   by the watchdog, whose cause is not located (its estimate also differs from the model's).
-   Before fe's term, 30 of 159 bursts reported false slips.
-29. phase_tracker_crowd fails its region-stall check: with 25 bursts written at up to one symbol
-   per clock over all of them (one every 8 clocks per burst), the revised tracker passes 0.92
-   symbols per clock while the writes arrive, and 12 writes find their region full. Every one of
-   the 134,630 symbols it emits equals the fixed-point model, and it drains at one symbol per
-   clock once the writes stop. The nine-burst phase_tracker test has no stall.
-30. top_long_slips fails: every 90 degree QPSK slip at boundary 1 (symbol 114) at 12 dB is lost,
-    in 4,096-symbol and in 498-symbol bursts alike. Of those 12 bursts, 7 decode with no slip
-    reported and 5 end not converged, and the fixed twin's slip count differs from the design's
-    on exactly these 12. Slips at
-    the middle and late boundaries (59 and 116 of 118, 6 and 11 of 12) are found, and the 4,096-symbol
-    bursts on 12 carriers caused no ring overrun and no late outcome. These figures are for the
-    previous tracker. With the revised tracker (99c4621) every slip count equals the one sent,
-    including boundary 1, but 7 of 36 bursts end late (4 ring overrun, 3 watchdog), the same
-    failure as top_r2_qpsk, whose cause is not located.
-31. top_region_reuse fails with the rebuilt phase tracker because one of its 64 bursts reports a
-    slip that was never sent. All 64 decode.
+26. top_mixed, which passes with the previous tracker, failed on 99c4621 with the revised tracker:
+    two QPSK bursts at 17 dB with phase noise reported false slips, and one burst ended late by
+    the watchdog, whose cause was not located. It was not run on 9c7db3e in this session, so
+    whether the raised margin (design review T9) and the lanes (T8) clear it is not known.
+27. phase_tracker_crowd fails its region-stall check. At one write a clock over 25 bursts, one
+    burst's writes waited 15 clocks on a full region (counted twice), because the emission served
+    other contexts' runs first, as item 11 says. Every one of the 134,630 symbols it emits equals
+    the fixed-point model, and the nine-burst phase_tracker test has no stall.
+28. top_region_reuse, which passes with the previous tracker, reported on 7a75f8f one slip that was
+    never sent (terminal 4, QPSK at 12 dB), equal to the fixed twin's. The rule's false rate was
+    then up to 8e-5 per boundary, and Z_FALSE 5.0 (design review T9) lowers it to about 1e-5 in
+    the model. It was not run on 9c7db3e in this session.
 
 ## Tool notes
 
