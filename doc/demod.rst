@@ -668,8 +668,12 @@ previous run. A symbol reads the symbol buffer one clock after issue, and the an
 before the rotation. The symbol region is released and MET_SLIPS is sent once the last data symbol
 has been read.
 
-Every stored word is registered after its RAM read before any logic uses it. No synthesis run
-of the revised tracker has been made, so its timing at 96 MHz is not known.
+Every stored word is registered after its RAM read before any logic uses it. The tracker does
+not yet meet 96 MHz. The unit synthesis of syn/units.sh on afeb2c7 (slow corner, before
+placement) gives -1.42 ns register to register, +0.92 ns input to register and +2.98 ns register
+to output, with 603,187 cells in 7.84 mm². The worst paths end in the smoothing drift sums (the
+job's slot descriptor selects the context's drift sum, to which up to four products are added in
+the same clock) and in the Es/N0 class compare of the preamble power (-1.11 ns).
 
 The tracker's rates from ``make test TESTS=phase_tracker`` are given in the following table.
 The test writes nine bursts of 70 to 1,200 data symbols at up to one symbol per clock over all

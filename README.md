@@ -350,6 +350,12 @@ listed in `dv/known_failures.txt` fail and do not fail CI.
     never sent (terminal 4, QPSK at 12 dB), equal to the fixed twin's. The rule's false rate was
     then up to 8e-5 per boundary, and Z_FALSE 5.0 (design review T9) lowers it to about 1e-5 in
     the model. It was not run on 9c7db3e in this session.
+29. The revised phase tracker misses 96 MHz: syn/units.sh on afeb2c7 gives −1.42 ns register to
+    register, against the +0.5 ns of slack it must keep. The worst paths run from the smoothing
+    job's slot through the context's drift sum and four product adds into the smoothing drift
+    (sd_x, sd_y), and through the Es/N0 class compare of the preamble power (−1.11 ns). Both can
+    be cut by registering the selected operands a clock earlier, which was not done or
+    synthesized in this session.
 
 ## Tool notes
 
