@@ -401,6 +401,15 @@ The findings, their severity, their fix and their coverage are given in the foll
        top_cycle_slip and top_long_slips are still found in every burst of the sweep, and the
        8PSK slips at 15 dB in 97% of them.
      - Tracker sweep program, figures in T2, and top_region_reuse.
+   * - T10
+     - The revised tracker misses 96 MHz before placement by 1.42 ns. The smoothing job's slot
+       selects its descriptor, the descriptor's context selects the drift sum, and up to four
+       products are added to it in the same clock (sd_x, sd_y). The Es/N0 class compare of the
+       preamble power misses by 1.11 ns.
+     - high
+     - Open. Registering the selected drift sum and products at the decision, and the power
+       before the class compare, adds a clock to each path and leaves every value unchanged.
+     - syn/units.sh on afeb2c7 (603,187 cells, 7.84 mm²). Not synthesized again.
 
 
 3. Front end against its model
