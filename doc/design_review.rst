@@ -190,7 +190,7 @@ The findings, their severity, their fix and their coverage are given in the foll
        arrival order.
      - Dematcher unit test, with one context's grant withheld until the others of its phase
        have been checked and none of its beats sent before its grant. top_llr_regions on
-       7a75f8f.
+       9c7db3e.
    * - E1
      - When the timing engine's chosen job needed a ring word in a clock where the ring served
        the detector, no job issued. With the detector asking for the ring in every clock, eight
@@ -353,8 +353,9 @@ The findings, their severity, their fix and their coverage are given in the foll
      - The tracker asks for the LLR region when a context reaches its first data symbol and
        emits no data of that context until the grant. Other contexts pass it.
      - Unit test phase_tracker, grants held back for 3,000 clocks, no data symbol before its
-       grant. top_llr_regions on 7a75f8f, regions exhausted behind a stalled output, all 52
-       bursts equal to the model in every stage.
+       grant. top_llr_regions on 9c7db3e, regions exhausted behind a stalled output, all 52
+       bursts equal to the model in every stage and no watchdog kill after a wait past a free
+       region.
    * - T6
      - top_cycle_slip's 16APSK bursts hold seven blocks, with 30 degree slips at boundaries 3
        and 4 at 15 dB. With 5.1 degrees on one block phase, even a joint fit of phase, drift and
