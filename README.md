@@ -254,10 +254,6 @@ listed in `dv/known_failures.txt` fail and do not fail CI.
    not zero in load_full and top_rate_offset.
 5. top_qpsk_long failed only because its LLRs differed from the fixed twin's while the previous
    tracker was in rbd_top. It was not run with the revised tracker in this session.
-6. top_llr_regions passes on 9c7db3e, with all 52 bursts equal to the twin in every stage. The
-   longest LLR region wait was 2,258 clocks, and 8 bursts were killed by the watchdog, none after
-   waiting past a free region. With the previous tracker it failed (no symbol passed for 2,376
-   clocks while a context holding its region had symbols ready).
 7. top_long_slips failed with the previous tracker, which lost every 90 degree QPSK slip at
    boundary 1 at 12 dB. With the revised tracker on 99c4621 every slip count equalled the one
    sent, boundary 1 included, but 7 of 36 bursts ended late, as in top_r2_qpsk before the
