@@ -249,9 +249,9 @@ listed in `dv/known_failures.txt` fail and do not fail CI.
    in top_qpsk_clean, top_qpsk_noisy, top_edge_offsets and top_rate_offset. The detector stage
    was found equal on those tests but is not enforced. The LLR and slip stages are enforced only
    in top_alone_crowded. With the revised tracker on 9c7db3e, every stage was equal to the twin
-   in every burst of the 14 top-level tests run (186 bursts), except the 4 bursts that
-   top_input_gap and top_mem_errors cut short on purpose, and in all 16 of top_r2_qpsk on
-   afeb2c7. Elsewhere these stages are reported only. The outcome allowances against the model are
+   in 177 of the 181 bursts compared by the 14 top-level tests run, the other 4 being bursts that
+   top_input_gap and top_mem_errors cut short on purpose, and in all 16 bursts of top_r2_qpsk on
+   afeb2c7. The outcome allowances against the model are
    not zero in load_full and top_rate_offset.
 5. top_qpsk_long failed only because its LLRs differed from the fixed twin's while the previous
    tracker was in rbd_top. It was not run with the revised tracker in this session.
