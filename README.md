@@ -249,10 +249,11 @@ listed in `dv/known_failures.txt` fail and do not fail CI.
    in top_qpsk_clean, top_qpsk_noisy, top_edge_offsets and top_rate_offset. The detector stage
    was found equal on those tests but is not enforced. The LLR and slip stages are enforced only
    in top_alone_crowded. With the revised tracker on 9c7db3e, 18 top-level tests were run and
-   pass, and every stage was equal to the twin in 347 of their 380 bursts compared, and in all
-   16 bursts of top_r2_qpsk on afeb2c7. Of the others, 4 are bursts that top_input_gap and
-   top_mem_errors cut short on purpose. In top_outcomes 1 burst and in top_output_stream 5 bursts
-   differ first at the tracker output with equal writes, and these were not examined. The outcome allowances against the model are
+   pass, and every stage was equal to the twin in 354 of their 380 bursts compared, and in all
+   16 bursts of top_r2_qpsk on afeb2c7. Of the other 26, 4 are bursts that top_input_gap and
+   top_mem_errors cut short on purpose and 21 are in top_output_stream (detector hits differ in
+   6, timing engine writes in 10). In top_outcomes 1 burst and in top_output_stream 5 bursts
+   differ first at the tracker output with equal writes. None of the 26 was examined. The outcome allowances against the model are
    not zero in load_full and top_rate_offset.
 5. top_qpsk_long failed only because its LLRs differed from the fixed twin's while the previous
    tracker was in rbd_top. It was not run with the revised tracker in this session.
