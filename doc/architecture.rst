@@ -216,11 +216,11 @@ last column ends at the smallest multiple of Zc that is at least 12Zc and above 
 Every position that the loader reads therefore holds either this burst's LLR or zero, whatever the
 region held before.
 
-The dematcher holds up to four LLR region requests in order. A chunk whose context has no region
-yet is moved to an eight-entry park, and the writer takes the oldest parked chunk whose context is
-ready before the head of its queue, so the chunks of contexts that hold their regions pass it. The
-writes of one context keep their order, and its tail fill starts only once it holds a region. A
-waiting context with more than eight chunks fills the park, and the queue then waits at its head.
+The phase tracker takes a context's LLR region before the context's first data symbol and holds
+the context while no region is free, so every beat reaches the dematcher for a context that
+already holds its region. The dematcher records the region from the grant broadcast and makes no
+request of its own. Its chunks pass one queue in arrival order, and the tail fills follow in the
+order in which the bursts end, so no context can hold up the writes of another.
 
 The job queue keeps jobs in arrival order and skips killed jobs at its head. A kill that comes
 before its job is held for the context until the context's next job or arm, so the late job of a

@@ -180,6 +180,18 @@ The findings, their severity, their fix and their coverage are given in the foll
        sixth event source.
      - Unit tests of the LLR pool, the decoder and the symbol buffer with a stalled event queue.
        Top-level tests top_lost_events, top_detector_errors and top_counters.
+   * - D9
+     - A context that waits for its LLR region with more chunks than the dematcher's park of D7
+       holds stops every other context's writes, and when those contexts hold every region the
+       writes resume only after a watchdog kill.
+     - high
+     - With the region taken by the tracker (T5), no beat reaches the dematcher for a context
+       without one. The dematcher takes the region from the grant broadcast, and its region
+       requests, park and tail reordering are removed, so its chunks and tail fills pass in
+       arrival order.
+     - Dematcher unit test, with one context's grant withheld until the others of its phase
+       have been checked and none of its beats sent before its grant. top_llr_regions on
+       9c7db3e.
    * - E1
      - When the timing engine's chosen job needed a ring word in a clock where the ring served
        the detector, no job issued. With the detector asking for the ring in every clock, eight
@@ -299,54 +311,107 @@ The findings, their severity, their fix and their coverage are given in the foll
        272 symbols ahead, but a symbol region holds 256, so the context stalls until the ring
        overruns.
      - high
-     - Block k is set up when block k + 4 is measured, and each boundary up to it is judged with
-       the blocks then present on its right (demodulator specification, section 8).
-     - Not covered. The revised tracker's RTL is not in this release. top_long_slips runs the
-       longest QPSK bursts at 12 dB with slips on the tracker of section 5.
+     - Block k is set up when block k + 4 is measured. Each boundary up to it is judged with the
+       blocks then present on its right, and only the test with four blocks on the right, or the
+       burst's last set-up, declares a slip.
+     - Unit test phase_tracker, no region-full stall at full rate. top_long_slips (the longest
+       QPSK bursts at 12 dB with slips) on 99c4621, every slip count equal to the one sent. Not
+       run on the final commit.
    * - T2
      - A margin for one false slip in 10,000 longest bursts, switched off above the half-angle
        threshold, turns the test off for 16APSK at 15 dB.
      - high
      - The margin is set for about 10^-5 false slips per boundary from the preamble's Es/N0
        class, the window sizes and the drift's error, and the test is off where a true slip
-       would be found less than 99% of the time. See T6 for short bursts.
-     - Tracker step of ``make accuracy`` on the fixed-point model only: 66 false slips in
-       4,720,000 boundaries at 16APSK 20 dB (1.4e-5, above the 1e-5 aimed at), none at QPSK
-       0 dB and 16APSK 12.8 dB, where the test is off.
+       would be found less than 99% of the time. See T6 for the short bursts and T9 for the
+       value of Z_FALSE.
+     - Tracker sweep program (dv/model/rbd_track_sweep.c) with Z_FALSE 5.0, slip-free bursts:
+       QPSK at 6, 10 and 12 dB with 816 data symbols 1.8e-5, 6e-6 and 1.6e-5 per boundary (9, 3
+       and 8 in 500,000), QPSK at 15 dB with 408 data symbols none in 480,000, 8PSK at 15 dB 1
+       in 400,000, 16APSK at 20 dB with 3,794 data symbols 1 in 472,000. The tracker step of
+       ``make accuracy`` was not run with Z_FALSE 5.0.
    * - T3
      - A running drift that includes the product across the boundary under test absorbs part of
        the slip.
      - medium
-     - Each test leaves out the product across its own boundary, and the drift sum leaves out
-       declared slips.
-     - Not covered in this release's RTL. top_long_slips places slips at early, middle and late
-       boundaries.
+     - Each test corrects its step with a drift that leaves out the product across its own
+       boundary, and the final drift sum leaves out declared slips.
+     - Unit test phase_tracker, slips at boundaries 1, 2, 3, 5, 19, 37 and the last boundary of
+       a three-block burst, each counted once.
    * - T4
      - A drift summed over every block measured so far depends on how far the writes run ahead
        of the emission, so the same burst gives different LLRs alone and among others.
      - high
-     - Every set-up value follows from the block index. The demapper's estimate takes the
-       preamble and the first five pilot blocks, which is in this release.
-     - top_alone_crowded: every stage of the burst alone equals the same burst among 15 others.
-       Its LLRs differ from the twin's, whose tracker is the revised one.
+     - Every set-up value follows from the block index, and jobs of one context run in block
+       order. The demapper's estimate takes the preamble and the first five pilot blocks.
+     - Unit test phase_tracker, nine bursts under four write patterns, every symbol equal.
+       top_alone_crowded on 9c7db3e, every stage of the watched burst equal alone and among 15
+       bursts that end within 16 clocks of it, and all 17 bursts equal to the model.
    * - T5
      - The dematcher took the LLR region at the first LLR, and the shared pipeline stalled behind
        the first context without one.
      - medium
-     - The revised tracker asks for the LLR region before a context's first data symbol and
-       passes other contexts while it waits. Not in this release, where the dematcher's park of
-       D7 remains.
-     - top_llr_regions, a known failure in this release.
+     - The tracker asks for the LLR region when a context reaches its first data symbol and
+       emits no data of that context until the grant. Other contexts pass it.
+     - Unit test phase_tracker, grants held back for 3,000 clocks, no data symbol before its
+       grant. top_llr_regions on 9c7db3e, regions exhausted behind a stalled output, all 52
+       bursts equal to the model in every stage and no watchdog kill after a wait past a free
+       region.
    * - T6
      - top_cycle_slip's 16APSK bursts hold seven blocks, with 30 degree slips at boundaries 3
        and 4 at 15 dB. With 5.1 degrees on one block phase, even a joint fit of phase, drift and
        step over all seven blocks leaves 5.9 degrees on the step, where 10^-5 false slips and 99%
-       detection need 4.4. No margin meets both rates there.
+       detection need 4.1. No margin meets both rates there.
      - medium
-     - None in the rule. The revised test stays off at those boundaries, so such a slip only
-       widens the smoothing and is not reported.
-     - Fixed-point model: 0 of 2,000 found at boundary 3 of 7 at 15 dB. top_cycle_slip stays a
-       known failure.
+     - None in the rule. The test stays off at those boundaries, so the slip only widens the
+       smoothing and is not reported. A margin low enough to find it gives several percent false
+       slips per boundary, which every slips field would show. top_cycle_slip stays a known
+       failure for those two bursts.
+     - top_cycle_slip on 8e9cb15: QPSK and 8PSK slips reported once each, 16APSK 0 of 2, all six
+       bursts decoded. Fixed-point model: 0 of 2,000 found at boundary 3 of 7 at 15 dB.
+   * - T7
+     - A true slip at boundary j of a burst is declared three times by the revised tracker's slip
+       test. The final test of boundary j - 2 has a right window of four blocks of which two are
+       past the slip, that of j - 1 has three, and the last set-up job also declares the
+       boundaries after a slip found in it, because its left windows end only at earlier slips.
+       QPSK at 15 dB with 408 data symbols and a 90 degree slip at boundary 6 gives slips at 4, 5
+       and 6 in every burst.
+     - high
+     - In each set-up job the test with the largest excess over its margin is taken first, and
+       each find bounds the windows of the others before they are tested again. The model gives one slip per burst with it.
+     - Tracker model sweep (dv/model/rbd_track_sweep.c) and top_cycle_slip.
+   * - T8
+     - The tracker sent each segment as one run of up to 32 symbols of one context, and the
+       dematcher accepts a beat of a context only three clocks after the previous one. The
+       tracker was then held to about 0.35 symbols a clock at the top level, below the 0.5 of 16
+       carriers at 3 Msym/s, and bursts ended late by ring overrun (top_r2_qpsk 6 of 16, and 32
+       of 48 in a QPSK 1/3 accuracy run).
+     - high
+     - Four lanes hold runs of different contexts and send their symbols in turn, one a clock,
+       so up to four contexts are interleaved. A context's next run waits while a lane holds
+       the context, which keeps its symbols in order.
+     - top_r2_qpsk, 16 of 16 decoded and equal to the model in every stage. Unit test
+       phase_tracker, rates unchanged.
+   * - T9
+     - With Z_FALSE at the two-sided Gaussian value for 10^-5 (4.42), the model declared 3e-5 to
+       1.2e-4 false slips per boundary on QPSK bursts between 6 and 15 dB, because only the
+       largest of up to four steps in a job is found and V(d) leaves out the second-order noise
+       of the product sum. top_region_reuse reported one false slip at 12 dB, equal to the
+       model's.
+     - medium
+     - Z_FALSE is 5.0 in the RTL, the model and the specification. The QPSK slips of
+       top_cycle_slip and top_long_slips are still found in every burst of the sweep, and the
+       8PSK slips at 15 dB in 97% of them.
+     - Tracker sweep program, figures in T2, and top_region_reuse.
+   * - T10
+     - The revised tracker misses 96 MHz before placement by 1.42 ns. The smoothing job's slot
+       selects its descriptor, the descriptor's context selects the drift sum, and up to four
+       products are added to it in the same clock (sd_x, sd_y). The Es/N0 class compare of the
+       preamble power misses by 1.11 ns.
+     - high
+     - Open. Registering the selected drift sum and products at the decision, and the power
+       before the class compare, adds a clock to each path and leaves every value unchanged.
+     - syn/units.sh on afeb2c7 (603,187 cells, 7.84 mm²). Not synthesized again.
    * - P1
      - Outcome claims arrive every clock for contexts that are freed, allocated again and claimed
        a few clocks later. Claims always won over an expired watchdog, so the expiry waited as

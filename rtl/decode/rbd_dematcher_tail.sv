@@ -6,24 +6,18 @@ module rbd_dematcher_tail
   import rbd_pkg::*;
   import rbd_decode_pkg::*;
   import rbd_dematcher_pkg::*;
-#(
-    parameter rbd_cfg_t CFG = RBD_CFG_DEFAULT
-) (
-    input  logic                                                         clk,
-    input  logic                                                         rst_n,
-    input  logic                 [int'(CFG.NUM_CONTEXTS)-1:0]            ctx_live,
-    input  logic                 [int'(CFG.NUM_CONTEXTS)-1:0][GEN_W-1:0] ctx_gen,
-    input  logic                 [int'(CFG.NUM_CONTEXTS)-1:0]            ctx_has_region,
-    input  logic                                                         tail_hold,
-    input  logic                                                         tail_valid,
-    output logic                                                         tail_ready,
-    input  rbd_dematcher_tail_t                                          tail,
-    output logic                                                         fill_valid,
-    input  logic                                                         fill_ready,
-    output rbd_dematcher_flush_t                                         fill,
-    output logic                                                         job_push,
-    input  logic                                                         job_room,
-    output rbd_dematcher_tail_t                                          job_entry
+(
+    input  logic                 clk,
+    input  logic                 rst_n,
+    input  logic                 tail_valid,
+    output logic                 tail_ready,
+    input  rbd_dematcher_tail_t  tail,
+    output logic                 fill_valid,
+    input  logic                 fill_ready,
+    output rbd_dematcher_flush_t fill,
+    output logic                 job_push,
+    input  logic                 job_room,
+    output rbd_dematcher_tail_t  job_entry
 );
 
   // ==========================================================================
@@ -68,17 +62,6 @@ module rbd_dematcher_tail
   logic                                   fill_fire;
   logic                [TAIL_LEVEL_W-1:0] tail_level;
   rbd_position_t                          last_index;
-  logic                                   tail_out_alive;
-  logic                                   tail_defer;
-  logic                                   tail_rotate;
-
-  assign tail_out_alive = ctx_live[tail_out.tag.ctx] && ctx_gen[tail_out.tag.ctx] == tail_out.tag.gen;
-
-  // The tail of a context that still waits for its region goes to the back
-  // of the queue, so that its fill cannot hold the writer for the others. A
-  // new tail from the beat pipeline takes the queue input first.
-  assign tail_defer = tail_out_valid && !ctx_has_region[tail_out.tag.ctx] && tail_out_alive;
-  assign tail_rotate = tail_state == TAIL_IDLE && tail_defer && tail_ready && !tail_hold;
 
   rbd_fifo #(
       .T    (rbd_dematcher_tail_t),
@@ -86,16 +69,16 @@ module rbd_dematcher_tail
   ) u_tail_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (tail_valid || tail_rotate),
+      .in_valid (tail_valid),
       .in_ready (tail_ready),
-      .in_data  (tail_rotate ? tail_out : tail),
+      .in_data  (tail),
       .out_valid(tail_out_valid),
       .out_ready(tail_out_ready),
       .out_data (tail_out),
       .level    (tail_level)
   );
 
-  assign tail_out_ready = tail_state == TAIL_IDLE && (!tail_defer || tail_rotate);
+  assign tail_out_ready = tail_state == TAIL_IDLE;
   assign last_index     = POSITION_W'(tail_out.desc.code.e) - 1'b1;
 
   // ==========================================================================
@@ -107,7 +90,7 @@ module rbd_dematcher_tail
       tail_state <= TAIL_IDLE;
     end else begin
       case (tail_state)
-        TAIL_IDLE:   if (tail_out_valid && !tail_defer) tail_state <= TAIL_COLUMN;
+        TAIL_IDLE:   if (tail_out_valid) tail_state <= TAIL_COLUMN;
         TAIL_COLUMN: if (tail_column > tail_last) tail_state <= TAIL_END;
         TAIL_END:    tail_state <= TAIL_FILL;
         TAIL_FILL:   if (tail_chunk >= tail_end) tail_state <= TAIL_FILLER;
@@ -182,8 +165,6 @@ module rbd_dematcher_tail
 `ifndef SYNTHESIS
   a_tail_level :
   assert property (@(posedge clk) disable iff (!rst_n) tail_level <= TAIL_LEVEL_MAX);
-  a_rotate_alone :
-  assert property (@(posedge clk) disable iff (!rst_n) tail_rotate |-> !tail_valid);
 `endif
 
 endmodule

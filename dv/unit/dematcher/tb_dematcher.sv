@@ -27,9 +27,6 @@ module tb_dematcher;
   logic              llr_valid;
   logic              llr_ready;
   rbd_llr_beat_t     llr;
-  logic              region_req_valid;
-  logic              region_req_ready;
-  rbd_region_req_t   region_req;
   logic              region_grant_valid;
   rbd_region_t       region_grant;
   logic              region_event_valid;
@@ -64,9 +61,6 @@ module tb_dematcher;
       .llr_valid         (llr_valid),
       .llr_ready         (llr_ready),
       .llr               (llr),
-      .region_req_valid  (region_req_valid),
-      .region_req_ready  (region_req_ready),
-      .region_req        (region_req),
       .region_grant_valid(region_grant_valid),
       .region_grant      (region_grant),
       .chunk_req_valid   (chunk_req_valid),
@@ -221,7 +215,7 @@ module tb_dematcher;
   endfunction
 
   // ==========================================================================
-  // Context manager model: region grants and release events
+  // Region pool model: grants to the tracker's requests and release events
   // ==========================================================================
 
   rbd_tag_t    grant_queue  [$];
@@ -237,12 +231,8 @@ module tb_dematcher;
     release_queue.push_back(item);
   endtask
 
-  always @(posedge clk) begin
-    region_req_ready <= ($urandom_range(3) != 0);
-  end
-
   // A waiting burst is granted only once every other burst of its phase has
-  // been checked, so they must all get past its chunks and its tail
+  // been checked, so none of them may wait for it
   function automatic bit others_finished(int index);
     foreach (bursts[other]) begin
       if (other != index && bursts[other].phase == bursts[index].phase &&
@@ -265,13 +255,6 @@ module tb_dematcher;
       region_event.grant  <= 1'b0;
       region_event.region <= release_queue.pop_front();
     end else begin
-      if (region_req_valid && region_req_ready) begin
-        if (region_req.pool != POOL_LLR) begin
-          $display("ERROR region request for the wrong pool");
-          errors++;
-        end
-        grant_queue.push_back(region_req.tag);
-      end
       if (grant_queue.size() != 0) begin
         if (grant_delay == 0) begin
           rbd_tag_t tag;
@@ -297,8 +280,8 @@ module tb_dematcher;
             if (bursts[index].waits != 0) begin
               $display("waiting context %0d granted at clock %0d after %0d of %0d beats",
                        bursts[index].ctx, cycle, bursts[index].sent, bursts[index].data_len);
-              if (bursts[index].sent == 0) begin
-                $display("ERROR waiting context %0d had no beat in flight", bursts[index].ctx);
+              if (bursts[index].sent != 0) begin
+                $display("ERROR waiting context %0d sent a beat before its grant", bursts[index].ctx);
                 errors++;
               end
             end
@@ -337,6 +320,7 @@ module tb_dematcher;
     ctx_start.desc    = descriptor(burst);
     @(negedge clk);
     ctx_start_valid = 1'b0;
+    grant_queue.push_back(ctx_start.tag);
   endtask
 
   task automatic kill_context(burst_c burst);
@@ -363,6 +347,11 @@ module tb_dematcher;
       pick  = $urandom_range(active.size() - 1);
       burst = bursts[active[pick]];
       if (reset_at > 0 && beats == reset_at) return;
+      if (!burst.granted) begin
+        llr_valid = 1'b0;
+        @(negedge clk);
+        continue;
+      end
       if (burst.kill_at >= 0 && burst.sent == burst.kill_at) begin
         kill_context(burst);
         active.delete(pick);

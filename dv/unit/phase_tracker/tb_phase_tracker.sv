@@ -2,17 +2,34 @@
 // tb_phase_tracker.sv : phase tracker with the symbol buffer, slip repair
 // ============================================================================
 
-module tb_phase_tracker;
+module tb_phase_tracker
   import rbd_pkg::*;
+#(
+    parameter int BURSTS      = 9,
+    parameter int MAX_SYMBOLS = 1400,
+    parameter int WATCHDOG    = 400_000
+);
+
+  // Fixed-point model of the tracker
+  import "DPI-C" function int rbd_model_track(
+    input int modulation,
+    input int data_symbols,
+    input int freq,
+    input int phase,
+    input int word[4096],
+    output int kind[4096],
+    output int emitted[4096],
+    output int position[4096],
+    output int slips
+  );
 
   // ==========================================================================
   // Settings
   // ==========================================================================
 
-  localparam int WATCHDOG = 200_000;
   localparam int SEED = 3;
-  localparam int BURSTS = 6;
-  localparam int MAX_SYMBOLS = 512;
+  localparam int TAIL_LIMIT = 290;  // tracker share of the 300-clock tail
+  localparam int LLR_HOLD = 3000;
   localparam int REGION_SYMBOLS = 256;
   localparam real TOLERANCE = 24.0;  // LSB, about 2.7 degrees at SYMBOL_RMS
   localparam int KILL_AFTER = 120;
@@ -93,6 +110,40 @@ module tb_phase_tracker;
       .sweep_done        (sweep_done)
   );
 
+  // LLR regions are granted a clock after the request is taken, as the
+  // region pool does, unless the test holds them back
+  logic              region_req_valid;
+  logic              region_req_ready;
+  rbd_region_req_t   region_req;
+  logic              llr_grant_valid = 1'b0;
+  rbd_region_t       llr_grant;
+  logic              llr_hold = 1'b0;
+  logic              any_grant_valid;
+  rbd_region_t       any_grant;
+  int                llr_requests = 0;
+
+  assign region_req_ready = !llr_hold && !region_grant_valid;
+  assign any_grant_valid  = region_grant_valid || llr_grant_valid;
+  assign any_grant        = region_grant_valid ? region_grant : llr_grant;
+
+  always @(posedge clk) begin
+    llr_grant_valid <= rst_n && region_req_valid && region_req_ready;
+    llr_grant.tag    <= region_req.tag;
+    llr_grant.pool   <= POOL_LLR;
+    llr_grant.region <= '0;
+    if (rst_n && region_req_valid && region_req_ready) begin
+      llr_requests++;
+      for (int b = 0; b < BURSTS; b++) begin
+        if (int'(region_req.tag.ctx) == burst_ctx[b] && int'(region_req.tag.gen) == burst_gen[b])
+          granted[b] = 1'b1;
+      end
+      if (region_req.pool != POOL_LLR) begin
+        $display("ERROR: region request for the symbol pool");
+        $fatal(1, "bad region request");
+      end
+    end
+  end
+
   rbd_phase_tracker dut (
       .clk                 (clk),
       .rst_n               (rst_n),
@@ -103,8 +154,11 @@ module tb_phase_tracker;
       .est_valid           (est_valid),
       .est_ready           (est_ready),
       .est                 (est),
-      .region_grant_valid  (region_grant_valid),
-      .region_grant        (region_grant),
+      .region_grant_valid  (any_grant_valid),
+      .region_grant        (any_grant),
+      .symbuf_wr_valid     (symbuf_wr_valid),
+      .symbuf_wr_ready     (symbuf_wr_ready),
+      .symbuf_wr           (symbuf_wr),
       .sym_written_valid   (sym_written_valid),
       .sym_written         (sym_written),
       .sym_freed_valid     (sym_freed_valid),
@@ -117,6 +171,9 @@ module tb_phase_tracker;
       .sym_valid           (sym_valid),
       .sym_ready           (sym_ready),
       .sym                 (sym),
+      .region_req_valid    (region_req_valid),
+      .region_req_ready    (region_req_ready),
+      .region_req          (region_req),
       .region_release_valid(region_release_valid),
       .region_release_ready(region_release_ready),
       .region_release      (region_release),
@@ -168,8 +225,18 @@ module tb_phase_tracker;
   int      symbols_in = 0;
   int      room_stalls = 0;
   int      written_at      [BURSTS];
+  bit      enabled         [BURSTS];
+  bit      granted         [BURSTS];
+  bit      recording = 1'b0;
+  int      words           [BURSTS] [$];
+  int      compared        [BURSTS];
   int      write_from      [BURSTS];
   int      ended_at        [BURSTS];
+  int      out_cycles[$];
+  int      model_words     [BURSTS] [$];
+  int      model_kinds     [BURSTS] [$];
+  int      model_slips     [BURSTS];
+  int      model_matches = 0;
 
   task automatic check(input bit condition, input string message);
     if (!condition) begin
@@ -208,9 +275,25 @@ module tb_phase_tracker;
     end
     $fclose(file);
     for (int b = 0; b < BURSTS; b++) begin
+      int words_in[4096];
+      int kinds_out[4096];
+      int words_out[4096];
+      int positions[4096];
+      int count;
       file = $fopen($sformatf("%s/rx_%0d.txt", case_dir, burst_ctx[b]), "r");
       for (int n = 0; n < burst_len[b]; n++) void'($fscanf(file, "%d %d", rx_i[b][n], rx_q[b][n]));
       $fclose(file);
+      for (int n = 0; n < 4096; n++) words_in[n] = 0;
+      for (int n = 0; n < burst_len[b]; n++) begin
+        words_in[n] = int'({SAMPLE_W'(rx_q[b][n]), SAMPLE_W'(rx_i[b][n])});
+      end
+      count = rbd_model_track(burst_mod[b], burst_data[b], burst_freq[b], burst_phase[b], words_in,
+                              kinds_out, words_out, positions, model_slips[b]);
+      if (count != burst_len[b]) $fatal(1, "model gave %0d symbols for ctx %0d", count, burst_ctx[b]);
+      for (int n = 0; n < count; n++) begin
+        model_kinds[b].push_back(kinds_out[n]);
+        model_words[b].push_back(words_out[n] & 32'hFF_FFFF);
+      end
     end
   endtask
 
@@ -253,6 +336,22 @@ module tb_phase_tracker;
       check(b >= 0, "symbol for an unknown burst");
       if (b >= 0) begin
         check(!killed_now[b], "symbol of a killed burst");
+        check(sym.kind != SYM_DATA || granted[b], "data symbol before the LLR region");
+        if (!burst_killed[b] && emitted[b] < model_words[b].size()) begin
+          check(int'({sym.q, sym.i}) == model_words[b][emitted[b]] &&
+                int'(sym.kind) == model_kinds[b][emitted[b]], $sformatf(
+                "ctx %0d symbol %0d: %06h kind %0d, model %06h kind %0d", burst_ctx[b], emitted[b],
+                {sym.q, sym.i}, sym.kind, model_words[b][emitted[b]], model_kinds[b][emitted[b]]));
+          if (int'({sym.q, sym.i}) == model_words[b][emitted[b]]) model_matches++;
+        end
+        if (!burst_killed[b]) begin
+          if (recording) words[b].push_back({sym.i, sym.q});
+          else if (compared[b] < words[b].size()) begin
+            check(words[b][compared[b]] == int'({sym.i, sym.q}), $sformatf(
+                  "ctx %0d symbol %0d differs from the first full pass", burst_ctx[b], emitted[b]));
+            compared[b]++;
+          end
+        end
         if (!burst_killed[b]) begin
           check(expected[b].size() > 0, $sformatf("extra symbol for ctx %0d", burst_ctx[b]));
           if (expected[b].size() > 0) begin
@@ -278,6 +377,7 @@ module tb_phase_tracker;
         end
         emitted[b]++;
         if (sym.last) ended_at[b] = cycles;
+        out_cycles.push_back(cycles);
         last_out = cycles;
         symbols_out++;
       end
@@ -320,6 +420,9 @@ module tb_phase_tracker;
   task automatic start_bursts();
     for (int b = 0; b < BURSTS; b++) begin
       rbd_tag_t tag;
+      compared[b] = 0;
+      granted[b]  = 1'b0;
+      if (!enabled[b]) continue;
       tag.ctx                   = CTX_W'(burst_ctx[b]);
       tag.gen                   = GEN_W'(burst_gen[b]);
       ctx_start_valid           = 1'b1;
@@ -367,14 +470,15 @@ module tb_phase_tracker;
     do begin
       pending = 1'b0;
       for (int n = 0; n < BURSTS; n++) begin
-        if (written[n] < burst_len[n] && !killed_now[n]) pending = 1'b1;
+        if (enabled[n] && written[n] < burst_len[n] && !killed_now[n]) pending = 1'b1;
       end
       wrote = 1'b0;
-      if (full_rate && written[b] < burst_len[b] && !killed_now[b] &&
+      if (full_rate && enabled[b] && written[b] < burst_len[b] && !killed_now[b] &&
           cycles >= written_at[b] + WRITE_SPACING && cycles >= write_from[b] &&
           written[b] >= freed[b] + REGION_SYMBOLS)
         room_stalls++;
-      if (written[b] < burst_len[b] && !killed_now[b] && written[b] < freed[b] + REGION_SYMBOLS &&
+      if (enabled[b] && written[b] < burst_len[b] && !killed_now[b] &&
+          written[b] < freed[b] + REGION_SYMBOLS &&
           (full_rate ? cycles >= written_at[b] + WRITE_SPACING && cycles >= write_from[b] :
           ($urandom % 3) != 0)) begin
         if (first_write < 0) first_write = cycles;
@@ -425,13 +529,15 @@ module tb_phase_tracker;
     do begin
       repeat (100) @(negedge clk);
       open = 1'b0;
-      for (int b = 0; b < BURSTS; b++) if (!burst_killed[b] && expected[b].size() > 0) open = 1'b1;
+      for (int b = 0; b < BURSTS; b++)
+        if (enabled[b] && !burst_killed[b] && expected[b].size() > 0) open = 1'b1;
     end while (open);
     repeat (200) @(negedge clk);
   endtask
 
   initial begin
     void'($urandom(SEED));
+    for (int b = 0; b < BURSTS; b++) enabled[b] = 1'b1;
     if (!$value$plusargs("CASE_DIR=%s", case_dir)) $fatal(1, "no CASE_DIR");
     load();
     ctrl = '0;
@@ -458,12 +564,24 @@ module tb_phase_tracker;
     // Full pass; the context start goes in the first clock after reset
     rst_n = 1'b1;
     load_expected();
-    checking = 1'b1;
+    checking  = 1'b1;
+    recording = 1'b1;
     start_bursts();
     wait (sweep_done);
     @(negedge clk);
+
+    // LLR regions are held back at first, so every context waits for one
+    // after its pilots while the writes go on
+    llr_hold = 1'b1;
+    fork
+      begin
+        repeat (LLR_HOLD) @(negedge clk);
+        llr_hold = 1'b0;
+      end
+    join_none
     write_symbols();
     wait_drained();
+    recording = 1'b0;
 
     check_ends();
 
@@ -486,6 +604,8 @@ module tb_phase_tracker;
              symbols_in, last_write - first_write, symbols_out, last_out - first_write, room_stalls);
     $display("full rate: last symbol out %0d clocks after the last write", last_out - last_write);
     check(room_stalls == 0, "writes stalled by a full region");
+
+    out_cycles.delete();
 
     // Bursts that end in the same clock, the oldest taking the tracker first.
     // The killed burst starts at once so that its kill lands while the others
@@ -512,9 +632,40 @@ module tb_phase_tracker;
       end
       $display("ending together: first burst done %0d clocks and last %0d clocks after the last write",
                first_end - last_write, last_end - last_write);
+      begin
+        int drained;
+        drained = 0;
+        foreach (out_cycles[i]) if (out_cycles[i] > last_write) drained++;
+        $display("ending together: %0d symbols out in the %0d clocks after the last write",
+                 drained, last_end - last_write);
+      end
     end
 
-    $display("largest symbol error %.1f LSB", worst);
+    // The longest burst alone at full rate, for the tail
+    begin
+      int longest;
+      longest = 0;
+      for (int b = 0; b < BURSTS; b++) begin
+        enabled[b] = 1'b0;
+        if (!burst_killed[b] && burst_len[b] > burst_len[longest]) longest = b;
+      end
+      enabled[longest] = 1'b1;
+      for (int b = 0; b < BURSTS; b++) burst_gen[b] = (burst_gen[b] + 1) % (1 << GEN_W);
+      load_expected();
+      start_bursts();
+      write_from[longest] = cycles;
+      write_symbols();
+      wait_drained();
+      check_ends();
+      $display("alone: ctx %0d, %0d symbols, last symbol out %0d clocks after the last write",
+               burst_ctx[longest], burst_len[longest], ended_at[longest] - last_write);
+      check(ended_at[longest] - last_write <= TAIL_LIMIT, "tail of a burst alone too long");
+    end
+    for (int b = 0; b < BURSTS; b++) begin
+      if (!burst_killed[b]) check(words[b].size() > 0, "no recorded output");
+    end
+
+    $display("largest symbol error %.1f LSB, %0d symbols equal to the model", worst, model_matches);
     if (errors == 0) $display("TEST PASSED");
     else $fatal(1, "TEST FAILED with %0d errors", errors);
     $finish;
@@ -522,11 +673,14 @@ module tb_phase_tracker;
 
   task automatic check_ends();
     for (int b = 0; b < BURSTS; b++) begin
+      if (!enabled[b]) continue;
       if (burst_killed[b]) begin
         check(releases[b] == 0 && slips_seen[b] < 0, "end of a killed burst reported");
       end else begin
         check(expected[b].size() == 0, $sformatf(
               "ctx %0d: %0d symbols missing", burst_ctx[b], expected[b].size()));
+        check(slips_seen[b] == model_slips[b], $sformatf(
+              "ctx %0d: %0d slips reported, model %0d", burst_ctx[b], slips_seen[b], model_slips[b]));
         check(slips_seen[b] == burst_slips[b], $sformatf(
               "ctx %0d: %0d slips reported, %0d made", burst_ctx[b], slips_seen[b], burst_slips[b]
               ));

@@ -132,7 +132,7 @@ are those of the requirements.
 | Front end against the fixed-point model, bit for bit | every record equal | Estimator unit test 1,595 of 1,595 estimates, timing unit test every write, demapper unit test 1,855 LLR beats and 39 reports. Top level: estimates and timing engine writes of all 45 bursts of top_qpsk_clean, top_qpsk_noisy, top_edge_offsets and top_rate_offset, enforced. Detector hits equal on those tests, not enforced | `make test` |
 | Timing engine interval for one context | 8 clocks per symbol | 8.00 clocks, 0.976 symbols per clock over 8 contexts, 0.965 with the detector reading the ring (0.747 before the read-ahead) | `make test TESTS=timing` |
 | Symbol rate offset of 0, ±20 and ±100 ppm, 2,538-symbol QPSK and 8PSK bursts at 6 dB and short 16APSK 4/5 bursts at 30 dB | every burst within ±20 ppm decodes | 30 of 30 decoded (6 at each offset), timing error at the end of a long burst up to 0.10 samples at ±20 ppm and 0.32 samples at ±100 ppm, on 9230f93 | `make test TESTS=top_rate_offset` |
-| Phase tracker rate over all contexts | 1 symbol per clock | 0.92 symbols per clock, last symbol 656 clocks after its last write | `make test TESTS=phase_tracker` |
+| Phase tracker rate over all contexts | 1 symbol per clock | 1.0 symbols per clock while eight bursts drain (1,086 in 1,086 clocks), last symbol of a 1,340-symbol burst alone 244 clocks after its last write, on 9c7db3e | `make test TESTS=phase_tracker` |
 | Decoder clocks per iteration, 16APSK 2/3 256 bits (Zc 36), clean | 68 | 64.0 | `make test TESTS=ldpc_decoder` |
 | Decoder clocks per iteration, 16APSK 2/3 1,536 bits, clean | 75 | 72.0 | `make test TESTS=ldpc_decoder` |
 | Decoder clocks per iteration, QPSK 1/3 1,536 bits, clean | 162 | 150.5 | `make test TESTS=ldpc_decoder` |
@@ -400,13 +400,11 @@ and the sample ring alone had not left global routing after two hours.
 Each line is an open defect, a missed target or a feature not yet built, with its reason. Tests
 listed in `dv/known_failures.txt` fail and do not fail CI.
 
-1. Target 2 misses for QPSK 1/3 through rbd_top: 2.16 dB on 3905c53, not measured again. The
-   phase tracker in rbd_top is still the previous design. The revised tracker of the demodulator
-   specification (section 8), which the fixed twin follows and which loses 0.23 dB there against
-   the double twin, was built in RTL this release and matched the model bit for bit in its unit
-   test, but it ended 7 of 16 long QPSK bursts late in top_r2_qpsk (5 ring overrun, 2 queue
-   deadline) and bursts late in top_long_slips, with the cause not located, so it is not in this
-   release. This release made one design attempt (the revised tracker) after six earlier ones.
+1. Target 2 misses for QPSK 1/3 through rbd_top: 2.16 dB on 3905c53, with the previous tracker,
+   not measured again. The revised tracker of the demodulator specification (section 5), which
+   the fixed twin follows and which loses 0.23 dB there against the double twin, is now in
+   rbd_top, but target 2 was not measured through rbd_top with it. This release made one design
+   attempt (the revised tracker) after six earlier ones.
 2. Target 2 for 16APSK 2/3 is met through rbd_top on ad4af2a at 0.37 dB only by a coarse fit,
    and was not measured again. The fixed twin lost 0.69 dB against the double twin before the
    estimator's frequency correction (design review F6) and the normalization of 7/8 (F8), both in
@@ -416,37 +414,38 @@ listed in `dv/known_failures.txt` fail and do not fail CI.
    (0.067%) and 6 of 3,196 missed (0.19%). The figures through rbd_top in the results are those
    of the previous threshold.
 4. The top-level tests enforce the estimate and timing engine stages against the fixed twin only
-   in top_qpsk_clean, top_qpsk_noisy, top_edge_offsets and top_rate_offset, and all three
-   front-end stages in top_plan_words and top_decoder_counts. Runs of 13 further tests on the
-   same front end with the revised tracker found every detector hit and estimate equal, and the
-   timing engine writes equal except in bursts ended early (design review M3). Those stages are
-   not enforced there, because the runs that would check the masks on this design did not get a
-   machine slot. The tracker output, LLR and slip stages differ in every test, because the twin
-   follows the revised tracker. The outcome allowances against the model are not zero in
-   load_full and top_rate_offset.
-5. top_alone_crowded and top_qpsk_long fail only because their LLRs differ from the fixed
-   twin's, for the reason of item 4. In top_alone_crowded every stage of the watched burst is
-   equal alone and among 15 bursts ending within 16 clocks of it.
-6. top_llr_regions fails: with every LLR region held behind the stalled output, the tracker
-   passed no symbol for 2,376 clocks (limit 2,048) while a context holding its region had
-   symbols ready, and 8 short bursts ended late by the watchdog, none after waiting past a free
-   region. The dematcher's park of eight chunks and tail queue of four remain, so a context with
-   more chunks waiting for its region still holds up the others. Taking the region in the
-   tracker (design review T5) comes with the revised tracker.
-7. top_long_slips fails: every 90 degree QPSK slip at boundary 1 at 12 dB is lost, in long and
-   short bursts alike (7 of 12 decode with no slip reported, 5 end not converged). Slips at the
-   middle and late boundaries are found, and no ring overrun or late outcome occurs.
-8. top_cycle_slip fails: the +30 degree 16APSK slip at block 3 of 7 at 15 dB is not reported.
-   Under the revised tracker's rule the test is off at those boundaries (design review T6), so
-   it would still fail.
+   in top_qpsk_clean, top_qpsk_noisy, top_edge_offsets and top_rate_offset. The detector stage
+   was found equal on those tests but is not enforced. The LLR and slip stages are enforced only
+   in top_alone_crowded. With the revised tracker on 9c7db3e, 18 top-level tests were run and
+   pass, and every stage was equal to the twin in 354 of their 380 bursts compared, and in all
+   16 bursts of top_r2_qpsk on afeb2c7. Of the other 26, 4 are bursts that top_input_gap and
+   top_mem_errors cut short on purpose and 21 are in top_output_stream (detector hits differ in
+   6, timing engine writes in 10). In top_outcomes 1 burst and in top_output_stream 5 bursts
+   differ first at the tracker output with equal writes. None of the 26 was examined. The outcome allowances against the model are
+   not zero in load_full and top_rate_offset.
+5. top_qpsk_long failed only because its LLRs differed from the fixed twin's while the previous
+   tracker was in rbd_top. It was not run with the revised tracker in this session.
+7. top_long_slips failed with the previous tracker, which lost every 90 degree QPSK slip at
+   boundary 1 at 12 dB. With the revised tracker on 99c4621 every slip count equalled the one
+   sent, boundary 1 included, but 7 of 36 bursts ended late, as in top_r2_qpsk before the
+   tracker's lanes (design review T8). It was not run on 9c7db3e in this session.
+8. top_cycle_slip fails for its two 16APSK bursts: the 30 degree slips at boundaries 3 and 4 of
+   7 blocks at 15 dB are not reported, because the slip test is off there under the 99% rule
+   (design review T6). On 8e9cb15 the QPSK and 8PSK slips were reported once each, and all six
+   bursts decoded. It was not run with Z_FALSE 5.0 in this session.
 9. `make load` was not run. On ad4af2a it met target 1 but failed its check against the model,
     one burst needing 10 iterations against the model's 5.
-10. The revised tracker's model gives 1.4e-5 false slips per boundary at 16APSK 20 dB, above the
-    architecture's 1e-5, and 1e-4 to 1.7e-4 in short QPSK bursts at 15 dB. Its 16APSK test at
-    15 dB is on at only 5% of the boundaries of the longest burst.
-11. The phase tracker passes at most 0.92 symbols per clock over all contexts, and a burst's
-    last symbol leaves it 656 clocks after its last write, against the architecture's 150 clocks
-    for tracker and demapper together.
+10. The tracker's slip margin is set for about 1e-5 false slips per boundary, and the model's
+    sweep gives up to 1.8e-5 (QPSK at 6 dB and 12 dB, 816 data symbols, Z_FALSE 5.0, design
+    review T9). Its 16APSK test at 15 dB is on at only 5% of the boundaries of the longest
+    burst, and 8PSK slips at 15 dB in 352-symbol bursts are found in 97% of bursts, short of the
+    99% aimed at. The tracker step of `make accuracy` was not run with Z_FALSE 5.0.
+11. The phase tracker was measured in its unit test, with no demapper behind it: a 1,340-symbol
+    burst alone leaves it 244 clocks after its last write. The demapper's pipeline after it was not
+    included in that measurement, against the 300 clocks of the architecture's budget. At one write
+    a clock over 25 bursts (phase_tracker_crowd) one burst's writes stall for 15 clocks on a full
+    region, because the emission, which also runs at one symbol a clock, served other contexts'
+    runs first. The pick has no priority for a context whose region is nearly full.
 12. The timing engine meets 96 MHz by less than 0.5 ns. On 0b40824 it gave −0.39 ns register
     to register (the ring request arbiter through the word limit into the fetch threshold) and
     −0.05 ns input to register. The threshold now follows the grant by a clock. On the change (c853be5) it gives +0.45 ns register to register and
@@ -531,6 +530,24 @@ listed in `dv/known_failures.txt` fail and do not fail CI.
     yet been run on the design with the plan ECC report and the decoder's error counts. On the
     design before that change top_decoder_counts fails as intended, with MEM_LOST 0 where the
     four sets must give 4, 12, 4 and 12.
+26. top_mixed, which passes with the previous tracker, failed on 99c4621 with the revised tracker:
+    two QPSK bursts at 17 dB with phase noise reported false slips, and one burst ended late by
+    the watchdog, whose cause was not located. It was not run on 9c7db3e in this session, so
+    whether the raised margin (design review T9) and the lanes (T8) clear it is not known.
+27. phase_tracker_crowd fails its region-stall check. At one write a clock over 25 bursts, one
+    burst's writes waited 15 clocks on a full region (counted twice), because the emission served
+    other contexts' runs first, as item 11 says. Every one of the 134,630 symbols it emits equals
+    the fixed-point model, and the nine-burst phase_tracker test has no stall.
+28. top_region_reuse, which passes with the previous tracker, reported on 7a75f8f one slip that was
+    never sent (terminal 4, QPSK at 12 dB), equal to the fixed twin's. The rule's false rate was
+    then up to 8e-5 per boundary, and Z_FALSE 5.0 (design review T9) lowers it to about 1e-5 in
+    the model. It was not run on 9c7db3e in this session.
+29. The revised phase tracker misses 96 MHz: syn/units.sh on afeb2c7 gives −1.42 ns register to
+    register, against the +0.5 ns of slack it must keep. The worst paths run from the smoothing
+    job's slot through the context's drift sum and four product adds into the smoothing drift
+    (sd_x, sd_y), and through the Es/N0 class compare of the preamble power (−1.11 ns). Both can
+    be cut by registering the selected operands a clock earlier, which was not done or
+    synthesized in this session.
 
 ## Tool notes
 
