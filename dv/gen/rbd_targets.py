@@ -921,6 +921,9 @@ def main(argv):
     parser.add_argument("--finished", action="store_true", help="read back finished runs only")
     args = parser.parse_args(argv)
 
+    # Runs are started inside their own folders, so every path must be absolute
+    args.out = os.path.abspath(args.out)
+
     if args.command == "load":
         rbd_burst.write_scenario(full_load_scenario(args.esn0, args.slots, args.seed), args.out)
         return 0
