@@ -272,14 +272,18 @@ def _tracker_sweep(build, plan, workers):
     program = build_program(build, "track_sweep", TRACK_SOURCES)
     chunks = plan.get("chunks", 4)
     jobs = []
-    for modulation, esn0_db in plan["points"]:
+    for point in plan["points"]:
+        modulation, esn0_db = point[:2]
+        data_symbols = point[2] if len(point) > 2 else plan["data_symbols"]
         for chunk in range(chunks):
-            jobs.append([program, modulation, str(esn0_db), str(plan["data_symbols"]),
+            jobs.append([program, modulation, str(esn0_db), str(data_symbols),
                          str(plan["bursts"] // chunks), str(plan["seed"] + chunk), "-1"])
     with multiprocessing.Pool(workers) as pool:
         lines = pool.map(_run_program, jobs)
     rows = []
-    for index, (modulation, esn0_db) in enumerate(plan["points"]):
+    for index, point in enumerate(plan["points"]):
+        modulation, esn0_db = point[:2]
+        data_symbols = point[2] if len(point) > 2 else plan["data_symbols"]
         boundaries = slips = 0
         tested = 0.0
         for line in lines[index * chunks:(index + 1) * chunks]:
@@ -287,7 +291,8 @@ def _tracker_sweep(build, plan, workers):
             boundaries += int(values["boundaries"])
             slips += int(values["slips"])
             tested += values["tested"] * values["boundaries"]
-        rows.append({"modulation": modulation, "esn0_db": esn0_db, "bursts": plan["bursts"] // chunks * chunks,
+        rows.append({"modulation": modulation, "esn0_db": esn0_db, "data_symbols": data_symbols,
+                     "bursts": plan["bursts"] // chunks * chunks,
                      "boundaries": boundaries, "tested": int(round(tested)), "false_slips": slips,
                      "upper95": clopper_upper(slips, boundaries)})
     return rows
@@ -296,7 +301,8 @@ def _tracker_sweep(build, plan, workers):
 def print_tracker(rows):
     print("tracker model, slip-free bursts of synthetic words, false slips per boundary:")
     for row in rows:
-        print(f"  {row['modulation']:6s} {row['esn0_db']:5.1f} dB  {row['false_slips']:4d} in {row['boundaries']:9d} "
+        print(f"  {row['modulation']:6s} {row['esn0_db']:5.1f} dB {row.get('data_symbols', 0):5d} data symbols  "
+              f"{row['false_slips']:4d} in {row['boundaries']:9d} "
               f"boundaries ({row['bursts']} bursts), test on at {row['tested']} of them, rate "
               f"{row['false_slips'] / row['boundaries']:.2e}, 95% upper bound {row['upper95']:.2e}")
 
