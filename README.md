@@ -115,7 +115,7 @@ are those of the requirements.
 | Target 2, implementation loss at 1% packet error, QPSK 1/3, 1,536 bits, random offsets | under 0.5 dB | 2.16 dB: 1% point 2.01 dB (95% interval 1.91 to 2.14 dB), 6,144 bursts, seeds 140 to 151, design at 3905c53, not repeated since | `python3 dv/gen/rbd_targets.py top <folder> --cases dv/tests/cases/accuracy_bracket.json` |
 | Target 2, implementation loss at 1% packet error, 16APSK 2/3, 1,536 bits, random offsets | under 0.5 dB | 0.37 dB: 1% point 10.31 dB by logistic fit (10.26 to 10.39 dB), 10,240 bursts, seeds 200 to 207 and 240 to 251, design at ad4af2a. On 3905c53, before the slip test change, 0.74 dB (10.68 dB, 6,144 bursts) | same, with `accuracy_slips.json` |
 | Bursts reporting a repaired slip where none was sent, 16APSK 2/3 at 14, 17 and 20 dB | none | 23, 10 and 3 of 512 on ad4af2a, against 117, 81 and 86 on 3905c53, seeds 200 to 207 | same |
-| False slips per boundary, tracker model of the specification, slip-free bursts built from synthetic timing engine words (drift error at the preamble bound, no estimator bias), 40,000 bursts per point, seeds 41 to 44 | about 1e-5 (architecture) | Bursts of 3,794 data symbols: QPSK 0 dB 0 of 4,720,000 and 16APSK 12.8 dB 0 of 4,720,000, the test off at every boundary; 16APSK 20 dB 66 of 4,720,000, 1.4e-5 (95% upper bound 1.7e-5), test on at 99.6% of boundaries. Short bursts: QPSK 15 dB, 408 data symbols, 26 of 480,000, 5.4e-5 (upper bound 7.5e-5); 8PSK 15 dB, 352 data symbols, 10 of 400,000, 2.5e-5 (upper bound 4.2e-5), test on at 79%; 16APSK 20 dB, 198 data symbols, 2 of 240,000, 8.3e-6 (upper bound 2.6e-5), test on at 85%. On 6d7d9ca, whose tracker model is that of afeb2c7 | `make accuracy`, or `rbd_targets.py sweeps <folder>` |
+| False slips per boundary, tracker model of the specification, slip-free bursts built from synthetic timing engine words (drift error at the preamble bound, no estimator bias), 40,000 bursts per point, seeds 41 to 44 | about 1e-5 (architecture) | Bursts of 3,794 data symbols: QPSK 0 dB 0 of 4,720,000 and 16APSK 12.8 dB 0 of 4,720,000, the test off at every boundary; 16APSK 20 dB 7 of 4,720,000, 1.5e-6 (95% upper bound 2.8e-6), test on at 99.2% of boundaries. Short bursts: QPSK 12 dB, 816 data symbols, 6 of 1,000,000, 6.0e-6 (upper bound 1.2e-5); QPSK 15 dB, 408 data symbols, 2 of 480,000, 4.2e-6 (upper bound 1.3e-5); 8PSK 15 dB, 352 data symbols, 1 of 400,000, 2.5e-6 (upper bound 1.2e-5), test on at 70%; 16APSK 20 dB, 198 data symbols, 0 of 240,000 (upper bound 1.2e-5), test on at 85%. Z_FALSE 5.0, on a7ef7f3 (tracker model of 9c7db3e). With Z_FALSE 4.42 (6d7d9ca) the same points gave 1.4e-5 at 16APSK 20 dB and 2.5e-5 to 7.0e-5 in the short bursts | `make accuracy`, or `rbd_targets.py sweeps <folder>` |
 | Fixed decoder widths against the double twin, ideal channel (all-zero codeword through a random scrambler), 1,536 bits, 4,000 frames, seed 51 | within 0.3 dB | Frame errors at QPSK 1/3 −0.8 dB and 16APSK 2/3 9.5 dB: double twin 75 and 40, design widths with normalization 6/8 80 and 211 (about 0.13 dB lost at 16APSK), with 7/8 6 and 42 | same |
 | Double-precision model 1% points, QPSK 1/3 and 16APSK 2/3, 1,536 bits, random offsets | reference | −0.16 dB (95% interval −0.20 to −0.06 dB) and 9.94 dB (9.90 to 10.07 dB), 7,000 bursts each, seed 1, on 9d98ec5 | `make accuracy`, or `rbd_targets.py sweeps <folder>` |
 | Fixed-point model 1% points, same bursts: front-end model, revised tracker, demapper and fixed decoder at the register reset values (normalization 6/8) | none | +0.07 dB (−0.01 to 0.18 dB), 0.23 dB above the double twin, with 5 and 1 failures in 1,000 at 0.6 and 1.0 dB. 10.63 dB (10.56 to 10.77 dB), 0.69 dB above | same |
@@ -267,20 +267,19 @@ listed in `dv/known_failures.txt` fail and do not fail CI.
 8. top_cycle_slip fails: its two 16APSK 2/3 bursts (64 bytes, 198 data symbols, seven pilot
    blocks) carry 30 degree slips at boundaries 3 and 4 at 15 dB, where the slip test is off
    under the rule of 10^-5 false slips and 99% detection (design review T6). In the tracker
-   model (dv/model/rbd_track_sweep.c, seed 7), on 10,000 such bursts at 15 dB the test is on at none of the 60,000 boundaries, so no
-   slip is found. It is on at 3.5% of boundaries at 17 dB, 67% at 19 dB and 99% at 21 dB, and a
-   slip at boundary 3 is found in 97.1% of bursts at 19 dB and 99.9% at 20 dB. The test stays in
-   as a known failure. Its 8PSK slips at 15 dB (boundaries 4 and 6 of 352 data symbols) are
-   found in 97.1% and 97.2% of model bursts, so another seed can also miss one of those.
+   model (dv/model/rbd_track_sweep.c, Z_FALSE 5.0, seed 7), on 10,000 such bursts at 15 dB the
+   test is on at none of the 60,000 boundaries, so no slip is found. It is on at 3.5% of
+   boundaries at 17 dB, 67% at 19 dB and 99% at 21 dB, and a slip at boundary 3 is found in
+   96.9% of bursts at 19 dB and 99.9% at 20 dB. The test stays in as a known failure. Its 8PSK
+   slips at 15 dB (boundaries 4 and 6 of 352 data symbols) are found in 96.7% and 97.1% of
+   model bursts, so another seed can also miss one of those.
 9. `make load` was not run. On ad4af2a it met target 1 but failed its check against the model,
     one burst needing 10 iterations against the model's 5.
-10. The false slip rate misses the architecture's 1e-5 per boundary in the tracker model. The
-    best figure, at 16APSK 20 dB in 3,794-symbol bursts, is 1.4e-5 (66 of 4,720,000 boundaries,
-    95% upper bound 1.7e-5). Short bursts do worse: 5.4e-5 for QPSK at 15 dB (408 data symbols)
-    and 7.0e-5 at 12 dB (816 data symbols, 70 of 1,000,000, seed 21), and 2.5e-5 for 8PSK at
-    15 dB. top_region_reuse shows one such false slip at QPSK 12 dB, which the fixed twin
-    declares too. The 16APSK test at 15 dB is on at only 5.5% of the boundaries of the longest
-    burst.
+10. The false slip rate is about the architecture's 1e-5 per boundary in the tracker model only
+    within its counts: every 95% upper bound lies between 1.2e-5 and 1.3e-5 in the short bursts
+    (QPSK 12 and 15 dB, 8PSK 15 dB, 16APSK 20 dB, 2 to 6 false slips in 240,000 to 1,000,000
+    boundaries). The model's bursts have no estimator bias, so the rate through rbd_top was not
+    measured. The 16APSK test at 15 dB is on at only 5.3% of the boundaries of the longest burst.
 11. The phase tracker passes at most 0.92 symbols per clock over all contexts, and a burst's
     last symbol leaves it 656 clocks after its last write, against the architecture's 150 clocks
     for tracker and demapper together.
