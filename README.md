@@ -117,11 +117,11 @@ are those of the requirements.
 | Bursts reporting a repaired slip where none was sent, 16APSK 2/3 at 14, 17 and 20 dB | none | 23, 10 and 3 of 512 on ad4af2a, against 117, 81 and 86 on 3905c53, seeds 200 to 207 | same |
 | False slips per boundary, tracker model of the specification, slip-free bursts built from synthetic timing engine words (drift error at the preamble bound, no estimator bias), 40,000 bursts per point, seeds 41 to 44 | about 1e-5 (architecture) | Bursts of 3,794 data symbols: QPSK 0 dB 0 of 4,720,000 and 16APSK 12.8 dB 0 of 4,720,000, the test off at every boundary; 16APSK 20 dB 7 of 4,720,000, 1.5e-6 (95% upper bound 2.8e-6), test on at 99.2% of boundaries. Short bursts: QPSK 12 dB, 816 data symbols, 6 of 1,000,000, 6.0e-6 (upper bound 1.2e-5); QPSK 15 dB, 408 data symbols, 2 of 480,000, 4.2e-6 (upper bound 1.3e-5); 8PSK 15 dB, 352 data symbols, 1 of 400,000, 2.5e-6 (upper bound 1.2e-5), test on at 70%; 16APSK 20 dB, 198 data symbols, 0 of 240,000 (upper bound 1.2e-5), test on at 85%. Z_FALSE 5.0, on a7ef7f3 (tracker model of 9c7db3e). With Z_FALSE 4.42 (6d7d9ca) the same points gave 1.4e-5 at 16APSK 20 dB and 2.5e-5 to 7.0e-5 in the short bursts | `make accuracy`, or `rbd_targets.py sweeps <folder>` |
 | Fixed decoder widths against the double twin, ideal channel (all-zero codeword through a random scrambler), 1,536 bits, 4,000 frames, seed 51 | within 0.3 dB | Frame errors at QPSK 1/3 −0.8 dB and 16APSK 2/3 9.5 dB: double twin 75 and 40, design widths with normalization 6/8 80 and 211 (about 0.13 dB lost at 16APSK), with 7/8 6 and 42 | same |
-| Double-precision model 1% points, QPSK 1/3 and 16APSK 2/3, 1,536 bits, random offsets | reference | −0.16 dB (95% interval −0.20 to −0.06 dB) and 9.94 dB (9.90 to 10.07 dB), 7,000 bursts each, seed 1, on 9d98ec5 | `make accuracy`, or `rbd_targets.py sweeps <folder>` |
-| Fixed-point model 1% points, same bursts: front-end model, revised tracker, demapper and fixed decoder at the register reset values (normalization 6/8) | none | +0.07 dB (−0.01 to 0.18 dB), 0.23 dB above the double twin, with 5 and 1 failures in 1,000 at 0.6 and 1.0 dB. 10.63 dB (10.56 to 10.77 dB), 0.69 dB above | same |
+| Double-precision model 1% points, QPSK 1/3 and 16APSK 2/3, 1,536 bits, random offsets | reference | −0.16 dB (95% interval −0.20 to −0.06 dB) and 9.94 dB (9.90 to 10.07 dB), 7,000 bursts each, seed 1, on 9d98ec5 and again with equal counts on 7a75f8f | `make accuracy`, or `rbd_targets.py sweeps <folder>` |
+| Fixed-point model 1% points, same bursts: front-end model, revised tracker, demapper and fixed decoder at the register reset values (normalization 7/8) | within 0.3 dB of the double twin | −0.06 dB (−0.15 to 0.05 dB), 0.10 dB above the double twin. 10.11 dB (10.07 to 10.21 dB), 0.17 dB above. On 7a75f8f, whose slip test is off at every boundary at these points, as it is with the Z_FALSE of 9c7db3e | same |
 | Fixed-point and double twins with the normalization of 7/8 and the estimator's frequency correction of this release, 1,000 bursts a point, seed 1, random offsets | fixed within 0.3 dB of double | QPSK 1/3 failures at −0.5, 0.0 and 0.5 dB: fixed 69, 6 and 1, double 112, 1 and 0. 16APSK 2/3 at 9.8, 10.0, 10.2 and 10.5 dB: fixed 60, 16, 5 and 2, double 28, 7, 1 and 0. About 0.15 dB between the twins at 1% in both modes by interpolation, too few bursts for an interval | `rbd_targets.py model <folder> --mode qpsk13` and `--mode apsk23 --points 9.8 10.0 10.2 10.5` |
-| Target 3, missed detection through rbd_top at −0.15 dB, register reset values | under 1% | 24 of 6,144 (0.39%, upper 95% bound 0.55%), seeds 300 to 323, design at 017256d, with the previous threshold. Not measured after the window floor change | `rbd_targets.py top --cases dv/tests/cases/accuracy_detect_more.json`, `accuracy_detect_added.json` |
-| Target 3, false detection on empty windows through rbd_top at −0.15 dB | under 0.1% | 2 of 6,144 (0.033%, upper 95% bound 0.102%) on 017256d, with the previous threshold. Not measured after the window floor change | same |
+| Target 3, missed detection through rbd_top at −0.15 dB (at or below the QPSK 1/3 1% points of both twins), QPSK 1/3 256-bit bursts with random offsets, register reset values | under 1% | 7 of 3,072 (0.23%, 95% upper bound 0.43%), seeds 300 to 311, on 7a75f8f, whose detector and estimator equal those of 9c7db3e | `rbd_targets.py top <folder> --cases dv/tests/cases/accuracy.json` (its detect case), also run by `make accuracy` |
+| Target 3, false detection on empty windows through rbd_top at −0.15 dB | under 0.1% | 0 of 3,072 (95% upper bound 0.097%), same runs | same |
 | False detection on empty windows, detector unit, including the 57 windows after refused bursts | under 0.1% | 4 of 5,989 (0.067%) | `make test TESTS=preamble_detector` |
 | Missed detection at Es/N0 −0.15 dB, ±8 symbols, ±5%, detector unit | under 1% | 6 of 3,196 (0.19%) | `make test TESTS=preamble_detector` |
 | Timing and phase error variance at −0.5 dB, estimator unit | under 2 × MCRB | 1.28 and 1.58 × MCRB | `make test TESTS=preamble_est` |
@@ -243,10 +243,9 @@ listed in `dv/known_failures.txt` fail and do not fail CI.
    and was not measured again. The fixed twin lost 0.69 dB against the double twin before the
    estimator's frequency correction (design review F6) and the normalization of 7/8 (F8), both in
    this release.
-3. Target 3 was not measured through rbd_top after the detection threshold changed to the window
-   floor alone (design review F1). The detector unit test gives 4 of 5,989 false detections
-   (0.067%) and 6 of 3,196 missed (0.19%). The figures through rbd_top in the results are those
-   of the previous threshold.
+3. Target 3 through rbd_top rests on 3,072 empty windows, with no false detection, so its 95%
+   upper bound of 0.097% only just meets the 0.1% limit. The runs were made on 7a75f8f, before
+   the tracker's interleaving and slip margin changes, which do not touch the detector.
 4. The top-level tests enforce the estimate and timing engine stages against the fixed twin only
    in top_qpsk_clean, top_qpsk_noisy, top_edge_offsets and top_rate_offset. The detector stage
    was found equal on those tests but is not enforced. The tracker output, LLR and slip stages
