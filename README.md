@@ -251,9 +251,10 @@ listed in `dv/known_failures.txt` fail and do not fail CI.
    was found equal on those tests but is not enforced. The tracker output, LLR and slip stages
    differ in every test, because the twin follows the revised tracker. The outcome allowances
    against the model are not zero in load_full and top_rate_offset.
-5. top_alone_crowded and top_qpsk_long fail only because their LLRs differ from the fixed
-   twin's, for the reason of item 4. In top_alone_crowded every stage of the watched burst is
-   equal alone and among 15 bursts ending within 16 clocks of it.
+5. top_qpsk_long was listed as failing only because its LLRs differed from the fixed twin's
+   under the previous tracker, and was not run again on 9c7db3e here. top_alone_crowded passes
+   on 9c7db3e with all 17 bursts equal to the fixed twin in every stage, the tracker output,
+   LLR and slip stages enforced, and has left the known failures.
 6. top_llr_regions fails: with every LLR region held behind the stalled output, the tracker
    passed no symbol for 2,376 clocks (limit 2,048) while a context holding its region had
    symbols ready, and 8 short bursts ended late by the watchdog, none after waiting past a free
