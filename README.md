@@ -265,12 +265,11 @@ listed in `dv/known_failures.txt` fail and do not fail CI.
    under the previous tracker, and was not run again on 9c7db3e here. top_alone_crowded passes
    on 9c7db3e with all 17 bursts equal to the fixed twin in every stage, the tracker output,
    LLR and slip stages enforced, and has left the known failures.
-6. top_llr_regions fails: with every LLR region held behind the stalled output, the tracker
-   passed no symbol for 2,376 clocks (limit 2,048) while a context holding its region had
-   symbols ready, and 8 short bursts ended late by the watchdog, none after waiting past a free
-   region. The dematcher's park of eight chunks and tail queue of four remain, so a context with
-   more chunks waiting for its region still holds up the others. Taking the region in the
-   tracker (design review T5) comes with the revised tracker.
+6. top_llr_regions passes on 9c7db3e, where the tracker takes the LLR region: with every region
+   held behind the stalled output, the longest tracker gap with symbols ready is 54 clocks
+   (limit 2,048), and the 8 bursts ended by the watchdog never waited past a free region. All
+   52 bursts equal the fixed twin in every stage, and the tracker output, LLR and slip stages
+   are now enforced there.
 7. top_long_slips fails: every 90 degree QPSK slip at boundary 1 at 12 dB is lost, in long and
    short bursts alike (7 of 12 decode with no slip reported, 5 end not converged). Slips at the
    middle and late boundaries are found, and no ring overrun or late outcome occurs.
