@@ -252,7 +252,8 @@ listed in `dv/known_failures.txt` fail and do not fail CI.
    the tracker's interleaving and slip margin changes, which do not touch the detector.
 4. The tracker output, LLR and slip stages are enforced against the fixed twin only in
    top_alone_crowded, top_back_to_back, top_decoder_faults, top_detector_errors,
-   top_edge_offsets, top_empty_slots, top_iteration_budget and top_llr_regions, where every
+   top_edge_offsets, top_empty_slots, top_iteration_budget, top_llr_regions and
+   top_lost_events, where every
    burst was equal in every stage on 9c7db3e. The estimate and
    timing engine stages are also enforced in top_qpsk_clean, top_qpsk_noisy, top_edge_offsets and
    top_rate_offset. The other top-level tests were not run on the revised tracker within this
