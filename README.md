@@ -252,13 +252,13 @@ listed in `dv/known_failures.txt` fail and do not fail CI.
    the tracker's interleaving and slip margin changes, which do not touch the detector.
 4. The tracker output, LLR and slip stages are enforced against the fixed twin only in
    top_alone_crowded, top_back_to_back, top_decoder_faults, top_detector_errors,
-   top_edge_offsets, top_empty_slots, top_iteration_budget, top_llr_regions and
-   top_lost_events, where every burst was equal in every stage on 9c7db3e. The estimate and
+   top_edge_offsets, top_empty_slots, top_iteration_budget, top_llr_regions, top_long_bursts
+   and top_lost_events, where every burst compared was equal in every stage on 9c7db3e. The estimate and
    timing engine stages are also enforced in top_qpsk_clean, top_qpsk_noisy, top_edge_offsets
    and top_rate_offset. The other top-level tests were not run on the revised tracker within
    this release's machine time, so their masks are unchanged. In top_input_gap the three bursts
-   cut by the gap differ in the timing engine stage by design, because the model has no gap, so
-   it stays unenforced. In the eight-carrier accuracy runs on 7a75f8f every one of 4,352 bursts
+   cut by the gap, and in top_mem_errors the burst ended by its injected error, differ from the
+   timing engine stage on by design, because the model has neither, so both stay unenforced. In the eight-carrier accuracy runs on 7a75f8f every one of 4,352 bursts
    was equal to the fixed twin in every stage. The outcome allowance against the model is still
    9 in load_full and follows the offset in top_rate_offset, because neither was run on the
    revised tracker here.
