@@ -264,18 +264,12 @@ listed in `dv/known_failures.txt` fail and do not fail CI.
    was equal to the fixed twin in every stage. The outcome allowance against the model is still
    9 in load_full and follows the offset in top_rate_offset, because neither was run on the
    revised tracker here.
-5. top_qpsk_long was listed as failing only because its LLRs differed from the fixed twin's
-   under the previous tracker, and was not run again on 9c7db3e here. top_alone_crowded passes
-   on 9c7db3e with all 17 bursts equal to the fixed twin in every stage, the tracker output,
-   LLR and slip stages enforced, and has left the known failures.
-6. top_llr_regions passes on 9c7db3e, where the tracker takes the LLR region: with every region
-   held behind the stalled output, the longest tracker gap with symbols ready is 54 clocks
-   (limit 2,048), and the 8 bursts ended by the watchdog never waited past a free region. All
-   52 bursts equal the fixed twin in every stage, and the tracker output, LLR and slip stages
-   are now enforced there.
-7. top_long_slips fails: every 90 degree QPSK slip at boundary 1 at 12 dB is lost, in long and
-   short bursts alike (7 of 12 decode with no slip reported, 5 end not converged). Slips at the
-   middle and late boundaries are found, and no ring overrun or late outcome occurs.
+5. top_qpsk_long failed only because its LLRs differed from the fixed twin's while the previous
+   tracker was in rbd_top. It was not run with the revised tracker in this session.
+7. top_long_slips failed with the previous tracker, which lost every 90 degree QPSK slip at
+   boundary 1 at 12 dB. With the revised tracker on 99c4621 every slip count equalled the one
+   sent, boundary 1 included, but 7 of 36 bursts ended late, as in top_r2_qpsk before the
+   tracker's lanes (design review T8). It was not run on 9c7db3e in this session.
 8. top_cycle_slip fails: its two 16APSK 2/3 bursts (64 bytes, 198 data symbols, seven pilot
    blocks) carry 30 degree slips at boundaries 3 and 4 at 15 dB, where the slip test is off
    under the rule of 10^-5 false slips and 99% detection (design review T6). In the tracker
@@ -297,11 +291,11 @@ listed in `dv/known_failures.txt` fail and do not fail CI.
     the longest burst, and 8PSK slips at 15 dB in 352-symbol bursts are found in 97% of bursts,
     short of the 99% aimed at.
 11. The phase tracker was measured in its unit test, with no demapper behind it: a 1,340-symbol
-    burst alone leaves it 244 clocks after its last write. The demapper's pipeline after it was
-    not included in that measurement, against the 300 clocks of the architecture's budget. At one write a clock
-    over 25 bursts (phase_tracker_crowd) one burst's writes stall for 15 clocks on a full region,
-    because the emission, which also runs at one symbol a clock, served other contexts' runs
-    first. The pick has no priority for a context whose region is nearly full.
+    burst alone leaves it 244 clocks after its last write. The demapper's pipeline after it was not
+    included in that measurement, against the 300 clocks of the architecture's budget. At one write
+    a clock over 25 bursts (phase_tracker_crowd) one burst's writes stall for 15 clocks on a full
+    region, because the emission, which also runs at one symbol a clock, served other contexts'
+    runs first. The pick has no priority for a context whose region is nearly full.
 12. Timing at 96 MHz is not shown for the timing engine. On bc5b64f it gave −1.34 ns register to
     register (the write-back's length lookup into the fetch bounds) and −0.68 ns input to
     register (the estimate into the fetch reach). Both paths were cut afterwards, the first by a
@@ -360,30 +354,24 @@ listed in `dv/known_failures.txt` fail and do not fail CI.
     engine's Farrow and loop modules have no line figure.
 25. top_long_bursts takes about 4 minutes on a free core against the 5-minute budget of a CI
     test.
-26. top_cycle_slip fails on the revised tracker for its two 16APSK bursts: the 30 degree slips at
-   boundaries 3 and 4 of 7 blocks at 15 dB are not reported, because the slip test is off there
-   under the 99% rule (design review T6). The QPSK and 8PSK slips are reported once each, and all
-   six bursts decode (8e9cb15).
-27. top_mixed fails on 99c4621 (revised tracker with fe's frequency term): two QPSK bursts at
-   17 dB with phase noise report false slips (terminals 32 and 143), and terminal 128 ends late
-   by the watchdog, whose cause is not located (its estimate also differs from the model's).
-   Before fe's term, 30 of 159 bursts reported false slips.
-29. phase_tracker_crowd fails its region-stall check: with 25 bursts written at up to one symbol
-   per clock over all of them (one every 8 clocks per burst), the revised tracker passes 0.92
-   symbols per clock while the writes arrive, and 12 writes find their region full. Every one of
-   the 134,630 symbols it emits equals the fixed-point model, and it drains at one symbol per
-   clock once the writes stop. The nine-burst phase_tracker test has no stall.
-30. top_long_slips fails: every 90 degree QPSK slip at boundary 1 (symbol 114) at 12 dB is lost,
-    in 4,096-symbol and in 498-symbol bursts alike. Of those 12 bursts, 7 decode with no slip
-    reported and 5 end not converged, and the fixed twin's slip count differs from the design's
-    on exactly these 12. Slips at
-    the middle and late boundaries (59 and 116 of 118, 6 and 11 of 12) are found, and the 4,096-symbol
-    bursts on 12 carriers caused no ring overrun and no late outcome. These figures are for the
-    previous tracker. With the revised tracker (99c4621) every slip count equals the one sent,
-    including boundary 1, but 7 of 36 bursts end late (4 ring overrun, 3 watchdog), the same
-    failure as top_r2_qpsk, whose cause is not located.
-31. top_region_reuse fails with the rebuilt phase tracker because one of its 64 bursts reports a
-    slip that was never sent. All 64 decode.
+26. top_mixed, which passes with the previous tracker, failed on 99c4621 with the revised tracker:
+    two QPSK bursts at 17 dB with phase noise reported false slips, and one burst ended late by
+    the watchdog, whose cause was not located. It was not run on 9c7db3e in this session, so
+    whether the raised margin (design review T9) and the lanes (T8) clear it is not known.
+27. phase_tracker_crowd fails its region-stall check. At one write a clock over 25 bursts, one
+    burst's writes waited 15 clocks on a full region (counted twice), because the emission served
+    other contexts' runs first, as item 11 says. Every one of the 134,630 symbols it emits equals
+    the fixed-point model, and the nine-burst phase_tracker test has no stall.
+28. top_region_reuse, which passes with the previous tracker, reported on 7a75f8f one slip that was
+    never sent (terminal 4, QPSK at 12 dB), equal to the fixed twin's. The rule's false rate was
+    then up to 8e-5 per boundary, and Z_FALSE 5.0 (design review T9) lowers it to about 1e-5 in
+    the model. It was not run on 9c7db3e in this session.
+29. The revised phase tracker misses 96 MHz: syn/units.sh on afeb2c7 gives −1.42 ns register to
+    register, against the +0.5 ns of slack it must keep. The worst paths run from the smoothing
+    job's slot through the context's drift sum and four product adds into the smoothing drift
+    (sd_x, sd_y), and through the Es/N0 class compare of the preamble power (−1.11 ns). Both can
+    be cut by registering the selected operands a clock earlier, which was not done or
+    synthesized in this session.
 
 ## Tool notes
 
