@@ -260,10 +260,11 @@ listed in `dv/known_failures.txt` fail and do not fail CI.
    and top_rate_offset. The other top-level tests were not run on the revised tracker within
    this release's machine time, so their masks are unchanged. In top_input_gap the three bursts
    cut by the gap, and in top_mem_errors the burst ended by its injected error, differ from the
-   timing engine stage on by design, because the model has neither, so both stay unenforced. In the eight-carrier accuracy runs on 7a75f8f every one of 5,120 bursts
-   was equal to the fixed twin in every stage. The outcome allowance against the model is still
-   9 in load_full and follows the offset in top_rate_offset, because neither was run on the
-   revised tracker here.
+   timing engine stage on by design, because the model has neither, so both stay unenforced.
+   In the eight-carrier accuracy runs on 7a75f8f every one of 5,120 bursts was equal to the
+   fixed twin in every stage. The outcome allowance against the model is still 9 in load_full
+   and follows the offset in top_rate_offset, because neither was run on the revised tracker
+   here.
 5. top_qpsk_long failed only because its LLRs differed from the fixed twin's while the previous
    tracker was in rbd_top. It was not run with the revised tracker in this session.
 7. top_long_slips failed with the previous tracker, which lost every 90 degree QPSK slip at
