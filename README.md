@@ -112,7 +112,7 @@ are those of the requirements.
 | Top-level tests in CI: 40 in dv/top, covering 16 carriers at mixed rates, R1 to R3, R5 to R9, D1 to D3, D5, D8, T1, T3 to T5, every outcome and reason, the corner cases, symbol rate offsets, error injection in every protected memory, lost memory events, a reset in mid-traffic, errors of two memories in one clock, registers, counter saturation, status FIFO and output stream | all pass | 35 pass, 5 listed known failures | `make test` |
 | Target 4, largest outcome latency after the burst end, over every top-level test | under 20,000 clocks | 15,005 clocks (top_slow_edges, output held) on da243d5 | `make test` |
 | Target 1, late bursts with 16 carriers of 256-bit 16APSK 2/3 at 3 Msym/s, Es/N0 12.8 dB (1 dB above the double-precision model's 1% point of 11.8 dB), 448 bursts | none late | 0 late, largest outcome latency 3,751 clocks, deepest job queue 4, all 448 decoded, on ad4af2a. Not run in this release, for lack of machine time | `make load` |
-| Target 2, implementation loss at 1% packet error, QPSK 1/3, 1,536 bits, random offsets | under 0.5 dB | 0.15 dB (95% interval −0.08 to 0.46 dB) against the double twin's −0.16 dB: rbd_top 1% point −0.01 dB by logistic fit (−0.19 to 0.37 dB), −0.10 dB by interpolation (−0.17 to 0.07 dB). 2,048 bursts on eight carriers at −0.2, −0.1, 0.0 and 0.1 dB (11, 5, 5 and 4 of 512 failed), seeds 180 to 186 and 191, on 7a75f8f (known issue 1). Every outcome and stage equal the fixed twin's on the same bursts. The loss interval pairs the bootstrap draws of both fits, as `make accuracy` does. The 16-carrier runs of accuracy_fine.json did not run | `rbd_targets.py top <folder> --cases dv/tests/cases/accuracy_fine8.json`, with the double twin from `rbd_targets.py sweeps <folder>` |
+| Target 2, implementation loss at 1% packet error, QPSK 1/3, 1,536 bits, random offsets | under 0.5 dB | 0.12 dB (95% interval −0.08 to 0.28 dB) against the double twin's −0.16 dB: rbd_top 1% point −0.04 dB by logistic fit (−0.18 to 0.14 dB), −0.11 dB by interpolation (−0.17 to 0.06 dB). 2,304 bursts on eight carriers at −0.2, −0.1, 0.0 and 0.1 dB (13, 5, 5 and 4 of 576 failed), seeds 180 to 186, 190 and 191, on 7a75f8f (known issue 1). Every outcome and stage equal the fixed twin's on the same bursts. The loss interval pairs the bootstrap draws of both fits, as `make accuracy` does. The 16-carrier runs of accuracy_fine.json did not run | `rbd_targets.py top <folder> --cases dv/tests/cases/accuracy_fine8.json`, with the double twin from `rbd_targets.py sweeps <folder>` |
 | Target 2, implementation loss at 1% packet error, 16APSK 2/3, 1,536 bits, random offsets | under 0.5 dB | 0.15 dB (95% interval −0.01 to 0.22 dB) against the double twin's 9.94 dB: rbd_top 1% point 10.09 dB by logistic fit (10.03 to 10.17 dB), 3,072 bursts on eight carriers at 9.9, 10.0, 10.1 and 10.2 dB (26, 9, 9 and 4 of 768 failed), seeds 280 to 291, on 7a75f8f (known issue 1). Every outcome and stage equal the fixed twin's on the same bursts. The loss interval pairs the bootstrap draws of both fits, as `make accuracy` does. The 16-carrier runs of accuracy_fine.json did not run | `rbd_targets.py top <folder> --cases dv/tests/cases/accuracy_fine8.json`, with the double twin from `rbd_targets.py sweeps <folder>` |
 | Bursts reporting a repaired slip where none was sent, 16APSK 2/3 at 14, 17 and 20 dB | none | 23, 10 and 3 of 512 on ad4af2a, against 117, 81 and 86 on 3905c53, seeds 200 to 207 | same |
 | False slips per boundary, tracker model of the specification, slip-free bursts built from synthetic timing engine words (drift error at the preamble bound, no estimator bias), 40,000 bursts per point, seeds 41 to 44 | about 1e-5 (architecture) | Bursts of 3,794 data symbols: QPSK 0 dB 0 of 4,720,000 and 16APSK 12.8 dB 0 of 4,720,000, the test off at every boundary; 16APSK 20 dB 7 of 4,720,000, 1.5e-6 (95% upper bound 2.8e-6), test on at 99.2% of boundaries. Short bursts: QPSK 12 dB, 816 data symbols, 6 of 1,000,000, 6.0e-6 (upper bound 1.2e-5); QPSK 15 dB, 408 data symbols, 2 of 480,000, 4.2e-6 (upper bound 1.3e-5); 8PSK 15 dB, 352 data symbols, 1 of 400,000, 2.5e-6 (upper bound 1.2e-5), test on at 70%; 16APSK 20 dB, 198 data symbols, 0 of 240,000 (upper bound 1.2e-5), test on at 85%. Z_FALSE 5.0, on a7ef7f3 (tracker model of 9c7db3e). With Z_FALSE 4.42 (6d7d9ca) the same points gave 1.4e-5 at 16APSK 20 dB and 2.5e-5 to 7.0e-5 in the short bursts | `make accuracy`, or `rbd_targets.py sweeps <folder>` |
@@ -241,9 +241,9 @@ listed in `dv/known_failures.txt` fail and do not fail CI.
    modes' 1% points under either margin. Every rbd_top burst equalled the fixed twin in every
    stage and in its outcome, so the loss can be taken from the fixed twin, 0.10 dB for QPSK 1/3
    and 0.17 dB for 16APSK 2/3 on 7,000 bursts each. The rbd_top QPSK bracket alone gives
-   0.15 dB on 2,048 bursts, with an upper 95% bound of 0.46 dB, close to the limit, because
-   its points lie within their counts' spread of 1% (11, 5, 5 and 4 failures in 512). Eight of
-   its twelve runs finished, and the other four needed about 20 more minutes at two processes.
+   0.12 dB on 2,304 bursts, with an upper 95% bound of 0.28 dB, and its points lie within their
+   counts' spread of 1% (13, 5, 5 and 4 failures in 576). Nine of its twelve runs finished, and
+   the other three needed about 15 more minutes at two processes.
    The runs of dv/tests/cases/accuracy_fine.json (16 carriers, 4,096 QPSK and 6,144 16APSK
    bursts) need about 50 to 85 minutes of one slot at two processes, from the build to the last
    run, and did not run.
@@ -261,7 +261,7 @@ listed in `dv/known_failures.txt` fail and do not fail CI.
    this release's machine time, so their masks are unchanged. In top_input_gap the three bursts
    cut by the gap, and in top_mem_errors the burst ended by its injected error, differ from the
    timing engine stage on by design, because the model has neither, so both stay unenforced.
-   In the eight-carrier accuracy runs on 7a75f8f every one of 5,120 bursts was equal to the
+   In the eight-carrier accuracy runs on 7a75f8f every one of 5,376 bursts was equal to the
    fixed twin in every stage. The outcome allowance against the model is still 9 in load_full
    and follows the offset in top_rate_offset, because neither was run on the revised tracker
    here.
