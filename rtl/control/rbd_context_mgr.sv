@@ -719,7 +719,7 @@ module rbd_context_mgr
       (claim_committed & ~(claim_valid & claim_ready)) == '0);
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(claim_committed));
   assert property (@(posedge clk) disable iff (!rst_n)
-      claim_hit != '0 |-> claim_first == NUM_CLAIM_PORTS'(unsigned'(1)) << claim_index);
+      claim_take != '0 |-> claim_first == NUM_CLAIM_PORTS'(unsigned'(1)) << claim_index);
 
   // Nothing taken before the ports open
   assert property (@(posedge clk) disable iff (!rst_n)
