@@ -13,7 +13,10 @@ build=$(cd "$build" && pwd)
 if [ $# -gt 0 ]; then
   tests=("$@")
 else
-  mapfile -t tests < <(cd "$root" && ls -d dv/unit/*/ dv/top/*/ 2>/dev/null | sed 's:/$::' | xargs -n1 basename)
+  # Longest first, so that no long test starts near the end of the run
+  mapfile -t tests < <(cd "$root" && for glob in 'dv/top/*long*/' 'dv/top/*/' 'dv/unit/*/'; do
+    ls -d $glob 2>/dev/null
+  done | awk '!seen[$0]++' | sed 's:/$::' | xargs -n1 basename)
 fi
 mapfile -t known < <(grep -v '^#' "$root/dv/known_failures.txt" 2>/dev/null | awk 'NF {print $1}')
 
