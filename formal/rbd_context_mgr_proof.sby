@@ -46,9 +46,10 @@ select -set own t:$check a:src=rtl/* %i @bound %d
 ~unit: chformal -assert2assume @own
 prep -top rbd_context_mgr_proof
 flatten
-# The arming comparison becomes a free choice each clock, and so does the
-# descriptor read for a commit, which no property looks at (over-approximation)
-cutpoint w:u_dut.scan_reached w:u_dut.scan_silent w:u_dut.desc_read
+# The arming comparison and the stall scan become free choices each clock,
+# and so does the descriptor read for a commit, which no property looks at
+# (over-approximation)
+cutpoint w:u_dut.reach_hit w:u_dut.silent w:u_dut.desc_read
 # Ownership and commit do not depend on when a watchdog fires, so the
 # counters are free there too
 commit: cutpoint w:u_dut.watchdog_count
