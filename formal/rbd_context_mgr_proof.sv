@@ -5,7 +5,7 @@
 module rbd_context_mgr_proof
   import rbd_pkg::*;
 #(
-    // At most four, the harness names contexts with two bits
+    // A power of two, the harness names contexts by their low tag bits
     parameter int CONTEXT_COUNT = 4,
     parameter int CLAIM_PORTS   = 2,
     parameter int REGION_PORTS  = 2
@@ -53,6 +53,7 @@ module rbd_context_mgr_proof
 
   localparam int CONTEXTS = int'(CFG.NUM_CONTEXTS);
   localparam int CARRIERS = int'(CFG.NUM_CARRIERS);
+  localparam int INDEX_W = $clog2(CONTEXTS);
   localparam int REGIONS = 2;
   localparam int POOLS = 2;
   localparam int AGE_W = 6;
@@ -65,6 +66,11 @@ module rbd_context_mgr_proof
   // it, as the interface specification counts the 72 clocks of the product
   localparam logic [AGE_W-1:0] PROGRESS_BOUND =
       AGE_W'(int'(WATCHDOG_REDUCED) + CONTEXT_COUNT + CLAIM_PORTS + 1);
+
+  // Clocks from commit to free while the commit port is ready. The commit
+  // waits behind at most four others, and each context dropping ahead of it
+  // takes up to three clocks. The bound is not tight.
+  localparam logic [AGE_W-1:0] FREE_BOUND = AGE_W'(8 + 4 * CONTEXT_COUNT);
 
   // ==========================================================================
   // Unit under proof
@@ -184,8 +190,8 @@ module rbd_context_mgr_proof
   rbd_reason_e                 commit_reason_expected;
 
   assign commit_done             = commit_valid && commit_ready;
-  assign commit_outcome_expected = expect_outcome[commit_ctx[1:0]];
-  assign commit_reason_expected  = expect_reason[commit_ctx[1:0]];
+  assign commit_outcome_expected = expect_outcome[commit_ctx[INDEX_W-1:0]];
+  assign commit_reason_expected  = expect_reason[commit_ctx[INDEX_W-1:0]];
   assign commit_ctx              = commit.tag.ctx;
   assign kill_ctx                = kill.tag.ctx;
   assign start_ctx               = ctx_start.tag.ctx;
@@ -229,15 +235,15 @@ module rbd_context_mgr_proof
         instance_carrier[index] <= '0;
       end
     end else begin
-      if (kill_valid) kill_seen[kill_ctx[1:0]] <= 1'b1;
-      if (commit_done && commit.has_context) commit_seen[commit_ctx[1:0]] <= 1'b1;
+      if (kill_valid) kill_seen[kill_ctx[INDEX_W-1:0]] <= 1'b1;
+      if (commit_done && commit.has_context) commit_seen[commit_ctx[INDEX_W-1:0]] <= 1'b1;
       if (ctx_start_valid) begin
-        instance_carrier[start_ctx[1:0]] <= ctx_start.desc.carrier;
-        instance_gen[start_ctx[1:0]]  <= ctx_start.tag.gen;
-        instance_used[start_ctx[1:0]] <= 1'b1;
-        commit_seen[start_ctx[1:0]]   <= 1'b0;
-        kill_seen[start_ctx[1:0]]     <= 1'b0;
-        expect_valid[start_ctx[1:0]]  <= 1'b0;
+        instance_carrier[start_ctx[INDEX_W-1:0]] <= ctx_start.desc.carrier;
+        instance_gen[start_ctx[INDEX_W-1:0]]  <= ctx_start.tag.gen;
+        instance_used[start_ctx[INDEX_W-1:0]] <= 1'b1;
+        commit_seen[start_ctx[INDEX_W-1:0]]   <= 1'b0;
+        kill_seen[start_ctx[INDEX_W-1:0]]     <= 1'b0;
+        expect_valid[start_ctx[INDEX_W-1:0]]  <= 1'b0;
       end
       for (int index = 0; index < CONTEXTS; index++) begin
         if (claim_first[index] && !(expect_valid[index] && !fresh[index])) begin
@@ -332,6 +338,31 @@ module rbd_context_mgr_proof
     end
   end
 
+  // Committed but not yet free
+  logic [AGE_W-1:0] free_age       [CONTEXTS];
+  logic [AGE_W-1:0] oldest_free_age;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int index = 0; index < CONTEXTS; index++) free_age[index] <= '0;
+    end else begin
+      for (int index = 0; index < CONTEXTS; index++) begin
+        if (u_dut.busy[index] && !u_dut.live[index] && commit_ready && free_age[index] != '1) begin
+          free_age[index] <= free_age[index] + 1'b1;
+        end else begin
+          free_age[index] <= '0;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    oldest_free_age = '0;
+    for (int index = 0; index < CONTEXTS; index++) begin
+      if (free_age[index] > oldest_free_age) oldest_free_age = free_age[index];
+    end
+  end
+
   // ==========================================================================
   // Environment
   // ==========================================================================
@@ -352,11 +383,11 @@ module rbd_context_mgr_proof
   // clock on
   logic [CARRIER_W-1:0] detected_carrier;
 
-  assign detected_carrier = fresh[detected.tag.ctx[1:0]] ? ctx_start.desc.carrier :
-      instance_carrier[detected.tag.ctx[1:0]];
+  assign detected_carrier = fresh[detected.tag.ctx[INDEX_W-1:0]] ? ctx_start.desc.carrier :
+      instance_carrier[detected.tag.ctx[INDEX_W-1:0]];
 
   assume property (@(posedge clk) !detected_valid ||
-                   current_gen[detected.tag.ctx[1:0]] != detected.tag.gen ||
+                   current_gen[detected.tag.ctx[INDEX_W-1:0]] != detected.tag.gen ||
                    detected.carrier == detected_carrier);
 
   for (genvar port = 0; port < CLAIM_PORTS; port++) begin : g_claim_range
@@ -427,12 +458,12 @@ module rbd_context_mgr_proof
 `ifdef FORMAL_COMMIT
   // Exactly one commit per instance, and only for an allocated one
   assert property (@(posedge clk) disable iff (!rst_n)
-      !(commit_done && commit.has_context) || (instance_used[commit_ctx[1:0]] &&
-      instance_gen[commit_ctx[1:0]] == commit.tag.gen && !commit_seen[commit_ctx[1:0]]));
+      !(commit_done && commit.has_context) || (instance_used[commit_ctx[INDEX_W-1:0]] &&
+      instance_gen[commit_ctx[INDEX_W-1:0]] == commit.tag.gen && !commit_seen[commit_ctx[INDEX_W-1:0]]));
 
   // A context is allocated again only after its commit was taken
   assert property (@(posedge clk) disable iff (!rst_n)
-      !ctx_start_valid || !instance_used[start_ctx[1:0]] || commit_seen[start_ctx[1:0]]);
+      !ctx_start_valid || !instance_used[start_ctx[INDEX_W-1:0]] || commit_seen[start_ctx[INDEX_W-1:0]]);
   for (genvar index = 0; index < CONTEXTS; index++) begin : g_release
     assert property (@(posedge clk) disable iff (!rst_n)
         !(busy_before[index] && !u_dut.busy[index]) || commit_seen[index]);
@@ -443,27 +474,27 @@ module rbd_context_mgr_proof
 `ifdef FORMAL_OUTCOME
   // The first accepted claim sets the outcome, also against a watchdog
   assert property (@(posedge clk) disable iff (!rst_n)
-      !(commit_done && commit.has_context && expect_valid[commit_ctx[1:0]]) ||
+      !(commit_done && commit.has_context && expect_valid[commit_ctx[INDEX_W-1:0]]) ||
       (commit.outcome == commit_outcome_expected &&
        commit.reason == commit_reason_expected));
 
   // Every commit with a context is killed first, unless claimed on port 0
   assert property (@(posedge clk) disable iff (!rst_n)
       !(commit_done && commit.has_context) ||
-      (expect_valid[commit_ctx[1:0]] && expect_port0[commit_ctx[1:0]]) ||
-      kill_seen[commit_ctx[1:0]]);
+      (expect_valid[commit_ctx[INDEX_W-1:0]] && expect_port0[commit_ctx[INDEX_W-1:0]]) ||
+      kill_seen[commit_ctx[INDEX_W-1:0]]);
 
   // An arm names the current instance, never one already killed, as the job
   // queue proof assumes
   assert property (@(posedge clk) disable iff (!rst_n)
-      !armed_valid || (instance_used[armed.ctx[1:0]] &&
-      instance_gen[armed.ctx[1:0]] == armed.gen && !kill_seen[armed.ctx[1:0]]));
+      !armed_valid || (instance_used[armed.ctx[INDEX_W-1:0]] &&
+      instance_gen[armed.ctx[INDEX_W-1:0]] == armed.gen && !kill_seen[armed.ctx[INDEX_W-1:0]]));
 
   // A kill names the current instance once, never after a port 0 claim
   assert property (@(posedge clk) disable iff (!rst_n)
-      !kill_valid || (instance_used[kill_ctx[1:0]] && instance_gen[kill_ctx[1:0]] == kill.tag.gen &&
-      !kill_seen[kill_ctx[1:0]] && !commit_seen[kill_ctx[1:0]] &&
-      !(expect_valid[kill_ctx[1:0]] && expect_port0[kill_ctx[1:0]])));
+      !kill_valid || (instance_used[kill_ctx[INDEX_W-1:0]] && instance_gen[kill_ctx[INDEX_W-1:0]] == kill.tag.gen &&
+      !kill_seen[kill_ctx[INDEX_W-1:0]] && !commit_seen[kill_ctx[INDEX_W-1:0]] &&
+      !(expect_valid[kill_ctx[INDEX_W-1:0]] && expect_port0[kill_ctx[INDEX_W-1:0]])));
 
 `endif
 
@@ -483,11 +514,39 @@ module rbd_context_mgr_proof
   // Grants go to the live current instance, and a new instance holds nothing
   assert property (@(posedge clk) disable iff (!rst_n)
       !(region_event_valid && region_event.grant) ||
-      (instance_gen[region_event.region.tag.ctx[1:0]] == region_event.region.tag.gen &&
-       !commit_seen[region_event.region.tag.ctx[1:0]]));
+      (instance_gen[region_event.region.tag.ctx[INDEX_W-1:0]] == region_event.region.tag.gen &&
+       !commit_seen[region_event.region.tag.ctx[INDEX_W-1:0]]));
   assert property (@(posedge clk) disable iff (!rst_n)
-      !ctx_start_valid || !holds_any[start_ctx[1:0]]);
+      !ctx_start_valid || !holds_any[start_ctx[INDEX_W-1:0]]);
 
+`endif
+
+`ifdef FORMAL_HOLD
+  // The unit's held-while-stalled checks, written as one expression each
+  logic         commit_stalled;
+  logic         window_stalled;
+  rbd_commit_t  commit_before;
+  rbd_win_req_t window_before;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      commit_stalled <= 1'b0;
+      window_stalled <= 1'b0;
+    end else begin
+      commit_stalled <= commit_valid && !commit_ready;
+      window_stalled <= win_req_valid && !win_req_ready;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    commit_before <= commit;
+    window_before <= win_req;
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !commit_stalled || (commit_valid && commit == commit_before));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !window_stalled || (win_req_valid && win_req == window_before));
 `endif
 
 `ifdef FORMAL_PROGRESS
@@ -495,10 +554,24 @@ module rbd_context_mgr_proof
   assert property (@(posedge clk) disable iff (!rst_n) oldest_age < PROGRESS_BOUND);
 `endif
 
+`ifdef FORMAL_FREE
+  // A committed context is freed within the bound while the port is ready
+  assert property (@(posedge clk) disable iff (!rst_n) oldest_free_age < FREE_BOUND);
+`endif
+
 `ifdef FORMAL_RELEASE
   // The unit's own release bound counts stalled clocks too, so it is proved
   // with the commit port held ready
   assume property (@(posedge clk) commit_ready);
+
+  // Helper invariants, proved here too. With the port held ready the unit's
+  // age counter is the harness's own, which stays below the progress bound.
+  assert property (@(posedge clk) disable iff (!rst_n) oldest_age < PROGRESS_BOUND);
+
+  for (genvar index = 0; index < CONTEXTS; index++) begin : g_release_lemma
+    assert property (@(posedge clk) disable iff (!rst_n)
+        u_dut.armed_age[index] == 16'(armed_age[index]));
+  end
 `endif
 
 `ifdef FORMAL_COVER
@@ -514,9 +587,9 @@ module rbd_context_mgr_proof
 
   cover property (@(posedge clk) disable iff (!rst_n) claim_meets_watchdog);
   cover property (@(posedge clk) disable iff (!rst_n)
-      commit_done && commit.has_context && expect_port0[commit_ctx[1:0]]);
+      commit_done && commit.has_context && expect_port0[commit_ctx[INDEX_W-1:0]]);
   cover property (@(posedge clk) disable iff (!rst_n)
-      ctx_start_valid && instance_used[start_ctx[1:0]]);
+      ctx_start_valid && instance_used[start_ctx[INDEX_W-1:0]]);
   cover property (@(posedge clk) disable iff (!rst_n)
       region_event_valid && !region_event.grant && !ctx_start_valid);
   cover property (@(posedge clk) disable iff (!rst_n) commit_done && commit.reason == RSN_WATCHDOG);
@@ -529,26 +602,26 @@ module rbd_context_mgr_proof
   // ==========================================================================
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      commit_done && commit.has_context |-> instance_used[commit_ctx[1:0]] &&
-      instance_gen[commit_ctx[1:0]] == commit.tag.gen && !commit_seen[commit_ctx[1:0]]);
+      commit_done && commit.has_context |-> instance_used[commit_ctx[INDEX_W-1:0]] &&
+      instance_gen[commit_ctx[INDEX_W-1:0]] == commit.tag.gen && !commit_seen[commit_ctx[INDEX_W-1:0]]);
   assert property (@(posedge clk) disable iff (!rst_n)
-      ctx_start_valid && instance_used[start_ctx[1:0]] |-> commit_seen[start_ctx[1:0]]);
+      ctx_start_valid && instance_used[start_ctx[INDEX_W-1:0]] |-> commit_seen[start_ctx[INDEX_W-1:0]]);
   assert property (@(posedge clk) disable iff (!rst_n)
-      commit_done && commit.has_context && expect_valid[commit_ctx[1:0]] |->
+      commit_done && commit.has_context && expect_valid[commit_ctx[INDEX_W-1:0]] |->
       commit.outcome == commit_outcome_expected &&
       commit.reason == commit_reason_expected);
   assert property (@(posedge clk) disable iff (!rst_n)
-      commit_done && commit.has_context && !(expect_valid[commit_ctx[1:0]] &&
-      expect_port0[commit_ctx[1:0]]) |-> kill_seen[commit_ctx[1:0]]);
+      commit_done && commit.has_context && !(expect_valid[commit_ctx[INDEX_W-1:0]] &&
+      expect_port0[commit_ctx[INDEX_W-1:0]]) |-> kill_seen[commit_ctx[INDEX_W-1:0]]);
   assert property (@(posedge clk) disable iff (!rst_n)
-      kill_valid |-> instance_gen[kill_ctx[1:0]] == kill.tag.gen && !kill_seen[kill_ctx[1:0]]);
+      kill_valid |-> instance_gen[kill_ctx[INDEX_W-1:0]] == kill.tag.gen && !kill_seen[kill_ctx[INDEX_W-1:0]]);
   assert property (@(posedge clk) disable iff (!rst_n)
       region_event_valid && region_event.grant |-> !event_owned);
   assert property (@(posedge clk) disable iff (!rst_n)
       region_event_valid && !region_event.grant |->
       event_owned && event_owner == region_event.region.tag);
   assert property (@(posedge clk) disable iff (!rst_n)
-      ctx_start_valid |-> !holds_any[start_ctx[1:0]]);
+      ctx_start_valid |-> !holds_any[start_ctx[INDEX_W-1:0]]);
   assert property (@(posedge clk) disable iff (!rst_n) oldest_age < PROGRESS_BOUND);
 `endif
 

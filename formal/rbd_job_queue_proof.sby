@@ -9,6 +9,7 @@ kill
 dispatch
 progress
 leave
+hold
 cover
 
 [options]
@@ -28,6 +29,7 @@ kill: smtbmc yices
 dispatch: smtbmc yices
 progress: abc pdr
 leave: abc pdr
+hold: abc pdr
 cover: smtbmc yices
 
 [script]
@@ -37,6 +39,7 @@ kill: read_slang -f rtl/rbd.f formal/rbd_job_queue_proof.sv --top rbd_job_queue_
 dispatch: read_slang -f rtl/rbd.f formal/rbd_job_queue_proof.sv --top rbd_job_queue_proof -USYNTHESIS -DFORMAL -DFORMAL_DISPATCH -DFORMAL_LEMMAS
 progress: read_slang -f rtl/rbd.f formal/rbd_job_queue_proof.sv --top rbd_job_queue_proof -USYNTHESIS -DFORMAL -DFORMAL_PROGRESS -DFORMAL_LEMMAS -DFORMAL_LEMMAS_ASSUMED
 leave: read_slang -f rtl/rbd.f formal/rbd_job_queue_proof.sv --top rbd_job_queue_proof -USYNTHESIS -DFORMAL -DFORMAL_LEAVE -DFORMAL_LEMMAS -DFORMAL_LEMMAS_ASSUMED
+hold: read_slang -f rtl/rbd.f formal/rbd_job_queue_proof.sv --top rbd_job_queue_proof -USYNTHESIS -DFORMAL -DFORMAL_HOLD
 cover: read_slang -f rtl/rbd.f formal/rbd_job_queue_proof.sv --top rbd_job_queue_proof -USYNTHESIS -DFORMAL -DFORMAL_COVER
 # The unit's own assertions are proved in the unit task and assumed in the
 # others

@@ -497,6 +497,22 @@ module rbd_job_queue_proof
       !dispatch_new || (dispatch.iter_cap != '0 && dispatch.iter_cap <= max_before));
 `endif
 
+`ifdef FORMAL_HOLD
+  // The claim FIFO's held-while-stalled checks, written as one expression
+  logic       claim_stalled;
+  rbd_claim_t claim_before;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) claim_stalled <= 1'b0;
+    else claim_stalled <= claim_valid && !claim_ready;
+  end
+
+  always_ff @(posedge clk) claim_before <= claim;
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !claim_stalled || (claim_valid && claim == claim_before));
+`endif
+
 `ifdef FORMAL_PROGRESS
   // A ready head leaves within the bound
   assert property (@(posedge clk) disable iff (!rst_n) head_wait < PROGRESS_BOUND);
@@ -506,6 +522,22 @@ module rbd_job_queue_proof
   // Every queued job leaves within the bound
   for (genvar index = 0; index < DEPTH; index++) begin : g_leave
     assert property (@(posedge clk) disable iff (!rst_n) job_wait[index] < QUEUE_BOUND);
+  end
+
+  // Helper invariants, proved here too. A job has waited at most the head's
+  // wait plus one head bound for every job that has left since it arrived.
+  assert property (@(posedge clk) disable iff (!rst_n) head_wait < PROGRESS_BOUND);
+
+  for (genvar index = 0; index < DEPTH; index++) begin : g_leave_lemma
+    logic [REF_INDEX_W-1:0]  ahead;
+    logic [QUEUE_WAIT_W-1:0] limit;
+
+    assign ahead = REF_INDEX_W'(index) - ref_head;
+    assign limit = QUEUE_WAIT_W'(head_wait) +
+        QUEUE_WAIT_W'(PROGRESS_BOUND) * QUEUE_WAIT_W'(REF_INDEX_W'(DEPTH - 1) - ahead);
+
+    assert property (@(posedge clk) disable iff (!rst_n) ref_valid[index] || job_wait[index] == '0);
+    assert property (@(posedge clk) disable iff (!rst_n) !ref_valid[index] || job_wait[index] <= limit);
   end
 `endif
 

@@ -68,20 +68,46 @@ for entry in "${tasks[@]}"; do
     status=1
   fi
   echo "$result $name"
-  if ! python3 - "$out/$name/status.sqlite" "$src" "$result" <<'EOF'; then
-import pathlib, sqlite3, sys
-database, source, result = sys.argv[1:4]
-rows = sqlite3.connect(database).execute(
-    "select distinct location, kind from task_property order by location").fetchall()
+  if ! python3 - "$out/$name/status.sqlite" "$src" "$mode" "$depth" <<'EOF'; then
+import json, pathlib, re, sqlite3, sys
+database, source, mode, depth = sys.argv[1:5]
+connection = sqlite3.connect(database)
+columns = {row[1] for row in connection.execute("pragma table_info(task_property)")}
+where = "src" if "src" in columns else "location"
+rows = connection.execute(
+    f"select id, {where}, kind from task_property order by {where}, id").fetchall()
 if not rows:
     sys.exit(1)
-for location, kind in rows:
+failed = False
+for ident, location, kind in rows:
+    last = connection.execute(
+        "select status, data from task_property_status where task_property = ? "
+        "order by id desc limit 1", (ident,)).fetchone()
+    status = last[0] if last else "NONE"
+    step = json.loads(last[1] or "{}").get("step") if last else None
+    if status == "PASS" and mode == "prove":
+        result = "PROVEN all depths"
+    elif status == "PASS" and mode == "bmc":
+        result = f"HOLDS to depth {depth}"
+    elif status == "PASS" and mode == "cover":
+        result = f"REACHED step {step}"
+    elif status == "FAIL":
+        result = f"FAILS at step {step}"
+        failed = True
+    else:
+        result = f"UNDECIDED past step {step}"
+        failed = True
     path, span = location.rsplit(":", 1)
-    line = int(span.split(".")[0])
-    text = (pathlib.Path(source) / path).read_text().splitlines()[line - 1].strip()
-    print(f"  {result.split()[0]:<8} {kind:<6} {path}:{line}  {text[:90]}")
+    parts = span.split("-")
+    first, final = int(parts[0].split(".")[0]), int(parts[-1].split(".")[0])
+    lines = (pathlib.Path(source) / path).read_text().splitlines()[first - 1:final]
+    text = re.sub(r"\s+", " ", " ".join(lines)).strip().removesuffix(");")
+    text = re.sub(r"^(assert|assume|cover) property \(@\(posedge clk\) (disable iff \(!rst_n\) )?",
+                  "", text)
+    print(f"  {result:<24} {kind:<6} {path}:{first}  {text[:100]}")
+sys.exit(2 if failed else 0)
 EOF
-    echo "  FAIL $name: no property list"
+    echo "  FAIL $name: property list missing, or a property not proven"
     status=1
   fi
   if [ "$rc" != 0 ]; then
@@ -95,7 +121,10 @@ import glob, sqlite3, sys
 out = sys.argv[1]
 read = set()
 for database in glob.glob(f"{out}/*/status.sqlite"):
-    for (location,) in sqlite3.connect(database).execute("select location from task_property"):
+    connection = sqlite3.connect(database)
+    columns = {row[1] for row in connection.execute("pragma table_info(task_property)")}
+    where = "src" if "src" in columns else "location"
+    for (location,) in connection.execute(f"select {where} from task_property"):
         if location.startswith("rtl/"):
             read.add(location.split(":")[0])
 for line in open(f"{out}/unread.txt"):
