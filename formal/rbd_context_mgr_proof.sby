@@ -18,7 +18,7 @@ prove: mode prove
 cover: mode cover
 cover: depth 50
 bounded: mode bmc
-bounded: depth 30
+bounded: depth 40
 timeout 1200
 
 [engines]
@@ -31,7 +31,7 @@ commit: read_slang -f rtl/rbd.f formal/rbd_context_mgr_proof.sv --top rbd_contex
 outcome: read_slang -f rtl/rbd.f formal/rbd_context_mgr_proof.sv --top rbd_context_mgr_proof -USYNTHESIS -DFORMAL -DFORMAL_OUTCOME
 region: read_slang -f rtl/rbd.f formal/rbd_context_mgr_proof.sv --top rbd_context_mgr_proof -USYNTHESIS -DFORMAL -DFORMAL_REGION
 progress: read_slang -f rtl/rbd.f formal/rbd_context_mgr_proof.sv --top rbd_context_mgr_proof -USYNTHESIS -DFORMAL -DFORMAL_PROGRESS -DFORMAL_FREE
-# The progress bound at eight contexts, checked to depth 30
+# The progress bound at eight contexts, checked to depth 40
 progress8: read_slang -f rtl/rbd.f formal/rbd_context_mgr_proof.sv --top rbd_context_mgr_proof -USYNTHESIS -DFORMAL -DFORMAL_PROGRESS -G CONTEXT_COUNT=8
 release: read_slang -f rtl/rbd.f formal/rbd_context_mgr_proof.sv --top rbd_context_mgr_proof -USYNTHESIS -DFORMAL -DFORMAL_RELEASE
 hold: read_slang -f rtl/rbd.f formal/rbd_context_mgr_proof.sv --top rbd_context_mgr_proof -USYNTHESIS -DFORMAL -DFORMAL_HOLD
@@ -39,8 +39,8 @@ cover: read_slang -f rtl/rbd.f formal/rbd_context_mgr_proof.sv --top rbd_context
 # The unit's release bound (g_bound) counts clocks with the commit port
 # stalled, so it is proved only in the release task, which holds the port
 # ready. Its other assertions are proved in the unit task and assumed in the
-# rest.
-select -set bound t:$check a:src=rtl/control/rbd_context_mgr.sv:673* %i
+# rest. The bound is found as the unit's checks that read armed_age.
+select -set bound w:u_dut.armed_age %co* t:$check %i a:src=rtl/control/rbd_context_mgr.sv* %i
 select -set own t:$check a:src=rtl/* %i @bound %d
 ~release: chformal -remove @bound
 ~unit: chformal -assert2assume @own

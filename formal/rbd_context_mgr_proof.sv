@@ -62,10 +62,10 @@ module rbd_context_mgr_proof
   localparam logic [14:0] WATCHDOG_REDUCED = 15'd7;
 
   // Clocks an armed context may stay live while the commit port is ready:
-  // the watchdog, then one clock per other context and claim port ahead of
-  // it, as the interface specification counts the 72 clocks of the product
+  // the watchdog, then an expiry and a claim for every context and one more
+  // claim, the rule of the interface specification
   localparam logic [AGE_W-1:0] PROGRESS_BOUND =
-      AGE_W'(int'(WATCHDOG_REDUCED) + CONTEXT_COUNT + CLAIM_PORTS + 1);
+      AGE_W'(int'(WATCHDOG_REDUCED) + 2 * CONTEXT_COUNT + 1);
 
   // Clocks from commit to free while the commit port is ready. The commit
   // waits behind at most four others, and each context dropping ahead of it
@@ -547,6 +547,16 @@ module rbd_context_mgr_proof
       !commit_stalled || (commit_valid && commit == commit_before));
   assert property (@(posedge clk) disable iff (!rst_n)
       !window_stalled || (win_req_valid && win_req == window_before));
+
+  // A held claim waits one clock at most
+  logic yield_before;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) yield_before <= 1'b0;
+    else yield_before <= u_dut.claim_yield;
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) !(yield_before && u_dut.claim_yield));
 `endif
 
 `ifdef FORMAL_PROGRESS
