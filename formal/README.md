@@ -4,73 +4,110 @@
 
 The job queue and the context manager are proved with SymbiYosys at four contexts, in
 `rbd_job_queue_proof.sv` and `rbd_context_mgr_proof.sv`. Each harness drives the unit from free
-inputs under the assumptions of section 3, keeps a reference model of what the unit must do
-(the queue in arrival order, the instance of every context, the owner of every region) and
-compares the unit with it. `make formal` runs every task of both `.sby` files and every mutant
-equivalence check in `equiv/`, at most JOBS at a time, and prints each property with its result.
-A task that fails, times out or is left undecided fails the target.
+inputs under the assumptions of section 4, keeps a reference model of what the unit must do (the
+queue in arrival order, the instance of every context, the owner of every region) and compares
+the unit with it.
 
-Every safety property is proved for all depths, by PDR (`abc pdr`) or by k-induction
+Safety properties are proved for all depths, by PDR (`abc pdr`) or by k-induction
 (`smtbmc yices`). The kill and dispatch tasks of the job queue close by k-induction at depth 4
 with the invariants of the harness's `FORMAL_LEMMAS` block, which are proved in the same tasks.
-The progress bounds are counters in the harness, so they are safety properties too and are proved
-for all depths as well.
+A progress bound is written as a counter in the harness that must stay below the bound, so it is
+a safety property and is proved for all depths as well. A helper invariant that a task needs is
+asserted and proved in that task. The one exception is the job queue's progress and leave tasks,
+which assume the `FORMAL_LEMMAS` invariants that the kill and dispatch tasks prove of the same
+harness and unit without assuming any progress property.
 
-The following table gives the result of every task in this release. The runs were made on a
-machine loaded far beyond its cores, so the time-outs are long in wall-clock time and short in
-solver time.
+`make formal` runs every task of both `.sby` files and every mutant equivalence check in
+`equiv/`, at most JOBS at a time. It prints each task with its result and depth, then every
+property of the task with its own result (proven for all depths, holding to a depth, failing at
+a step, reached at a step or undecided) and its source line, and then the assertions of the
+proved units that Yosys cannot read. A task or property that fails, times out or is left
+undecided fails the target.
+
+## 2. Results
+
+The following table gives the result of every task. Each task was run on its own with `sby`
+from the copy of `rtl/` that `make formal` makes, on a machine loaded well beyond its cores, so
+the times are wall-clock times under that load. `make formal` itself was not run as a whole in
+this release.
 
 | Proof | Task | Properties | Engine | Result |
 |---|---|---|---|---|
-| Job queue | unit | the unit's own 12 readable assertions | abc pdr | proven |
-| Job queue | order | arrival order, exactly once, claim order | abc pdr | proven |
-| Job queue | kill | a killed job is never dispatched, only a killed job leaves silently | k-induction, depth 4 | proven |
-| Job queue | dispatch | one dispatch per start with its job, free and aligned lane groups, cap within the maximum | k-induction, depth 4 | proven |
-| Job queue | progress | a ready head leaves within 16 clocks | abc pdr | proven |
-| Job queue | leave | every queued job leaves within 64 ready clocks | abc pdr | not decided, run stopped after 8 minutes |
-| Job queue | cover | six reachable cases | smtbmc, depth 40 | every case reached |
-| Context manager | unit | the unit's own readable assertions but its release bound | abc pdr | proven (1,192 s) |
-| Context manager | commit, outcome, region | one commit per instance, first claim wins, kill rules, arm never after kill, one owner per region | abc pdr | time-out at 1,200 s at four contexts |
-| Context manager | commit2, outcome2 | the same at two contexts | abc pdr | time-out at 1,300 s in runs of their own |
-| Context manager | region2 | the same at two contexts | abc pdr | not run |
-| Context manager | progress | an armed context commits within 14 ready clocks | abc pdr | time-out at 1,200 s |
-| Context manager | release | the unit's own release bound | abc pdr | time-out at 1,200 s |
-| Context manager | cover | six reachable cases | smtbmc, depth 50 | every case reached |
+| Job queue | unit | the 12 readable assertions of the unit and its claim FIFO | abc pdr | proven on e826f46 |
+| Job queue | order | arrival order, exactly once, claim order | abc pdr | proven on e826f46 |
+| Job queue | kill | a killed job is never dispatched, only a killed job leaves silently | k-induction, depth 4 | proven on e826f46 |
+| Job queue | dispatch | one dispatch per start with its job, free and aligned lane groups, cap within the maximum | k-induction, depth 4 | proven on e826f46 |
+| Job queue | progress | a ready head leaves within 16 clocks | abc pdr | proven on e826f46 |
+| Job queue | leave | every queued job leaves within 64 ready clocks, with its helper invariants | abc pdr | proven (201 s) |
+| Job queue | hold | claim held while stalled | abc pdr | proven (5 s) |
+| Job queue | cover | six reachable cases | smtbmc, depth 40 | every case reached on e826f46 |
+| Context manager | unit | the unit's own readable assertions but its release bound | abc pdr | queued, not finished by the end of this release |
+| Context manager | commit | one commit per instance, reallocation only after the commit | abc pdr | queued, not finished by the end of this release |
+| Context manager | outcome | first claim wins, kill rules, arm never after kill | abc pdr | queued, not finished by the end of this release |
+| Context manager | region | one owner per region, grants only to the live instance | abc pdr | queued, not finished by the end of this release |
+| Context manager | progress | an armed context commits within 16 ready clocks, a committed one is freed within 24 | abc pdr | queued, not finished by the end of this release |
+| Context manager | progress8 | the commit bound at eight contexts, 24 ready clocks | smtbmc, depth 40 | queued, not finished by the end of this release |
+| Context manager | release | the unit's own release bound, with its helper invariants | abc pdr | queued, not finished by the end of this release |
+| Context manager | hold | commit and window request held while stalled, claim hold of one clock | abc pdr | queued, not finished by the end of this release |
+| Context manager | cover | six reachable cases | smtbmc, depth 50 | queued, not finished by the end of this release |
 
-The commit, outcome and region tasks of the earlier harness, at two contexts and without the
-units' own assertions, were proved by PDR within 480 s on 936ef48. A time-out is a failure, so
-`make formal` fails in this release.
+The job queue, its FIFO, the package and the job queue harness's unit, order, kill, dispatch,
+progress and cover blocks have not changed since e826f46, where those tasks were last run. The
+leave and hold results are on this release's job queue.
 
-## 2. Sizes and symmetry
+The context manager's claim hold and round-robin expiry pick came into this release after the
+runs above were started, and no context manager task has finished on them, so a failure fails
+the target. On the unit before that change (8e8e09f), with the bound of watchdog + contexts +
+claim ports + 1, the commit task was proven in 192 s, the outcome task in 270 s and the commit and
+window request hold checks in 14 s, and progress8 failed at step 24 (section 3). The unit,
+region, progress and release tasks were not run there.
+
+## 3. Sizes and symmetry
 
 The proofs use the reduced configuration in the following table.
 
 | Parameter | Proof | Product |
 |---|---|---|
-| Contexts | 4 | 64 |
+| Contexts | 4, and 8 in progress8 | 64 |
 | Carriers | 2 | 16 |
 | Job queue depth (LLR regions) | 4 | 32 |
 | Symbol and LLR regions (context manager) | 2 each | 32 each |
 | Claim ports, region ports | 2, 2 | 8, 2 |
 | Watchdog load | at most 7 clocks | at most 19,500 clocks |
 
-Both units keep one identical set of registers per context (arm, kill and queued marks in the job
-queue, and busy, live, armed, generation and watchdog in the context manager). Each set is
-written only through a tag or an index that names its context and is read only for that
-context, and no logic compares two context numbers. The places where contexts are told apart
-are priority picks: the lowest free context on allocation, the lowest expired watchdog and the
-arming scan order. A pick chooses which context is served first, not what is done to it, and
-the progress bounds count one clock for every context ahead. A trace at 64 contexts that breaks
-a per-instance property therefore involves the contexts with work in flight at the failing
-clock. The job queue holds at most one job per region, so at the proof's depth of 4 every slot
-can hold a job of a different context, and four contexts reach every pattern of owners the
-queue can hold. The same holds for the context manager with its two regions per pool and two
-claim ports, where four contexts give each port and region its own context.
+The job queue is symmetric in contexts. Its per-context state (arm, kill and queued marks,
+deadline, charged iterations and epoch) is held in arrays that are written and read only at the
+context named by the tag of a job, arm, kill or done report. No logic scans the contexts or
+compares two context numbers, and the queue is ordered by arrival alone. Renaming the contexts
+of a trace therefore gives another trace of the unit. A property of one job involves only the
+contexts whose jobs share the queue with it, at most one per slot, so four contexts give every
+slot of the four-slot queue its own owner.
 
-The argument covers the context count. It does not cover the product's queue depth of 32, the
-32 regions or the 8 claim ports, which are proved at the sizes in the table only.
+The context manager keeps one identical set of registers per context as well (busy, live,
+armed, reached, generation, carrier, end and watchdog, and the held regions in the region pool),
+each written through the tag or index of its own context. Contexts are told apart only in five
+picks. The free context on allocation, the context to arm, the stalled context and, in the
+region pool, the dropping context are taken lowest first, and the expired watchdog is taken in
+turn by a round-robin arbiter. A pick decides which context is served in a clock and not what is
+done to it. The commit, outcome and region properties are about one context instance and hold
+whatever the order of service, and other contexts reach that instance only through the shared
+commit FIFO, claim ports and region pools. Four contexts are enough to fill each of these in the
+proof (four FIFO entries, two claim ports, two regions per pool). This is an argument and not a
+proof for 64 contexts. It does not cover the product's queue depth of 32, its 32 regions per
+pool or its 8 claim ports, which are proved at the sizes in the table only. The descriptor store
+is a flop array at four contexts and an SRAM macro wrapper at 64, and its read is a free value
+in every task.
 
-## 3. Assumptions
+The progress bound of the context manager grows with the number of contexts, so it is carried to
+64 by its rule and not by symmetry. A firing watchdog waits behind at most one expiry of every
+other context, because expiries are taken in turn, and every expiry, its own included, can be
+preceded by one claim, because a claim that passes a waiting commit holds the claims back for the
+next clock. The progress and progress8 tasks check this rule at four contexts for all depths
+and at eight contexts to depth 40. Before the round-robin pick and the claim hold, a context could be freed, allocated
+again and claimed about five clocks after its previous claim, and at eight contexts the claims
+held a firing watchdog back without a bound.
+
+## 4. Assumptions and abstractions
 
 The job queue harness assumes the following of its environment:
 
@@ -79,19 +116,31 @@ The job queue harness assumes the following of its environment:
 - an arm names the current instance and never follows its kill, and a kill names the current
   instance;
 - a context is allocated again only once its instance was killed or its job has left the queue;
-- a job offer is held until it is taken;
-- deadline and budget arithmetic (`head_late`, `deadline_cap`, `budget_cap`) are free values
-  each clock, which over-approximates the queue.
+- a job offer is held until it is taken.
 
 The rule that an arm never follows its kill is proved of the context manager in its outcome task,
 so the two proofs meet at that port.
 
 The context manager harness assumes that offers are held until taken, that a detected end names
-the carrier of its instance, and that the watchdog load is at most 7 clocks. The arming
-comparison and the descriptor read are free values each clock. In the commit, outcome and region
-tasks the watchdog counters are free too, so a watchdog can expire at any clock there.
+the carrier of its instance, and that the watchdog load is at most 7 clocks.
 
-## 4. The units' own assertions
+Every abstraction replaces a signal of the unit with a value chosen freely in every clock (Yosys
+`cutpoint`). Every trace of the unit is then a trace of the abstracted model, so a safety
+property proved of the model holds of the unit. A failure on the model can be spurious and is
+checked against the unit. The abstractions are listed in the following table.
+
+| Unit | Signal | Tasks | Effect |
+|---|---|---|---|
+| Job queue | `head_late`, `deadline_cap`, `budget_cap` (deadline and budget arithmetic) | all | any head can be late and any cap can be chosen in any clock, while the queue's control stays exact |
+| Context manager | `reach_hit` (arming comparison) | all | any live context with an unarmed watchdog can be armed in any clock, including never |
+| Context manager | `silent` (stall scan) | all | an input-stall commit can be offered for any live unarmed context in any clock |
+| Context manager | `desc_read` (descriptor read) | all | the committed descriptor is any value, which the hold task still checks is held while stalled |
+| Context manager | `watchdog_count` | commit, outcome, region | a watchdog can expire in any clock once armed |
+
+The progress and release bounds count from the arm, so the free arming time does not enter them,
+and an input-stall commit is served after every expired watchdog.
+
+## 5. The units' own assertions
 
 The proofs read a copy of `rtl/` made by `rbd_sva_copy.py`, without `SYNTHESIS`, so the units'
 own assertions are in every task. A one-clock implication `A |-> B` is read as `!(A) || (B)`,
@@ -101,40 +150,49 @@ harness proves them, and every other task assumes them. The context manager's re
 task, which holds the commit port ready, and is left out of the others.
 
 Yosys cannot read the following assertions of the units under proof, which are blanked in the
-copy and not proved. `make formal` lists them after the results.
+copy. `make formal` lists them after the results.
 
-| File and line | Assertion | Reason |
-|---|---|---|
-| rtl/common/rbd_fifo.sv:114 | `!$isunknown({out_valid, in_ready, level})` | `$isunknown` |
-| rtl/common/rbd_fifo.sv:115 | `out_valid && !out_ready \|=> out_valid` | `\|=>` |
-| rtl/common/rbd_fifo.sv:116 | `out_valid && !out_ready \|=> $stable(out_data)` | `\|=>`, `$stable` |
-| rtl/common/rbd_ram_2p.sv:200 to 202 | no unknown enable or address | `$isunknown` |
-| rtl/common/rbd_rr_arbiter.sv:55 | `!$isunknown(priority_mask)` | `$isunknown` |
-| rtl/common/rbd_sram_2p_cell.sv:124 to 126 | no unknown enable or address | `$isunknown` |
-| rtl/control/rbd_context_mgr.sv:706 | commit held while stalled | `\|=>`, `$stable` |
-| rtl/control/rbd_context_mgr.sv:710 | window request held while stalled | `\|=>`, `$stable` |
+| File and line | Assertion | Reason | Covered by |
+|---|---|---|---|
+| rtl/common/rbd_fifo.sv:114 | `!$isunknown({out_valid, in_ready, level})` | `$isunknown` | holds in a two-valued proof |
+| rtl/common/rbd_fifo.sv:115 | `out_valid && !out_ready \|=> out_valid` | `\|=>` | hold tasks, for the commit, window request and claim FIFOs |
+| rtl/common/rbd_fifo.sv:116 | `out_valid && !out_ready \|=> $stable(out_data)` | `\|=>`, `$stable` | hold tasks, for the same FIFOs |
+| rtl/common/rbd_ram_2p.sv:200 to 202 | no unknown enable or address | `$isunknown` | holds in a two-valued proof |
+| rtl/common/rbd_rr_arbiter.sv:55 | `!$isunknown(priority_mask)` | `$isunknown` | holds in a two-valued proof |
+| rtl/control/rbd_context_mgr.sv:715 | `claim_yield \|=> !claim_yield` | `\|=>` | context manager hold task |
+| rtl/control/rbd_context_mgr.sv:746 | commit held while stalled | `\|=>`, `$stable` | context manager hold task |
+| rtl/control/rbd_context_mgr.sv:750 | window request held while stalled | `\|=>`, `$stable` | context manager hold task |
 
-An unknown value cannot occur in the two-valued proof, so the `$isunknown` checks hold there
-trivially. The held-while-stalled checks are not proved.
+The hold tasks restate each `|=>` check as one expression over a registered copy of the previous
+clock's values, which is the same property. The harnesses' own concurrent copies of
+their properties (the `ifndef FORMAL` blocks) are not run in any simulation.
 
-## 5. Progress bounds
+## 6. Progress bounds
 
 The following table gives each bounded-progress property beside the bound that the
-specification states.
+specification states. Each count restarts when the port it names is not ready.
 
 | Property | Bound in the proof | Bound in the specification | Depth |
 |---|---|---|---|
-| An armed context commits while the commit port is ready (progress) | watchdog + 4 contexts + 2 claim ports + 1 = 14 clocks | watchdog + 72 clocks (64 contexts and 8 claim ports), at most 19,600 clocks after the burst end (Interface, section 9) | all depths |
-| An armed context is released, the unit's own `g_bound` (release) | 19,500 + 4 + 2 clocks, commit port held ready | same | all depths |
+| An armed context commits (progress) | 7 + 2 × 4 contexts + 1 = 16 ready clocks of the commit port | watchdog + 2 × 64 contexts + 1 = 129 clocks, at most 19,650 clocks after the burst end (Interface, section 9) | all depths, not run yet |
+| The same at eight contexts (progress8) | 7 + 2 × 8 + 1 = 24 ready clocks | same | to depth 40, not run yet |
+| An armed context is released, the unit's own `g_bound` (release) | 19,500 + 2 × 4 + 1 clocks, commit port held ready, with the load at most 7 | same | all depths, not run yet |
+| A committed context is freed (progress) | 8 + 4 × 4 contexts = 24 ready clocks of the commit port | none stated | all depths, not run yet |
 | A ready head leaves the job queue (progress) | 16 clocks of decoder, claim port and lane groups ready | none stated for the queue | all depths |
 | Every queued job leaves (leave) | 4 jobs × 16 = 64 clocks with all four lane groups ready | none stated for the queue, the outcome limit of 20,000 clocks applies | all depths |
 
-## 6. Mutant equivalence checks
+A bound proved for all depths covers a depth of 19,650 clocks and more. The bounds themselves
+are those of the reduced configuration. The watchdog part is proved with loads of at most
+7 clocks, so a load of 19,500 clocks is covered only by the argument that the counter counts down
+one step per clock once armed. The every-job bound is proved with the helper invariant that a job
+has waited at most the head's wait plus 16 clocks for every job that has left since it arrived.
+
+## 7. Mutant equivalence checks
 
 Each `.eqy` file in `equiv/` proves that one row of `dv/mutants/mutants.tsv` does not change the
 unit, with the row's number in the file name. `make formal` applies the row to a copy and runs
 eqy on the original against the copy.
 
-The checks of M37 and M47 passed in runs of their own. The check of M37
-compares the job queue at four contexts and four slots and took 21 minutes under load. The checks of M01, M04, M13, M25 and M30 were not run again on this
-branch.
+The checks of M37 and M47 passed in runs of their own on an earlier commit. The check of M37
+compares the job queue at four contexts and four slots and took 21 minutes under load. The
+checks of M01, M04, M13, M25 and M30 were not run again in this release.
