@@ -56,11 +56,11 @@ progress and cover blocks have not changed since e826f46, where those tasks were
 leave and hold results are on this release's job queue.
 
 The context manager's claim hold and round-robin expiry pick came into this release after the
-runs above were started, and no context manager task has finished on them, so a failure fails
-the target. On the unit before that change (8e8e09f), with the bound of watchdog + contexts +
-claim ports + 1, the commit task was proven in 192 s, the outcome task in 270 s and the commit and
-window request hold checks in 14 s, and progress8 failed at step 24 (section 3). The unit,
-region, progress and release tasks were not run there.
+runs above were started, and no context manager task has finished on them. Until they do,
+`make formal` is not known to pass. On the unit before that change (as on 8e8e09f), with the
+bound of watchdog + contexts + claim ports + 1, the commit task was proven in 192 s, the outcome
+task in 270 s and the commit and window request hold checks in 14 s, and progress8 failed at
+step 24 (section 3). The unit, region, progress and release tasks were not run there.
 
 ## 3. Sizes and symmetry
 
@@ -99,13 +99,17 @@ is a flop array at four contexts and an SRAM macro wrapper at 64, and its read i
 in every task.
 
 The progress bound of the context manager grows with the number of contexts, so it is carried to
-64 by its rule and not by symmetry. A firing watchdog waits behind at most one expiry of every
-other context, because expiries are taken in turn, and every expiry, its own included, can be
-preceded by one claim, because a claim that passes a waiting commit holds the claims back for the
-next clock. The progress and progress8 tasks check this rule at four contexts for all depths
-and at eight contexts to depth 40. Before the round-robin pick and the claim hold, a context could be freed, allocated
-again and claimed about five clocks after its previous claim, and at eight contexts the claims
-held a firing watchdog back without a bound.
+64 by its rule and not by symmetry, which is an argument too. A firing watchdog waits behind at
+most one expiry of every other context, because expiries are taken in turn, and every expiry,
+its own included, can be preceded by one claim, because a claim that passes a waiting commit
+holds the claims back for the next clock. The progress and progress8 tasks check this rule at
+four contexts for all depths and at eight contexts to depth 40.
+
+Before the round-robin pick and the claim hold, a context could be freed, allocated again and
+claimed about five clocks after its previous claim. In progress8 context 0 expired at step 11
+and a claim won in every clock from step 11 to 21, for contexts 3, 1, 4, 6, 7, 2, 1, 3, 5, 4 and
+6, so its age reached 18 at step 24, past the bound of 7 + 8 + 2 + 1. With seven or more other
+contexts such claims could hold a watchdog back for as long as they kept coming.
 
 ## 4. Assumptions and abstractions
 
@@ -164,8 +168,8 @@ copy. `make formal` lists them after the results.
 | rtl/control/rbd_context_mgr.sv:750 | window request held while stalled | `\|=>`, `$stable` | context manager hold task |
 
 The hold tasks restate each `|=>` check as one expression over a registered copy of the previous
-clock's values, which is the same property. The harnesses' own concurrent copies of
-their properties (the `ifndef FORMAL` blocks) are not run in any simulation.
+clock's values, which is the same property. The harnesses' own concurrent copies of their
+properties (the `ifndef FORMAL` blocks) are not run in any simulation.
 
 ## 6. Progress bounds
 
