@@ -45,9 +45,9 @@ this release.
 | Context manager | commit | one commit per instance, reallocation only after the commit | abc pdr | queued, not finished by the end of this release |
 | Context manager | outcome | first claim wins, kill rules, arm never after kill | abc pdr | queued, not finished by the end of this release |
 | Context manager | region | one owner per region, grants only to the live instance | abc pdr | queued, not finished by the end of this release |
-| Context manager | progress | an armed context commits within 16 ready clocks, a committed one is freed within 24 | abc pdr | queued, not finished by the end of this release |
+| Context manager | progress | an armed context commits within 16 ready clocks, a committed one is freed within 24 | abc pdr | not decided, PDR at frame 22 after 10 minutes when this release closed |
 | Context manager | progress8 | the commit bound at eight contexts, 24 ready clocks | smtbmc, depth 40 | queued, not finished by the end of this release |
-| Context manager | release | the unit's own release bound, with its helper invariants | abc pdr | queued, not finished by the end of this release |
+| Context manager | release | the unit's own release bound, with its helper invariants | abc pdr | not decided, PDR still working after 10 minutes when this release closed |
 | Context manager | hold | commit and window request held while stalled, claim hold of one clock | abc pdr | queued, not finished by the end of this release |
 | Context manager | cover | six reachable cases | smtbmc, depth 50 | queued, not finished by the end of this release |
 
@@ -56,8 +56,10 @@ progress and cover blocks have not changed since e826f46, where those tasks were
 leave and hold results are on this release's job queue.
 
 The context manager's claim hold and round-robin expiry pick came into this release after the
-runs above were started, and no context manager task has finished on them. Until they do,
-`make formal` is not known to pass. On the unit before that change (as on 8e8e09f), with the
+runs above were started. The progress and release tasks were started on them 20 minutes before
+this release closed and had not finished, and the other context manager tasks were still
+waiting for a machine slot. An undecided task fails the target, so `make formal` is not known
+to pass. On the unit before that change (as on 8e8e09f), with the
 bound of watchdog + contexts + claim ports + 1, the commit task was proven in 192 s, the outcome
 task in 270 s and the commit and window request hold checks in 14 s, and progress8 failed at
 step 24 (section 3). The unit, region, progress and release tasks were not run there.
