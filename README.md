@@ -133,7 +133,7 @@ are those of the requirements.
 | Decoder clocks per iteration, 16APSK 2/3 256 bits (Zc 36), clean | 68 | 64.0 | `make test TESTS=ldpc_decoder` |
 | Decoder clocks per iteration, 16APSK 2/3 1,536 bits, clean | 75 | 72.0 | `make test TESTS=ldpc_decoder` |
 | Decoder clocks per iteration, QPSK 1/3 1,536 bits, clean | 162 | 150.5 | `make test TESTS=ldpc_decoder` |
-| Formal: job queue and context manager at four contexts, safety and progress bounds for all depths (formal/README.md) | proven | job queue: every task proven, the every-job bound with a helper invariant (leave and hold on this release, the rest on e826f46 with the queue unchanged); context manager: on this release's claim hold and round-robin expiry pick, progress and release not decided after 10 minutes and the other tasks not run; before them commit, outcome and hold proven and the eight-context progress check failed at step 24; per-task runs under heavy load, not one `make formal` run | `make formal` |
+| Formal: job queue and context manager at four contexts, safety and progress bounds for all depths (formal/README.md) | proven | job queue: every task proven, the every-job bound with a helper invariant (leave and hold on this release, the rest on e826f46 with the queue unchanged); context manager: on this release's claim hold and round-robin expiry pick, hold and cover pass, the unit task fails at rbd_context_mgr.sv:721 and progress8 fails at step 30, progress, release, commit, outcome and region not decided; before them commit, outcome and hold proven and the eight-context progress check failed at step 24; per-task runs under heavy load, not one `make formal` run | `make formal` |
 | Mutants: 52 rows, 21 added from seed roanne-bdm-closure in the stable units | every one killed or proved equivalent | 52 run: 42 killed, 7 proved equivalent by eqy (M01, M04, M13, M25, M30, M37, M47), M48 and M56 waived, M14 open, in `.ci/run` on da243d5 | `make mutants`, `make formal` |
 | Synthesis of every unit of rbd_top, 96 MHz, slow corner, worst register-to-register setup slack | ≥ 0 | −1.34 ns register to register and −0.68 ns input to register (timing engine on bc5b64f, both paths cut afterwards and not synthesized again); every other unit meets on its latest run (table below) | `make synth-units` |
 | `.ci/run` on a clean clone, 8 cores | under 45 minutes | 41.5 minutes (2,488 s) on da243d5, with an accuracy model run at low priority beside it for its first 15 minutes; control_plane failed to build there and was fixed in 31372ce | `.ci/run` |
@@ -315,8 +315,11 @@ listed in `dv/known_failures.txt` fail and do not fail CI.
     table, but not the ring, detector or decoder memories, whose sweeps are seen only by their
     done flags. Error log entries of scrub errors carry context and generation fields that are
     not reset (context 62 generation 9 in one run).
-22. The context manager's proofs have not finished on its claim hold and round-robin expiry
-    pick, which came in this release, so `make formal` is not known to pass. Before that change
+22. `make formal` fails. On the context manager's claim hold and round-robin expiry pick, which
+    came in this release, the unit's assertion at rbd_context_mgr.sv:721 fails while claims are
+    held back, and the eight-context progress check fails at step 30 against the bound of
+    watchdog + 2 × contexts + 1. Its progress, release, commit, outcome and region proofs did
+    not finish. Before that change
     the eight-context progress check failed: claims for contexts freed and allocated again held a
     firing watchdog back for 11 clocks (design review P1). The watchdog part of every progress
     bound is proved with loads of at most 7 clocks, and the symmetry argument for 64 contexts

@@ -41,15 +41,15 @@ this release.
 | Job queue | leave | every queued job leaves within 64 ready clocks, with its helper invariants | abc pdr | proven (201 s) |
 | Job queue | hold | claim held while stalled | abc pdr | proven (5 s) |
 | Job queue | cover | six reachable cases | smtbmc, depth 40 | every case reached on e826f46 |
-| Context manager | unit | the unit's own readable assertions but its release bound | abc pdr | queued, not finished by the end of this release |
-| Context manager | commit | one commit per instance, reallocation only after the commit | abc pdr | queued, not finished by the end of this release |
-| Context manager | outcome | first claim wins, kill rules, arm never after kill | abc pdr | queued, not finished by the end of this release |
-| Context manager | region | one owner per region, grants only to the live instance | abc pdr | queued, not finished by the end of this release |
+| Context manager | unit | the unit's own readable assertions but its release bound | abc pdr | fails at step 6: rbd_context_mgr.sv:721 (`claim_hit != '0 \|-> claim_first == 1 << claim_index`) while the claims are held back |
+| Context manager | commit | one commit per instance, reallocation only after the commit | abc pdr | started, not finished when this release closed |
+| Context manager | outcome | first claim wins, kill rules, arm never after kill | abc pdr | started, not finished when this release closed |
+| Context manager | region | one owner per region, grants only to the live instance | abc pdr | started, not finished when this release closed |
 | Context manager | progress | an armed context commits within 16 ready clocks, a committed one is freed within 24 | abc pdr | not decided, PDR at frame 22 after 10 minutes when this release closed |
-| Context manager | progress8 | the commit bound at eight contexts, 24 ready clocks | smtbmc, depth 40 | queued, not finished by the end of this release |
+| Context manager | progress8 | the commit bound at eight contexts, 24 ready clocks | smtbmc, depth 40 | fails at step 30, the age reaches 24 |
 | Context manager | release | the unit's own release bound, with its helper invariants | abc pdr | not decided, PDR still working after 10 minutes when this release closed |
-| Context manager | hold | commit and window request held while stalled, claim hold of one clock | abc pdr | queued, not finished by the end of this release |
-| Context manager | cover | six reachable cases | smtbmc, depth 50 | queued, not finished by the end of this release |
+| Context manager | hold | commit and window request held while stalled, claim hold of one clock | abc pdr | proven (20 s) |
+| Context manager | cover | six reachable cases | smtbmc, depth 50 | every case reached (12 s) |
 
 The job queue, its FIFO, the package and the job queue harness's unit, order, kill, dispatch,
 progress and cover blocks have not changed since e826f46, where those tasks were last run. The
@@ -57,9 +57,11 @@ leave and hold results are on this release's job queue.
 
 The context manager's claim hold and round-robin expiry pick came into this release after the
 runs above were started. The progress and release tasks were started on them 20 minutes before
-this release closed and had not finished, and the other context manager tasks were still
-waiting for a machine slot. An undecided task fails the target, so `make formal` is not known
-to pass. On the unit before that change (as on 8e8e09f), with the
+this release closed and had not finished. The unit task fails, because the unit's assertion
+that the first claim is the winner's still reads the claims before the hold, and progress8
+fails, so the rule of watchdog + 2 × contexts + 1 does not hold at eight contexts. Both
+failures were found minutes before the release closed and are not analysed. `make formal`
+fails. On the unit before that change (as on 8e8e09f), with the
 bound of watchdog + contexts + claim ports + 1, the commit task was proven in 192 s, the outcome
 task in 270 s and the commit and window request hold checks in 14 s, and progress8 failed at
 step 24 (section 3). The unit, region, progress and release tasks were not run there.
@@ -181,7 +183,7 @@ specification states. Each count restarts when the port it names is not ready.
 | Property | Bound in the proof | Bound in the specification | Depth |
 |---|---|---|---|
 | An armed context commits (progress) | 7 + 2 × 4 contexts + 1 = 16 ready clocks of the commit port | watchdog + 2 × 64 contexts + 1 = 129 clocks, at most 19,650 clocks after the burst end (Interface, section 9) | all depths, not run yet |
-| The same at eight contexts (progress8) | 7 + 2 × 8 + 1 = 24 ready clocks | same | to depth 40, not run yet |
+| The same at eight contexts (progress8) | 7 + 2 × 8 + 1 = 24 ready clocks | same | fails at step 30 of 40 |
 | An armed context is released, the unit's own `g_bound` (release) | 19,500 + 2 × 4 + 1 clocks, commit port held ready, with the load at most 7 | same | all depths, not run yet |
 | A committed context is freed (progress) | 8 + 4 × 4 contexts = 24 ready clocks of the commit port | none stated | all depths, not run yet |
 | A ready head leaves the job queue (progress) | 16 clocks of decoder, claim port and lane groups ready | none stated for the queue | all depths |
