@@ -136,7 +136,7 @@ are those of the requirements.
 | Decoder clocks per iteration, 16APSK 2/3 256 bits (Zc 36), clean | 68 | 64.0 | `make test TESTS=ldpc_decoder` |
 | Decoder clocks per iteration, 16APSK 2/3 1,536 bits, clean | 75 | 72.0 | `make test TESTS=ldpc_decoder` |
 | Decoder clocks per iteration, QPSK 1/3 1,536 bits, clean | 162 | 150.5 | `make test TESTS=ldpc_decoder` |
-| Formal: job queue and context manager at four contexts, safety for all depths (formal/README.md) | proven | job queue unit assertions, order, kill and dispatch (k-induction, depth 4) and head progress proven, every-job progress not decided; context manager unit assertions proven, commit, outcome, region, progress and release timed out at 1,200 s; measured before the merge of this release, under heavy load | `make formal` |
+| Formal: job queue and context manager at four contexts, safety and progress bounds for all depths (formal/README.md) | proven | job queue: every task proven, the every-job bound with a helper invariant (leave and hold on this release, the rest on e826f46 with the queue unchanged); context manager: on this release's claim hold and round-robin expiry pick, hold and cover pass, the unit task fails at rbd_context_mgr.sv:721 and progress8 fails at step 30, progress, release, commit, outcome and region not decided; before them commit, outcome and hold proven and the eight-context progress check failed at step 24; per-task runs under heavy load, not one `make formal` run | `make formal` |
 | Mutants: 70 rows, 21 from seed roanne-bdm-closure and 18 from seed roanne-bdm-units | every one killed or proved equivalent | The 52 older rows in `.ci/run` on da243d5: 42 killed, 7 proved equivalent by eqy (M01, M04, M13, M25, M30, M37, M47), M48 and M56 waived, M14 open there and killed since by the decoder unit test's check read count (86446d6). The 18 new rows (M57 to M74), run alone with `MUTANT_IDS` on d5433f0 and M68 again on 2b34a82: 15 killed, M58, M66 and M73 open. Not run in `.ci/run` | `make mutants`, `make formal` |
 | Synthesis of every unit of rbd_top, 96 MHz, slow corner, worst register-to-register setup slack | ≥ 0 | Timing engine on c853be5: +0.45 ns register to register, +0.41 ns input to register (−0.39 and −0.05 ns on 0b40824). Revised phase tracker on its branch (afeb2c7) −1.42 ns. LDPC decoder not timed. Every other unit meets on its latest run (table below) | `make synth-units` |
 | Line coverage of every module of rbd_top, merged over the unit and top-level tests | at least 90% | Every module but rbd_scheduler (76.7%, function case arms that Verilator does not count). 27 unit and 19 of 40 top-level tests on 5235b32 (main 309a3ee with exclusion pragmas), about 86 minutes of wall time, the other 21 top-level tests not run for lack of machine time. Covergroups: 130 of 138 bins hit (table under Coverage) | `make coverage` |
@@ -516,11 +516,16 @@ listed in `dv/known_failures.txt` fail and do not fail CI.
     table, but not the ring, detector or decoder memories, whose sweeps are seen only by their
     done flags. Error log entries of scrub errors carry context and generation fields that are
     not reset (context 62 generation 9 in one run).
-22. `make formal` fails. At four contexts the context manager's commit, outcome, region, progress
-    and release tasks time out at 1,200 s, and the job queue's every-job progress task is not
-    decided. The context manager has no induction invariants yet. Yosys cannot read the `|=>` and
-    `$isunknown` assertions, so the commit and window request hold checks are not proved, and the
-    harnesses' concurrent copies of their properties are not run in Verilator.
+22. `make formal` fails. On the context manager's claim hold and round-robin expiry pick, which
+    came in this release, the unit's assertion at rbd_context_mgr.sv:721 fails while claims are
+    held back, and the eight-context progress check fails at step 30 against the bound of
+    watchdog + 2 × contexts + 1. Its progress, release, commit, outcome and region proofs did
+    not finish. Before that change
+    the eight-context progress check failed: claims for contexts freed and allocated again held a
+    firing watchdog back for 11 clocks (design review P1). The watchdog part of every progress
+    bound is proved with loads of at most 7 clocks, and the symmetry argument for 64 contexts
+    does not cover the queue depth of 32, the 32 regions or the 8 claim ports. The harnesses'
+    concurrent copies of their properties are not run in Verilator.
 23. Mutants M58 (the ingress noise shift clamp taken at its own maximum), M66 (an extra rotation
     step in the estimator's tap correlator outside set-up and run) and M73 (a wider cast of a
     sample in the timing loop's error term) survive. All three are argued equivalent in
