@@ -420,8 +420,13 @@ The findings, their severity, their fix and their coverage are given in the foll
      - medium
      - A claim that wins while a watchdog, stall or scheduler commit waits holds the claims back
        for one clock, except a claim for the expired context itself, which still beats its own
-       watchdog. The commit wait bound is now 129 clocks at 64 contexts.
-     - Context manager liveness proof (``make formal``) and its unit test; top_watchdog_race.
+       watchdog. Expiries are taken in turn (round robin), and the turn moves on when the
+       context in turn is committed by its expiry or its own claim. The stated commit wait bound
+       is 129 clocks at 64 contexts.
+     - Context manager unit assertions proven (``make formal`` task unit). The eight-context
+       progress check still fails at step 30, where a waiting expiry reaches an age of 24
+       against the bound of watchdog + 2 x contexts + 1 = 24, so the bound is not shown (README
+       known issues). Unit test context_mgr, top_watchdog_race, top_watchdog_early_kill pass.
    * - C1
      - A plan entry with an uncorrectable word 0 was reported with the slot and carrier decoded
        from the bad word, and counted in that carrier's statistics. One with an uncorrectable

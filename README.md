@@ -136,7 +136,7 @@ are those of the requirements.
 | Decoder clocks per iteration, 16APSK 2/3 256 bits (Zc 36), clean | 68 | 64.0 | `make test TESTS=ldpc_decoder` |
 | Decoder clocks per iteration, 16APSK 2/3 1,536 bits, clean | 75 | 72.0 | `make test TESTS=ldpc_decoder` |
 | Decoder clocks per iteration, QPSK 1/3 1,536 bits, clean | 162 | 150.5 | `make test TESTS=ldpc_decoder` |
-| Formal: job queue and context manager at four contexts, safety and progress bounds for all depths (formal/README.md) | proven | job queue: every task proven, the every-job bound with a helper invariant (leave and hold on this release, the rest on e826f46 with the queue unchanged); context manager: on this release's claim hold and round-robin expiry pick, hold and cover pass, the unit task fails at rbd_context_mgr.sv:721 and progress8 fails at step 30, progress, release, commit, outcome and region not decided; before them commit, outcome and hold proven and the eight-context progress check failed at step 24; per-task runs under heavy load, not one `make formal` run | `make formal` |
+| Formal: job queue and context manager at four contexts, safety and progress bounds for all depths (formal/README.md) | proven | job queue: every task proven, the every-job bound with a helper invariant (leave and hold on this release, the rest on e826f46 with the queue unchanged); context manager: on this release's claim hold and round-robin expiry pick, hold, cover and unit pass (unit after the pick check moved to the claims taken, e3f61a2), progress8 fails at step 30, progress, release, commit, outcome and region not decided; before them commit, outcome and hold proven and the eight-context progress check failed at step 24; per-task runs under heavy load, not one `make formal` run | `make formal` |
 | Mutants: 70 rows, 21 from seed roanne-bdm-closure and 18 from seed roanne-bdm-units | every one killed or proved equivalent | The 52 older rows in `.ci/run` on da243d5: 42 killed, 7 proved equivalent by eqy (M01, M04, M13, M25, M30, M37, M47), M48 and M56 waived, M14 open there and killed since by the decoder unit test's check read count (86446d6). The 18 new rows (M57 to M74), run alone with `MUTANT_IDS` on d5433f0 and M68 again on 2b34a82: 15 killed, M58, M66 and M73 open. Not run in `.ci/run` | `make mutants`, `make formal` |
 | Synthesis of every unit of rbd_top, 96 MHz, slow corner, worst register-to-register setup slack | ≥ 0 | Timing engine on c853be5: +0.45 ns register to register, +0.41 ns input to register (−0.39 and −0.05 ns on 0b40824). Revised phase tracker on its branch (afeb2c7) −1.42 ns. LDPC decoder not timed. Every other unit meets on its latest run (table below) | `make synth-units` |
 | Line coverage of every module of rbd_top, merged over the unit and top-level tests | at least 90% | Every module but rbd_scheduler (76.7%, function case arms that Verilator does not count). 27 unit and 19 of 40 top-level tests on 5235b32 (main 309a3ee with exclusion pragmas), about 86 minutes of wall time, the other 21 top-level tests not run for lack of machine time. Covergroups: 130 of 138 bins hit (table under Coverage) | `make coverage` |
@@ -382,18 +382,24 @@ rbd_top are beyond the machine's memory, and the target skips every netlist abov
 
 ### Layout
 
-No layout was finished in this release. The layout chain runs the sample ring, symbol buffer,
-plan table, scheduler and dematcher one at a time with `make pnr PNR_UNIT=<unit>` from main at
-0b40824. Its first sample ring run (5,535 cells at synthesis on ce8af27) started at 07:11 UTC
-and was still in global routing, repeating its overflow iterations, when it was restarted at
-09:09 UTC. `make pnr-report` (syn/pnr_report.py) reads a finished run's reports into a table of
-area, utilization, setup and hold WNS and TNS at each corner (the routed design timed again per
-corner with the flow's extracted parasitics), DRC and antenna counts and power, and fails on a
-missing report or section. It has not yet been run on a finished layout.
+No layout was finished in this release. The sample ring, symbol buffer, plan table, scheduler
+and dematcher are laid out one at a time with `make pnr PNR_UNIT=<unit>` from main at 0b40824.
+Two attempts were made on the sample ring (5,524 cells and 16 dual-port 512 x 32 SRAM macros of
+685 x 220 um, each with about 190 pins on each long edge), as the following table gives.
+
+| Attempt | Settings | Result |
+|---|---|---|
+| 1 | CORE_UTILIZATION 40, PLACE_DENSITY 0.60, platform macro halo of 40 um | Placed and clock tree built. Global routing did not converge: 3,000 to 12,000 congested cells per overflow iteration after 85 minutes, all at the macros' pin rows, so the run was stopped |
+| 2 | CORE_UTILIZATION 25, PLACE_DENSITY 0.50, MACRO_PLACE_HALO 40 x 100 um (wider channels along the pin rows) | Running at the release, not finished |
+
+`make pnr-report` (syn/pnr_report.py) reads a finished run's reports into a table of area,
+utilization, setup and hold WNS and TNS at each corner (the routed design timed again per corner
+with the flow's extracted parasitics), DRC and antenna counts and power, and fails on a missing
+report or section. It has not yet been run on a finished layout.
 
 rbd_top was not laid out. Its units sum to 2.7 million cells at synthesis. At the rate of about
 30,000 cells routed an hour expected on this machine a whole layout would take about 90 hours,
-and the sample ring alone had not left global routing after two hours.
+and the sample ring alone, with 5,524 cells, did not leave global routing in 85 minutes.
 
 ## Known issues
 
@@ -401,10 +407,10 @@ Each line is an open defect, a missed target or a feature not yet built, with it
 listed in `dv/known_failures.txt` fail and do not fail CI.
 
 1. Target 2 through rbd_top was measured on 7a75f8f with eight carriers, not on the final
-   tracker of 9c7db3e with 16. No machine slot came free for the accuracy simulator's build on
-   9c7db3e from 08:05 to the end of the release's time, and the tracker of 7a75f8f passes only
+   tracker of 9c7db3e with 16. The accuracy simulator was not built on 9c7db3e within the
+   release's machine time, and the tracker of 7a75f8f passes only
    about 0.35 symbols per clock, so 16 carriers at 3 Msym/s overrun its ring (32 of 48 bursts
-   late in a short run). The two commits differ in RTL only in the tracker's emission order and
+   late in a short run). The two commits differ in the tracker only in its emission order and
    its slip margin, and in the tracker sweep the slip test is off at every boundary at both
    modes' 1% points under either margin. Every rbd_top burst equalled the fixed twin in every
    stage and in its outcome, so the loss can be taken from the fixed twin, 0.10 dB for QPSK 1/3
@@ -448,8 +454,7 @@ listed in `dv/known_failures.txt` fail and do not fail CI.
    96.9% of bursts at 19 dB and 99.9% at 20 dB. The test stays in as a known failure. Its 8PSK
    slips at 15 dB (boundaries 4 and 6 of 352 data symbols) are found in 96.7% and 97.1% of
    model bursts, so another seed can also miss one of those.
-9. `make load` was not run on the revised tracker: its build on 9c7db3e waited for a machine
-    slot from 08:12 to the end of the release's time. On ad4af2a it met target 1 but failed its
+9. `make load` was not run on the revised tracker, for lack of machine time. On ad4af2a it met target 1 but failed its
     check against the model, one burst needing 10 iterations against the model's 5.
 10. The tracker's slip margin is set for about 1e-5 false slips per boundary. In the tracker
     step of `make accuracy` with Z_FALSE 5.0 every point gives 6e-6 or less, but the 95% upper
@@ -473,9 +478,8 @@ listed in `dv/known_failures.txt` fail and do not fail CI.
     The whole LDPC decoder was not timed. Its synthesis (syn/units.sh with SYNTH_HIERARCHICAL=1)
     stopped for hours in the flow's second coarse pass (PROC_DLATCH, after the first pass has
     converted every process), while Yosys reads the decoder with the flow's options and runs
-    every proc pass in about 3 minutes. A run of this release started at 08:43 UTC was still in
-    the first coarse pass at the end of the session, and the construct behind the stop was not
-    found. The symbol buffer (+0.33 ns on
+    every proc pass in about 3 minutes. A run of this release was still in the first coarse pass
+    after 50 minutes when it was stopped, and the construct behind the stop was not found. The symbol buffer (+0.33 ns on
     52d7a96), plan table (+0.15 ns on fc56eb8) and sample ring (0.00 ns on 44313f2) were not
     taken to the 0.5 ns that placement needs. They were not synthesized in this release. The revised phase tracker on its
     branch (afeb2c7) gave −1.42 ns register to register (the slot select into the drift sums).
@@ -516,16 +520,19 @@ listed in `dv/known_failures.txt` fail and do not fail CI.
     table, but not the ring, detector or decoder memories, whose sweeps are seen only by their
     done flags. Error log entries of scrub errors carry context and generation fields that are
     not reset (context 62 generation 9 in one run).
-22. `make formal` fails. On the context manager's claim hold and round-robin expiry pick, which
-    came in this release, the unit's assertion at rbd_context_mgr.sv:721 fails while claims are
-    held back, and the eight-context progress check fails at step 30 against the bound of
-    watchdog + 2 × contexts + 1. Its progress, release, commit, outcome and region proofs did
-    not finish. Before that change
-    the eight-context progress check failed: claims for contexts freed and allocated again held a
-    firing watchdog back for 11 clocks (design review P1). The watchdog part of every progress
-    bound is proved with loads of at most 7 clocks, and the symmetry argument for 64 contexts
-    does not cover the queue depth of 32, the 32 regions or the 8 claim ports. The harnesses'
-    concurrent copies of their properties are not run in Verilator.
+22. `make formal` fails, and it was not run as a whole in this release; each task was run on its
+    own with sby. The context manager's claims now wait a clock after passing a waiting commit
+    and its expiries are taken in turn (design review P1). On that design its unit assertions
+    are proven (task unit), but the eight-context progress check (progress8, BMC to depth 40)
+    fails at step 30: an expiry waits while other contexts expire, are claimed and expire again,
+    and reaches an age of 24 against the bound of watchdog + 2 x contexts + 1 = 24. The stated
+    wait bound of 129 clocks at 64 contexts is therefore not shown. The progress, release,
+    commit, outcome and region tasks at four contexts did not finish on that design (commit,
+    outcome and hold were proven on the design before it). The job queue's every-job bound and
+    hold tasks are proven. The watchdog part of every progress bound is proved with loads of at
+    most 7 clocks, and the symmetry argument for 64 contexts does not cover the queue depth of
+    32, the 32 regions or the 8 claim ports. The harnesses' concurrent copies of their
+    properties are not run in Verilator.
 23. Mutants M58 (the ingress noise shift clamp taken at its own maximum), M66 (an extra rotation
     step in the estimator's tap correlator outside set-up and run) and M73 (a wider cast of a
     sample in the timing loop's error term) survive. All three are argued equivalent in
@@ -571,7 +578,7 @@ listed in `dv/known_failures.txt` fail and do not fail CI.
     job's slot through the context's drift sum and four product adds into the smoothing drift
     (sd_x, sd_y), and through the Es/N0 class compare of the preamble power (−1.11 ns). Both can
     be cut by registering the selected operands a clock earlier, which was not done or
-    synthesized in this session.
+    synthesized in this release.
 
 ## Tool notes
 
