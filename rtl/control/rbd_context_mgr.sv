@@ -329,10 +329,7 @@ module rbd_context_mgr
   end
 
   assign sched_alloc     = sched_start && free_any && win_in_ready;
-  // The turn moves on whenever the expiry in turn is committed, by its claim
-  // too, so that a context claimed and expired again cannot pass it twice
-  assign expiry_commit = source == SRC_WATCHDOG
-      || (source == SRC_CLAIM && expired_any && decide_tag.ctx == expired_ctx);
+  assign expiry_commit   = source == SRC_WATCHDOG;
   assign sched_commit    = source == SRC_SCHED;
   assign sched_req_ready = sched_alloc || sched_commit;
 
