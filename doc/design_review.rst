@@ -421,8 +421,8 @@ The findings, their severity, their fix and their coverage are given in the foll
      - A claim that wins while a watchdog, stall or scheduler commit waits holds the claims back
        for one clock, except a claim for the expired context itself, which still beats its own
        watchdog. Expiries are taken in turn (round robin), and the turn moves on when the
-       context in turn is committed by its expiry or its own claim. The stated commit wait bound
-       is 129 clocks at 64 contexts.
+       context in turn is committed by its expiry. The stated commit wait bound is 129 clocks
+       at 64 contexts.
      - Context manager unit assertions proven (``make formal`` task unit). The eight-context
        progress check still fails at step 30, where a waiting expiry reaches an age of 24
        against the bound of watchdog + 2 x contexts + 1 = 24, so the bound is not shown (README

@@ -41,12 +41,12 @@ this release.
 | Job queue | leave | every queued job leaves within 64 ready clocks, with its helper invariants | abc pdr | proven (201 s) |
 | Job queue | hold | claim held while stalled | abc pdr | proven (5 s) |
 | Job queue | cover | six reachable cases | smtbmc, depth 40 | every case reached on e826f46 |
-| Context manager | unit | the unit's own readable assertions but its release bound | abc pdr | proven on e3f61a2, after the pick check was moved to the claims taken (it failed at step 6 while the claims were held back) |
+| Context manager | unit | the unit's own readable assertions but its release bound | abc pdr | failed at step 6 while the claims were held back; with the pick check moved to the claims taken, proven on the trial design e3f61a2 (see below), not run on the released design |
 | Context manager | commit | one commit per instance, reallocation only after the commit | abc pdr | started, not finished when this release closed |
 | Context manager | outcome | first claim wins, kill rules, arm never after kill | abc pdr | started, not finished when this release closed |
 | Context manager | region | one owner per region, grants only to the live instance | abc pdr | started, not finished when this release closed |
 | Context manager | progress | an armed context commits within 16 ready clocks, a committed one is freed within 24 | abc pdr | not decided, PDR at frame 22 after 10 minutes when this release closed |
-| Context manager | progress8 | the commit bound at eight contexts, 24 ready clocks | smtbmc, depth 40 | fails at step 30, the age reaches 24 (also on e3f61a2) |
+| Context manager | progress8 | the commit bound at eight contexts, 24 ready clocks | smtbmc, depth 40 | fails at step 30, the age reaches 24 (also on the trial design e3f61a2) |
 | Context manager | release | the unit's own release bound, with its helper invariants | abc pdr | not decided, PDR still working after 10 minutes when this release closed |
 | Context manager | hold | commit and window request held while stalled, claim hold of one clock | abc pdr | proven (20 s) |
 | Context manager | cover | six reachable cases | smtbmc, depth 50 | every case reached (12 s) |
@@ -59,8 +59,11 @@ The context manager's claim hold and round-robin expiry pick came into this rele
 runs above were started. The progress and release tasks were started on them 20 minutes before
 this release closed and had not finished. The unit task failed, because the unit's assertion
 that the first claim is the winner's read the claims before the hold. The assertion now reads
-the claims taken, and the task is proven on e3f61a2. progress8 fails on e3f61a2 too, so the rule
-of watchdog + 2 × contexts + 1 is not shown at eight contexts. In its trace an expiry waits
+the claims taken, and the task is proven with that change on a trial design (e3f61a2) that
+also moves the turn on when the context in turn is committed by its own claim. That trial was
+not kept, because it had not been through the top-level tests, so the unit task was not run on
+the released design. progress8 fails on the trial design too, so the rule of watchdog + 2 ×
+contexts + 1 is not shown at eight contexts. In its trace an expiry waits
 while higher contexts expire, are claimed in the clock after a held claim and expire again
 before the turn comes round, and its age reaches 24. `make formal` fails. On the unit before that change (as on 8e8e09f), with the
 bound of watchdog + contexts + claim ports + 1, the commit task was proven in 192 s, the outcome
