@@ -100,14 +100,17 @@ module rbd_phase_tracker_measure
   end
 
   // The next block's pilot position is set as its predecessor's second pilot
-  // is taken, so a write in the next clock already sees it
+  // is taken, so a write in the next clock already sees it. A start of another
+  // context in the same clock must not hold the advance back, so the start is
+  // applied after it and overrides it only for its own context.
   always_ff @(posedge clk) begin
+    if (in_live && !in_preamble && in_pilot_second) begin
+      next_block[in_ctx] <= next_block[in_ctx] + 1'b1;
+      next_pilot[in_ctx] <= pilot_pos(next_block[in_ctx] + 1'b1, ctx_data_len[in_ctx]);
+    end
     if (start_valid) begin
       next_block[start_ctx] <= '0;
       next_pilot[start_ctx] <= pilot_pos('0, ctx_data_len[start_ctx]);
-    end else if (in_live && !in_preamble && in_pilot_second) begin
-      next_block[in_ctx] <= next_block[in_ctx] + 1'b1;
-      next_pilot[in_ctx] <= pilot_pos(next_block[in_ctx] + 1'b1, ctx_data_len[in_ctx]);
     end
   end
 
