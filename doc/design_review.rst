@@ -412,6 +412,17 @@ The findings, their severity, their fix and their coverage are given in the foll
      - Open. Registering the selected drift sum and products at the decision, and the power
        before the class compare, adds a clock to each path and leaves every value unchanged.
      - syn/units.sh on afeb2c7 (603,187 cells, 7.84 mm²). Not synthesized again.
+   * - T11
+     - A context whose second pilot symbol of block 0 was written in the same clock as another
+       context's start lost its pilot position advance, so no later pilot of its burst was
+       measured. Its set-up and tail jobs never came, its symbols stopped after the preamble and
+       block 0 (66 of 174 in top_r1_apsk), and the burst ended late by the watchdog with its
+       symbol region held. Found by top_r1_apsk, top_long_slips and top_ring_overrun.
+     - high
+     - The pilot position advance and the start are separate updates, and the start overrides
+       the advance only for its own context.
+     - top_r1_apsk and top_long_slips pass with every stage equal to the model. The tracker unit
+       test does not place a start in that clock (README known issues).
    * - P1
      - Outcome claims arrive every clock for contexts that are freed, allocated again and claimed
        a few clocks later. Claims always won over an expired watchdog, so the expiry waited as
@@ -440,7 +451,7 @@ The findings, their severity, their fix and their coverage are given in the foll
      - Unit tests plan_table (a double-bit error in each word of an entry, and in words 0 and 2
        together, with the bank and the log entry), scheduler (the same cases through the walk,
        with the flags and the fields), context_mgr and report (random plan ECC reports).
-       Top-level test top_plan_words, a known failure until it has run on this design.
+       Top-level test top_plan_words, which passes.
    * - C2
      - A decoder lane group that found two or more bad words in the reads of one clock logged
        one and dropped the others without counting them, so MEM_LOST read low.
@@ -449,9 +460,9 @@ The findings, their severity, their fix and their coverage are given in the foll
        in MEM_LOST. A source's lost count per clock is 8 bits wide, enough for 59 bad words
        in each of the four lane groups (interface specification, section 12.3).
      - Unit test ldpc_decoder, with 2 and 4 corrected APP words in one read on each lane group
-       alone and on a job ganged across all four. Top-level test top_decoder_counts, whose
-       earlier version gave one log entry per faulted read and the rest in MEM_LOST on this
-       design, and which is a known failure until its present version has run.
+       alone and on a job ganged across all four. Top-level test top_decoder_counts, which
+       passes, with 2 and 4 bad words per read in single-group jobs and in each lane group of
+       a job ganged across all four.
    * - S1
      - syn/units.sh on rbd_timing at 0b40824 gave −0.39 ns register to register. The ring
        request arbiter's grant picked the context's word through a 64-way multiplexer, which was

@@ -58,7 +58,7 @@ run_one() {
     -Wno-style --x-assign unique --x-initial unique \
     --coverage-line --coverage-toggle --coverage-user --coverage-max-width 256 \
     --output-split-cfuncs 500 \
-    -CFLAGS "-O1 -I$root/dv/model" \
+    -CFLAGS "-I$root/dv/model" -MAKEFLAGS "OPT_FAST=-O1" \
     -f rtl/common.f "${args[@]}" "$dir/tb_$name.sv" $csrc \
     --top-module "tb_$name" --Mdir "$run/obj" -o sim) >"$run/build.log" 2>&1
   echo "build $(($(date +%s) - start)) s" >"$run/time.log"

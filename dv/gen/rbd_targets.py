@@ -493,7 +493,7 @@ def build_simulator(build):
         return os.path.join(obj, "sim")
     test = os.path.join(ROOT, "dv", "long", SIM_TEST)
     command = ["verilator", "--binary", "-j", "4", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
-               "--x-assign", "unique", "--x-initial", "unique", "-CFLAGS", f"-O1 -I{ROOT}/dv/model",
+               "--x-assign", "unique", "--x-initial", "unique", "-CFLAGS", f"-I{ROOT}/dv/model", "-MAKEFLAGS", "OPT_FAST=-O1",
                "-f", "rtl/common.f", "-f", os.path.join(test, "files.f"), os.path.join(test, f"tb_{SIM_TEST}.sv"),
                "--top-module", f"tb_{SIM_TEST}", "--Mdir", obj, "-o", "sim"]
     with open(os.path.join(build, "build.log"), "w") as log:

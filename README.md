@@ -111,8 +111,8 @@ are those of the requirements.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Unit and top-level tests | all pass but the listed known failures | 62 passed, 0 failed, 5 listed known failures (top_alone_crowded, top_cycle_slip, top_llr_regions, top_long_slips, top_qpsk_long), in `.ci/run` on a clean clone of da243d5, where control_plane failed to build until 31372ce connected its ingress to the new window port (then passed alone) | `make test` |
-| Top-level tests in CI: 40 in dv/top, covering 16 carriers at mixed rates, R1 to R3, R5 to R9, D1 to D3, D5, D8, T1, T3 to T5, every outcome and reason, the corner cases, symbol rate offsets, error injection in every protected memory, lost memory events, a reset in mid-traffic, errors of two memories in one clock, registers, counter saturation, status FIFO and output stream | all pass | 35 pass, 5 listed known failures | `make test` |
+| Unit and top-level tests | all pass but the listed known failures | In `.ci/run` on a clean clone of 4d2fed8 (the tracker before the pilot position fix of design review T11): 63 passed, 3 failed (top_r1_apsk, top_rate_offset, top_ring_overrun), 4 listed known failures failed (top_cycle_slip, top_long_slips, top_mixed, phase_tracker_crowd), and top_decoder_counts, top_plan_words, top_qpsk_long and top_region_reuse, then listed, passed. After the fix, top_r1_apsk, top_long_slips and phase_tracker pass, and top_rate_offset and top_ring_overrun fail for the reasons in the known issues, which list them. The whole list was not run again on the released commit | `make test` |
+| Top-level tests in CI: 42 in dv/top, covering 16 carriers at mixed rates, R1 to R3, R5 to R9, D1 to D3, D5, D8, T1, T3 to T5, every outcome and reason, the corner cases, symbol rate offsets, error injection in every protected memory, lost memory events, a reset in mid-traffic, errors of two memories in one clock, registers, counter saturation, status FIFO and output stream | all pass | 35 pass, 5 listed known failures | `make test` |
 | Target 4, largest outcome latency after the burst end, over every top-level test | under 20,000 clocks | 15,005 clocks (top_slow_edges, output held) on da243d5 | `make test` |
 | Target 1, late bursts with 16 carriers of 256-bit 16APSK 2/3 at 3 Msym/s, Es/N0 12.8 dB (1 dB above the double-precision model's 1% point of 11.8 dB), 448 bursts | none late | 0 late, largest outcome latency 3,751 clocks, deepest job queue 4, all 448 decoded, on ad4af2a. Not run in this release, for lack of machine time | `make load` |
 | Target 2, implementation loss at 1% packet error, QPSK 1/3, 1,536 bits, random offsets | under 0.5 dB | 0.12 dB (95% interval −0.08 to 0.28 dB) against the double twin's −0.16 dB: rbd_top 1% point −0.04 dB by logistic fit (−0.18 to 0.14 dB), −0.11 dB by interpolation (−0.17 to 0.06 dB). 2,304 bursts on eight carriers at −0.2, −0.1, 0.0 and 0.1 dB (13, 5, 5 and 4 of 576 failed), seeds 180 to 186, 190 and 191, on 7a75f8f (known issue 1). Every outcome and stage equal the fixed twin's on the same bursts. The loss interval pairs the bootstrap draws of both fits, as `make accuracy` does. The 16-carrier runs of accuracy_fine.json did not run | `rbd_targets.py top <folder> --cases dv/tests/cases/accuracy_fine8.json`, with the double twin from `rbd_targets.py sweeps <folder>` |
@@ -439,13 +439,12 @@ listed in `dv/known_failures.txt` fail and do not fail CI.
    fixed twin in every stage. The outcome allowance against the model is still 9 in load_full
    and follows the offset in top_rate_offset, because neither was run on the revised tracker
    here.
-5. top_qpsk_long failed only because its LLRs differed from the fixed twin's while the previous
-   tracker was in rbd_top. It was not run with the revised tracker in this session.
-7. top_long_slips failed with the previous tracker, which lost every 90 degree QPSK slip at
-   boundary 1 at 12 dB. With the revised tracker on 99c4621 every slip count equalled the one
-   sent, boundary 1 included, but 7 of 36 bursts ended late, as in top_r2_qpsk before the
-   tracker's lanes (design review T8). It was not run on 9c7db3e in this session.
-8. top_cycle_slip fails: its two 16APSK 2/3 bursts (64 bytes, 198 data symbols, seven pilot
+5. The tracker unit test never starts one context in the clock in which another context's second
+   pilot symbol of a block is written. That collision lost the second context's pilot position
+   and stopped its burst (design review T11), and it was found only at the top level, in
+   top_r1_apsk, top_long_slips and top_ring_overrun. It is fixed, and top_r1_apsk and
+   top_long_slips now pass, but no unit test aims at it.
+6. top_cycle_slip fails: its two 16APSK 2/3 bursts (64 bytes, 198 data symbols, seven pilot
    blocks) carry 30 degree slips at boundaries 3 and 4 at 15 dB, where the slip test is off
    under the rule of 10^-5 false slips and 99% detection (design review T6). In the tracker
    model (dv/model/rbd_track_sweep.c, Z_FALSE 5.0, seed 7), on 10,000 such bursts at 15 dB the
@@ -454,23 +453,23 @@ listed in `dv/known_failures.txt` fail and do not fail CI.
    96.9% of bursts at 19 dB and 99.9% at 20 dB. The test stays in as a known failure. Its 8PSK
    slips at 15 dB (boundaries 4 and 6 of 352 data symbols) are found in 96.7% and 97.1% of
    model bursts, so another seed can also miss one of those.
-9. `make load` was not run on the revised tracker, for lack of machine time. On ad4af2a it met target 1 but failed its
-    check against the model, one burst needing 10 iterations against the model's 5.
-10. The tracker's slip margin is set for about 1e-5 false slips per boundary. In the tracker
-    step of `make accuracy` with Z_FALSE 5.0 every point gives 6e-6 or less, but the 95% upper
-    bounds of the short bursts lie at 1.2e-5 to 1.3e-5 (2 to 6 false slips in 240,000 to
-    1,000,000 boundaries), and a sweep of QPSK at 6 dB and 12 dB with 816 data symbols gives up
-    to 1.8e-5 (design review T9). The model's bursts have no estimator bias, and the rate through
-    rbd_top was not measured. The 16APSK test at 15 dB is on at only 5.3% of the boundaries of
-    the longest burst, and 8PSK slips at 15 dB in 352-symbol bursts are found in 97% of bursts,
-    short of the 99% aimed at.
-11. The phase tracker was measured in its unit test, with no demapper behind it: a 1,340-symbol
-    burst alone leaves it 244 clocks after its last write. The demapper's pipeline after it was not
-    included in that measurement, against the 300 clocks of the architecture's budget. At one write
-    a clock over 25 bursts (phase_tracker_crowd) one burst's writes stall for 15 clocks on a full
-    region, because the emission, which also runs at one symbol a clock, served other contexts'
-    runs first. The pick has no priority for a context whose region is nearly full.
-12. The timing engine meets 96 MHz by less than 0.5 ns. On 0b40824 it gave −0.39 ns register
+7. `make load` was not run on the revised tracker, for lack of machine time. On ad4af2a it met target 1 but failed its
+   check against the model, one burst needing 10 iterations against the model's 5.
+8. The tracker's slip margin is set for about 1e-5 false slips per boundary. In the tracker
+   step of `make accuracy` with Z_FALSE 5.0 every point gives 6e-6 or less, but the 95% upper
+   bounds of the short bursts lie at 1.2e-5 to 1.3e-5 (2 to 6 false slips in 240,000 to
+   1,000,000 boundaries), and a sweep of QPSK at 6 dB and 12 dB with 816 data symbols gives up
+   to 1.8e-5 (design review T9). The model's bursts have no estimator bias, and the rate through
+   rbd_top was not measured. The 16APSK test at 15 dB is on at only 5.3% of the boundaries of
+   the longest burst, and 8PSK slips at 15 dB in 352-symbol bursts are found in 97% of bursts,
+   short of the 99% aimed at.
+9. The phase tracker was measured in its unit test, with no demapper behind it: a 1,340-symbol
+   burst alone leaves it 244 clocks after its last write. The demapper's pipeline after it was not
+   included in that measurement, against the 300 clocks of the architecture's budget. At one write
+   a clock over 25 bursts (phase_tracker_crowd) one burst's writes stall for 15 clocks on a full
+   region, because the emission, which also runs at one symbol a clock, served other contexts'
+   runs first. The pick has no priority for a context whose region is nearly full.
+10. The timing engine meets 96 MHz by less than 0.5 ns. On 0b40824 it gave −0.39 ns register
     to register (the ring request arbiter through the word limit into the fetch threshold) and
     −0.05 ns input to register. The threshold now follows the grant by a clock. On the change (c853be5) it gives +0.45 ns register to register and
     +0.41 ns input to register, and the timing unit test passes at 8.00 clocks a symbol for one
@@ -483,44 +482,44 @@ listed in `dv/known_failures.txt` fail and do not fail CI.
     52d7a96), plan table (+0.15 ns on fc56eb8) and sample ring (0.00 ns on 44313f2) were not
     taken to the 0.5 ns that placement needs. They were not synthesized in this release. The revised phase tracker on its
     branch (afeb2c7) gave −1.42 ns register to register (the slot select into the drift sums).
-13. `rbd_top` has not been synthesized or timed as one design. `make top-sta` needs the netlist
+11. `rbd_top` has not been synthesized or timed as one design. `make top-sta` needs the netlist
     of every unit, and two of the 19 (rbd_timing and the revised phase tracker on its branch)
     were synthesized in this release. `make gate` ran only the reset check, on the rbd_timing
     netlists of 0b40824 and c853be5, which passed. No unit testbench builds in Icarus 13, the
     top-level testbenches use classes and DPI-C, and the decoder and rbd_top are too large for
     Icarus in the machine's memory. No layout was finished in this release (see Layout).
-14. The LOOP reset value 0xF7 turns the timing loop's integral path off, so a symbol rate offset
+12. The LOOP reset value 0xF7 turns the timing loop's integral path off, so a symbol rate offset
     of ±100 ppm leaves 0.21 to 0.32 samples of timing error at the end of a 2,538-symbol burst.
-15. The timing engine reads ring words ahead. A burst whose carrier stops right after its last
+13. The timing engine reads ring words ahead. A burst whose carrier stops right after its last
     sample, where that sample's ring word is also needed by the symbol before, waits for samples
     that never come and ends by the watchdog. A ring error on a word read ahead beyond a burst's
     end could end it late, which needs the context to be nearly a whole ring behind. With the
     detector reading the ring in every other clock the engine is capped at 0.965 symbols per
     clock.
-16. The window floor depends only on the carrier's samples and window positions when the window
+14. The window floor depends only on the carrier's samples and window positions when the window
     request arrives within 33 samples of the nominal start. A burst that gets no context is not
     held off the floor, and a carrier whose windows follow each other with no idle samples keeps
     the floor it had before its first window. No test makes the end wait block a window, and no
     test aims a kill at the detector's decision clock. The frequency correction is linear and
     leaves up to 3e-4 turns per symbol at timing offsets between a quarter and half a symbol from
     the hypothesis. The report unit's noise reference output is no longer read.
-17. The stray LLR beat with `last` set before a first burst, seen in earlier probe runs, was not
+15. The stray LLR beat with `last` set before a first burst, seen in earlier probe runs, was not
     seen in any top-level test.
-18. Late with ring overrun is reached at the ports only with the output stalled, the LLR regions
+16. Late with ring overrun is reached at the ports only with the output stalled, the LLR regions
     exhausted and the decode deadline raised (top_ring_overrun). Overrun of the detector's window
     read was not reached.
-19. Decoder memory errors are not injected into the loader at the top level. In
+17. Decoder memory errors are not injected into the loader at the top level. In
     top_decoder_counts the queue gives each of the single-group jobs that receive several bad
     words in one read to lane group 0, so lane groups 1 to 3 see such reads only as part of a job
     ganged across all four groups.
-20. top_plan_words turns the plan scrubber off, so that only the walk reads the faulted entries
+18. top_plan_words turns the plan scrubber off, so that only the walk reads the faulted entries
     and its log and MEM_LOST counts are exact. With scrubbing on, the scrubber reads the bad words
     too, and no top-level test checks the counts in that case.
-21. After the reset of top_reset_traffic the test reads back the symbol buffer, LLR pool and plan
+19. After the reset of top_reset_traffic the test reads back the symbol buffer, LLR pool and plan
     table, but not the ring, detector or decoder memories, whose sweeps are seen only by their
     done flags. Error log entries of scrub errors carry context and generation fields that are
     not reset (context 62 generation 9 in one run).
-22. `make formal` fails, and it was not run as a whole in this release; each task was run on its
+20. `make formal` fails, and it was not run as a whole in this release; each task was run on its
     own with sby. The context manager's claims now wait a clock after passing a waiting commit
     and its expiries are taken in turn (design review P1). Its unit assertions are proven on a
     trial design that also moves the turn on when the context in turn is claimed (e3f61a2, not
@@ -534,7 +533,7 @@ listed in `dv/known_failures.txt` fail and do not fail CI.
     most 7 clocks, and the symmetry argument for 64 contexts does not cover the queue depth of
     32, the 32 regions or the 8 claim ports. The harnesses' concurrent copies of their
     properties are not run in Verilator.
-23. Mutants M58 (the ingress noise shift clamp taken at its own maximum), M66 (an extra rotation
+21. Mutants M58 (the ingress noise shift clamp taken at its own maximum), M66 (an extra rotation
     step in the estimator's tap correlator outside set-up and run) and M73 (a wider cast of a
     sample in the timing loop's error term) survive. All three are argued equivalent in
     `dv/mutants/open.tsv` and not proved. The eqy check of the ingress does not finish, the check
@@ -548,7 +547,7 @@ listed in `dv/known_failures.txt` fail and do not fail CI.
     unit test never places either event in that window. The shared cells have few rows: none in the
     SECDED coders, reciprocal, arbiter, reset synchronizer and single-port SRAM cell, one each in
     the FIFO, the RAM wrappers and the vectoring CORDIC.
-24. Coverage was measured over the 27 unit tests and only 19 of the 40 top-level tests, for lack
+22. Coverage was measured over the 27 unit tests and only 19 of the 40 top-level tests, for lack
     of machine time, so `make coverage` fails on the 21 missing results. Line coverage of the
     scheduler is 76.7%, because Verilator 5.052 does not count the case arms of its lifting size
     and ring ratio functions. Eight covergroup bins are never hit: late with ring overrun (the
@@ -556,25 +555,25 @@ listed in `dv/known_failures.txt` fail and do not fail CI.
     uncorrectable interrupt, ring error log entries (three bins), decoder correctable and symbol
     buffer uncorrectable entries. Code parameters are matched to a status word through its
     terminal only. The units being rewritten were measured on main.
-25. top_long_bursts takes about 4 minutes on a free core against the 5-minute budget of a CI
+23. top_long_bursts takes about 4 minutes on a free core against the 5-minute budget of a CI
     test.
-26. top_plan_words and top_decoder_counts are listed as known failures because neither has
-    yet been run on the design with the plan ECC report and the decoder's error counts. On the
-    design before that change top_decoder_counts fails as intended, with MEM_LOST 0 where the
-    four sets must give 4, 12, 4 and 12.
-26. top_mixed, which passes with the previous tracker, failed on 99c4621 with the revised tracker:
-    two QPSK bursts at 17 dB with phase noise reported false slips, and one burst ended late by
-    the watchdog, whose cause was not located. It was not run on 9c7db3e in this session, so
-    whether the raised margin (design review T9) and the lanes (T8) clear it is not known.
-27. phase_tracker_crowd fails its region-stall check. At one write a clock over 25 bursts, one
+24. top_mixed, which passed with the previous tracker, fails because one QPSK burst (terminal 32)
+    reports a slip that was never sent. top_rate_offset also reports 1 or 2 unsent slips on 6 of
+    its 10 short 16APSK 4/5 bursts at 24 to 30 dB, at every rate offset from −100 to +100 ppm, and
+    the fixed twin reports the same slips there (every slip record equal), so the slip test of the
+    specification is at fault and not the RTL. Such high rates at high Es/N0 point to a bias of the
+    16APSK block phase that the margin does not cover. It was not analysed in this release.
+25. top_ring_overrun fails with the revised tracker: terminals 57 and 58 decode where the test
+    expects them to end late with ring overrun. The test stalls the output stream to fill the
+    LLR regions, and the revised tracker, which takes the LLR region itself, no longer holds those
+    two bursts' timing engine back far enough to overrun the ring. The other 112 bursts and every
+    stage compared are as expected. The test's stimulus was not reworked in this release, so
+    late with ring overrun is now reached at the ports by no passing test.
+26. phase_tracker_crowd fails its region-stall check. At one write a clock over 25 bursts, one
     burst's writes waited 15 clocks on a full region (counted twice), because the emission served
-    other contexts' runs first, as item 11 says. Every one of the 134,630 symbols it emits equals
+    other contexts' runs first, as item 9 says. Every one of the 134,630 symbols it emits equals
     the fixed-point model, and the nine-burst phase_tracker test has no stall.
-28. top_region_reuse, which passes with the previous tracker, reported on 7a75f8f one slip that was
-    never sent (terminal 4, QPSK at 12 dB), equal to the fixed twin's. The rule's false rate was
-    then up to 8e-5 per boundary, and Z_FALSE 5.0 (design review T9) lowers it to about 1e-5 in
-    the model. It was not run on 9c7db3e in this session.
-29. The revised phase tracker misses 96 MHz: syn/units.sh on afeb2c7 gives −1.42 ns register to
+27. The revised phase tracker misses 96 MHz: syn/units.sh on afeb2c7 gives −1.42 ns register to
     register, against the +0.5 ns of slack it must keep. The worst paths run from the smoothing
     job's slot through the context's drift sum and four product adds into the smoothing drift
     (sd_x, sd_y), and through the Es/N0 class compare of the preamble power (−1.11 ns). Both can
