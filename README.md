@@ -140,7 +140,7 @@ are those of the requirements.
 | Mutants: 70 rows, 21 from seed roanne-bdm-closure and 18 from seed roanne-bdm-units | every one killed or proved equivalent | The 52 older rows in `.ci/run` on da243d5: 42 killed, 7 proved equivalent by eqy (M01, M04, M13, M25, M30, M37, M47), M48 and M56 waived, M14 open there and killed since by the decoder unit test's check read count (86446d6). The 18 new rows (M57 to M74), run alone with `MUTANT_IDS` on d5433f0 and M68 again on 2b34a82: 15 killed, M58, M66 and M73 open. Not run in `.ci/run` | `make mutants`, `make formal` |
 | Synthesis of every unit of rbd_top, 96 MHz, slow corner, worst register-to-register setup slack | ≥ 0 | Timing engine on c853be5: +0.45 ns register to register, +0.41 ns input to register (−0.39 and −0.05 ns on 0b40824). Revised phase tracker on its branch (afeb2c7) −1.42 ns. LDPC decoder not timed. Every other unit meets on its latest run (table below) | `make synth-units` |
 | Line coverage of every module of rbd_top, merged over the unit and top-level tests | at least 90% | Every module but rbd_scheduler (76.7%, function case arms that Verilator does not count). 27 unit and 19 of 40 top-level tests on 5235b32 (main 309a3ee with exclusion pragmas), about 86 minutes of wall time, the other 21 top-level tests not run for lack of machine time. Covergroups: 130 of 138 bins hit (table under Coverage) | `make coverage` |
-| `.ci/run` on a clean clone, 8 cores | under 45 minutes | 41.5 minutes (2,488 s) on da243d5, with an accuracy model run at low priority beside it for its first 15 minutes; control_plane failed to build there and was fixed in 31372ce | `.ci/run` |
+| `.ci/run` on a clean clone, 8 cores | under 45 minutes | Not measured on the released commit. On a clean clone of 4d2fed8 it took 71 minutes (4,286 s) while a layout, a formal run and other test builds shared the machine, and failed only on the three tests listed since (mutants 68 passed, 0 failed, 7 proved equivalent, 2 waived, 5 open). The release then builds Verilator's one-time set-up code unoptimized, which cut the compile CPU time of a top-level testbench from 325 s to 279 s, and lints the tops in parallel. 38.6 minutes (2,319 s) on the previous release | `.ci/run` |
 
 The 16APSK figure on ad4af2a is coarse, because every point of its bracket lay below 1% and the
 lowest point (10.2 dB) holds 512 bursts. The QPSK bracket was not repeated after the slip test
