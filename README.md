@@ -579,6 +579,10 @@ listed in `dv/known_failures.txt` fail and do not fail CI.
     (sd_x, sd_y), and through the Es/N0 class compare of the preamble power (−1.11 ns). Both can
     be cut by registering the selected operands a clock earlier, which was not done or
     synthesized in this release.
+28. The time of `.ci/run` on a free machine was not measured in this release. It took 71 minutes
+    on a shared machine, and about 80% of its work is the C++ build of the 42 top-level
+    testbenches (about 280 s of CPU each) and of the 75 mutant unit tests, so it may pass the
+    45-minute limit on 8 free cores.
 
 ## Tool notes
 
