@@ -581,7 +581,7 @@ listed in `dv/known_failures.txt` fail and do not fail CI.
     synthesized in this release.
 28. The time of `.ci/run` on a free machine was not measured in this release. It took 71 minutes
     on a shared machine, and about 80% of its work is the C++ build of the 42 top-level
-    testbenches (about 280 s of CPU each) and of the 75 mutant unit tests, so it may pass the
+    testbenches (about 280 s of CPU each) and of the 75 mutant unit tests, so it may exceed the
     45-minute limit on 8 free cores.
 
 ## Tool notes
