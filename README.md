@@ -112,7 +112,7 @@ are those of the requirements.
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | Unit and top-level tests | all pass but the listed known failures | In `.ci/run` on a clean clone of 4d2fed8 (the tracker before the pilot position fix of design review T11): 63 passed, 3 failed (top_r1_apsk, top_rate_offset, top_ring_overrun), 4 listed known failures failed (top_cycle_slip, top_long_slips, top_mixed, phase_tracker_crowd), and top_decoder_counts, top_plan_words, top_qpsk_long and top_region_reuse, then listed, passed. After the fix, top_r1_apsk, top_long_slips and phase_tracker pass, and top_rate_offset and top_ring_overrun fail for the reasons in the known issues, which list them. The whole list was not run again on the released commit | `make test` |
-| Top-level tests in CI: 42 in dv/top, covering 16 carriers at mixed rates, R1 to R3, R5 to R9, D1 to D3, D5, D8, T1, T3 to T5, every outcome and reason, the corner cases, symbol rate offsets, error injection in every protected memory, lost memory events, a reset in mid-traffic, errors of two memories in one clock, registers, counter saturation, status FIFO and output stream | all pass | 35 pass, 5 listed known failures | `make test` |
+| Top-level tests in CI: 42 in dv/top, covering 16 carriers at mixed rates, R1 to R3, R5 to R9, D1 to D3, D5, D8, T1, T3 to T5, every outcome and reason, the corner cases, symbol rate offsets, error injection in every protected memory, lost memory events, a reset in mid-traffic, errors of two memories in one clock, registers, counter saturation, status FIFO and output stream | all pass | 38 pass and 4 fail, each listed (top_cycle_slip, top_mixed, top_rate_offset, top_ring_overrun), counted from the CI run on 4d2fed8 and the runs after the fix named in the row above | `make test` |
 | Target 4, largest outcome latency after the burst end, over every top-level test | under 20,000 clocks | 15,005 clocks (top_slow_edges, output held) on da243d5 | `make test` |
 | Target 1, late bursts with 16 carriers of 256-bit 16APSK 2/3 at 3 Msym/s, Es/N0 12.8 dB (1 dB above the double-precision model's 1% point of 11.8 dB), 448 bursts | none late | 0 late, largest outcome latency 3,751 clocks, deepest job queue 4, all 448 decoded, on ad4af2a. Not run in this release, for lack of machine time | `make load` |
 | Target 2, implementation loss at 1% packet error, QPSK 1/3, 1,536 bits, random offsets | under 0.5 dB | 0.12 dB (95% interval −0.08 to 0.28 dB) against the double twin's −0.16 dB: rbd_top 1% point −0.04 dB by logistic fit (−0.18 to 0.14 dB), −0.11 dB by interpolation (−0.17 to 0.06 dB). 2,304 bursts on eight carriers at −0.2, −0.1, 0.0 and 0.1 dB (13, 5, 5 and 4 of 576 failed), seeds 180 to 186, 190 and 191, on 7a75f8f (known issue 1). Every outcome and stage equal the fixed twin's on the same bursts. The loss interval pairs the bootstrap draws of both fits, as `make accuracy` does. The 16-carrier runs of accuracy_fine.json did not run | `rbd_targets.py top <folder> --cases dv/tests/cases/accuracy_fine8.json`, with the double twin from `rbd_targets.py sweeps <folder>` |
