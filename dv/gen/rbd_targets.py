@@ -268,16 +268,19 @@ def width_sweep(build, plan, workers):
 
 def _tracker_sweep(build, plan, workers):
     """False slips per boundary of the tracker model on slip-free bursts of
-    synthetic timing engine words, each point split over seeds."""
+    synthetic timing engine words, each point split over seeds. A point's
+    fourth value is the phase noise step per sample."""
     program = build_program(build, "track_sweep", TRACK_SOURCES)
     chunks = plan.get("chunks", 4)
     jobs = []
     for point in plan["points"]:
         modulation, esn0_db = point[:2]
         data_symbols = point[2] if len(point) > 2 else plan["data_symbols"]
+        phase_noise = point[3] if len(point) > 3 else 0.0
         for chunk in range(chunks):
             jobs.append([program, modulation, str(esn0_db), str(data_symbols),
-                         str(plan["bursts"] // chunks), str(plan["seed"] + chunk), "-1"])
+                         str(plan["bursts"] // chunks), str(plan["seed"] + chunk), "-1",
+                         f"phase_noise={phase_noise}"])
     with multiprocessing.Pool(workers) as pool:
         lines = pool.map(_run_program, jobs)
     rows = []
@@ -292,6 +295,7 @@ def _tracker_sweep(build, plan, workers):
             slips += int(values["slips"])
             tested += values["tested"] * values["boundaries"]
         rows.append({"modulation": modulation, "esn0_db": esn0_db, "data_symbols": data_symbols,
+                     "phase_noise": point[3] if len(point) > 3 else 0.0,
                      "bursts": plan["bursts"] // chunks * chunks,
                      "boundaries": boundaries, "tested": int(round(tested)), "false_slips": slips,
                      "upper95": clopper_upper(slips, boundaries)})
@@ -302,6 +306,7 @@ def print_tracker(rows):
     print("tracker model, slip-free bursts of synthetic words, false slips per boundary:")
     for row in rows:
         print(f"  {row['modulation']:6s} {row['esn0_db']:5.1f} dB {row.get('data_symbols', 0):5d} data symbols  "
+              f"phase noise {row.get('phase_noise', 0.0):.3f}  "
               f"{row['false_slips']:4d} in {row['boundaries']:9d} "
               f"boundaries ({row['bursts']} bursts), test on at {row['tested']} of them, rate "
               f"{row['false_slips'] / row['boundaries']:.2e}, 95% upper bound {row['upper95']:.2e}")
@@ -570,11 +575,14 @@ def collect_run(out, code, seconds):
 
 
 def run_cases(build, cases, processes, finished_only=False):
+    # Cases take turns run by run, so that a sweep stopped early still holds
+    # finished runs of every case
     jobs = []
-    for case in cases:
-        for run in range(case.get("runs", 1)):
-            item = dict(case, seed=case["seed"] + run)
-            jobs.append((item, os.path.join(build, f"{case['name']}_{run:03d}")))
+    for run in range(max((case.get("runs", 1) for case in cases), default=0)):
+        for case in cases:
+            if run < case.get("runs", 1):
+                item = dict(case, seed=case["seed"] + run)
+                jobs.append((item, os.path.join(build, f"{case['name']}_{run:03d}")))
 
     # Runs not finished are reported as failed runs, never left out
     if finished_only:

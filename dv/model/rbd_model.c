@@ -563,6 +563,12 @@ void rbd_model_set_tracker(int w_drift, double z_false, double z_miss, double v_
   track_param_set = 1;
 }
 
+void rbd_model_set_tracker_noise(double q_pn) {
+  if (!track_param_set) rbd_track_default(&track_param);
+  track_param.q_pn = q_pn;
+  track_param_set = 1;
+}
+
 void rbd_model_set_burst_config(int amplitude, int loop_kp_shift, int loop_ki_shift, int noise_floor) {
   burst_config.amplitude = amplitude;
   burst_config.loop_kp_shift = loop_kp_shift;

@@ -102,6 +102,10 @@ void rbd_model_set_burst_config(int amplitude, int loop_kp_shift, int loop_ki_sh
  * taken until this is called. */
 void rbd_model_set_tracker(int w_drift, double z_false, double z_miss, double v_prior);
 
+/* Phase noise variance over one pilot stride in the slip margin, rad^2, for
+ * sweeps only */
+void rbd_model_set_tracker_noise(double q_pn);
+
 /* Symbols of the last burst run, by burst position. For the double twin
  * they are taken after the preamble estimate, derotation and gain
  * (RBD_STAGE_TIMED) or after pilot tracking (RBD_STAGE_TRACKED). For the

@@ -188,6 +188,12 @@ static int block_centre(int k, int blocks, int data_symbols) {
 #define Z_FALSE 5.0
 #define Z_MISS  2.33
 #define V_PRIOR 0.106
+#define Q_PN    0.0
+
+/* Variance of a walk's least-squares slope over the 64 preamble symbols, per
+ * stride squared, relative to the walk's variance over one stride. The
+ * estimator's frequency takes up this slope, so the drift prior carries it. */
+#define PRIOR_PN 0.637
 
 static const long long esn0_threshold[CLASSES - 1] = {25353, 32768, 40183, 46875, 52379, 56570, 59578, 61646,
                                                       63027, 63930, 64514, 64887, 65125, 65276, 65372};
@@ -197,6 +203,7 @@ void rbd_track_default(rbd_track_param_t *param) {
   param->z_false = Z_FALSE;
   param->z_miss = Z_MISS;
   param->v_prior = V_PRIOR;
+  param->q_pn = Q_PN;
   param->emit = 1;
 }
 
@@ -209,6 +216,19 @@ static long long shape_table(const rbd_track_param_t *param, int left, int right
   double v = 1.0 / (1.0 / param->v_prior + products * products / 2.0);
   double half = (left + right) / 2.0;
   return round_int(4096.0 * sqrt(1.0 / left + 1.0 / right + half * half * v));
+}
+
+/* Phase noise walk across the two windows and in the drift, squared */
+static long long noise_table(const rbd_track_param_t *param, int left, int right, int products) {
+  double scale = param->z_false * 65536.0 / (2 * PI);
+  double walk = 1.0;
+  double half = (left + right) / 2.0;
+  double drift = (64.0 * PRIOR_PN + products) / ((8.0 + products) * (8.0 + products));
+  int m;
+
+  for (m = 1; m < left; m++) walk += (double)(m * m) / (left * left);
+  for (m = 1; m < right; m++) walk += (double)(m * m) / (right * right);
+  return (long long)floor(scale * scale * param->q_pn * (walk + half * half * drift) + 0.5);
 }
 
 static long long slip_limit(const rbd_track_param_t *param, int modulation) {
@@ -226,12 +246,14 @@ typedef struct {
   int data_symbols;
   int esn0_class;
   long long limit;
+  long long limit_square;
   cint_t z[RBD_BE_MAX_BLOCKS];
   cint_t sum;
   int products;
   int last_slip;
   long long sigma[CLASSES];
   long long shape[SPAN + 1][SPAN + 1][SHAPE_PRODUCTS];
+  long long noise[SPAN + 1][SPAN + 1][SHAPE_PRODUCTS];
 } tracker_t;
 
 static int nco_phase(int phase0, int freq, int n) { return (int)((phase0 + (long long)freq * n) & ANGLE_MASK); }
@@ -292,6 +314,7 @@ static void set_up(tracker_t *tracker, int first, int last_block, int measured, 
     cint_t right_sum = {0, 0};
     long long size;
     long long margin;
+    long long margin_square;
     int test_drift;
     int step;
 
@@ -315,11 +338,12 @@ static void set_up(tracker_t *tracker, int first, int last_block, int measured, 
     size = step < 0 ? -(long long)step : step;
     margin = (tracker->sigma[tracker->esn0_class] * tracker->shape[left][right][products] + 2048) >> 12;
     if (margin > 65535) margin = 65535;
-    on[b] = margin <= tracker->limit;
+    margin_square = margin * margin + tracker->noise[left][right][products];
+    on[b] = margin_square <= tracker->limit_square;
     if (size > best_size) {
       best_size = size;
       best = b;
-      found[b] = on[b] && size > margin;
+      found[b] = on[b] && size * size > margin_square;
     }
   }
   for (b = first + 1; b <= measured; b++) {
@@ -424,10 +448,14 @@ int rbd_track_burst(const rbd_track_param_t *param, int modulation, int data_sym
   tracker.blocks = blocks;
   tracker.data_symbols = data_symbols;
   tracker.limit = slip_limit(param, modulation);
+  tracker.limit_square = tracker.limit * tracker.limit;
   for (k = 0; k < CLASSES; k++) tracker.sigma[k] = sigma_table(param, k);
   for (n = 1; n <= SPAN; n++) {
     for (m = 1; m <= SPAN; m++) {
-      for (k = 0; k < SHAPE_PRODUCTS; k++) tracker.shape[n][m][k] = shape_table(param, n, m, k);
+      for (k = 0; k < SHAPE_PRODUCTS; k++) {
+        tracker.shape[n][m][k] = shape_table(param, n, m, k);
+        tracker.noise[n][m][k] = noise_table(param, n, m, k);
+      }
     }
   }
   out->blocks = blocks;

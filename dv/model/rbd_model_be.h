@@ -27,6 +27,7 @@ typedef struct {
   double z_false;
   double z_miss;
   double v_prior;
+  double q_pn;  /* phase noise variance over one pilot stride, rad^2 */
   int    emit;  /* 0 skips the emission, for sweeps of the slip test */
 } rbd_track_param_t;
 

@@ -88,6 +88,7 @@ typedef struct {
   double drift_scale;  /* true preamble drift variance in units of the bound */
   int    slip_at;      /* boundary of a true slip, -1 for none */
   double slip_step;    /* rad */
+  double phase_noise;  /* Wiener step per sample, rad, as rbd_burst.py adds it */
 } scene_t;
 
 static int quantize(double value) {
@@ -105,6 +106,8 @@ static int word_at(double n0, double drift, double phase, int n, double referenc
   return ((q & 0xFFF) << 12) | (i & 0xFFF);
 }
 
+static double walk[RBD_BE_MAX_SYMBOLS];
+
 /* Preamble and pilot words only, because the slip test sees nothing else */
 static void make_burst(const scene_t *scene, int *word) {
   double esn0 = pow(10.0, scene->esn0_db / 10);
@@ -112,16 +115,39 @@ static void make_burst(const scene_t *scene, int *word) {
   double drift = sqrt(scene->drift_scale * DRIFT_MCRB / esn0) * gauss();
   double phase = sqrt(1.0 / (2 * PREAMBLE_SYMBOLS * esn0)) * gauss();
   int blocks = (scene->data_symbols + 31) / 32;
+  int symbols = PREAMBLE_SYMBOLS + SEGMENT_SPACING * (blocks - 1) + scene->data_symbols - 32 * (blocks - 1) + 2;
   int k;
   int n;
 
-  for (n = 0; n < PREAMBLE_SYMBOLS; n++) word[n] = word_at(n0, drift, phase, n, PI / 4 + unique_word_index(n) * PI / 2);
+  /* Phase noise walk, two samples a symbol */
+  walk[0] = 0;
+  for (n = 1; n < symbols; n++) {
+    walk[n] = walk[n - 1];
+    if (scene->phase_noise > 0) walk[n] += scene->phase_noise * sqrt(2.0) * gauss();
+  }
+
+  /* The estimator's frequency takes up the walk's slope over the preamble */
+  if (scene->phase_noise > 0) {
+    double moment = 0;
+    double spread = 0;
+    double slope;
+    for (n = 0; n < PREAMBLE_SYMBOLS; n++) {
+      moment += (n - PREAMBLE_CENTRE) * walk[n];
+      spread += (n - PREAMBLE_CENTRE) * (n - PREAMBLE_CENTRE);
+    }
+    slope = moment / spread;
+    for (n = 0; n < symbols; n++) walk[n] -= slope * (n - PREAMBLE_CENTRE);
+  }
+
+  for (n = 0; n < PREAMBLE_SYMBOLS; n++) {
+    word[n] = word_at(n0, drift, phase + walk[n], n, PI / 4 + unique_word_index(n) * PI / 2);
+  }
   for (k = 0; k < blocks; k++) {
     int length = k < blocks - 1 ? 32 : scene->data_symbols - 32 * (blocks - 1);
     int p = PREAMBLE_SYMBOLS + SEGMENT_SPACING * k + length;
     double offset = (scene->slip_at >= 0 && k >= scene->slip_at) ? scene->slip_step : 0;
-    word[p] = word_at(n0, drift, phase + offset, p, PI / 4);
-    word[p + 1] = word_at(n0, drift, phase + offset, p + 1, PI / 4);
+    word[p] = word_at(n0, drift, phase + offset + walk[p], p, PI / 4);
+    word[p + 1] = word_at(n0, drift, phase + offset + walk[p + 1], p + 1, PI / 4);
   }
 }
 
@@ -135,6 +161,8 @@ typedef struct {
   long slips;   /* declared */
   long found;   /* declared at the true boundary */
   long near;    /* declared next to it */
+  long armed;   /* final test at the true boundary was on */
+  long caught;  /* declared there with its test on */
 } tally_t;
 
 static void run(const rbd_track_param_t *param, const scene_t *scene, long bursts, tally_t *tally) {
@@ -153,6 +181,8 @@ static void run(const rbd_track_param_t *param, const scene_t *scene, long burst
     for (b = 1; b < out.blocks; b++) tally->tested += out.tested[b];
     if (scene->slip_at > 0) {
       tally->found += out.slip[scene->slip_at];
+      tally->armed += out.tested[scene->slip_at];
+      tally->caught += out.tested[scene->slip_at] && out.slip[scene->slip_at];
       tally->near += out.slip[scene->slip_at - 1] + (scene->slip_at + 1 < out.blocks ? out.slip[scene->slip_at + 1] : 0);
     }
   }
@@ -167,17 +197,27 @@ static int modulation_of(const char *name) {
   return 2;
 }
 
+static int option(const char *text, const char *name, double *value) {
+  size_t length = strlen(name);
+  if (strncmp(text, name, length) != 0 || text[length] != '=') return 0;
+  *value = atof(text + length + 1);
+  return 1;
+}
+
 int main(int argc, char **argv) {
   static const double slip_degrees[3] = {90, 45, 30};
   rbd_track_param_t param;
   scene_t scene;
   tally_t tally;
   long bursts;
+  double slip_deg;
+  double value;
+  int i;
 
   if (argc < 7) {
     fprintf(stderr,
-            "usage: %s modulation esn0_db data_symbols bursts seed slip_at [slip_deg w_drift z_false z_miss v_prior "
-            "drift_scale]\n",
+            "usage: %s modulation esn0_db data_symbols bursts seed slip_at [slip_deg= w_drift= z_false= z_miss= "
+            "v_prior= q_pn= drift_scale= phase_noise=]\n",
             argv[0]);
     return 2;
   }
@@ -189,20 +229,37 @@ int main(int argc, char **argv) {
   bursts = atol(argv[4]);
   seed((uint64_t)atol(argv[5]));
   scene.slip_at = atoi(argv[6]);
-  scene.slip_step = (argc > 7 ? atof(argv[7]) : slip_degrees[scene.modulation]) * PI / 180;
-  if (argc > 8) param.w_drift = atoi(argv[8]);
-  if (argc > 9) param.z_false = atof(argv[9]);
-  if (argc > 10) param.z_miss = atof(argv[10]);
-  if (argc > 11) param.v_prior = atof(argv[11]);
-  scene.drift_scale = argc > 12 ? atof(argv[12]) : 1.0;
+  slip_deg = slip_degrees[scene.modulation];
+  scene.drift_scale = 1.0;
+  scene.phase_noise = 0.0;
+
+  /* Optional settings as name=value */
+  for (i = 7; i < argc; i++) {
+    if (option(argv[i], "slip_deg", &slip_deg)) continue;
+    if (option(argv[i], "w_drift", &value)) {
+      param.w_drift = (int)value;
+      continue;
+    }
+    if (option(argv[i], "z_false", &param.z_false)) continue;
+    if (option(argv[i], "z_miss", &param.z_miss)) continue;
+    if (option(argv[i], "v_prior", &param.v_prior)) continue;
+    if (option(argv[i], "q_pn", &param.q_pn)) continue;
+    if (option(argv[i], "drift_scale", &scene.drift_scale)) continue;
+    if (option(argv[i], "phase_noise", &scene.phase_noise)) continue;
+    fprintf(stderr, "unknown setting %s\n", argv[i]);
+    return 2;
+  }
+  scene.slip_step = slip_deg * PI / 180;
   if (scene.data_symbols < 1 || scene.data_symbols > RBD_BE_MAX_DATA || bursts < 1) return 2;
 
   run(&param, &scene, bursts, &tally);
-  printf("%s %.2f dB D %d bursts %ld slip_at %d w_drift %d z_false %.2f z_miss %.2f v_prior %.3f: boundaries %ld "
-         "tested %.4f slips %ld false %.3g found %.4f near %.4f\n",
+  printf("%s %.2f dB D %d bursts %ld slip_at %d w_drift %d z_false %.2f z_miss %.2f v_prior %.3f q_pn %.2e "
+         "phase_noise %.4f: boundaries %ld tested %.4f slips %ld false %.3g found %.4f near %.4f on_at_slip %.4f "
+         "found_when_on %.4f\n",
          argv[1], scene.esn0_db, scene.data_symbols, bursts, scene.slip_at, param.w_drift, param.z_false,
-         param.z_miss, param.v_prior, tally.boundaries, (double)tally.tested / tally.boundaries, tally.slips,
-         (double)(tally.slips - tally.found) / tally.boundaries, (double)tally.found / tally.bursts,
-         (double)tally.near / tally.bursts);
+         param.z_miss, param.v_prior, param.q_pn, scene.phase_noise, tally.boundaries,
+         (double)tally.tested / tally.boundaries, tally.slips, (double)(tally.slips - tally.found) / tally.boundaries,
+         (double)tally.found / tally.bursts, (double)tally.near / tally.bursts,
+         (double)tally.armed / tally.bursts, tally.armed ? (double)tally.caught / tally.armed : 0.0);
   return 0;
 }
