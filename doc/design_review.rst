@@ -423,6 +423,24 @@ The findings, their severity, their fix and their coverage are given in the foll
        the advance only for its own context.
      - top_r1_apsk and top_long_slips pass with every stage equal to the model. The tracker unit
        test does not place a start in that clock (README known issues).
+   * - T12
+     - The slip margin covers thermal noise and the drift's error, but not phase noise. Six
+       top-level tests add a Wiener walk of 0.004 rad per sample (1.09e-3 rad² per pilot
+       stride), which moves the one-sided window phases and, through the preamble's frequency,
+       the drift prior. top_rate_offset reported 1 or 2 unsent slips in 6 of its 10 16APSK 4/5
+       bursts at 30 dB, and top_mixed one in a QPSK burst, each equal to the fixed twin. With the
+       walk, the tracker sweep gives 5.8e-5 to 3.4e-2 false slips per boundary between 12 and
+       30 dB.
+     - high
+     - A phase noise term PN(nL, nR, d) is added to the squared margin, from Q_PN = 6.5e-4 rad²
+       per stride and the walk's weights over both windows and the drift prior. The model
+       carries it with Q_PN = 0, as the RTL is, until the RTL has the term. With it the 8PSK
+       test at 15 dB in 352-symbol bursts is on at 14% of boundaries, so the 8PSK slips of
+       top_cycle_slip are no longer found.
+     - Tracker sweep program with the walk and Q_PN 6.5e-4: 0 to 7.5e-6 false slips per
+       boundary at QPSK from 12 to 30 dB, 8PSK from 15 to 30 dB and 16APSK from 20 to 30 dB,
+       99.6% or more of true slips found where the test is on. Fixed twin on top_rate_offset's stimulus: no slip in its
+       16APSK bursts. The RTL was not changed.
    * - P1
      - Outcome claims arrive every clock for contexts that are freed, allocated again and claimed
        a few clocks later. Claims always won over an expired watchdog, so the expiry waited as

@@ -444,25 +444,32 @@ listed in `dv/known_failures.txt` fail and do not fail CI.
    and stopped its burst (design review T11), and it was found only at the top level, in
    top_r1_apsk, top_long_slips and top_ring_overrun. It is fixed, and top_r1_apsk and
    top_long_slips now pass, but no unit test aims at it.
-6. top_cycle_slip fails: its two 16APSK 2/3 bursts (64 bytes, 198 data symbols, seven pilot
-   blocks) carry 30 degree slips at boundaries 3 and 4 at 15 dB, where the slip test is off
-   under the rule of 10^-5 false slips and 99% detection (design review T6). In the tracker
-   model (dv/model/rbd_track_sweep.c, Z_FALSE 5.0, seed 7), on 10,000 such bursts at 15 dB the
-   test is on at none of the 60,000 boundaries, so no slip is found. It is on at 3.5% of
-   boundaries at 17 dB, 67% at 19 dB and 99% at 21 dB, and a slip at boundary 3 is found in
-   96.9% of bursts at 19 dB and 99.9% at 20 dB. The test stays in as a known failure. Its 8PSK
-   slips at 15 dB (boundaries 4 and 6 of 352 data symbols) are found in 96.7% and 97.1% of
-   model bursts, so another seed can also miss one of those.
+6. top_cycle_slip fails: its two 16APSK 2/3 bursts (64 bytes, 198 data symbols, seven pilot blocks)
+   carry 30 degree slips at boundaries 3 and 4 at 15 dB, where the slip test is off under the rule
+   of 10^-5 false slips and 99% detection (design review T6). No rule on the pilots can meet both
+   rates there. A least-squares fit of phase, drift and step over all seven blocks, the preamble's
+   phase and the preamble's frequency leaves a deviation of 5.3 to 6.1 degrees on the step at
+   boundaries 1 to 6 (5.7 at boundary 3) for a block phase deviation of 5.1 degrees. The two rates
+   need 4.4 degrees even with the Gaussian value of 4.42 for 10^-5, which such a fit reaches only
+   near 17 dB. In the tracker model (dv/model/rbd_track_sweep.c, Z_FALSE 5.0, seed 7), on 10,000
+   such bursts at 15 dB the test is on at none of the 60,000 boundaries, so no slip is found. It is
+   on at 3.5% of boundaries at 17 dB, 67% at 19 dB and 99% at 21 dB, and a slip at boundary 3 is
+   found in 96.9% of bursts at 19 dB and 99.9% at 20 dB. The 8PSK slips at 15 dB (boundaries 4 and
+   6 of 352 data symbols) are found in 96.7% and 97.1% of model bursts under the margin as built,
+   so another seed can also miss one of those. With the phase noise term of item 24 the 8PSK test
+   at 15 dB is on at boundary 6 in about 5% of model bursts, and the fixed twin on the test's own
+   stimulus then finds neither 8PSK slip. The test stays in as a known failure.
 7. `make load` was not run on the revised tracker, for lack of machine time. On ad4af2a it met target 1 but failed its
    check against the model, one burst needing 10 iterations against the model's 5.
-8. The tracker's slip margin is set for about 1e-5 false slips per boundary. In the tracker
-   step of `make accuracy` with Z_FALSE 5.0 every point gives 6e-6 or less, but the 95% upper
-   bounds of the short bursts lie at 1.2e-5 to 1.3e-5 (2 to 6 false slips in 240,000 to
-   1,000,000 boundaries), and a sweep of QPSK at 6 dB and 12 dB with 816 data symbols gives up
-   to 1.8e-5 (design review T9). The model's bursts have no estimator bias, and the rate through
-   rbd_top was not measured. The 16APSK test at 15 dB is on at only 5.3% of the boundaries of
-   the longest burst, and 8PSK slips at 15 dB in 352-symbol bursts are found in 97% of bursts,
-   short of the 99% aimed at.
+8. The tracker's slip margin as built covers thermal noise and the drift's error only. On slip-free
+   model bursts without phase noise every point of the tracker step of `make accuracy` gives 6e-6
+   or less per boundary, but the 95% upper bounds of the short bursts lie at 1.2e-5 to 1.3e-5 (2 to
+   6 false slips in 240,000 to 1,000,000 boundaries), and a sweep of QPSK at 6 dB and 12 dB with
+   816 data symbols gives up to 1.8e-5 (design review T9). With the phase noise of the top-level
+   tests the rates are far higher (item 24). The model's bursts have no estimator bias, and the
+   rate through rbd_top was not measured. The 16APSK test at 15 dB is on at only 5.3% of the
+   boundaries of the longest burst, and 8PSK slips at 15 dB in 352-symbol bursts are found in 97%
+   of bursts, short of the 99% aimed at.
 9. The phase tracker was measured in its unit test, with no demapper behind it: a 1,340-symbol
    burst alone leaves it 244 clocks after its last write. The demapper's pipeline after it was not
    included in that measurement, against the 300 clocks of the architecture's budget. At one write
@@ -557,12 +564,27 @@ listed in `dv/known_failures.txt` fail and do not fail CI.
     terminal only. The units being rewritten were measured on main.
 23. top_long_bursts takes about 4 minutes on a free core against the 5-minute budget of a CI
     test.
-24. top_mixed, which passed with the previous tracker, fails because one QPSK burst (terminal 32)
-    reports a slip that was never sent. top_rate_offset also reports 1 or 2 unsent slips on 6 of
-    its 10 short 16APSK 4/5 bursts at 24 to 30 dB, at every rate offset from −100 to +100 ppm, and
-    the fixed twin reports the same slips there (every slip record equal), so the slip test of the
-    specification is at fault and not the RTL. Such high rates at high Es/N0 point to a bias of the
-    16APSK block phase that the margin does not cover. It was not analysed in this release.
+24. The slip margin leaves out phase noise. top_mixed, top_rate_offset, top_long_bursts,
+    top_r1_apsk, top_r2_qpsk and load_full add a Wiener phase walk of 0.004 rad per sample (1.09e-3
+    rad² over one 34-symbol pilot stride), and wherever the slip test is on the RTL and the fixed
+    twin then declare slips that were never sent. top_mixed reports one (terminal 32, QPSK) and
+    top_rate_offset 1 or 2 on 6 of its 10 short 16APSK 4/5 bursts at 30 dB, every slip record equal
+    to the fixed twin. The walk moves the phases of the one-sided windows and, through the
+    preamble's frequency estimate, the drift prior. A 16APSK phase bias, the saturation of the
+    Es/N0 class and the product count are not the cause: the fixed twin on the bursts of
+    top_rate_offset with the walk left out declares no slip, nor on 300 bursts of the same kind at
+    24 and 30 dB, against 28 and 81 slips with the walk. In the tracker sweep with the walk, the
+    margin as built gives 5.8e-5 to 2.6e-3 false slips per boundary for QPSK from 12 to 20 dB,
+    8.5e-5 to 1.7e-3 for 8PSK from 15 to 20 dB, and 2.3e-3 to 3.4e-2 for 16APSK from 20 to 30 dB. A
+    phase noise term in the squared margin (Q_PN 6.5e-4 rad², weighted for the walk over both
+    windows and in the drift prior) gives 0 to 7.5e-6 at QPSK from 12 to 30 dB, 8PSK from 15 to 30
+    dB and 16APSK from 20 to 30 dB (4,000 to 40,000 bursts a point), and finds 99.6% or more of the
+    true slips wherever the test is on. The model carries the term with Q_PN 0, equal to the RTL,
+    until the RTL has it. With Q_PN 6.5e-4 the fixed twin reports no slip in top_rate_offset's
+    16APSK bursts or in terminal 32 of top_mixed, but it loses the 8PSK slips of top_cycle_slip
+    (item 6). The term also takes margin where there is no phase noise: the 16APSK test at 20 dB is
+    then on at 49% of the boundaries of the longest burst (99% as built), and the 8PSK test at 15
+    dB at 14% of those of 352-symbol bursts (70% as built).
 25. top_ring_overrun fails with the revised tracker: terminals 57 and 58 decode where the test
     expects them to end late with ring overrun. The test stalls the output stream to fill the
     LLR regions, and the revised tracker, which takes the LLR region itself, no longer holds those
