@@ -12,22 +12,17 @@ module tb_load_full;
   localparam int TAIL_CLOCKS = 30_000;
   localparam logic [15:0] ALL_CARRIERS = 16'hFFFF;
 
-  // At 1 dB above the 1% packet error point a few bursts lie close enough
-  // to the decision that the design and the model can differ. The allowance
-  // is 2% of the 448 bursts.
-  localparam int MODEL_ALLOWANCE = 9;
-
   rbd_tb_top_env env ();
 
-  // Stage comparison with the fixed twin, reported only
-  initial env.exact_stages = STAGES_NONE;
+  // Every stage equal to the fixed twin
+  initial env.exact_stages = STAGES_ALL;
 
   initial begin
     string case_dir;
 
     if (!$value$plusargs("CASE_DIR=%s", case_dir)) $fatal(1, "CASE_DIR not given");
     env.watchdog_clocks = SLOTS * SLOT_CLOCKS + 2 * TAIL_CLOCKS;
-    env.sb.model_allowance = MODEL_ALLOWANCE;
+    env.sb.model_allowance = 0;
 
     // Bring-up and plan
     env.reset_for(10);
