@@ -114,11 +114,12 @@ are those of the requirements.
 | Unit and top-level tests | all pass but the listed known failures | In `.ci/run` on a clean clone of 4d2fed8 (the tracker before the pilot position fix of design review T11): 63 passed, 3 failed (top_r1_apsk, top_rate_offset, top_ring_overrun), 4 listed known failures failed (top_cycle_slip, top_long_slips, top_mixed, phase_tracker_crowd), and top_decoder_counts, top_plan_words, top_qpsk_long and top_region_reuse, then listed, passed. After the fix, top_r1_apsk, top_long_slips and phase_tracker pass, and top_rate_offset and top_ring_overrun fail for the reasons in the known issues, which list them. The whole list was not run again on the released commit | `make test` |
 | Top-level tests in CI: 42 in dv/top, covering 16 carriers at mixed rates, R1 to R3, R5 to R9, D1 to D3, D5, D8, T1, T3 to T5, every outcome and reason, the corner cases, symbol rate offsets, error injection in every protected memory, lost memory events, a reset in mid-traffic, errors of two memories in one clock, registers, counter saturation, status FIFO and output stream | all pass | 38 pass and 4 fail, each listed (top_cycle_slip, top_mixed, top_rate_offset, top_ring_overrun), counted from the CI run on 4d2fed8 and the runs after the fix named in the row above | `make test` |
 | Target 4, largest outcome latency after the burst end, over every top-level test | under 20,000 clocks | 15,005 clocks (top_slow_edges, output held) on da243d5 | `make test` |
-| Target 1, late bursts with 16 carriers of 256-bit 16APSK 2/3 at 3 Msym/s, Es/N0 12.8 dB (1 dB above the double-precision model's 1% point of 11.8 dB), 448 bursts | none late | 0 late, largest outcome latency 3,751 clocks, deepest job queue 4, all 448 decoded, on ad4af2a. Not run in this release, for lack of machine time | `make load` |
+| Target 1, late bursts with 16 carriers of 256-bit 16APSK 2/3 at 3 Msym/s, Es/N0 12.8 dB (1 dB above the double-precision model's 1% point of 11.8 dB), 448 bursts | none late | 0 late, largest outcome latency 3,784 clocks, deepest job queue 1, 447 decoded and 1 not converged. Every stage of all 448 bursts and every outcome equal to the fixed twin, with the comparison enforced and no outcome difference allowed, on bd30a50 (the RTL of main 1bcb7f1) | `make load` |
 | Target 2, implementation loss at 1% packet error, QPSK 1/3, 1,536 bits, random offsets | under 0.5 dB | 0.12 dB (95% interval −0.08 to 0.28 dB) against the double twin's −0.16 dB: rbd_top 1% point −0.04 dB by logistic fit (−0.18 to 0.14 dB), −0.11 dB by interpolation (−0.17 to 0.06 dB). 2,304 bursts on eight carriers at −0.2, −0.1, 0.0 and 0.1 dB (13, 5, 5 and 4 of 576 failed), seeds 180 to 186, 190 and 191, on 7a75f8f (known issue 1). Every outcome and stage equal the fixed twin's on the same bursts. The loss interval pairs the bootstrap draws of both fits, as `make accuracy` does. The 16-carrier runs of accuracy_fine.json did not run | `rbd_targets.py top <folder> --cases dv/tests/cases/accuracy_fine8.json`, with the double twin from `rbd_targets.py sweeps <folder>` |
 | Target 2, implementation loss at 1% packet error, 16APSK 2/3, 1,536 bits, random offsets | under 0.5 dB | 0.15 dB (95% interval −0.01 to 0.22 dB) against the double twin's 9.94 dB: rbd_top 1% point 10.09 dB by logistic fit (10.03 to 10.17 dB), 3,072 bursts on eight carriers at 9.9, 10.0, 10.1 and 10.2 dB (26, 9, 9 and 4 of 768 failed), seeds 280 to 291, on 7a75f8f (known issue 1). Every outcome and stage equal the fixed twin's on the same bursts. The loss interval pairs the bootstrap draws of both fits, as `make accuracy` does. The 16-carrier runs of accuracy_fine.json did not run | `rbd_targets.py top <folder> --cases dv/tests/cases/accuracy_fine8.json`, with the double twin from `rbd_targets.py sweeps <folder>` |
 | Bursts reporting a repaired slip where none was sent, 16APSK 2/3 at 14, 17 and 20 dB | none | 23, 10 and 3 of 512 on ad4af2a, against 117, 81 and 86 on 3905c53, seeds 200 to 207 | same |
-| False slips per boundary, tracker model of the specification, slip-free bursts built from synthetic timing engine words (drift error at the preamble bound, no estimator bias), 40,000 bursts per point, seeds 41 to 44 | about 1e-5 (architecture) | Bursts of 3,794 data symbols: QPSK 0 dB 0 of 4,720,000 and 16APSK 12.8 dB 0 of 4,720,000, the test off at every boundary; 16APSK 20 dB 7 of 4,720,000, 1.5e-6 (95% upper bound 2.8e-6), test on at 99.2% of boundaries. Short bursts: QPSK 12 dB, 816 data symbols, 6 of 1,000,000, 6.0e-6 (upper bound 1.2e-5); QPSK 15 dB, 408 data symbols, 2 of 480,000, 4.2e-6 (upper bound 1.3e-5); 8PSK 15 dB, 352 data symbols, 1 of 400,000, 2.5e-6 (upper bound 1.2e-5), test on at 70%; 16APSK 20 dB, 198 data symbols, 0 of 240,000 (upper bound 1.2e-5), test on at 85%. Z_FALSE 5.0, on a7ef7f3 (tracker model of 9c7db3e). With Z_FALSE 4.42 (6d7d9ca) the same points gave 1.4e-5 at 16APSK 20 dB and 2.5e-5 to 7.0e-5 in the short bursts | `make accuracy`, or `rbd_targets.py sweeps <folder>` |
+| False slips per boundary, tracker model of the specification, slip-free bursts built from synthetic timing engine words (drift error at the preamble bound, no estimator bias), 40,000 bursts per point, seeds 41 to 44 | about 1e-5 (architecture) | Without phase noise, in bursts of 3,794 data symbols, QPSK 0 dB gives 0 of 4,720,000 and 16APSK 12.8 dB 0 of 4,720,000, the test being off at every boundary. 16APSK 20 dB gives 7 of 4,720,000, 1.5e-6 (95% upper bound 2.8e-6), with the test on at 99.1% of boundaries. Short bursts give 6 of 1,000,000 at QPSK 12 dB with 816 data symbols (6.0e-6, upper bound 1.2e-5), 2 of 480,000 at QPSK 15 dB with 408 (upper bound 1.3e-5), 1 of 400,000 at 8PSK 15 dB with 352 (upper bound 1.2e-5, test on at 70%) and 0 of 240,000 at 16APSK 20 dB with 198 (upper bound 1.2e-5, test on at 85%). With the tests' phase noise of 0.004 rad per sample the margin as built misses (known issue 24): 6.8e-5 at QPSK 12 dB, 2.6e-3 at QPSK 20 dB (816 data symbols), 2.9e-2 at 8PSK 30 dB (352), 1.5e-3 at 16APSK 20 dB (3,794) and 3.5e-2 at 16APSK 30 dB (485). Z_FALSE 5.0, on aec6a47 | `make accuracy`, or `rbd_targets.py sweeps <folder>` |
+| False slips per boundary with a phase noise term in the margin (Q_PN 6.5e-4 rad², not in the RTL), the same synthetic bursts with the tests' phase noise, 40,000 bursts per point (4,000 for 3,794 data symbols), seeds 21 and 41 | about 1e-5 (architecture) | 5 of 1,000,000 at QPSK 12 dB (816 data symbols), 3 of 480,000 at QPSK 15 and 20 dB (408), 3 of 1,000,000 at QPSK 30 dB (816), 2, 1 and 3 of 400,000 at 8PSK 15, 20 and 30 dB (352), 1 of 472,000 at 16APSK 20 dB (3,794), 1 and 0 of 600,000 at 16APSK 24 and 30 dB (485), 0 of 472,000 at 16APSK 30 dB (3,794). Where the test is on, 99.6% or more of true slips are found at every point tried. The test is on at 14% of boundaries at 8PSK 15 dB (352) and 46% at 16APSK 20 dB (3,794), on aec6a47 | the sweep program that `rbd_targets.py sweeps <folder>` builds (<folder>/sweep/track_sweep), with `phase_noise=0.004 q_pn=6.5e-4` |
 | Fixed decoder widths against the double twin, ideal channel (all-zero codeword through a random scrambler), 1,536 bits, 4,000 frames, seed 51 | within 0.3 dB | Frame errors at QPSK 1/3 −0.8 dB and 16APSK 2/3 9.5 dB: double twin 75 and 40, design widths with normalization 6/8 80 and 211 (about 0.13 dB lost at 16APSK), with 7/8 6 and 42 | same |
 | Double-precision model 1% points, QPSK 1/3 and 16APSK 2/3, 1,536 bits, random offsets | reference | −0.16 dB (95% interval −0.20 to −0.06 dB) and 9.94 dB (9.90 to 10.07 dB), 7,000 bursts each, seed 1, on 9d98ec5 and again with equal counts on 7a75f8f | `make accuracy`, or `rbd_targets.py sweeps <folder>` |
 | Fixed-point model 1% points, same bursts: front-end model, revised tracker, demapper and fixed decoder at the register reset values (normalization 7/8) | within 0.3 dB of the double twin | −0.06 dB (−0.15 to 0.05 dB), 0.10 dB above the double twin. 10.11 dB (10.07 to 10.21 dB), 0.17 dB above. On 7a75f8f, whose slip test is off at every boundary at these points, as it is with the Z_FALSE of 9c7db3e | same |
@@ -427,18 +428,18 @@ listed in `dv/known_failures.txt` fail and do not fail CI.
    upper bound of 0.097% only just meets the 0.1% limit. The runs were made on 7a75f8f, before
    the tracker's interleaving and slip margin changes, which do not touch the detector.
 4. The tracker output, LLR and slip stages are enforced against the fixed twin only in
-   top_alone_crowded, top_back_to_back, top_decoder_faults, top_detector_errors,
-   top_edge_offsets, top_empty_slots, top_iteration_budget, top_llr_regions, top_long_bursts
-   and top_lost_events, where every burst compared was equal in every stage on 9c7db3e. The estimate and
-   timing engine stages are also enforced in top_qpsk_clean, top_qpsk_noisy, top_edge_offsets
-   and top_rate_offset. The other top-level tests were not run on the revised tracker within
-   this release's machine time, so their masks are unchanged. In top_input_gap the three bursts
-   cut by the gap, and in top_mem_errors the burst ended by its injected error, differ from the
-   timing engine stage on by design, because the model has neither, so both stay unenforced.
-   In the eight-carrier accuracy runs on 7a75f8f every one of 5,376 bursts was equal to the
-   fixed twin in every stage. The outcome allowance against the model is still 9 in load_full
-   and follows the offset in top_rate_offset, because neither was run on the revised tracker
-   here.
+   top_alone_crowded, top_back_to_back, top_decoder_faults, top_detector_errors, top_edge_offsets,
+   top_empty_slots, top_iteration_budget, top_llr_regions, top_long_bursts and top_lost_events,
+   where every burst compared was equal in every stage on 9c7db3e. The estimate and timing engine
+   stages are also enforced in top_qpsk_clean, top_qpsk_noisy, top_edge_offsets and
+   top_rate_offset. The other top-level tests were not run on the revised tracker within this
+   release's machine time, so their masks are unchanged. In top_input_gap the three bursts cut by
+   the gap, and in top_mem_errors the burst ended by its injected error, differ from the timing
+   engine stage on by design, because the model has neither, so both stay unenforced. In the
+   eight-carrier accuracy runs on 7a75f8f every one of 5,376 bursts was equal to the fixed twin in
+   every stage. load_full enforces every stage with no outcome difference allowed, and all 448 of
+   its bursts were equal on bd30a50. The outcome allowance of top_rate_offset still follows the
+   offset, because it was not run on the revised tracker here.
 5. The tracker unit test never starts one context in the clock in which another context's second
    pilot symbol of a block is written. That collision lost the second context's pilot position
    and stopped its burst (design review T11), and it was found only at the top level, in
@@ -459,8 +460,10 @@ listed in `dv/known_failures.txt` fail and do not fail CI.
    so another seed can also miss one of those. With the phase noise term of item 24 the 8PSK test
    at 15 dB is on at boundary 6 in about 5% of model bursts, and the fixed twin on the test's own
    stimulus then finds neither 8PSK slip. The test stays in as a known failure.
-7. `make load` was not run on the revised tracker, for lack of machine time. On ad4af2a it met target 1 but failed its
-   check against the model, one burst needing 10 iterations against the model's 5.
+7. `make load` meets target 1 on the revised tracker (the RTL of main 1bcb7f1), with every stage of
+   its 448 bursts equal to the fixed twin and no outcome difference allowed. Its 16APSK bursts at
+   12.8 dB lie where the slip test is off, so the run does not exercise the slip test. load_full is
+   still listed in dv/known_failures.txt.
 8. The tracker's slip margin as built covers thermal noise and the drift's error only. On slip-free
    model bursts without phase noise every point of the tracker step of `make accuracy` gives 6e-6
    or less per boundary, but the 95% upper bounds of the short bursts lie at 1.2e-5 to 1.3e-5 (2 to
@@ -573,18 +576,18 @@ listed in `dv/known_failures.txt` fail and do not fail CI.
     preamble's frequency estimate, the drift prior. A 16APSK phase bias, the saturation of the
     Es/N0 class and the product count are not the cause: the fixed twin on the bursts of
     top_rate_offset with the walk left out declares no slip, nor on 300 bursts of the same kind at
-    24 and 30 dB, against 28 and 81 slips with the walk. In the tracker sweep with the walk, the
-    margin as built gives 5.8e-5 to 2.6e-3 false slips per boundary for QPSK from 12 to 20 dB,
-    8.5e-5 to 1.7e-3 for 8PSK from 15 to 20 dB, and 2.3e-3 to 3.4e-2 for 16APSK from 20 to 30 dB. A
-    phase noise term in the squared margin (Q_PN 6.5e-4 rad², weighted for the walk over both
-    windows and in the drift prior) gives 0 to 7.5e-6 at QPSK from 12 to 30 dB, 8PSK from 15 to 30
-    dB and 16APSK from 20 to 30 dB (4,000 to 40,000 bursts a point), and finds 99.6% or more of the
-    true slips wherever the test is on. The model carries the term with Q_PN 0, equal to the RTL,
-    until the RTL has it. With Q_PN 6.5e-4 the fixed twin reports no slip in top_rate_offset's
-    16APSK bursts or in terminal 32 of top_mixed, but it loses the 8PSK slips of top_cycle_slip
-    (item 6). The term also takes margin where there is no phase noise: the 16APSK test at 20 dB is
-    then on at 49% of the boundaries of the longest burst (99% as built), and the 8PSK test at 15
-    dB at 14% of those of 352-symbol bursts (70% as built).
+    24 and 30 dB, against 28 and 81 slips with the walk. In the tracker step of `make accuracy`
+    with the walk, the margin as built gives 6.8e-5 false slips per boundary at QPSK 12 dB, 2.6e-3
+    at QPSK 20 dB, 2.9e-2 at 8PSK 30 dB, 1.5e-3 at 16APSK 20 dB and 3.5e-2 at 16APSK 30 dB. A phase
+    noise term in the squared margin (Q_PN 6.5e-4 rad², weighted for the walk over both windows and
+    in the drift prior) gives 0 to 7.5e-6 at QPSK from 12 to 30 dB, 8PSK from 15 to 30 dB and
+    16APSK from 20 to 30 dB (4,000 to 40,000 bursts a point), and finds 99.6% or more of the true
+    slips wherever the test is on. The model carries the term with Q_PN 0, equal to the RTL, until
+    the RTL has it. With Q_PN 6.5e-4 the fixed twin reports no slip in top_rate_offset's 16APSK
+    bursts or in terminal 32 of top_mixed, but it loses the 8PSK slips of top_cycle_slip (item 6).
+    The term also takes margin where there is no phase noise: the 16APSK test at 20 dB is then on
+    at 49% of the boundaries of the longest burst (99% as built), and the 8PSK test at 15 dB at 14%
+    of those of 352-symbol bursts (70% as built).
 25. top_ring_overrun fails with the revised tracker: terminals 57 and 58 decode where the test
     expects them to end late with ring overrun. The test stalls the output stream to fill the
     LLR regions, and the revised tracker, which takes the LLR region itself, no longer holds those
