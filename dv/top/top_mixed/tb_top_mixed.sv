@@ -18,8 +18,8 @@ module tb_top_mixed;
 
   rbd_tb_top_env env ();
 
-  // Stage comparison with the fixed twin, reported only
-  initial env.exact_stages = STAGES_NONE;
+  // Every stage must equal the fixed twin's
+  initial env.exact_stages = STAGES_ALL;
 
   task automatic wait_slot(int slot);
     while (env.slot_number < slot) @(posedge env.clk);
