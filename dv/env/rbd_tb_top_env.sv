@@ -185,6 +185,7 @@ module rbd_tb_top_env
   // records of every compared burst.
   stage_log stages = new();
   int       exact_stages = STAGES_NONE;
+  bit       stage_exempt[int];
   int       stage_override = -1;
   int       stage_dump = 0;
   int       terminal_of_tag[int];
@@ -202,6 +203,13 @@ module rbd_tb_top_env
 
   function automatic int stage_mask();
     return stage_override >= 0 ? stage_override : exact_stages;
+  endfunction
+
+  // A burst that the test ends on purpose in a way the model does not
+  // follow (an input gap, an injected error, a ring overrun) is compared and
+  // reported, and its differences fail nothing.
+  function automatic void exempt_stages(int terminal);
+    stage_exempt[terminal] = 1'b1;
   endfunction
 
   function automatic int tag_terminal(rbd_tag_t tag);
@@ -284,12 +292,16 @@ module rbd_tb_top_env
     expect_t entry = sb.expected[index];
     int      differing;
     int      enforced;
+    int      mask = stage_exempt.exists(entry.terminal) ? STAGES_NONE : stage_mask();
     differing = stages.compare(entry.terminal, window_start - entry.nominal_sample,
-                               qm_of(entry.modulation), "stages", stage_mask());
+                               qm_of(entry.modulation), "stages", mask);
     stages_compared[index] = 1'b1;
     if (stage_dump != 0)
       stages.dump(stage_dump, entry.terminal, window_start - entry.nominal_sample);
-    enforced = differing & stage_mask();
+    enforced = differing & mask;
+    if (differing != 0 && mask == STAGES_NONE && stage_exempt.exists(entry.terminal))
+      $display("stages: terminal %0d exempt, differences %h not enforced", entry.terminal,
+               differing);
     if (enforced != 0)
       sb.entry_error(index, $sformatf("stages %h differ from the fixed twin", enforced));
   endfunction

@@ -557,8 +557,11 @@ listed in `dv/known_failures.txt` fail and do not fail CI.
     terminal only. The units being rewritten were measured on main.
 23. top_long_bursts takes about 4 minutes on a free core against the 5-minute budget of a CI
     test.
-24. top_mixed, which passed with the previous tracker, fails because one QPSK burst (terminal 32)
-    reports a slip that was never sent. top_rate_offset also reports 1 or 2 unsent slips on 6 of
+24. top_mixed, which passed with the previous tracker, fails because one QPSK 1/5 burst
+    (terminal 32, 3,420 data symbols at 17 dB) reports a slip that was never sent. On 1bcb7f1 all
+    159 of its bursts equal the fixed twin in every stage, that burst's slip count included, so
+    the slip test of the specification fires there and the tracker follows it. The test now
+    enforces every stage. top_rate_offset also reports 1 or 2 unsent slips on 6 of
     its 10 short 16APSK 4/5 bursts at 24 to 30 dB, at every rate offset from −100 to +100 ppm, and
     the fixed twin reports the same slips there (every slip record equal), so the slip test of the
     specification is at fault and not the RTL. Such high rates at high Es/N0 point to a bias of the
