@@ -14,11 +14,13 @@ module tb_top_rate_offset;
   localparam int REQUIRED_PPM = 20;
   localparam int OFFSETS = 5;
   localparam int OFFSET_PPM[OFFSETS] = '{0, 20, -20, 100, -100};
+  localparam int MODEL_ALLOWANCE = 0;
 
   rbd_tb_top_env env ();
 
-  // The estimates and timing engine writes must equal the fixed twin's
-  initial env.exact_stages = (1 << STAGE_ESTIMATE) | (1 << STAGE_WRITTEN);
+  // Every stage must equal the fixed twin's, whose Gardner loop follows the
+  // offset as the timing engine does
+  initial env.exact_stages = STAGES_ALL;
 
   int rate_ppm[int];
 
@@ -36,14 +38,6 @@ module tb_top_rate_offset;
       rate_ppm[terminal] = ppm;
     end
     $fclose(fd);
-  endfunction
-
-  // Bursts beyond the required offset are reported, not required to decode,
-  // so each may disagree with the model, which does not track timing
-  function automatic int beyond_required();
-    int count = 0;
-    foreach (rate_ppm[t]) if (rate_ppm[t] > REQUIRED_PPM || rate_ppm[t] < -REQUIRED_PPM) count++;
-    return count;
   endfunction
 
   // Per-burst lines and the per-offset table
@@ -82,7 +76,7 @@ module tb_top_rate_offset;
     if (!$value$plusargs("CASE_DIR=%s", case_dir)) $fatal(1, "CASE_DIR not given");
     load_rates({case_dir, "/rate_ppm.txt"});
     env.watchdog_clocks = SLOTS * SLOT_CLOCKS + 2 * TAIL_CLOCKS;
-    env.sb.model_allowance = beyond_required();
+    env.sb.model_allowance = MODEL_ALLOWANCE;
 
     // Bring-up and plan
     env.reset_for(10);
