@@ -570,7 +570,7 @@ listed in `dv/known_failures.txt` fail and do not fail CI.
 24. The slip margin leaves out phase noise. top_mixed, top_rate_offset, top_long_bursts,
     top_r1_apsk, top_r2_qpsk and load_full add a Wiener phase walk of 0.004 rad per sample (1.09e-3
     rad² over one 34-symbol pilot stride), and wherever the slip test is on the RTL and the fixed
-    twin then declare slips that were never sent. top_mixed reports one (terminal 32, QPSK) and
+    twin then declare slips that were never sent. top_mixed reports one (terminal 32, a QPSK 1/5 burst of 3,420 data symbols at 17 dB, with all 159 bursts of the test equal to the fixed twin in every stage, which the test now enforces) and
     top_rate_offset 1 or 2 on 6 of its 10 short 16APSK 4/5 bursts at 30 dB, every slip record equal
     to the fixed twin. The walk moves the phases of the one-sided windows and, through the
     preamble's frequency estimate, the drift prior. A 16APSK phase bias, the saturation of the
