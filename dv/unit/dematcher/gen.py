@@ -8,6 +8,7 @@ import numpy as np
 from py3gpp import nrRateMatchLDPC
 
 LLR_MAX = 31
+WINDOW_NONE, WINDOW_CORRUPT, WINDOW_KILL = 0, 1, 2
 LOAD_LLRS = 32
 CHUNK_LLRS = 8
 REGION_LLRS = 8192
@@ -76,11 +77,11 @@ def loaded_rows(zc, k_prime, qm, data_len):
 
 class Burst:
     def __init__(self, rng, ctx, gen, qm, data_len, zc, k_prime, region,
-                 kill_at=-1, inject=False, blocked=False, waits=False):
+                 kill_at=-1, inject=False, blocked=False, waits=False, window=WINDOW_NONE):
         self.ctx, self.gen, self.qm, self.data_len = ctx, gen, qm, data_len
         self.zc, self.k_prime, self.region = zc, k_prime, region
         self.kill_at, self.inject, self.blocked = kill_at, inject, blocked
-        self.waits = waits
+        self.waits, self.window = waits, window
         k, filler, ncb, e = code_params(zc, k_prime, qm, data_len)
         assert data_len + CHUNK_LLRS < ncb - filler
         where = positions(zc, k_prime, qm, data_len)
@@ -110,7 +111,7 @@ class Burst:
         k, filler, ncb, e = code_params(self.zc, self.k_prime, self.qm, self.data_len)
         out = [f'{self.ctx} {self.gen} {self.qm} {self.data_len} {self.zc} {self.k_prime} '
                f'{self.region} {self.kill_at} {len(self.inject_chunks)} {self.rows} '
-               f'{int(self.blocked)} {int(self.waits)}']
+               f'{int(self.blocked)} {int(self.waits)} {self.window}']
         out.append(' '.join(str(c) for c in self.inject_chunks) or '-1')
         out.append(' '.join(str(v) for v in self.llr))
         out.append(' '.join(str(v) for v in self.expect))
@@ -158,6 +159,15 @@ def main():
         Burst(rng, 31, 1, 4, 300, 44, 336, 17),
         Burst(rng, 32, 3, 2, 600, 52, 400, 18),
         Burst(rng, 33, 5, 3, 200, 36, 272, 19),
+    ]))
+
+    # Merge reads of the second pass past Ncb start at beat 712. One burst
+    # has chunk 0 corrupted after its first write, so that merge read is
+    # uncorrectable, and one is killed at its first merge read from beat 720.
+    phases.append((0, [
+        Burst(rng, 5, 2, 2, 1000, 36, 272, 22, window=WINDOW_CORRUPT),
+        Burst(rng, 6, 3, 2, 1000, 36, 272, 23, kill_at=720, window=WINDOW_KILL),
+        Burst(rng, 7, 1, 4, 300, 44, 336, 24),
     ]))
 
     with open(f'{out_dir}/cases.txt', 'w') as handle:

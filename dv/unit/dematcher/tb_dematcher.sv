@@ -11,6 +11,13 @@ module tb_dematcher;
   localparam int CHECK_W = 7;
   localparam int ROWS_PER_REGION = 256;
 
+  // Merge read windows: a double-bit error placed in chunk 0 after its first
+  // write, or a kill at the first merge read from beat kill_at on
+  localparam int WINDOW_NONE = 0;
+  localparam int WINDOW_CORRUPT = 1;
+  localparam int WINDOW_KILL = 2;
+  localparam int CORRUPT_DELAY = 8;
+
   // ==========================================================================
   // Clock, reset and design
   // ==========================================================================
@@ -115,6 +122,7 @@ module tb_dematcher;
     int rows;
     int blocked;
     int waits;
+    int window;
     int phase;
     int inject[$];
     int llr_values[$];
@@ -123,6 +131,8 @@ module tb_dematcher;
     bit granted;
     bit finished;
     bit killed;
+    bit corrupted;
+    bit window_hit;
   endclass
 
   burst_c bursts           [$];
@@ -132,6 +142,8 @@ module tb_dematcher;
   int     errors = 0;
   int     cycle = 0;
   int     jobs_checked = 0;
+  int     jobs_expected = 0;
+  int     claims_expected = 0;
 
   task automatic read_cases();
     string case_dir;
@@ -154,7 +166,7 @@ module tb_dematcher;
         burst_c burst = new();
         void'($fscanf(
             handle,
-            "%d %d %d %d %d %d %d %d %d %d %d %d",
+            "%d %d %d %d %d %d %d %d %d %d %d %d %d",
             burst.ctx,
             burst.gen,
             burst.qm,
@@ -166,9 +178,15 @@ module tb_dematcher;
             injects,
             burst.rows,
             burst.blocked,
-            burst.waits
+            burst.waits,
+            burst.window
         ));
         burst.phase = phase;
+        if (burst.blocked != 0 || burst.window == WINDOW_CORRUPT) claims_expected++;
+        if (!(reset != 0 && index == 0) && burst.kill_at < 0 && burst.blocked == 0 &&
+            burst.window == WINDOW_NONE) begin
+          jobs_expected++;
+        end
         if (injects == 0) void'($fscanf(handle, "%d", value));
         for (int n = 0; n < injects; n++) begin
           void'($fscanf(handle, "%d", value));
@@ -347,12 +365,16 @@ module tb_dematcher;
       pick  = $urandom_range(active.size() - 1);
       burst = bursts[active[pick]];
       if (reset_at > 0 && beats == reset_at) return;
+      if (burst.killed) begin
+        active.delete(pick);
+        continue;
+      end
       if (!burst.granted) begin
         llr_valid = 1'b0;
         @(negedge clk);
         continue;
       end
-      if (burst.kill_at >= 0 && burst.sent == burst.kill_at) begin
+      if (burst.window == WINDOW_NONE && burst.kill_at >= 0 && burst.sent == burst.kill_at) begin
         kill_context(burst);
         active.delete(pick);
         continue;
@@ -467,7 +489,8 @@ module tb_dematcher;
     end
   end
 
-  // Only the burst whose region the pool does not know may claim, once
+  // Only a burst whose region the pool does not know, or whose chunk was
+  // corrupted before its merge read, may claim, once
   int claims = 0;
 
   always @(posedge clk) begin
@@ -475,7 +498,8 @@ module tb_dematcher;
     if (rst_n && claim_valid && claim_ready) begin
       int index;
       index = find_burst(claim.tag);
-      if (index < 0 || bursts[index].blocked == 0 || claim.outcome != OUT_MEM_ERROR ||
+      if (index < 0 || (bursts[index].blocked == 0 && bursts[index].window != WINDOW_CORRUPT) ||
+          claim.outcome != OUT_MEM_ERROR ||
           claim.reason != RSN_LLR_ECC) begin
         $display("ERROR unexpected claim for context %0d reason %0d", claim.tag.ctx, claim.reason);
         errors++;
@@ -485,6 +509,112 @@ module tb_dematcher;
                                 region: LREGION_W'(bursts[index].region)});
         bursts[index].finished = 1'b1;
       end
+    end
+  end
+
+  // ==========================================================================
+  // Chunk port monitor: no write after a dropped merge read
+  // ==========================================================================
+
+  typedef struct {
+    rbd_tag_t tag;
+    int       chunk;
+    bit       write;
+  } access_t;
+
+  access_t accesses     [$];
+  bit      tag_dead     [int];
+  bit      tag_dropped  [int];
+  int      kill_index = -1;
+  int      corrupt_index = -1;
+  int      corrupt_chunk;
+  int      corrupt_clock;
+
+  function automatic int tag_key(rbd_tag_t tag);
+    return int'({tag.ctx, tag.gen});
+  endfunction
+
+  function automatic int any_burst(rbd_tag_t tag);
+    for (int index = bursts.size() - 1; index >= 0; index--) begin
+      if (bursts[index].ctx == int'(tag.ctx) && bursts[index].gen == int'(tag.gen)) return index;
+    end
+    return -1;
+  endfunction
+
+  // Requests are checked against the drops of earlier clocks, then answers,
+  // then kills, so a kill counts only for answers of later clocks
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      accesses.delete();
+    end else begin
+      if (chunk_req_valid && chunk_req_ready) begin
+        int index;
+        index = any_burst(chunk_req.tag);
+        if (chunk_req.write && tag_dropped.exists(tag_key(chunk_req.tag))) begin
+          $display("ERROR chunk %0d of context %0d written after its merge read was dropped",
+                   chunk_req.chunk, chunk_req.tag.ctx);
+          errors++;
+        end
+        accesses.push_back('{tag: chunk_req.tag, chunk: int'(chunk_req.chunk),
+                             write: chunk_req.write});
+        if (index >= 0 && bursts[index].window == WINDOW_CORRUPT && chunk_req.write &&
+            !bursts[index].corrupted && chunk_req.chunk == '0) begin
+          bursts[index].corrupted = 1'b1;
+          corrupt_index = index;
+          corrupt_chunk = int'(chunk_req.chunk);
+          corrupt_clock = cycle + CORRUPT_DELAY;
+        end
+        if (index >= 0 && bursts[index].window == WINDOW_KILL && !chunk_req.write &&
+            !bursts[index].killed && bursts[index].sent >= bursts[index].kill_at) begin
+          kill_index = index;
+        end
+      end
+
+      if (chunk_rsp_valid) begin
+        access_t access;
+        int      index;
+        if (accesses.size() == 0) begin
+          $display("ERROR chunk answer with no request");
+          errors++;
+        end else begin
+          access = accesses.pop_front();
+          index  = any_burst(access.tag);
+          if (!access.write && (chunk_rsp.error || tag_dead.exists(tag_key(access.tag)))) begin
+            tag_dropped[tag_key(access.tag)] = 1'b1;
+            if (index >= 0 && bursts[index].window == WINDOW_CORRUPT && chunk_rsp.error &&
+                !tag_dead.exists(tag_key(access.tag))) begin
+              bursts[index].window_hit = 1'b1;
+            end
+            if (index >= 0 && bursts[index].window == WINDOW_KILL &&
+                tag_dead.exists(tag_key(access.tag))) begin
+              bursts[index].window_hit = 1'b1;
+            end
+          end
+        end
+      end
+
+      if (kill_valid) tag_dead[tag_key(kill.tag)] = 1'b1;
+    end
+  end
+
+  // The kill goes out in the clock after the merge read is taken, one clock
+  // before the pool answers it
+  always @(negedge clk) begin
+    if (kill_index >= 0) begin
+      burst_c burst;
+      burst      = bursts[kill_index];
+      kill_index = -1;
+      $display("context %0d killed at clock %0d with a merge read outstanding", burst.ctx, cycle);
+      kill_context(burst);
+    end
+  end
+
+  always @(negedge clk) begin
+    if (corrupt_index >= 0 && cycle == corrupt_clock) begin
+      $display("chunk %0d of context %0d corrupted at clock %0d", corrupt_chunk,
+               bursts[corrupt_index].ctx, cycle);
+      inject_double(bursts[corrupt_index].region, corrupt_chunk);
+      corrupt_index = -1;
     end
   end
 
@@ -558,11 +688,22 @@ module tb_dematcher;
       $display("ERROR job left over");
       errors++;
     end
-    if (claims != 1) begin
-      $display("ERROR %0d claims, expected one", claims);
+    if (claims != claims_expected) begin
+      $display("ERROR %0d claims, expected %0d", claims, claims_expected);
       errors++;
     end
-    if (errors == 0 && jobs_checked == bursts.size() - 3) begin
+    foreach (bursts[index]) begin
+      if (bursts[index].window == WINDOW_CORRUPT && !bursts[index].window_hit) begin
+        $display("ERROR context %0d: no uncorrectable merge read while live", bursts[index].ctx);
+        errors++;
+      end
+      if (bursts[index].window == WINDOW_KILL && !bursts[index].window_hit) begin
+        $display("ERROR context %0d: kill never landed before a merge read answer",
+                 bursts[index].ctx);
+        errors++;
+      end
+    end
+    if (errors == 0 && jobs_checked == jobs_expected) begin
       $display("%0d jobs checked", jobs_checked);
       $display("TEST PASSED");
     end else begin
