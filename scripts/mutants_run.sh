@@ -68,9 +68,14 @@ for id in $selected; do
     KILLED*) killed=$((killed + 1)) ;;
     SURVIVED*)
       lower=$(printf '%s' "$id" | tr '[:upper:]' '[:lower:]')
-      proof=$(ls "$root"/formal/equiv/*"$lower"_*.eqy 2>/dev/null | head -n 1)
+      proof=$(ls "$root"/formal/equiv/*"$lower"_*.eqy "$root"/dv/mutants/equiv/"$lower"_*.eqy \
+        "$root"/dv/mutants/equiv/"$lower"_*.ys 2>/dev/null | head -n 1)
       if [ -n "$proof" ]; then
-        echo "  equivalent: proved by ${proof#"$root"/} in make formal"
+        case $proof in
+          */dv/mutants/equiv/*) runner="scripts/mutants_equiv.sh" ;;
+          *) runner="make formal" ;;
+        esac
+        echo "  equivalent: proved by ${proof#"$root"/} in $runner"
         equivalent=$((equivalent + 1))
       elif grep -q "^$id	" "$waivers" 2>/dev/null; then
         echo "  waived: $(grep "^$id	" "$waivers" | cut -f2)"
