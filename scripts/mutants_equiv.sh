@@ -15,9 +15,10 @@ status=0
 # Copies
 # ============================================================================
 
-# A check names its row in its file name (m58_...). It runs in its own folder,
-# where rtl/ points at the repository and gate/ holds the mutated file at its
-# repository path, so the check names both copies by relative paths.
+# A check names its row in its file name (m58_...). It runs in its own
+# folder, where rtl/ and dv/ point at the repository and gate/ holds the
+# mutated file at its repository path, so the check names both copies by
+# relative paths.
 checks=()
 for check_file in "$root"/dv/mutants/equiv/m*.eqy "$root"/dv/mutants/equiv/m*.ys; do
   [ -e "$check_file" ] || continue
@@ -33,6 +34,7 @@ for check_file in "$root"/dv/mutants/equiv/m*.eqy "$root"/dv/mutants/equiv/m*.ys
   rm -rf "$run"
   mkdir -p "$run"
   ln -s "$root/rtl" "$run/rtl"
+  ln -s "$root/dv" "$run/dv"
   IFS=$'\t' read -r _ file line _ _ old new <<<"$row"
   mkdir -p "$run/gate/$(dirname "$file")"
   cp "$root/$file" "$run/gate/$file"
@@ -55,7 +57,7 @@ run_check() {
   check=$(basename "$check_file")
   cd "$out/${check%.*}" || return
   case $check in
-    *.eqy) TMPDIR=/tmp timeout 1800 eqy -f -d work "$check_file" >check.log 2>&1 ;;
+    *.eqy) TMPDIR=/tmp timeout 1800 eqy -f -j 1 -d work "$check_file" >check.log 2>&1 ;;
     *.ys) TMPDIR=/tmp timeout 1800 yosys -q -l check.log "$check_file" >/dev/null 2>&1 ;;
   esac
   echo $? >rc
