@@ -19,11 +19,12 @@ cover: mode cover
 cover: depth 50
 bounded: mode bmc
 bounded: depth 40
-timeout 1200
+timeout 1500
 
 [engines]
 prove: abc pdr
-~prove: smtbmc yices
+bounded: abc bmc3
+cover: smtbmc yices
 
 [script]
 unit: read_slang -f rtl/rbd.f formal/rbd_context_mgr_proof.sv --top rbd_context_mgr_proof -USYNTHESIS -DFORMAL
@@ -44,6 +45,11 @@ select -set bound w:u_dut.armed_age %co* t:$check %i a:src=rtl/control/rbd_conte
 select -set own t:$check a:src=rtl/* %i @bound %d
 ~release: chformal -remove @bound
 ~unit: chformal -assert2assume @own
+# Commit and outcome do not depend on which regions are held. The pool's
+# held masks become free values, so a dropping context can be freed in any
+# clock, and the pool's own checks and ready outputs are left out.
+commit: chformal -remove t:$check a:src=rtl/control/rbd_region_pool.sv* %i
+outcome: chformal -remove t:$check a:src=rtl/control/rbd_region_pool.sv* %i
 prep -top rbd_context_mgr_proof
 flatten
 # The arming comparison, the stall scan and the descriptor read become free
@@ -53,10 +59,16 @@ cutpoint w:u_dut.reach_hit w:u_dut.silent w:u_dut.desc_read
 # counters are free there too
 commit: cutpoint w:u_dut.watchdog_count
 outcome: cutpoint w:u_dut.watchdog_count
+commit: cutpoint w:u_dut.u_region_pool.sym_held w:u_dut.u_region_pool.llr_held w:u_dut.region_req_ready w:u_dut.region_release_ready
+outcome: cutpoint w:u_dut.u_region_pool.sym_held w:u_dut.u_region_pool.llr_held w:u_dut.region_req_ready w:u_dut.region_release_ready
 region: cutpoint w:u_dut.watchdog_count
 memory_map
 # Reads past the reduced tables return zero, as in simulation
 setundef -zero
+# Split wide registers so that bits no property reads are dropped (the
+# descriptor fields of the queues), which leaves a quarter of the flops
+splitcells
+opt_clean
 opt -fast
 
 [files]

@@ -110,6 +110,11 @@ EOF
     echo "  FAIL $name: property list missing, or a property not proven"
     status=1
   fi
+  # Progress bound beside the specification's own
+  if [ "$mode" = prove ]; then reach="all depths"; else reach="depth $depth"; fi
+  awk -F'\t' -v task="$name" -v reach="$reach" '$1 == task {
+    printf "  BOUND %s, checked to %s\n        specification: %s\n", $2, reach, $3 }' \
+    formal/bounds.tsv
   if [ "$rc" != 0 ]; then
     grep -E 'summary|DONE' "$out/$name.log" | tail -n 8
   fi
