@@ -141,13 +141,14 @@ EOF
 # Mutant equivalence checks
 # ============================================================================
 
-# A check names its row of the mutant table in its file name (m04_saturate
-# or ldpc_m30). It runs in its own folder, where rtl/ and formal/ point at
-# the repository and gate/ holds the mutated file at its repository path,
-# so the .eqy file names both copies by relative paths.
+# A check in formal/equiv or dv/mutants/equiv names its row of the mutant
+# table in its file name (m04_saturate or ldpc_m30). It runs in its own
+# folder, where rtl/ and formal/ point at the repository and gate/ holds the
+# mutated file at its repository path, so the .eqy file names both copies by
+# relative paths.
 table=dv/mutants/mutants.tsv
 checks=()
-for eqy_file in formal/equiv/*.eqy; do
+for eqy_file in formal/equiv/*.eqy dv/mutants/equiv/*.eqy; do
   [ -e "$eqy_file" ] || continue
   check=$(basename "$eqy_file" .eqy)
   id=$(printf '%s\n' "$check" | grep -oiE '(^|_)m[0-9]+(_|$)' | head -n 1 | tr -d _ |
@@ -172,21 +173,22 @@ for eqy_file in formal/equiv/*.eqy; do
     status=1
     continue
   fi
-  checks+=("$check")
+  checks+=("$check $eqy_file")
 done
 
 # A check that runs past 30 minutes is undecided, so it fails
 run_check() {
-  local check=$1
-  (cd "$out/equiv/$check" && timeout 1800 eqy -f -d work "$root/formal/equiv/$check.eqy" \
+  local check=$1 eqy_file=$2
+  (cd "$out/equiv/$check" && timeout 1800 eqy -f -d work "$root/$eqy_file" \
     >eqy.log 2>&1)
   echo $? >"$out/equiv/$check.rc"
 }
 export -f run_check
 export root
-[ ${#checks[@]} -gt 0 ] && printf '%s\n' "${checks[@]}" | xargs -P "$jobs" -I{} bash -c 'run_check {}'
+[ ${#checks[@]} -gt 0 ] && printf '%s\n' "${checks[@]}" | xargs -P "$jobs" -L 1 bash -c 'run_check "$@"' _
 
-for check in "${checks[@]}"; do
+for entry in "${checks[@]}"; do
+  read -r check _ <<<"$entry"
   rc=$(cat "$out/equiv/$check.rc" 2>/dev/null || echo none)
   if [ "$rc" = 0 ] && grep -q 'DONE (PASS' "$out/equiv/$check/eqy.log"; then
     echo "EQUIVALENT $check"
