@@ -438,6 +438,27 @@ The findings, their severity, their fix and their coverage are given in the foll
        progress check still fails at step 30, where a waiting expiry reaches an age of 24
        against the bound of watchdog + 2 x contexts + 1 = 24, so the bound is not shown (README
        known issues). Unit test context_mgr, top_watchdog_race, top_watchdog_early_kill pass.
+   * - P2
+     - With eight contexts and watchdog loads of 0 to 7 clocks, context 0 expires while the turn
+       is at context 2. In every later clock a claim wins. A claim for another context holds
+       the claims back, and in the held clock the claim for the context that was in turn goes
+       ahead. These claims do not move the turn, so contexts 5, 7, 3 and 6 are committed by
+       claims, expire again and come round ahead of context 0, which waits 16 clocks and
+       reaches an age of 24 against the bound of 24. The wait has no bound while such claims
+       continue. Moving the turn when the claimed context is the one in turn (the trial of P1)
+       is not enough, because an expiry arriving in the held clock takes the turn and the held
+       claim passes it without moving it. Found by the eight-context progress check.
+     - medium
+     - Open. The proposed change keeps the held clock for the expiry that was in turn when the
+       claim passed. In the held clock the arbiter is offered only that context, and the turn
+       moves whenever the expiry in turn is committed, by its watchdog or by its own claim.
+       Every commit in the wait then moves the turn or is a claim followed by one that does.
+       An expiry waits at most 2 x contexts clocks including its own commit, within the stated
+       bound.
+     - ``make formal`` task progress8 fails at step 30 on the released design. With the change
+       applied to a copy, the same check on a model without the region pool found no failure
+       to step 32 of 40 and then reached its time limit. The unit and top-level tests were
+       not run on the change.
    * - C1
      - A plan entry with an uncorrectable word 0 was reported with the slot and carrier decoded
        from the bad word, and counted in that carrier's statistics. One with an uncorrectable
