@@ -141,14 +141,13 @@ EOF
 # Mutant equivalence checks
 # ============================================================================
 
-# A check in formal/equiv or dv/mutants/equiv names its row of the mutant
-# table in its file name (m04_saturate or ldpc_m30). It runs in its own
-# folder, where rtl/ and formal/ point at the repository and gate/ holds the
-# mutated file at its repository path, so the .eqy file names both copies by
-# relative paths.
+# A check names its row of the mutant table in its file name (m04_saturate
+# or ldpc_m30). It runs in its own folder, where rtl/ and formal/ point at
+# the repository and gate/ holds the mutated file at its repository path,
+# so the .eqy file names both copies by relative paths.
 table=dv/mutants/mutants.tsv
 checks=()
-for eqy_file in formal/equiv/*.eqy dv/mutants/equiv/*.eqy; do
+for eqy_file in formal/equiv/*.eqy; do
   [ -e "$eqy_file" ] || continue
   check=$(basename "$eqy_file" .eqy)
   id=$(printf '%s\n' "$check" | grep -oiE '(^|_)m[0-9]+(_|$)' | head -n 1 | tr -d _ |
@@ -198,4 +197,15 @@ for entry in "${checks[@]}"; do
     status=1
   fi
 done
+# The mutant table's own checks in dv/mutants/equiv have their own runner,
+# which must be present whenever that folder is
+if [ -d dv/mutants/equiv ]; then
+  if [ ! -x scripts/mutants_equiv.sh ]; then
+    echo "FAIL dv/mutants/equiv (scripts/mutants_equiv.sh missing)"
+    status=1
+  elif ! scripts/mutants_equiv.sh "$out/mutants_equiv" "$jobs"; then
+    echo "FAIL dv/mutants/equiv (scripts/mutants_equiv.sh)"
+    status=1
+  fi
+fi
 exit $status
