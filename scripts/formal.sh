@@ -75,11 +75,11 @@ connection = sqlite3.connect(database)
 columns = {row[1] for row in connection.execute("pragma table_info(task_property)")}
 where = "src" if "src" in columns else "location"
 rows = connection.execute(
-    f"select id, {where}, kind from task_property order by {where}, id").fetchall()
+    f"select id, {where}, kind, name from task_property order by {where}, id").fetchall()
 if not rows:
     sys.exit(1)
 failed = False
-for ident, location, kind in rows:
+for ident, location, kind, name in rows:
     last = connection.execute(
         "select status, data from task_property_status where task_property = ? "
         "order by id desc limit 1", (ident,)).fetchone()
@@ -94,9 +94,17 @@ for ident, location, kind in rows:
     elif status == "FAIL":
         result = f"FAILS at step {step}"
         failed = True
+    elif step is None:
+        result = "UNDECIDED"
+        failed = True
     else:
         result = f"UNDECIDED past step {step}"
         failed = True
+
+    # A property written through a macro carries no source line
+    if ":" not in location:
+        print(f"  {result:<24} {kind:<6} {json.loads(name)[-1].lstrip(chr(92))} (no source line)")
+        continue
     path, span = location.rsplit(":", 1)
     parts = span.split("-")
     first, final = int(parts[0].split(".")[0]), int(parts[-1].split(".")[0])
