@@ -12,63 +12,60 @@ Safety properties are proved for all depths, by PDR (`abc pdr`) or by k-inductio
 (`smtbmc yices`). The kill and dispatch tasks of the job queue close by k-induction at depth 4
 with the invariants of the harness's `FORMAL_LEMMAS` block, which are proved in the same tasks.
 A progress bound is written as a counter in the harness that must stay below the bound, so it is
-a safety property and is proved for all depths as well. A helper invariant that a task needs is
-asserted and proved in that task. The one exception is the job queue's progress and leave tasks,
-which assume the `FORMAL_LEMMAS` invariants that the kill and dispatch tasks prove of the same
-harness and unit without assuming any progress property.
+a safety property and is proved for all depths as well. The eight-context progress check
+(progress8) is the one bounded task, run with `abc bmc3` to depth 40. A helper invariant that a
+task needs is asserted and proved in that task. The one exception is the job queue's progress
+and leave tasks, which assume the `FORMAL_LEMMAS` invariants that the kill and dispatch tasks
+prove of the same harness and unit without assuming any progress property.
 
-`make formal` runs every task of both `.sby` files and every mutant equivalence check in
-`equiv/`, at most JOBS at a time. It prints each task with its result and depth, then every
-property of the task with its own result (proven for all depths, holding to a depth, failing at
-a step, reached at a step or undecided) and its source line, and then the assertions of the
-proved units that Yosys cannot read. A task or property that fails, times out or is left
-undecided fails the target.
+Before a proof, wide registers are split into single bits (`splitcells`) so that the bits no
+property reads are removed, such as the descriptor fields of the commit and window request
+queues. This leaves about a quarter of the context manager's flops and changes no property.
+
+`make formal` runs every task of both `.sby` files and every mutant equivalence check, at most
+JOBS at a time. It prints each task with its result and depth, then every property of the task
+with its own result (proven for all depths, holding to a depth, failing at a step, reached at a
+step or undecided) and its source line, then the progress bound of the task beside the
+specification's bound (from `bounds.tsv`), and last the assertions of the proved units that
+Yosys cannot read. The job queue's helper invariants are written through a macro and carry no
+source line, so they are printed by their cell name. A task or property that fails, times out
+or is left undecided fails the target. A context manager task times out after 25 minutes and a
+job queue task after 20.
 
 ## 2. Results
 
-The following table gives the result of every task. Each task was run on its own with `sby`
-from the copy of `rtl/` that `make formal` makes, on a machine loaded well beyond its cores, so
-the times are wall-clock times under that load. `make formal` itself was not run as a whole in
-this release.
+The following table gives the result of every task on this release's design. The times in
+brackets come from one whole `make formal` run on 3121024 with JOBS=6, on a machine that ran
+about 45 processes on 8 cores. That run was lowered to the lowest priority after eight minutes
+so that other work could go on, and every context manager task that needed PDR for longer
+reached the time limit. The tasks marked alone were then run with `sby` at normal priority from
+the same copy of `rtl/`, at most three at a time, and their times are wall-clock times under the
+same load.
 
 | Proof | Task | Properties | Engine | Result |
 |---|---|---|---|---|
-| Job queue | unit | the 12 readable assertions of the unit and its claim FIFO | abc pdr | proven on e826f46 |
-| Job queue | order | arrival order, exactly once, claim order | abc pdr | proven on e826f46 |
-| Job queue | kill | a killed job is never dispatched, only a killed job leaves silently | k-induction, depth 4 | proven on e826f46 |
-| Job queue | dispatch | one dispatch per start with its job, free and aligned lane groups, cap within the maximum | k-induction, depth 4 | proven on e826f46 |
-| Job queue | progress | a ready head leaves within 16 clocks | abc pdr | proven on e826f46 |
-| Job queue | leave | every queued job leaves within 64 ready clocks, with its helper invariants | abc pdr | proven (201 s) |
-| Job queue | hold | claim held while stalled | abc pdr | proven (5 s) |
-| Job queue | cover | six reachable cases | smtbmc, depth 40 | every case reached on e826f46 |
-| Context manager | unit | the unit's own readable assertions but its release bound | abc pdr | failed at step 6 while the claims were held back; with the pick check moved to the claims taken, proven on the trial design e3f61a2 (see below), not run on the released design |
-| Context manager | commit | one commit per instance, reallocation only after the commit | abc pdr | started, not finished when this release closed |
-| Context manager | outcome | first claim wins, kill rules, arm never after kill | abc pdr | started, not finished when this release closed |
-| Context manager | region | one owner per region, grants only to the live instance | abc pdr | started, not finished when this release closed |
-| Context manager | progress | an armed context commits within 16 ready clocks, a committed one is freed within 24 | abc pdr | not decided, PDR at frame 22 after 10 minutes when this release closed |
-| Context manager | progress8 | the commit bound at eight contexts, 24 ready clocks | smtbmc, depth 40 | fails at step 30, the age reaches 24 (also on the trial design e3f61a2) |
-| Context manager | release | the unit's own release bound, with its helper invariants | abc pdr | not decided, PDR still working after 10 minutes when this release closed |
-| Context manager | hold | commit and window request held while stalled, claim hold of one clock | abc pdr | proven (20 s) |
-| Context manager | cover | six reachable cases | smtbmc, depth 50 | every case reached (12 s) |
+| Job queue | unit | the 12 readable assertions of the unit and its claim FIFO | abc pdr | proven (147 s) |
+| Job queue | order | arrival order, exactly once, claim order | abc pdr | proven (589 s) |
+| Job queue | kill | a killed job is never dispatched, only a killed job leaves silently | k-induction, depth 4 | proven (145 s) |
+| Job queue | dispatch | one dispatch per start with its job, free and aligned lane groups, cap within the maximum | k-induction, depth 4 | proven (162 s) |
+| Job queue | progress | a ready head leaves within 16 clocks | abc pdr | proven (397 s) |
+| Job queue | leave | every queued job leaves within 64 ready clocks, with its helper invariants | abc pdr | proven (848 s) |
+| Job queue | hold | claim held while stalled | abc pdr | proven (84 s) |
+| Job queue | cover | six reachable cases | smtbmc, depth 40 | every case reached (101 s) |
+| Context manager | unit | the unit's own readable assertions but its release bound | abc pdr | timed out at 25 minutes, proven in 226 s alone (31 assertions) |
+| Context manager | commit | one commit per instance, reallocation only after the commit | abc pdr | timed out at 25 minutes, proven in 463 s alone |
+| Context manager | outcome | first claim wins, kill rules, arm never after kill | abc pdr | timed out at 25 minutes, proven in 689 s alone |
+| Context manager | region | one owner per region, grants only to the live instance | abc pdr | timed out at 25 minutes, run alone not finished |
+| Context manager | progress | an armed context commits within 16 ready clocks, a committed one is freed within 24 | abc pdr | timed out at 25 minutes, not decided |
+| Context manager | progress8 | the commit bound at eight contexts, 24 ready clocks | abc bmc3, depth 40 | fails at step 30 (section 6) |
+| Context manager | release | the unit's own release bound, with its helper invariants | abc pdr | timed out at 25 minutes, not decided |
+| Context manager | hold | commit and window request held while stalled, claim hold of one clock | abc pdr | proven (417 s) |
+| Context manager | cover | six reachable cases | smtbmc, depth 50 | every case reached (113 s) |
 
-The job queue, its FIFO, the package and the job queue harness's unit, order, kill, dispatch,
-progress and cover blocks have not changed since e826f46, where those tasks were last run. The
-leave and hold results are on this release's job queue.
-
-The context manager's claim hold and round-robin expiry pick came into this release after the
-runs above were started. The progress and release tasks were started on them 20 minutes before
-this release closed and had not finished. The unit task failed, because the unit's assertion
-that the first claim is the winner's read the claims before the hold. The assertion now reads
-the claims taken, and the task is proven with that change on a trial design (e3f61a2) that
-also moves the turn on when the context in turn is committed by its own claim. That trial was
-not kept, because it had not been through the top-level tests, so the unit task was not run on
-the released design. progress8 fails on the trial design too, so the rule of watchdog + 2 ×
-contexts + 1 is not shown at eight contexts. In its trace an expiry waits
-while higher contexts expire, are claimed in the clock after a held claim and expire again
-before the turn comes round, and its age reaches 24. `make formal` fails. On the unit before that change (as on 8e8e09f), with the
-bound of watchdog + contexts + claim ports + 1, the commit task was proven in 192 s, the outcome
-task in 270 s and the commit and window request hold checks in 14 s, and progress8 failed at
-step 24 (section 3). The unit, region, progress and release tasks were not run there.
+The unit task alone was run before wide registers were split (section 1), which removes no
+property. The commit and outcome tasks alone were run with the region pool left out as in
+section 4, as `make formal` runs them. `make formal` fails, because progress8 fails and the
+progress and release tasks are not decided.
 
 ## 3. Sizes and symmetry
 
@@ -92,32 +89,25 @@ contexts whose jobs share the queue with it, at most one per slot, so four conte
 slot of the four-slot queue its own owner.
 
 The context manager keeps one identical set of registers per context as well (busy, live,
-armed, reached, generation, carrier, end and watchdog, and the held regions in the region pool),
-each written through the tag or index of its own context. Contexts are told apart only in five
-picks. The free context on allocation, the context to arm, the stalled context and, in the
-region pool, the dropping context are taken lowest first, and the expired watchdog is taken in
-turn by a round-robin arbiter. A pick decides which context is served in a clock and not what is
-done to it. The commit, outcome and region properties are about one context instance and hold
-whatever the order of service, and other contexts reach that instance only through the shared
-commit FIFO, claim ports and region pools. Four contexts are enough to fill each of these in the
-proof (four FIFO entries, two claim ports, two regions per pool). This is an argument and not a
-proof for 64 contexts. It does not cover the product's queue depth of 32, its 32 regions per
-pool or its 8 claim ports, which are proved at the sizes in the table only. The descriptor store
-is a flop array at four contexts and an SRAM macro wrapper at 64, and its read is a free value
-in every task.
+dropping, armed, reached, generation, carrier, end and watchdog, and the held regions in the
+region pool), each written through the tag or index of its own context. Contexts are told apart
+only in five picks. The free context on allocation, the context to arm, the stalled context and,
+in the region pool, the dropping context are taken lowest first, and the expired watchdog is
+taken in turn by a round-robin arbiter. A pick decides which context is served in a clock and
+not what is done to it. The commit, outcome and region properties are about one context
+instance and hold whatever the order of service, and other contexts reach that instance only
+through the shared commit queue, claim ports and region pools. Four contexts are enough to fill
+each of these in the proof (four queue entries, two claim ports, two regions per pool), and to
+place a context below, above and on either side of another in every pick order. This is an
+argument and not a proof for 64 contexts. It does not cover the product's queue depth of 32,
+its 32 regions per pool or its 8 claim ports, which are proved at the sizes in the table only.
+The descriptor store is a flop array at four contexts and an SRAM macro wrapper at 64, and its
+read is a free value in every task.
 
 The progress bound of the context manager grows with the number of contexts, so it is carried to
-64 by its rule and not by symmetry, which is an argument too. A firing watchdog waits behind at
-most one expiry of every other context, because expiries are taken in turn, and every expiry,
-its own included, can be preceded by one claim, because a claim that passes a waiting commit
-holds the claims back for the next clock. The progress and progress8 tasks check this rule at
-four contexts for all depths and at eight contexts to depth 40.
-
-Before the round-robin pick and the claim hold, a context could be freed, allocated again and
-claimed about five clocks after its previous claim. In progress8 context 0 expired at step 11
-and a claim won in every clock from step 11 to 21, for contexts 3, 1, 4, 6, 7, 2, 1, 3, 5, 4 and
-6, so its age reached 18 at step 24, past the bound of 7 + 8 + 2 + 1. With seven or more other
-contexts such claims could hold a watchdog back for as long as they kept coming.
+64 by its derivation (section 6) and not by symmetry. The derivation uses only the round-robin
+order and the one-clock claim hold, which do not depend on the count. The progress task checks
+the bound at four contexts for all depths and progress8 at eight contexts to depth 40.
 
 ## 4. Assumptions and abstractions
 
@@ -139,7 +129,8 @@ the carrier of its instance, and that the watchdog load is at most 7 clocks.
 Every abstraction replaces a signal of the unit with a value chosen freely in every clock (Yosys
 `cutpoint`). Every trace of the unit is then a trace of the abstracted model, so a safety
 property proved of the model holds of the unit. A failure on the model can be spurious and is
-checked against the unit. The abstractions are listed in the following table.
+checked against the unit. Leaving an assumption out of a task widens the model in the same way.
+The abstractions are listed in the following table.
 
 | Unit | Signal | Tasks | Effect |
 |---|---|---|---|
@@ -148,6 +139,7 @@ checked against the unit. The abstractions are listed in the following table.
 | Context manager | `silent` (stall scan) | all | an input-stall commit can be offered for any live unarmed context in any clock |
 | Context manager | `desc_read` (descriptor read) | all | the committed descriptor is any value, which the hold task still checks is held while stalled |
 | Context manager | `watchdog_count` | commit, outcome, region | a watchdog can expire in any clock once armed |
+| Context manager | region pool `sym_held`, `llr_held` and both ready outputs, with the pool's own assertions left out | commit, outcome | a dropping context can be freed in any clock, and region requests and releases are taken or not in any clock |
 
 The progress and release bounds count from the arm, so the free arming time does not enter them,
 and an input-stall commit is served after every expired watchdog.
@@ -169,11 +161,11 @@ copy. `make formal` lists them after the results.
 | rtl/common/rbd_fifo.sv:114 | `!$isunknown({out_valid, in_ready, level})` | `$isunknown` | holds in a two-valued proof |
 | rtl/common/rbd_fifo.sv:115 | `out_valid && !out_ready \|=> out_valid` | `\|=>` | hold tasks, for the commit, window request and claim FIFOs |
 | rtl/common/rbd_fifo.sv:116 | `out_valid && !out_ready \|=> $stable(out_data)` | `\|=>`, `$stable` | hold tasks, for the same FIFOs |
-| rtl/common/rbd_ram_2p.sv:200 to 202 | no unknown enable or address | `$isunknown` | holds in a two-valued proof |
+| rtl/common/rbd_ram_2p.sv:202 to 204 | no unknown enable or address | `$isunknown` | holds in a two-valued proof |
 | rtl/common/rbd_rr_arbiter.sv:55 | `!$isunknown(priority_mask)` | `$isunknown` | holds in a two-valued proof |
-| rtl/control/rbd_context_mgr.sv:715 | `claim_yield \|=> !claim_yield` | `\|=>` | context manager hold task |
-| rtl/control/rbd_context_mgr.sv:746 | commit held while stalled | `\|=>`, `$stable` | context manager hold task |
-| rtl/control/rbd_context_mgr.sv:750 | window request held while stalled | `\|=>`, `$stable` | context manager hold task |
+| rtl/control/rbd_context_mgr.sv:718 | `claim_yield \|=> !claim_yield` | `\|=>` | context manager hold task |
+| rtl/control/rbd_context_mgr.sv:749 | commit held while stalled | `\|=>`, `$stable` | context manager hold task |
+| rtl/control/rbd_context_mgr.sv:753 | window request held while stalled | `\|=>`, `$stable` | context manager hold task |
 
 The hold tasks restate each `|=>` check as one expression over a registered copy of the previous
 clock's values, which is the same property. The harnesses' own concurrent copies of their
@@ -186,10 +178,10 @@ specification states. Each count restarts when the port it names is not ready.
 
 | Property | Bound in the proof | Bound in the specification | Depth |
 |---|---|---|---|
-| An armed context commits (progress) | 7 + 2 × 4 contexts + 1 = 16 ready clocks of the commit port | watchdog + 2 × 64 contexts + 1 = 129 clocks, at most 19,650 clocks after the burst end (Interface, section 9) | all depths, not run yet |
+| An armed context commits (progress) | 7 + 2 × 4 contexts + 1 = 16 ready clocks of the commit port | watchdog + 2 × 64 contexts + 1 = 129 clocks, at most 19,650 clocks after the burst end (Interface, section 9) | not decided (PDR) |
 | The same at eight contexts (progress8) | 7 + 2 × 8 + 1 = 24 ready clocks | same | fails at step 30 of 40 |
-| An armed context is released, the unit's own `g_bound` (release) | 19,500 + 2 × 4 + 1 clocks, commit port held ready, with the load at most 7 | same | all depths, not run yet |
-| A committed context is freed (progress) | 8 + 4 × 4 contexts = 24 ready clocks of the commit port | none stated | all depths, not run yet |
+| An armed context is released, the unit's own `g_bound` (release) | 19,500 + 2 × 4 + 1 clocks, commit port held ready, with the load at most 7 | same | not decided (PDR) |
+| A committed context is freed (progress) | 8 + 4 × 4 contexts = 24 ready clocks of the commit port | none stated | not decided (PDR) |
 | A ready head leaves the job queue (progress) | 16 clocks of decoder, claim port and lane groups ready | none stated for the queue | all depths |
 | Every queued job leaves (leave) | 4 jobs × 16 = 64 clocks with all four lane groups ready | none stated for the queue, the outcome limit of 20,000 clocks applies | all depths |
 
@@ -199,11 +191,39 @@ are those of the reduced configuration. The watchdog part is proved with loads o
 one step per clock once armed. The every-job bound is proved with the helper invariant that a job
 has waited at most the head's wait plus 16 clocks for every job that has left since it arrived.
 
+The commit bound follows from the expiry turn. Let context X expire in clock e. From then until
+X is committed, every clock without a held claim either commits the expiry in turn, by its
+watchdog or by its own claim, or lets a claim for another context win. Such a claim holds the
+claims back in the next clock, in which the expiry that was in turn is committed. If every commit
+of the expiry in turn moves the turn past it, at most contexts - 1 other expiries are committed
+ahead of X, and each of them and X's own commit take at most two clocks. X is then committed at
+most 2 × contexts - 1 clocks after e, and its age from the arm stays at or below
+watchdog + 2 × contexts, one below the bound.
+
+The released context manager moves the turn only on a watchdog commit, so the bound is not met.
+In progress8 context 0 expires at step 12 with the turn at context 2. From then on a claim wins
+in every clock. A claim for another context holds the claims back, and in the held clock the
+claim for the context that was in turn goes ahead. Contexts 5, 7, 3, 6 and 5 again are committed
+that way at steps 12 to 20 without moving the turn, expire again and come round ahead of
+context 0 once more. Context 0 is committed by its watchdog at step 28 with an age of 24. The wait
+has no bound while such claims continue. The trial change that moves the turn when the claimed
+context is the one in turn (e3f61a2) fails at the same step, because an expiry that arrives in
+the held clock takes the turn and the held claim then passes it without moving it.
+
+A change was proposed to the context manager. In the held clock the arbiter is offered only the
+expiry that was in turn when the claim won, and the turn moves whenever the expiry in turn is
+committed, by its watchdog or by its own claim. On a copy with the change, the unit task is
+proven in 216 s, and progress8 on a model without the region pool found no failure to step 32
+of 40 before its time limit. The four-context commit bound on the same model was not decided in
+25 minutes. The results in section 2 were taken without the change.
+
 ## 7. Mutant equivalence checks
 
-Each `.eqy` file in `equiv/` proves that one row of `dv/mutants/mutants.tsv` does not change the
-unit, with the row's number in the file name. `make formal` applies the row to a copy and runs
-eqy on the original against the copy.
+Each `.eqy` file in `equiv/` proves that one row of `dv/mutants/mutants.tsv` does not change
+the unit, with the row's number in the file name.
+`make formal` applies the row to a copy and runs eqy on the original against the copy. The
+mutant table's own checks in `dv/mutants/equiv/` are run by `scripts/mutants_equiv.sh`, which
+`make formal` calls whenever that folder exists.
 
 The checks of M37 and M47 passed in runs of their own on an earlier commit. The check of M37
 compares the job queue at four contexts and four slots and took 21 minutes under load. The
