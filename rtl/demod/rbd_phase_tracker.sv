@@ -202,24 +202,26 @@ module rbd_phase_tracker
       .drift_ready (drift_ready)
   );
 
-  logic                  seg_valid;
-  rbd_tag_t              seg_tag;
-  block_t                seg_block;
-  turn_t                 seg_phase;
-  logic                  seg_slip;
-  logic     [SLIP_W-1:0] slip_count    [CONTEXTS];
+  logic                    seg_valid;
+  rbd_tag_t                seg_tag;
+  block_t                  seg_block;
+  turn_t                   seg_phase;
+  logic                    seg_slip;
+  logic       [SLIP_W-1:0] slip_count    [CONTEXTS];
 
-  logic                  decide;
-  slot_t                 decide_slot;
-  logic     [ TESTS-1:0] found_now;
-  desc_t                 slot_desc     [   SLOTS];
-  y_t                    bank_x        [   BANKS] [WINDOW];
-  y_t                    bank_y        [   BANKS] [WINDOW];
-  product_t              product_x     [   SLOTS] [ TESTS];
-  product_t              product_y     [   SLOTS] [ TESTS];
-  logic                  done_job;
-  slot_t                 done_slot;
-  logic     [ TESTS-1:0] done_declared;
+  logic                    decide;
+  slot_t                   decide_slot;
+  logic       [ TESTS-1:0] found_now;
+  desc_t                   slot_desc     [   SLOTS];
+  y_t                      bank_x        [   BANKS] [WINDOW];
+  y_t                      bank_y        [   BANKS] [WINDOW];
+  product_t                product_x     [   SLOTS] [ TESTS];
+  product_t                product_y     [   SLOTS] [ TESTS];
+  drift_sum_t              slot_total_x  [   SLOTS];
+  drift_sum_t              slot_total_y  [   SLOTS];
+  logic                    done_job;
+  slot_t                   done_slot;
+  logic       [ TESTS-1:0] done_declared;
 
   rbd_phase_tracker_setup #(
       .CONTEXTS(CONTEXTS)
@@ -251,6 +253,8 @@ module rbd_phase_tracker
       .bank_y       (bank_y),
       .product_x    (product_x),
       .product_y    (product_y),
+      .slot_total_x (slot_total_x),
+      .slot_total_y (slot_total_y),
       .done_valid   (done_job),
       .done_slot    (done_slot),
       .done_declared(done_declared),
@@ -264,8 +268,6 @@ module rbd_phase_tracker
       .rst_n        (rst_n),
       .live         (active),
       .ctx_tag      (ctx_tag),
-      .sum_x        (sum_x),
-      .sum_y        (sum_y),
       .decide       (decide),
       .decide_slot  (decide_slot),
       .found_now    (found_now),
@@ -274,6 +276,8 @@ module rbd_phase_tracker
       .bank_y       (bank_y),
       .product_x    (product_x),
       .product_y    (product_y),
+      .slot_total_x (slot_total_x),
+      .slot_total_y (slot_total_y),
       .done_valid   (done_job),
       .done_slot    (done_slot),
       .done_declared(done_declared),

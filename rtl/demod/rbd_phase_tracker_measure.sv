@@ -260,43 +260,57 @@ module rbd_phase_tracker_measure
   // Es/N0 class and drift prior
   // ==========================================================================
 
-  logic                    p1_valid;
-  rbd_tag_t                p1_tag;
-  logic     [ POWER_W-1:0] p1_power;
-  logic     [ENERGY_W-1:0] p1_energy;
-  logic                    p2_valid;
-  rbd_tag_t                p2_tag;
-  logic     [ CLASSES-2:0] p2_pass;
-  logic     [POWER_W+15:0] p2_prior;
+  localparam int LEVEL_W = POWER_W + 10;
+
+  logic                                 p1_valid;
+  rbd_tag_t                             p1_tag;
+  logic     [ POWER_W-1:0]              p1_power;
+  logic     [ENERGY_W-1:0]              p1_energy;
+  logic                                 p2_valid;
+  rbd_tag_t                             p2_tag;
+  logic     [ LEVEL_W-1:0]              p2_level;
+  logic     [ CLASSES-2:0][LEVEL_W-1:0] p2_bound;
+  logic     [POWER_W+15:0]              p2_prior;
+  logic                                 p3_valid;
+  rbd_tag_t                             p3_tag;
+  logic     [ CLASSES-2:0]              p3_pass;
+  logic     [POWER_W+15:0]              p3_prior;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       p1_valid    <= 1'b0;
       p2_valid    <= 1'b0;
+      p3_valid    <= 1'b0;
       prior_valid <= 1'b0;
     end else begin
       p1_valid    <= group_valid && group_side.preamble;
       p2_valid    <= p1_valid;
-      prior_valid <= p2_valid;
+      p3_valid    <= p2_valid;
+      prior_valid <= p3_valid;
     end
   end
 
+  // The class thresholds are scaled by the energy a clock before the compare
+  // to keep the products out of the compare path
   always_ff @(posedge clk) begin
     p1_tag    <= group_side.tag;
     p1_power  <= unsigned'(POWER_W'(group_x * group_x)) + unsigned'(POWER_W'(group_y * group_y));
     p1_energy <= energy[group_side.ctx];
     p2_tag    <= p1_tag;
+    p2_level  <= LEVEL_W'(p1_power) << 10;
     p2_prior  <= (POWER_W + 16)'(p1_power) * (POWER_W + 16)'(unsigned'(W_DRIFT));
     for (int j = 0; j < CLASSES - 1; j++) begin
-      p2_pass[j] <= ((POWER_W + 10)'(p1_power) << 10) >=
-          (POWER_W + 10)'(p1_energy) * (POWER_W + 10)'(CLASS_THRESHOLD[j]);
+      p2_bound[j] <= LEVEL_W'(p1_energy) * LEVEL_W'(CLASS_THRESHOLD[j]);
     end
+    p3_tag   <= p2_tag;
+    p3_prior <= p2_prior;
+    for (int j = 0; j < CLASSES - 1; j++) p3_pass[j] <= p2_level >= p2_bound[j];
   end
 
   always_ff @(posedge clk) begin
-    prior_tag   <= p2_tag;
-    prior_sum   <= signed'(DRIFT_W'(p2_prior >> 16));
-    prior_class <= class_t'($countones(p2_pass));
+    prior_tag   <= p3_tag;
+    prior_sum   <= signed'(DRIFT_W'(p3_prior >> 16));
+    prior_class <= class_t'($countones(p3_pass));
   end
 
   logic unused_inputs;

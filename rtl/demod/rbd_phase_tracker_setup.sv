@@ -38,6 +38,8 @@ module rbd_phase_tracker_setup
     output y_t                        bank_y       [   BANKS][WINDOW],
     output product_t                  product_x    [   SLOTS][ TESTS],
     output product_t                  product_y    [   SLOTS][ TESTS],
+    output drift_sum_t                slot_total_x [   SLOTS],
+    output drift_sum_t                slot_total_y [   SLOTS],
     input  logic                      done_valid,
     input  slot_t                     done_slot,
     input  logic       [   TESTS-1:0] done_declared,
@@ -301,6 +303,10 @@ module rbd_phase_tracker_setup
   slot_t            pd_slot;
   drift_sum_t       pd_total_x;
   drift_sum_t       pd_total_y;
+  drift_sum_t       pd_base_x;
+  drift_sum_t       pd_base_y;
+  drift_sum_t       pd_partial_x;
+  drift_sum_t       pd_partial_y;
   logic             td_issue;
   logic       [1:0] td_index;
   slot_t            td_slot;
@@ -310,18 +316,36 @@ module rbd_phase_tracker_setup
     else pd_valid <= rc_valid && rc_side.index == 4'(unsigned'(WINDOW - 1));
   end
 
-  ctx_t pd_ctx;
-  assign pd_ctx = slot_desc[rc_side.slot].ctx;
+  // The context's drift sum is taken as the rotation starts. It cannot change
+  // before the job ends, because a context's next commit waits for this job.
+  always_ff @(posedge clk) begin
+    if (rotating && rotate_index == '0) begin
+      pd_base_x <= sum_x[rotate_desc.ctx];
+      pd_base_y <= sum_y[rotate_desc.ctx];
+    end
+  end
+
+  // Products added one a clock as they are formed
+  always_ff @(posedge clk) begin
+    if (rc_valid) begin
+      drift_sum_t from_x;
+      drift_sum_t from_y;
+      from_x = rc_side.index == 4'(unsigned'(LOOKAHEAD + 1)) ? pd_base_x : pd_partial_x;
+      from_y = rc_side.index == 4'(unsigned'(LOOKAHEAD + 1)) ? pd_base_y : pd_partial_y;
+      pd_partial_x <= from_x + DRIFT_W'(rc_x);
+      pd_partial_y <= from_y + DRIFT_W'(rc_y);
+      if (rc_side.index == 4'(unsigned'(WINDOW - 1))) begin
+        pd_slot    <= rc_side.slot;
+        pd_total_x <= from_x + DRIFT_W'(rc_x);
+        pd_total_y <= from_y + DRIFT_W'(rc_y);
+      end
+    end
+  end
 
   always_ff @(posedge clk) begin
-    if (rc_valid && rc_side.index == 4'(unsigned'(WINDOW - 1))) begin
-      pd_slot <= rc_side.slot;
-      pd_total_x <= sum_x[pd_ctx] + DRIFT_W'(product_x[rc_side.slot][0]) +
-        DRIFT_W'(product_x[rc_side.slot][1]) + DRIFT_W'(product_x[rc_side.slot][2]) +
-        DRIFT_W'(rc_x);
-      pd_total_y <= sum_y[pd_ctx] + DRIFT_W'(product_y[rc_side.slot][0]) +
-        DRIFT_W'(product_y[rc_side.slot][1]) + DRIFT_W'(product_y[rc_side.slot][2]) +
-        DRIFT_W'(rc_y);
+    if (pd_valid) begin
+      slot_total_x[pd_slot] <= pd_total_x;
+      slot_total_y[pd_slot] <= pd_total_y;
     end
   end
 

@@ -12,8 +12,6 @@ module rbd_phase_tracker_smooth
     input  logic                               rst_n,
     input  logic        [        CONTEXTS-1:0] live,
     input  rbd_tag_t                           ctx_tag      [CONTEXTS],
-    input  drift_sum_t                         sum_x        [CONTEXTS],
-    input  drift_sum_t                         sum_y        [CONTEXTS],
     // Decided job
     input  logic                               decide,
     input  slot_t                              decide_slot,
@@ -23,6 +21,8 @@ module rbd_phase_tracker_smooth
     input  y_t                                 bank_y       [   BANKS][WINDOW],
     input  product_t                           product_x    [   SLOTS][ TESTS],
     input  product_t                           product_y    [   SLOTS][ TESTS],
+    input  drift_sum_t                         slot_total_x [   SLOTS],
+    input  drift_sum_t                         slot_total_y [   SLOTS],
     output logic                               done_valid,
     output slot_t                              done_slot,
     output logic        [           TESTS-1:0] done_declared,
@@ -47,10 +47,14 @@ module rbd_phase_tracker_smooth
   // Smoothing windows and commit
   // ==========================================================================
 
-  logic              s0_valid;
-  slot_t             s0_slot;
-  logic  [TESTS-1:0] s0_found;
-  desc_t             s0_desc;
+  logic                   s0_valid;
+  slot_t                  s0_slot;
+  logic       [TESTS-1:0] s0_found;
+  desc_t                  s0_desc;
+  drift_sum_t             s0_total_x;
+  drift_sum_t             s0_total_y;
+  product_t               s0_product_x[TESTS];
+  product_t               s0_product_y[TESTS];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) s0_valid <= 1'b0;
@@ -58,8 +62,14 @@ module rbd_phase_tracker_smooth
   end
 
   always_ff @(posedge clk) begin
-    s0_slot  <= decide_slot;
+    s0_slot <= decide_slot;
     s0_found <= found_now;
+    s0_total_x <= slot_total_x[decide_slot];
+    s0_total_y <= slot_total_y[decide_slot];
+    for (int q = 0; q < TESTS; q++) begin
+      s0_product_x[q] <= product_x[decide_slot][q];
+      s0_product_y[q] <= product_y[decide_slot][q];
+    end
   end
 
   assign s0_desc = slot_desc[s0_slot];
@@ -112,11 +122,12 @@ module rbd_phase_tracker_smooth
       !s0_desc.last;
   assign commit_ctx = s0_desc.ctx;
   assign commit_add = !s0_declared[0];
-  assign commit_x = product_x[s0_slot][0];
-  assign commit_y = product_y[s0_slot][0];
+  assign commit_x = s0_product_x[0];
+  assign commit_y = s0_product_y[0];
 
-
-  // Drift of the smoothing, without the products across slips found here
+  // Drift of the smoothing, without the products across slips found here.
+  // The job's total holds all four products, and at most one test finds a
+  // slip, so its product is taken back out.
   drift_sum_t sd_x;
   drift_sum_t sd_y;
   logic       sd_valid;
@@ -128,18 +139,16 @@ module rbd_phase_tracker_smooth
   end
 
   always_ff @(posedge clk) begin
-    drift_sum_t total_x;
-    drift_sum_t total_y;
-    total_x = sum_x[s0_desc.ctx];
-    total_y = sum_y[s0_desc.ctx];
+    product_t removed_x;
+    product_t removed_y;
+    removed_x = product_t'(0);
+    removed_y = product_t'(0);
     for (int q = 0; q < TESTS; q++) begin
-      if (!s0_found[q]) begin
-        total_x = total_x + DRIFT_W'(product_x[s0_slot][q]);
-        total_y = total_y + DRIFT_W'(product_y[s0_slot][q]);
-      end
+      removed_x = removed_x | (s0_found[q] ? s0_product_x[q] : product_t'(0));
+      removed_y = removed_y | (s0_found[q] ? s0_product_y[q] : product_t'(0));
     end
-    sd_x    <= total_x;
-    sd_y    <= total_y;
+    sd_x    <= s0_total_x - DRIFT_W'(removed_x);
+    sd_y    <= s0_total_y - DRIFT_W'(removed_y);
     sd_slot <= s0_slot;
   end
 
