@@ -160,6 +160,41 @@ package rbd_phase_tracker_pkg;
   localparam turn_t QUARTER_TURN = turn_t'(1 << (PHASE_W - 2));
 
   // ==========================================================================
+  // Emission runs
+  // ==========================================================================
+
+  typedef enum logic [2:0] {
+    PIECE_PREAMBLE,
+    PIECE_FIRST,
+    PIECE_DATA,
+    PIECE_PILOT,
+    PIECE_DONE
+  } piece_e;
+
+  typedef struct packed {
+    logic [CTX_W-1:0]      ctx;
+    rbd_tag_t              tag;
+    piece_e                piece;
+    block_t                block;
+    pos_t                  start;
+    logic [5:0]            length;
+    logic                  burst_end;
+    pos_t                  freed;
+    logic                  freed_counts;
+    logic [HALF_POS_W-1:0] anchor;
+    logic [7:0]            span;
+  } geometry_t;
+
+  // Interpolation slope of a data segment
+  typedef struct packed {
+    geometry_t                 geometry;
+    turn_t                     left;
+    turn_t                     right;
+    logic                      slip;
+    logic signed [SLOPE_W-1:0] slope;
+  } run_t;
+
+  // ==========================================================================
   // Burst geometry
   // ==========================================================================
 
