@@ -29,6 +29,7 @@ module tb_phase_tracker
 
   localparam int SEED = 3;
   localparam int TAIL_LIMIT = 290;  // tracker share of the 300-clock tail
+  localparam int TAIL_BUDGET = 300;  // last write to the demapper's last beat
   localparam int LLR_HOLD = 3000;
   localparam int REGION_SYMBOLS = 256;
   localparam real TOLERANCE = 24.0;  // LSB, about 2.7 degrees at SYMBOL_RMS
@@ -182,6 +183,36 @@ module tb_phase_tracker
       .metric              (metric)
   );
 
+  // The demapper takes the tracker's symbols only while the burst alone is
+  // measured, so that its pace does not change the other passes
+  logic          demap_feed = 1'b0;
+  logic          tb_sym_ready;
+  logic          demap_sym_ready;
+  logic          llr_valid;
+  rbd_llr_beat_t llr;
+  logic          demap_metric_valid;
+  rbd_metric_t   demap_metric;
+
+  assign sym_ready = demap_feed ? demap_sym_ready : tb_sym_ready;
+
+  rbd_demapper u_demapper (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .ctx_start_valid(ctx_start_valid),
+      .ctx_start      (ctx_start),
+      .kill_valid     (kill_valid),
+      .kill           (kill),
+      .sym_valid      (sym_valid && demap_feed),
+      .sym_ready      (demap_sym_ready),
+      .sym            (sym),
+      .llr_valid      (llr_valid),
+      .llr_ready      (1'b1),
+      .llr            (llr),
+      .metric_valid   (demap_metric_valid),
+      .metric_ready   (1'b1),
+      .metric         (demap_metric)
+  );
+
   // ==========================================================================
   // Burst data
   // ==========================================================================
@@ -237,6 +268,8 @@ module tb_phase_tracker
   int      model_kinds     [BURSTS] [$];
   int      model_slips     [BURSTS];
   int      model_matches = 0;
+  int      llr_beats       [BURSTS];
+  int      llr_end_at      [BURSTS];
 
   task automatic check(input bit condition, input string message);
     if (!condition) begin
@@ -317,7 +350,7 @@ module tb_phase_tracker
   // ==========================================================================
 
   always @(negedge clk) begin
-    sym_ready            <= full_rate || ($urandom % 4) != 0;
+    tb_sym_ready         <= full_rate || ($urandom % 4) != 0;
     metric_ready         <= ($urandom % 2) != 0;
     region_release_ready <= ($urandom % 3) != 0;
   end
@@ -382,6 +415,15 @@ module tb_phase_tracker
         symbols_out++;
       end
     end
+    if (rst_n && checking && demap_feed && llr_valid) begin
+      int b;
+      b = burst_of(llr.tag);
+      check(b >= 0, "LLR beat for an unknown burst");
+      if (b >= 0) begin
+        llr_beats[b]++;
+        if (llr.last) llr_end_at[b] = cycles;
+      end
+    end
     if (rst_n && checking && metric_valid && metric_ready) begin
       int b;
       b = burst_of(metric.tag);
@@ -417,44 +459,79 @@ module tb_phase_tracker
     symbuf_wr          = '0;
   endtask
 
+  task automatic start_burst(input int b);
+    rbd_tag_t tag;
+    tag.ctx                   = CTX_W'(burst_ctx[b]);
+    tag.gen                   = GEN_W'(burst_gen[b]);
+    ctx_start_valid           = 1'b1;
+    ctx_start                 = '0;
+    ctx_start.tag             = tag;
+    ctx_start.desc.data_len   = DLEN_W'(burst_data[b]);
+    ctx_start.desc.modulation = rbd_mod_e'(burst_mod[b]);
+    @(negedge clk);
+    ctx_start_valid = 1'b0;
+    est_valid       = 1'b1;
+    est             = '0;
+    est.tag         = tag;
+    est.freq        = FREQ_W'(burst_freq[b]);
+    est.phase       = PHASE_W'(burst_phase[b]);
+    @(negedge clk);
+    est_valid           = 1'b0;
+    region_grant_valid  = 1'b1;
+    region_grant.tag    = tag;
+    region_grant.pool   = POOL_SYMBOL;
+    region_grant.region = LREGION_W'(b);
+    @(negedge clk);
+    region_grant_valid = 1'b0;
+    clear_counts(b);
+  endtask
+
+  function automatic void clear_counts(input int b);
+    written[b]    = 0;
+    freed[b]      = 0;
+    emitted[b]    = 0;
+    slips_seen[b] = -1;
+    releases[b]   = 0;
+    killed_now[b] = 1'b0;
+    written_at[b] = -WRITE_SPACING;
+    write_from[b] = 0;
+    ended_at[b]   = 0;
+    llr_beats[b]  = 0;
+    llr_end_at[b] = 0;
+  endfunction
+
   task automatic start_bursts();
     for (int b = 0; b < BURSTS; b++) begin
-      rbd_tag_t tag;
       compared[b] = 0;
       granted[b]  = 1'b0;
-      if (!enabled[b]) continue;
-      tag.ctx                   = CTX_W'(burst_ctx[b]);
-      tag.gen                   = GEN_W'(burst_gen[b]);
-      ctx_start_valid           = 1'b1;
-      ctx_start                 = '0;
-      ctx_start.tag             = tag;
-      ctx_start.desc.data_len   = DLEN_W'(burst_data[b]);
-      ctx_start.desc.modulation = rbd_mod_e'(burst_mod[b]);
-      @(negedge clk);
-      ctx_start_valid = 1'b0;
-      est_valid       = 1'b1;
-      est             = '0;
-      est.tag         = tag;
-      est.freq        = FREQ_W'(burst_freq[b]);
-      est.phase       = PHASE_W'(burst_phase[b]);
-      @(negedge clk);
-      est_valid           = 1'b0;
-      region_grant_valid  = 1'b1;
-      region_grant.tag    = tag;
-      region_grant.pool   = POOL_SYMBOL;
-      region_grant.region = LREGION_W'(b);
-      @(negedge clk);
-      region_grant_valid = 1'b0;
-      written[b]         = 0;
-      freed[b]           = 0;
-      emitted[b]         = 0;
-      slips_seen[b]      = -1;
-      releases[b]        = 0;
-      killed_now[b]      = 1'b0;
-      written_at[b]      = -WRITE_SPACING;
-      write_from[b]      = 0;
-      ended_at[b]        = 0;
+      if (enabled[b]) start_burst(b);
     end
+  endtask
+
+  // Writes the next symbol of burst b in this clock, with the estimate of
+  // burst starter taken in the same clock when starter is not negative
+  task automatic write_with_start(input int b, input int starter);
+    symbuf_wr_valid   = 1'b1;
+    symbuf_wr.tag.ctx = CTX_W'(burst_ctx[b]);
+    symbuf_wr.tag.gen = GEN_W'(burst_gen[b]);
+    symbuf_wr.region  = SREGION_W'(b);
+    symbuf_wr.index   = SYMLEN_W'(written[b]);
+    symbuf_wr.data    = {SAMPLE_W'(rx_q[b][written[b]]), SAMPLE_W'(rx_i[b][written[b]])};
+    if (starter >= 0) begin
+      est_valid = 1'b1;
+      est       = '0;
+      est.tag   = '{ctx: CTX_W'(burst_ctx[starter]), gen: GEN_W'(burst_gen[starter])};
+      est.freq  = FREQ_W'(burst_freq[starter]);
+      est.phase = PHASE_W'(burst_phase[starter]);
+    end
+    @(posedge clk);
+    check(symbuf_wr_ready, "write held back in the start clock");
+    written_at[b] = cycles;
+    last_write    = cycles;
+    @(negedge clk);
+    symbuf_wr_valid = 1'b0;
+    est_valid       = 1'b0;
+    written[b]++;
   endtask
 
   // Writes symbols in turn over the bursts, within the region room. At full
@@ -641,7 +718,64 @@ module tb_phase_tracker
       end
     end
 
-    // The longest burst alone at full rate, for the tail
+    // A context starts in the clock in which another writes the second pilot
+    // symbol of block 0, and a third in that of block 2
+    begin
+      int writer;
+      int starters[2];
+      int blocks[2];
+      writer      = 0;
+      starters[0] = 2;
+      starters[1] = 3;
+      blocks[0]   = 0;
+      blocks[1]   = 2;
+      for (int b = 0; b < BURSTS; b++) begin
+        enabled[b]   = b == writer || b == starters[0] || b == starters[1];
+        burst_gen[b] = (burst_gen[b] + 1) % (1 << GEN_W);
+        compared[b]  = 0;
+        granted[b]   = 1'b0;
+      end
+      load_expected();
+      start_burst(writer);
+      for (int n = 0; n < 2; n++) begin
+        int target;
+        int starter;
+        rbd_tag_t tag;
+        starter = starters[n];
+        target  = second_pilot(blocks[n], burst_data[writer]);
+        while (written[writer] < target) begin
+          write_with_start(writer, -1);
+          repeat (WRITE_SPACING - 1) @(negedge clk);
+        end
+        tag.ctx                   = CTX_W'(burst_ctx[starter]);
+        tag.gen                   = GEN_W'(burst_gen[starter]);
+        ctx_start_valid           = 1'b1;
+        ctx_start                 = '0;
+        ctx_start.tag             = tag;
+        ctx_start.desc.data_len   = DLEN_W'(burst_data[starter]);
+        ctx_start.desc.modulation = rbd_mod_e'(burst_mod[starter]);
+        @(negedge clk);
+        ctx_start_valid = 1'b0;
+        write_with_start(writer, starter);
+        region_grant_valid  = 1'b1;
+        region_grant.tag    = tag;
+        region_grant.pool   = POOL_SYMBOL;
+        region_grant.region = LREGION_W'(starter);
+        @(negedge clk);
+        region_grant_valid = 1'b0;
+        clear_counts(starter);
+      end
+      write_symbols();
+      wait_drained();
+      check_ends();
+      $display("start beside a second pilot: ctx %0d and %0d started with ctx %0d symbols %0d and %0d",
+               burst_ctx[starters[0]], burst_ctx[starters[1]], burst_ctx[writer],
+               second_pilot(blocks[0], burst_data[writer]),
+               second_pilot(blocks[1], burst_data[writer]));
+    end
+
+    // The longest burst alone at full rate, for the tail, with the demapper
+    // taking its symbols
     begin
       int longest;
       longest = 0;
@@ -652,6 +786,7 @@ module tb_phase_tracker
       enabled[longest] = 1'b1;
       for (int b = 0; b < BURSTS; b++) burst_gen[b] = (burst_gen[b] + 1) % (1 << GEN_W);
       load_expected();
+      demap_feed = 1'b1;
       start_bursts();
       write_from[longest] = cycles;
       write_symbols();
@@ -659,7 +794,14 @@ module tb_phase_tracker
       check_ends();
       $display("alone: ctx %0d, %0d symbols, last symbol out %0d clocks after the last write",
                burst_ctx[longest], burst_len[longest], ended_at[longest] - last_write);
+      $display("alone: last LLR beat out of the demapper %0d clocks after the last write",
+               llr_end_at[longest] - last_write);
       check(ended_at[longest] - last_write <= TAIL_LIMIT, "tail of a burst alone too long");
+      check(llr_beats[longest] == burst_data[longest], $sformatf(
+            "ctx %0d: %0d LLR beats for %0d data symbols", burst_ctx[longest], llr_beats[longest],
+            burst_data[longest]));
+      check(llr_end_at[longest] > last_write && llr_end_at[longest] - last_write <= TAIL_BUDGET,
+            "last LLR beat of a burst alone too late");
     end
     for (int b = 0; b < BURSTS; b++) begin
       if (!burst_killed[b]) check(words[b].size() > 0, "no recorded output");
@@ -670,6 +812,14 @@ module tb_phase_tracker
     else $fatal(1, "TEST FAILED with %0d errors", errors);
     $finish;
   end
+
+  // Index of the second pilot symbol of block k
+  function automatic int second_pilot(input int k, input int data);
+    int length;
+    length = data - SEGMENT_SYMBOLS * k;
+    if (length > SEGMENT_SYMBOLS) length = SEGMENT_SYMBOLS;
+    return PREAMBLE_SYMBOLS + (SEGMENT_SYMBOLS + PILOT_SYMBOLS) * k + length + 1;
+  endfunction
 
   task automatic check_ends();
     for (int b = 0; b < BURSTS; b++) begin
