@@ -52,7 +52,9 @@ tracker's state words and burst geometry, and rbd_timing_pkg the timing engine's
    * - rbd_phase_tracker_smooth
      - Smoothing windows, smoothing drift and smoothed block phases
    * - rbd_phase_tracker_emit
-     - Emission order, LLR region request, interpolation and derotation
+     - Emission order, piece pick, run preparation and LLR region request
+   * - rbd_phase_tracker_lanes
+     - Interleaved run lanes, interpolation, NCO and derotation of the symbols
    * - rbd_phase_tracker_output
      - Symbol queue with kill filtering, region release and slip report
 
@@ -648,9 +650,14 @@ takes one written symbol per clock. The block phasors go into a ring of 16 block
 (a two-port RAM), and the block angles into a second ring that the emission reads for the pilots.
 
 A set-up job reads its nine window blocks in nine clocks, one a clock, so a new job can start
-every nine clocks. Four vectorings on 36 bits give the test drifts while the rotated phasors
-return, the eight window angles follow, and the decision, the smoothing sums and the smoothing
-drift come after them. The smoothed phases of a job leave about 62 clocks after it starts, one
+every nine clocks. The context's drift sum S is taken in the first of these clocks, and the four
+boundary products are added to it one a clock as they are formed. S cannot change while the job
+runs, because the context's next commit waits for the job to end. The total, S and all four
+products, is kept per job slot. Four vectorings on 36 bits give the test drifts while the rotated
+phasors return, the eight window angles follow, and the decision, the smoothing sums and the
+smoothing drift come after them. The smoothing drift sum is the job's total less the product
+across the boundary found, which equals the sum of section 5.5 because a job finds at most one
+boundary. Additions wrap in 36 bits, so the order of the additions does not change the result. The smoothed phases of a job leave about 62 clocks after it starts, one
 a clock. Jobs of different contexts overlap, with up to eight in flight. A job that finds its
 context's drift angle still being formed after the previous job's commit waits at the head of
 the job queue, which holds 32 entries.
@@ -669,6 +676,27 @@ previous run. A symbol reads the symbol buffer one clock after issue, and the an
 before the rotation. The symbol region is released and MET_SLIPS is sent once the last data symbol
 has been read.
 
+A context is urgent when its count of measured pilot blocks m reaches the value in the following
+table for the piece it waits to send. Its symbol region then holds about six blocks behind that
+piece and has room for about 50 more writes. The pick serves the urgent contexts first, round
+robin among them, and the others only when no urgent context is ready. Without it, a context whose
+region had filled could wait while the other contexts sent their runs, and its writes stalled.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Piece waited for
+     - Urgent when
+   * - Preamble
+     - m >= 4
+   * - First pilot block
+     - m >= 6
+   * - Data segment k
+     - m >= k + 6
+   * - Later pilot block k
+     - m >= k + 2
+
 Every stored word is registered after its RAM read before any logic uses it. The tracker does
 not yet meet 96 MHz. The unit synthesis of syn/units.sh on afeb2c7 (slow corner, before
 placement) gives -1.42 ns register to register, +0.92 ns input to register and +2.98 ns register
@@ -676,9 +704,11 @@ to output, with 603,187 cells in 7.84 mm². The worst paths end in the smoothing
 job's slot descriptor selects the context's drift sum, to which up to four products are added in
 the same clock) and in the Es/N0 class compare of the preamble power (-1.11 ns).
 
-The tracker's rates from ``make test TESTS=phase_tracker`` are given in the following table.
-The test writes nine bursts of 70 to 1,200 data symbols at up to one symbol per clock over all
-bursts and one every eight clocks per burst.
+The tracker's rates from ``make test TESTS="phase_tracker phase_tracker_crowd"`` are given in
+the following table. The phase_tracker test writes nine bursts of 70 to 1,200 data symbols at up
+to one symbol per clock over all bursts and one every eight clocks per burst, and
+phase_tracker_crowd adds 16 bursts of 2,340 data symbols. In the pass of the longest burst alone
+the demapper takes the tracker's symbols, so the last LLR beat is timed as well.
 
 .. list-table::
    :header-rows: 1
@@ -692,8 +722,15 @@ bursts and one every eight clocks per burst.
      - 1.0 (1,086 in 1,086 clocks)
    * - Last symbol out after the last write, 1,340-symbol burst alone
      - 244 clocks
+   * - Last LLR beat out of the demapper after the last write, 1,340-symbol burst alone
+     - 256 clocks
    * - First and last burst done after the last write, eight bursts ending together
-     - 432 and 1,086 clocks
+     - 287 and 1,086 clocks
+   * - Region-full stalls of the writes, 25 bursts at one write a clock (phase_tracker_crowd)
+     - 0
+   * - Last LLR beat out of the demapper after the last write, 2,552-symbol burst alone
+       (phase_tracker_crowd)
+     - 261 clocks
 
 5.11 Notes
 ----------
@@ -964,7 +1001,8 @@ Each unit has a self-checking testbench with expected values from a Python model
 burst format and the algorithms above. The demapper's and the timing engine's testbenches also
 compare every output with the fixed-point model over DPI. Every testbench applies backpressure, a
 reset under traffic and an access in the first clock after reset. The results of
-``make test TESTS="symbuf demapper phase_tracker timing"`` are given in the following table.
+``make test TESTS="symbuf demapper phase_tracker phase_tracker_crowd timing"`` are given in the
+following table.
 
 .. list-table::
    :header-rows: 1
@@ -989,9 +1027,15 @@ reset under traffic and an access in the first clock after reset. The results of
      - Frequency and phase residuals removed, slips of pi/2 (QPSK) and pi/4 (8PSK) at early,
        middle and late boundaries of bursts of 3 to 38 blocks counted once each, order, no data
        symbol before its LLR region with grants held back for 3,000 clocks, region release,
-       kill, the nine bursts again at full rate, ending together and the longest alone, with
-       every symbol equal to the first full pass and to the fixed-point model
-     - pass, 10,922 symbols equal to the model, largest error 17.0 LSB from the ideal
+       kill, the nine bursts again at full rate, ending together, a context started in the
+       clock of another context's second pilot write of blocks 0 and 2, and the longest burst
+       alone through the demapper, with every symbol equal to the first full pass and to the
+       fixed-point model
+     - pass, 11,692 symbols equal to the model, largest error 17.0 LSB from the ideal
+   * - phase_tracker_crowd
+     - The same passes with 16 more bursts of 2,340 QPSK data symbols, 25 in all, written at one
+       symbol a clock, with no region-full stall
+     - pass, 135,400 symbols equal to the model
    * - timing
      - Every write equal bit for bit to the fixed-point model over DPI, with LOOP written during
        each burst, Farrow response against the cubic model with a fractional start, a drift of

@@ -422,7 +422,9 @@ The findings, their severity, their fix and their coverage are given in the foll
      - The pilot position advance and the start are separate updates, and the start overrides
        the advance only for its own context.
      - top_r1_apsk and top_long_slips pass with every stage equal to the model. The tracker unit
-       test does not place a start in that clock (README known issues).
+       test starts a context in the clock of another context's second pilot write of blocks 0
+       and 2. With the former update order applied to a copy of the design, that test stops by
+       its cycle watchdog.
    * - P1
      - Outcome claims arrive every clock for contexts that are freed, allocated again and claimed
        a few clocks later. Claims always won over an expired watchdog, so the expiry waited as

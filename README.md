@@ -132,7 +132,8 @@ are those of the requirements.
 | Front end against the fixed-point model, bit for bit | every record equal | Estimator unit test 1,595 of 1,595 estimates, timing unit test every write, demapper unit test 1,855 LLR beats and 39 reports. Top level: estimates and timing engine writes of all 45 bursts of top_qpsk_clean, top_qpsk_noisy, top_edge_offsets and top_rate_offset, enforced. Detector hits equal on those tests, not enforced | `make test` |
 | Timing engine interval for one context | 8 clocks per symbol | 8.00 clocks, 0.976 symbols per clock over 8 contexts, 0.965 with the detector reading the ring (0.747 before the read-ahead) | `make test TESTS=timing` |
 | Symbol rate offset of 0, ±20 and ±100 ppm, 2,538-symbol QPSK and 8PSK bursts at 6 dB and short 16APSK 4/5 bursts at 30 dB | every burst within ±20 ppm decodes | 30 of 30 decoded (6 at each offset), timing error at the end of a long burst up to 0.10 samples at ±20 ppm and 0.32 samples at ±100 ppm, on 9230f93 | `make test TESTS=top_rate_offset` |
-| Phase tracker rate over all contexts | 1 symbol per clock | 1.0 symbols per clock while eight bursts drain (1,086 in 1,086 clocks), last symbol of a 1,340-symbol burst alone 244 clocks after its last write, on 9c7db3e | `make test TESTS=phase_tracker` |
+| Phase tracker rate over all contexts | 1 symbol per clock | 1.0 symbols per clock while eight bursts drain (1,086 in 1,086 clocks). No region-full stall of the writes with 25 bursts at one write a clock (phase_tracker_crowd). On 9402521 | `make test TESTS="phase_tracker phase_tracker_crowd"` |
+| Last symbol of a burst alone out of the demapper, after its last write | within 300 clocks | Last LLR beat 256 clocks after the last write of a 1,340-symbol burst (tracker output at 244 clocks), and 261 clocks for a 2,552-symbol burst in phase_tracker_crowd, the demapper taking the tracker's symbols in the unit test. On 9402521 | `make test TESTS="phase_tracker phase_tracker_crowd"` |
 | Decoder clocks per iteration, 16APSK 2/3 256 bits (Zc 36), clean | 68 | 64.0 | `make test TESTS=ldpc_decoder` |
 | Decoder clocks per iteration, 16APSK 2/3 1,536 bits, clean | 75 | 72.0 | `make test TESTS=ldpc_decoder` |
 | Decoder clocks per iteration, QPSK 1/3 1,536 bits, clean | 162 | 150.5 | `make test TESTS=ldpc_decoder` |
@@ -439,11 +440,6 @@ listed in `dv/known_failures.txt` fail and do not fail CI.
    fixed twin in every stage. The outcome allowance against the model is still 9 in load_full
    and follows the offset in top_rate_offset, because neither was run on the revised tracker
    here.
-5. The tracker unit test never starts one context in the clock in which another context's second
-   pilot symbol of a block is written. That collision lost the second context's pilot position
-   and stopped its burst (design review T11), and it was found only at the top level, in
-   top_r1_apsk, top_long_slips and top_ring_overrun. It is fixed, and top_r1_apsk and
-   top_long_slips now pass, but no unit test aims at it.
 6. top_cycle_slip fails: its two 16APSK 2/3 bursts (64 bytes, 198 data symbols, seven pilot
    blocks) carry 30 degree slips at boundaries 3 and 4 at 15 dB, where the slip test is off
    under the rule of 10^-5 false slips and 99% detection (design review T6). In the tracker
@@ -463,12 +459,11 @@ listed in `dv/known_failures.txt` fail and do not fail CI.
    rbd_top was not measured. The 16APSK test at 15 dB is on at only 5.3% of the boundaries of
    the longest burst, and 8PSK slips at 15 dB in 352-symbol bursts are found in 97% of bursts,
    short of the 99% aimed at.
-9. The phase tracker was measured in its unit test, with no demapper behind it: a 1,340-symbol
-   burst alone leaves it 244 clocks after its last write. The demapper's pipeline after it was not
-   included in that measurement, against the 300 clocks of the architecture's budget. At one write
-   a clock over 25 bursts (phase_tracker_crowd) one burst's writes stall for 15 clocks on a full
-   region, because the emission, which also runs at one symbol a clock, served other contexts'
-   runs first. The pick has no priority for a context whose region is nearly full.
+9. The phase tracker serves first the contexts whose symbol region nears full. This was tested
+   with up to 25 bursts written at one symbol a clock (phase_tracker_crowd). No test fills the
+   regions of more contexts at once, where the urgent contexts alone could need more than the
+   tracker's one symbol a clock. In the unit test the demapper takes the tracker's symbols only in
+   the pass of the longest burst alone, which times the last LLR beat.
 10. The timing engine meets 96 MHz by less than 0.5 ns. On 0b40824 it gave −0.39 ns register
     to register (the ring request arbiter through the word limit into the fetch threshold) and
     −0.05 ns input to register. The threshold now follows the grant by a clock. On the change (c853be5) it gives +0.45 ns register to register and
@@ -569,10 +564,6 @@ listed in `dv/known_failures.txt` fail and do not fail CI.
     two bursts' timing engine back far enough to overrun the ring. The other 112 bursts and every
     stage compared are as expected. The test's stimulus was not reworked in this release, so
     late with ring overrun is now reached at the ports by no passing test.
-26. phase_tracker_crowd fails its region-stall check. At one write a clock over 25 bursts, one
-    burst's writes waited 15 clocks on a full region (counted twice), because the emission served
-    other contexts' runs first, as item 9 says. Every one of the 134,630 symbols it emits equals
-    the fixed-point model, and the nine-burst phase_tracker test has no stall.
 27. The revised phase tracker misses 96 MHz: syn/units.sh on afeb2c7 gives −1.42 ns register to
     register, against the +0.5 ns of slack it must keep. The worst paths run from the smoothing
     job's slot through the context's drift sum and four product adds into the smoothing drift
