@@ -215,18 +215,26 @@ module rbd_context_mgr
     end
   end
 
+  // In the held clock only the expiry that was in turn is offered. An expiry
+  // arriving ahead of it would otherwise take the turn while the claim for
+  // the passed context still goes ahead, and the turn would never move.
+  logic [CONTEXTS-1:0] expiry_request;
+
+  assign expiry_request = claim_yield && yield_expiry
+      ? expired & (CONTEXTS'(1) << yield_ctx) : expired;
+
   rbd_rr_arbiter #(
       .N(CONTEXTS)
   ) u_expiry_arbiter (
       .clk        (clk),
       .rst_n      (rst_n),
-      .request    (expired),
+      .request    (expiry_request),
       .advance    (expiry_commit),
       .grant      (expired_grant),
       .grant_index(expired_ctx)
   );
 
-  assign expired_any = expired != '0;
+  assign expired_any = expiry_request != '0;
 
   // Input stall found by the scan
   logic     stall_pending;
@@ -329,7 +337,8 @@ module rbd_context_mgr
   end
 
   assign sched_alloc     = sched_start && free_any && win_in_ready;
-  assign expiry_commit   = source == SRC_WATCHDOG;
+  assign expiry_commit   = source == SRC_WATCHDOG
+      || (source == SRC_CLAIM && expired_any && decide_tag.ctx == expired_ctx);
   assign sched_commit    = source == SRC_SCHED;
   assign sched_req_ready = sched_alloc || sched_commit;
 
