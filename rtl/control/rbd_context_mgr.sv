@@ -221,7 +221,7 @@ module rbd_context_mgr
   logic [CONTEXTS-1:0] expiry_request;
 
   assign expiry_request = claim_yield && yield_expiry
-      ? expired & (CONTEXTS'(1) << yield_ctx) : expired;
+      ? expired & (CONTEXTS'(unsigned'(1)) << yield_ctx) : expired;
 
   rbd_rr_arbiter #(
       .N(CONTEXTS)
