@@ -115,8 +115,8 @@ are those of the requirements.
 | Top-level tests in CI: 42 in dv/top, covering 16 carriers at mixed rates, R1 to R3, R5 to R9, D1 to D3, D5, D8, T1, T3 to T5, every outcome and reason, the corner cases, symbol rate offsets, error injection in every protected memory, lost memory events, a reset in mid-traffic, errors of two memories in one clock, registers, counter saturation, status FIFO and output stream | all pass | 38 pass and 4 fail, each listed (top_cycle_slip, top_mixed, top_rate_offset, top_ring_overrun), counted from the CI run on 4d2fed8 and the runs after the fix named in the row above | `make test` |
 | Target 4, largest outcome latency after the burst end, over every top-level test | under 20,000 clocks | 15,005 clocks (top_slow_edges, output held) on da243d5 | `make test` |
 | Target 1, late bursts with 16 carriers of 256-bit 16APSK 2/3 at 3 Msym/s, Es/N0 12.8 dB (1 dB above the double-precision model's 1% point of 11.8 dB), 448 bursts | none late | 0 late, largest outcome latency 3,784 clocks, deepest job queue 1, 447 decoded and 1 not converged. Every stage of all 448 bursts and every outcome equal to the fixed twin, with the comparison enforced and no outcome difference allowed, on bd30a50 (the RTL of main 1bcb7f1) | `make load` |
-| Target 2, implementation loss at 1% packet error, QPSK 1/3, 1,536 bits, random offsets | under 0.5 dB | 0.12 dB (95% interval −0.08 to 0.28 dB) against the double twin's −0.16 dB: rbd_top 1% point −0.04 dB by logistic fit (−0.18 to 0.14 dB), −0.11 dB by interpolation (−0.17 to 0.06 dB). 2,304 bursts on eight carriers at −0.2, −0.1, 0.0 and 0.1 dB (13, 5, 5 and 4 of 576 failed), seeds 180 to 186, 190 and 191, on 7a75f8f (known issue 1). Every outcome and stage equal the fixed twin's on the same bursts. The loss interval pairs the bootstrap draws of both fits, as `make accuracy` does. The 16-carrier runs of accuracy_fine.json did not run | `rbd_targets.py top <folder> --cases dv/tests/cases/accuracy_fine8.json`, with the double twin from `rbd_targets.py sweeps <folder>` |
-| Target 2, implementation loss at 1% packet error, 16APSK 2/3, 1,536 bits, random offsets | under 0.5 dB | 0.15 dB (95% interval −0.01 to 0.22 dB) against the double twin's 9.94 dB: rbd_top 1% point 10.09 dB by logistic fit (10.03 to 10.17 dB), 3,072 bursts on eight carriers at 9.9, 10.0, 10.1 and 10.2 dB (26, 9, 9 and 4 of 768 failed), seeds 280 to 291, on 7a75f8f (known issue 1). Every outcome and stage equal the fixed twin's on the same bursts. The loss interval pairs the bootstrap draws of both fits, as `make accuracy` does. The 16-carrier runs of accuracy_fine.json did not run | `rbd_targets.py top <folder> --cases dv/tests/cases/accuracy_fine8.json`, with the double twin from `rbd_targets.py sweeps <folder>` |
+| Target 2, implementation loss at 1% packet error, QPSK 1/3, 1,536 bits, random offsets | under 0.5 dB | 16 carriers on the RTL of main 1bcb7f1: 1 of the 8 runs of the QPSK bracket finished, 512 bursts at −0.3 to 0.4 dB in 0.1 dB steps, 64 a point, with 2, 0, 3, 1, 0, 0, 0 and 0 failed (seed 160). That is too few for a 1% point, and the logistic fit has no finite interval. Every burst was equal to the fixed twin in every stage, and none reported a slip. Earlier, on eight carriers: 0.12 dB (95% interval −0.08 to 0.28 dB) against the double twin's −0.16 dB: rbd_top 1% point −0.04 dB by logistic fit (−0.18 to 0.14 dB), −0.11 dB by interpolation (−0.17 to 0.06 dB). 2,304 bursts on eight carriers at −0.2, −0.1, 0.0 and 0.1 dB (13, 5, 5 and 4 of 576 failed), seeds 180 to 186, 190 and 191, on 7a75f8f (known issue 1). Every outcome and stage equal the fixed twin's on the same bursts. The loss interval pairs the bootstrap draws of both fits, as `make accuracy` does. The 16-carrier runs of accuracy_fine.json did not run | `rbd_targets.py top <folder> --cases dv/tests/cases/accuracy_fine8.json`, with the double twin from `rbd_targets.py sweeps <folder>` |
+| Target 2, implementation loss at 1% packet error, 16APSK 2/3, 1,536 bits, random offsets | under 0.5 dB | 16 carriers on the RTL of main 1bcb7f1: 1 of the 12 runs of the 16APSK bracket finished, 512 bursts at 9.8 to 10.5 dB in 0.1 dB steps, 64 a point, with 3, 5, 1, 0, 0, 0, 0 and 0 failed (seed 260). That is too few for a 1% point (the fit gives 10.33 dB with a 95% interval of 10.15 to 13.69 dB). Every burst was equal to the fixed twin in every stage, and none reported a slip. Earlier, on eight carriers: 0.15 dB (95% interval −0.01 to 0.22 dB) against the double twin's 9.94 dB: rbd_top 1% point 10.09 dB by logistic fit (10.03 to 10.17 dB), 3,072 bursts on eight carriers at 9.9, 10.0, 10.1 and 10.2 dB (26, 9, 9 and 4 of 768 failed), seeds 280 to 291, on 7a75f8f (known issue 1). Every outcome and stage equal the fixed twin's on the same bursts. The loss interval pairs the bootstrap draws of both fits, as `make accuracy` does. The 16-carrier runs of accuracy_fine.json did not run | `rbd_targets.py top <folder> --cases dv/tests/cases/accuracy_fine8.json`, with the double twin from `rbd_targets.py sweeps <folder>` |
 | Bursts reporting a repaired slip where none was sent, 16APSK 2/3 at 14, 17 and 20 dB | none | 23, 10 and 3 of 512 on ad4af2a, against 117, 81 and 86 on 3905c53, seeds 200 to 207 | same |
 | False slips per boundary, tracker model of the specification, slip-free bursts built from synthetic timing engine words (drift error at the preamble bound, no estimator bias), 40,000 bursts per point, seeds 41 to 44 | about 1e-5 (architecture) | Without phase noise, in bursts of 3,794 data symbols, QPSK 0 dB gives 0 of 4,720,000 and 16APSK 12.8 dB 0 of 4,720,000, the test being off at every boundary. 16APSK 20 dB gives 7 of 4,720,000, 1.5e-6 (95% upper bound 2.8e-6), with the test on at 99.1% of boundaries. Short bursts give 6 of 1,000,000 at QPSK 12 dB with 816 data symbols (6.0e-6, upper bound 1.2e-5), 2 of 480,000 at QPSK 15 dB with 408 (upper bound 1.3e-5), 1 of 400,000 at 8PSK 15 dB with 352 (upper bound 1.2e-5, test on at 70%) and 0 of 240,000 at 16APSK 20 dB with 198 (upper bound 1.2e-5, test on at 85%). With the tests' phase noise of 0.004 rad per sample the margin as built misses (known issue 24): 6.8e-5 at QPSK 12 dB, 2.6e-3 at QPSK 20 dB (816 data symbols), 2.9e-2 at 8PSK 30 dB (352), 1.5e-3 at 16APSK 20 dB (3,794) and 3.5e-2 at 16APSK 30 dB (485). Z_FALSE 5.0, on aec6a47 | `make accuracy`, or `rbd_targets.py sweeps <folder>` |
 | False slips per boundary with a phase noise term in the margin (Q_PN 6.5e-4 rad², not in the RTL), the same synthetic bursts with the tests' phase noise, 40,000 bursts per point (4,000 for 3,794 data symbols), seeds 21 and 41 | about 1e-5 (architecture) | 5 of 1,000,000 at QPSK 12 dB (816 data symbols), 3 of 480,000 at QPSK 15 and 20 dB (408), 3 of 1,000,000 at QPSK 30 dB (816), 2, 1 and 3 of 400,000 at 8PSK 15, 20 and 30 dB (352), 1 of 472,000 at 16APSK 20 dB (3,794), 1 and 0 of 600,000 at 16APSK 24 and 30 dB (485), 0 of 472,000 at 16APSK 30 dB (3,794). Where the test is on, 99.6% or more of true slips are found at every point tried. The test is on at 14% of boundaries at 8PSK 15 dB (352) and 46% at 16APSK 20 dB (3,794), on aec6a47 | the sweep program that `rbd_targets.py sweeps <folder>` builds (<folder>/sweep/track_sweep), with `phase_noise=0.004 q_pn=6.5e-4` |
@@ -124,8 +124,8 @@ are those of the requirements.
 | Double-precision model 1% points, QPSK 1/3 and 16APSK 2/3, 1,536 bits, random offsets | reference | −0.16 dB (95% interval −0.20 to −0.06 dB) and 9.94 dB (9.90 to 10.07 dB), 7,000 bursts each, seed 1, on 9d98ec5 and again with equal counts on 7a75f8f | `make accuracy`, or `rbd_targets.py sweeps <folder>` |
 | Fixed-point model 1% points, same bursts: front-end model, revised tracker, demapper and fixed decoder at the register reset values (normalization 7/8) | within 0.3 dB of the double twin | −0.06 dB (−0.15 to 0.05 dB), 0.10 dB above the double twin. 10.11 dB (10.07 to 10.21 dB), 0.17 dB above. On 7a75f8f, whose slip test is off at every boundary at these points, as it is with the Z_FALSE of 9c7db3e | same |
 | Fixed-point and double twins with the normalization of 7/8 and the estimator's frequency correction of this release, 1,000 bursts a point, seed 1, random offsets | fixed within 0.3 dB of double | QPSK 1/3 failures at −0.5, 0.0 and 0.5 dB: fixed 69, 6 and 1, double 112, 1 and 0. 16APSK 2/3 at 9.8, 10.0, 10.2 and 10.5 dB: fixed 60, 16, 5 and 2, double 28, 7, 1 and 0. About 0.15 dB between the twins at 1% in both modes by interpolation, too few bursts for an interval | `rbd_targets.py model <folder> --mode qpsk13` and `--mode apsk23 --points 9.8 10.0 10.2 10.5` |
-| Target 3, missed detection through rbd_top at −0.15 dB (at or below the QPSK 1/3 1% points of both twins), QPSK 1/3 256-bit bursts with random offsets, register reset values | under 1% | 7 of 3,072 (0.23%, 95% upper bound 0.43%), seeds 300 to 311, on 7a75f8f, whose detector and estimator equal those of 9c7db3e | `rbd_targets.py top <folder> --cases dv/tests/cases/accuracy.json` (its detect case), also run by `make accuracy` |
-| Target 3, false detection on empty windows through rbd_top at −0.15 dB | under 0.1% | 0 of 3,072 (95% upper bound 0.097%), same runs | same |
+| Target 3, missed detection through rbd_top at −0.15 dB (at or below the QPSK 1/3 1% points of both twins), QPSK 1/3 256-bit bursts with random offsets, register reset values | under 1% | 1 of the 12 runs on the RTL of main 1bcb7f1 finished: 1 missed of 256 (95% upper bound 1.84%), seed 300. Earlier: 7 of 3,072 (0.23%, 95% upper bound 0.43%), seeds 300 to 311, on 7a75f8f, whose detector and estimator equal those of 9c7db3e | `rbd_targets.py top <folder> --cases dv/tests/cases/accuracy.json` (its detect case), also run by `make accuracy` |
+| Target 3, false detection on empty windows through rbd_top at −0.15 dB | under 0.1% | 1 of the 12 runs on the RTL of main 1bcb7f1 finished: 0 of 256 (95% upper bound 1.16%). Earlier: 0 of 3,072 (95% upper bound 0.097%), same runs | same |
 | False detection on empty windows, detector unit, including the 57 windows after refused bursts | under 0.1% | 4 of 5,989 (0.067%) | `make test TESTS=preamble_detector` |
 | Missed detection at Es/N0 −0.15 dB, ±8 symbols, ±5%, detector unit | under 1% | 6 of 3,196 (0.19%) | `make test TESTS=preamble_detector` |
 | Timing and phase error variance at −0.5 dB, estimator unit | under 2 × MCRB | 1.28 and 1.58 × MCRB | `make test TESTS=preamble_est` |
@@ -407,26 +407,31 @@ and the sample ring alone, with 5,524 cells, did not leave global routing in 85 
 Each line is an open defect, a missed target or a feature not yet built, with its reason. Tests
 listed in `dv/known_failures.txt` fail and do not fail CI.
 
-1. Target 2 through rbd_top was measured on 7a75f8f with eight carriers, not on the final
-   tracker of 9c7db3e with 16. The accuracy simulator was not built on 9c7db3e within the
-   release's machine time, and the tracker of 7a75f8f passes only
-   about 0.35 symbols per clock, so 16 carriers at 3 Msym/s overrun its ring (32 of 48 bursts
-   late in a short run). The two commits differ in the tracker only in its emission order and
-   its slip margin, and in the tracker sweep the slip test is off at every boundary at both
-   modes' 1% points under either margin. Every rbd_top burst equalled the fixed twin in every
-   stage and in its outcome, so the loss can be taken from the fixed twin, 0.10 dB for QPSK 1/3
-   and 0.17 dB for 16APSK 2/3 on 7,000 bursts each. The rbd_top QPSK bracket alone gives
-   0.12 dB on 2,304 bursts, with an upper 95% bound of 0.28 dB, and its points lie within their
-   counts' spread of 1% (13, 5, 5 and 4 failures in 576). Nine of its twelve runs finished, and
-   the other three needed about 15 more minutes at two processes.
-   The runs of dv/tests/cases/accuracy_fine.json (16 carriers, 4,096 QPSK and 6,144 16APSK
-   bursts) need about 50 to 85 minutes of one slot at two processes, from the build to the last
-   run, and did not run.
+1. Target 2 and target 3 through rbd_top with 16 carriers were run in part. `make accuracy` now
+   runs the brackets of dv/tests/cases/accuracy_fine.json and the detection case
+   (dv/tests/cases/accuracy.json), 32 runs in all. On the RTL of main 1bcb7f1, with the machine
+   shared at a load of 30 to 50 on 8 cores, 3 of them finished in 95 minutes (one QPSK, one 16APSK
+   and one detection run), and the rest were stopped, so `make accuracy` reports the targets
+   missed. The finished runs used 731, 199 and 171 s of simulator CPU time. The 29 runs left need
+   about 9,200 s of it, about 77 minutes at two processes on free cores, plus the stimulus of each
+   run. The eight-carrier figures were measured on 7a75f8f, not on the final tracker of 9c7db3e.
+   The accuracy simulator was not built on 9c7db3e within the release's machine time, and the
+   tracker of 7a75f8f passes only about 0.35 symbols per clock, so 16 carriers at 3 Msym/s overrun
+   its ring (32 of 48 bursts late in a short run). The two commits differ in the tracker only in
+   its emission order and its slip margin, and in the tracker sweep the slip test is off at every
+   boundary at both modes' 1% points under either margin. Every rbd_top burst equalled the fixed
+   twin in every stage and in its outcome, so the loss can be taken from the fixed twin, 0.10 dB
+   for QPSK 1/3 and 0.17 dB for 16APSK 2/3 on 7,000 bursts each. The rbd_top QPSK bracket alone
+   gives 0.12 dB on 2,304 bursts, with an upper 95% bound of 0.28 dB, and its points lie within
+   their counts' spread of 1% (13, 5, 5 and 4 failures in 576). Nine of its twelve runs finished,
+   and the other three needed about 15 more minutes at two processes.
 2. Target 2 for 16APSK 2/3 is met through rbd_top with 0.15 dB, but on 7a75f8f with eight
    carriers (item 1), with 3,072 bursts and a 95% interval of the loss of −0.01 to 0.22 dB.
-3. Target 3 through rbd_top rests on 3,072 empty windows, with no false detection, so its 95%
-   upper bound of 0.097% only just meets the 0.1% limit. The runs were made on 7a75f8f, before
-   the tracker's interleaving and slip margin changes, which do not touch the detector.
+3. Target 3 through rbd_top rests on 3,072 empty windows, with no false detection, so its 95% upper
+   bound of 0.097% only just meets the 0.1% limit. The runs were made on 7a75f8f, before the
+   tracker's interleaving and slip margin changes, which do not touch the detector. The one
+   detection run of this release on main 1bcb7f1 adds 256 empty windows with no false detection and
+   1 missed burst in 256.
 4. The tracker output, LLR and slip stages are enforced against the fixed twin only in
    top_alone_crowded, top_back_to_back, top_decoder_faults, top_detector_errors, top_edge_offsets,
    top_empty_slots, top_iteration_budget, top_llr_regions, top_long_bursts and top_lost_events,
