@@ -424,8 +424,8 @@ The findings, their severity, their fix and their coverage are given in the foll
      - top_r1_apsk and top_long_slips pass with every stage equal to the model. The tracker unit
        test does not place a start in that clock (README known issues).
    * - T12
-     - The slip margin covers thermal noise and the drift's error, but not phase noise. Six
-       top-level tests add a Wiener walk of 0.004 rad per sample (1.09e-3 rad² per pilot
+     - The slip margin covers thermal noise and the drift's error, but not phase noise. Five
+       top-level tests and load_full add a Wiener walk of 0.004 rad per sample (1.09e-3 rad² per pilot
        stride), which moves the one-sided window phases and, through the preamble's frequency,
        the drift prior. top_rate_offset reported 1 or 2 unsent slips in 6 of its 10 16APSK 4/5
        bursts at 30 dB, and top_mixed one in a QPSK burst, each equal to the fixed twin. With the
