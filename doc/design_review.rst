@@ -426,8 +426,8 @@ The findings, their severity, their fix and their coverage are given in the foll
        and 2. With the former update order applied to a copy of the design, that test stops by
        its cycle watchdog.
    * - T12
-     - The slip margin covers thermal noise and the drift's error, but not phase noise. Six
-       top-level tests add a Wiener walk of 0.004 rad per sample (1.09e-3 rad² per pilot
+     - The slip margin covers thermal noise and the drift's error, but not phase noise. Five
+       top-level tests and load_full add a Wiener walk of 0.004 rad per sample (1.09e-3 rad² per pilot
        stride), which moves the one-sided window phases and, through the preamble's frequency,
        the drift prior. top_rate_offset reported 1 or 2 unsent slips in 6 of its 10 16APSK 4/5
        bursts at 30 dB, and top_mixed one in a QPSK burst, each equal to the fixed twin. With the
