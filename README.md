@@ -137,7 +137,7 @@ are those of the requirements.
 | Decoder clocks per iteration, 16APSK 2/3 1,536 bits, clean | 75 | 72.0 | `make test TESTS=ldpc_decoder` |
 | Decoder clocks per iteration, QPSK 1/3 1,536 bits, clean | 162 | 150.5 | `make test TESTS=ldpc_decoder` |
 | Formal: job queue and context manager at four contexts, safety and progress bounds for all depths (formal/README.md) | proven | job queue: every task proven, the every-job bound with a helper invariant (leave and hold on this release, the rest on e826f46 with the queue unchanged); context manager: on this release's claim hold and round-robin expiry pick, hold and cover pass, unit proven only on a trial design (e3f61a2, formal/README.md) after the pick check moved to the claims taken, progress8 fails at step 30, progress, release, commit, outcome and region not decided; before them commit, outcome and hold proven and the eight-context progress check failed at step 24; per-task runs under heavy load, not one `make formal` run | `make formal` |
-| Mutants: 70 rows, 21 from seed roanne-bdm-closure and 18 from seed roanne-bdm-units | every one killed or proved equivalent | The 52 older rows in `.ci/run` on da243d5: 42 killed, 7 proved equivalent by eqy (M01, M04, M13, M25, M30, M37, M47), M48 and M56 waived, M14 open there and killed since by the decoder unit test's check read count (86446d6). The 18 new rows (M57 to M74), run alone with `MUTANT_IDS` on d5433f0 and M68 again on 2b34a82: 15 killed, M58, M66 and M73 open. Not run in `.ci/run` | `make mutants`, `make formal` |
+| Mutants: 80 rows, 21 from seed roanne-bdm-closure, 24 from seed roanne-bdm-units and 5 from seed roanne-bdm-survivors | every one killed or proved equivalent | 67 killed, 10 proved equivalent, M48 and M56 waived, M66 surviving and argued equivalent (known issues). Equivalent: M01, M04, M13, M25, M30, M37 and M47 by eqy in `make formal`, M73 by eqy, and M58 (at two carriers) and M79 (with the RAM wrappers as black boxes) by Yosys's equivalence commands, in `scripts/mutants_equiv.sh`. Run in this release with `MUTANT_IDS`: M78 to M80 on bce1fb6, where M78 and M80 are killed (M80 by the dematcher unit test's new merge window checks), and M81 to M85 on 49d8fee and M75 to M77 on the tracker branch at 7059978, all killed. The other rows keep their results on da243d5 and d5433f0, and M14 on 86446d6. Not run whole in `.ci/run` | `make mutants`, `make formal`, `scripts/mutants_equiv.sh` |
 | Synthesis of every unit of rbd_top, 96 MHz, slow corner, worst register-to-register setup slack | ≥ 0 | Timing engine on c853be5: +0.45 ns register to register, +0.41 ns input to register (−0.39 and −0.05 ns on 0b40824). Revised phase tracker on its branch (afeb2c7) −1.42 ns. LDPC decoder not timed. Every other unit meets on its latest run (table below) | `make synth-units` |
 | Line coverage of every module of rbd_top, merged over the unit and top-level tests | at least 90% | Every module but rbd_scheduler (76.7%, function case arms that Verilator does not count). 27 unit and 19 of 40 top-level tests on 5235b32 (main 309a3ee with exclusion pragmas), about 86 minutes of wall time, the other 21 top-level tests not run for lack of machine time. Covergroups: 130 of 138 bins hit (table under Coverage) | `make coverage` |
 | `.ci/run` on a clean clone, 8 cores | under 45 minutes | Not measured on the released commit. On a clean clone of 4d2fed8 it took 71 minutes (4,286 s) while a layout, a formal run and other test builds shared the machine, and failed only on the three tests listed since (mutants 68 passed, 0 failed, 7 proved equivalent, 2 waived, 5 open). The release then builds Verilator's one-time set-up code unoptimized, which cut the compile CPU time of a top-level testbench from 325 s to 279 s, and lints the tops in parallel. 38.6 minutes (2,319 s) on the previous release | `.ci/run` |
@@ -533,20 +533,24 @@ listed in `dv/known_failures.txt` fail and do not fail CI.
     most 7 clocks, and the symmetry argument for 64 contexts does not cover the queue depth of
     32, the 32 regions or the 8 claim ports. The harnesses' concurrent copies of their
     properties are not run in Verilator.
-21. Mutants M58 (the ingress noise shift clamp taken at its own maximum), M66 (an extra rotation
-    step in the estimator's tap correlator outside set-up and run) and M73 (a wider cast of a
-    sample in the timing loop's error term) survive. All three are argued equivalent in
-    `dv/mutants/open.tsv` and not proved. The eqy check of the ingress does not finish, the check
-    of M73 did not finish with SAT and was not run with ABC, and M66 holds only inside the
-    estimator, because the correlator alone takes set-up and run as free inputs. M48 and M56 are
-    waived, which uses both waivers that the sign-off allows. The phase tracker and dematcher rows
-    (M75 to M80, which replace M35) are drawn against the rebuilt tracker in commits of their own
-    and land with it. Run on the tracker branch, M75 to M78 are killed, M79 (a reset value in the
-    dematcher's placement stage) is argued equivalent and open, and M80 (a merge that goes on after
-    an uncorrectable chunk read or a kill in the dematcher's writer) survives because the dematcher
-    unit test never places either event in that window. The shared cells have few rows: none in the
-    SECDED coders, reciprocal, arbiter, reset synchronizer and single-port SRAM cell, one each in
-    the FIFO, the RAM wrappers and the vectoring CORDIC.
+21. Mutant M66 (the estimator's tap correlator steps its rotation count outside set-up and through
+    the end of run) survives and is argued equivalent in `dv/mutants/open.tsv`, not proved. The
+    count could raise the rotation valid again only 64 clocks after the last phasor of a run, and
+    run ends about 16 clocks after it. eqy matches the count register by register, and the
+    difference can outlast any induction depth because the estimator may idle for any time, so no
+    proof was run. M58 and M79 are proved equivalent with Yosys's equivalence commands (equiv_make,
+    equiv_simple, equiv_induct) rather than eqy, which does not finish on the ingress and would pair
+    M79's two flags, whose reset values differ. Both checks assume that the two copies start in the
+    same state register by register, except M79's flag. The ingress is compared at two carriers, and
+    the product's 16 rest on the argument that the clamp does not depend on the configuration. The
+    placement stage is compared at the product's size with its two RAM wrappers as black boxes, and
+    Yosys cuts the state RAM's data ports to the description RAM's 185 bits, so 91 bits of its read
+    data are undriven on both sides rather than read from a model of the RAM. These checks and the
+    eqy check of M73 are run by `scripts/mutants_equiv.sh`, which no make target calls yet. M48 and
+    M56 are waived, which uses both waivers that the sign-off allows. The older rows were not run
+    again in this release. The shared cells have few rows: none in the SECDED coders, reciprocal,
+    arbiter, reset synchronizer and single-port SRAM cell, one each in the FIFO, the RAM wrappers
+    and the vectoring CORDIC.
 22. Coverage was measured over the 27 unit tests and only 19 of the 40 top-level tests, for lack
     of machine time, so `make coverage` fails on the 21 missing results. Line coverage of the
     scheduler is 76.7%, because Verilator 5.052 does not count the case arms of its lifting size
