@@ -137,7 +137,7 @@ are those of the requirements.
 | Decoder clocks per iteration, 16APSK 2/3 1,536 bits, clean | 75 | 72.0 | `make test TESTS=ldpc_decoder` |
 | Decoder clocks per iteration, QPSK 1/3 1,536 bits, clean | 162 | 150.5 | `make test TESTS=ldpc_decoder` |
 | Formal: job queue and context manager at four contexts, safety and progress bounds for all depths (formal/README.md) | proven | job queue: every task proven, the every-job bound with a helper invariant (leave and hold on this release, the rest on e826f46 with the queue unchanged); context manager: on this release's claim hold and round-robin expiry pick, hold and cover pass, unit proven only on a trial design (e3f61a2, formal/README.md) after the pick check moved to the claims taken, progress8 fails at step 30, progress, release, commit, outcome and region not decided; before them commit, outcome and hold proven and the eight-context progress check failed at step 24; per-task runs under heavy load, not one `make formal` run | `make formal` |
-| Mutants: 80 rows, 21 from seed roanne-bdm-closure, 24 from seed roanne-bdm-units and 5 from seed roanne-bdm-survivors | every one killed or proved equivalent | 67 killed, 10 proved equivalent, M48 and M56 waived, M66 surviving and argued equivalent (known issues). Equivalent: M01, M04, M13, M25, M30, M37 and M47 by eqy in `make formal`, M73 by eqy, and M58 (at two carriers) and M79 (with the RAM wrappers as black boxes) by Yosys's equivalence commands, in `scripts/mutants_equiv.sh`. Run in this release with `MUTANT_IDS`: M78 to M80 on bce1fb6, where M78 and M80 are killed (M80 by the dematcher unit test's new merge window checks), and M81 to M85 on 49d8fee and M75 to M77 on the tracker branch at 7059978, all killed. The other rows keep their results on da243d5 and d5433f0, and M14 on 86446d6. Not run whole in `.ci/run` | `make mutants`, `make formal`, `scripts/mutants_equiv.sh` |
+| Mutants: 80 rows, 21 from seed roanne-bdm-closure, 24 from seed roanne-bdm-units and 5 from seed roanne-bdm-survivors | every one killed or proved equivalent | 67 killed, 10 proved equivalent, M48 and M56 waived, M66 surviving and argued equivalent (known issues). Equivalent: M01, M04, M13, M25, M30, M37 and M47 by eqy in `make formal`, M73 by eqy, and M58 (at two carriers) and M79 (with the RAM wrappers as black boxes) by Yosys's equivalence commands, in `scripts/mutants_equiv.sh`. Run in this release with `MUTANT_IDS`: M78 to M80 on bce1fb6, where M78 and M80 are killed (M80 by the dematcher unit test's new merge window checks), and M81 to M85 on 49d8fee and M75 to M77 on the tracker branch at 19d773b (whose tracker files are unchanged up to 4718105), all killed. The other rows keep their results on da243d5 and d5433f0, and M14 on 86446d6. Not run whole in `.ci/run` | `make mutants`, `make formal`, `scripts/mutants_equiv.sh` |
 | Synthesis of every unit of rbd_top, 96 MHz, slow corner, worst register-to-register setup slack | ≥ 0 | Timing engine on c853be5: +0.45 ns register to register, +0.41 ns input to register (−0.39 and −0.05 ns on 0b40824). Revised phase tracker on its branch (afeb2c7) −1.42 ns. LDPC decoder not timed. Every other unit meets on its latest run (table below) | `make synth-units` |
 | Line coverage of every module of rbd_top, merged over the unit and top-level tests | at least 90% | Every module but rbd_scheduler (76.7%, function case arms that Verilator does not count). 27 unit and 19 of 40 top-level tests on 5235b32 (main 309a3ee with exclusion pragmas), about 86 minutes of wall time, the other 21 top-level tests not run for lack of machine time. Covergroups: 130 of 138 bins hit (table under Coverage) | `make coverage` |
 | `.ci/run` on a clean clone, 8 cores | under 45 minutes | Not measured on the released commit. On a clean clone of 4d2fed8 it took 71 minutes (4,286 s) while a layout, a formal run and other test builds shared the machine, and failed only on the three tests listed since (mutants 68 passed, 0 failed, 7 proved equivalent, 2 waived, 5 open). The release then builds Verilator's one-time set-up code unoptimized, which cut the compile CPU time of a top-level testbench from 325 s to 279 s, and lints the tops in parallel. 38.6 minutes (2,319 s) on the previous release | `.ci/run` |
