@@ -422,7 +422,27 @@ The findings, their severity, their fix and their coverage are given in the foll
      - The pilot position advance and the start are separate updates, and the start overrides
        the advance only for its own context.
      - top_r1_apsk and top_long_slips pass with every stage equal to the model. The tracker unit
-       test does not place a start in that clock (README known issues).
+       test starts a context in the clock of another context's second pilot write of blocks 0
+       and 2. With the former update order applied to a copy of the design, that test stops by
+       its cycle watchdog.
+   * - T12
+     - The slip margin covers thermal noise and the drift's error, but not phase noise. Six
+       top-level tests add a Wiener walk of 0.004 rad per sample (1.09e-3 rad² per pilot
+       stride), which moves the one-sided window phases and, through the preamble's frequency,
+       the drift prior. top_rate_offset reported 1 or 2 unsent slips in 6 of its 10 16APSK 4/5
+       bursts at 30 dB, and top_mixed one in a QPSK burst, each equal to the fixed twin. With the
+       walk, the tracker sweep gives 5.8e-5 to 3.4e-2 false slips per boundary between 12 and
+       30 dB.
+     - high
+     - A phase noise term PN(nL, nR, d) is added to the squared margin, from Q_PN = 6.5e-4 rad²
+       per stride and the walk's weights over both windows and the drift prior. The model
+       carries it with Q_PN = 0, as the RTL is, until the RTL has the term. With it the 8PSK
+       test at 15 dB in 352-symbol bursts is on at 14% of boundaries, so the 8PSK slips of
+       top_cycle_slip are no longer found.
+     - Tracker sweep program with the walk and Q_PN 6.5e-4: 0 to 7.5e-6 false slips per
+       boundary at QPSK from 12 to 30 dB, 8PSK from 15 to 30 dB and 16APSK from 20 to 30 dB,
+       99.6% or more of true slips found where the test is on. Fixed twin on top_rate_offset's stimulus: no slip in its
+       16APSK bursts. The RTL was not changed.
    * - P1
      - Outcome claims arrive every clock for contexts that are freed, allocated again and claimed
        a few clocks later. Claims always won over an expired watchdog, so the expiry waited as
@@ -438,6 +458,27 @@ The findings, their severity, their fix and their coverage are given in the foll
        progress check still fails at step 30, where a waiting expiry reaches an age of 24
        against the bound of watchdog + 2 x contexts + 1 = 24, so the bound is not shown (README
        known issues). Unit test context_mgr, top_watchdog_race, top_watchdog_early_kill pass.
+   * - P2
+     - With eight contexts and watchdog loads of 0 to 7 clocks, context 0 expires while the turn
+       is at context 2. In every later clock a claim wins. A claim for another context holds
+       the claims back, and in the held clock the claim for the context that was in turn goes
+       ahead. These claims do not move the turn, so contexts 5, 7, 3 and 6 are committed by
+       claims, expire again and come round ahead of context 0, which waits 16 clocks and
+       reaches an age of 24 against the bound of 24. The wait has no bound while such claims
+       continue. Moving the turn when the claimed context is the one in turn (the trial of P1)
+       is not enough, because an expiry arriving in the held clock takes the turn and the held
+       claim passes it without moving it. Found by the eight-context progress check.
+     - medium
+     - Open. The proposed change keeps the held clock for the expiry that was in turn when the
+       claim passed. In the held clock the arbiter is offered only that context, and the turn
+       moves whenever the expiry in turn is committed, by its watchdog or by its own claim.
+       Every commit in the wait then moves the turn or is a claim followed by one that does.
+       An expiry waits at most 2 x contexts clocks including its own commit, within the stated
+       bound.
+     - ``make formal`` task progress8 fails at step 30 on the released design. With the change
+       applied to a copy, the same check on a model without the region pool found no failure
+       to step 32 of 40 and then reached its time limit. The unit and top-level tests were
+       not run on the change.
    * - C1
      - A plan entry with an uncorrectable word 0 was reported with the slot and carrier decoded
        from the bad word, and counted in that carrier's statistics. One with an uncorrectable
