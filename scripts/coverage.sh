@@ -6,7 +6,9 @@
 #
 # COVERAGE_LAUNCH is put in front of every top-level build, for example a
 # script that holds a machine slot. COVERAGE_REPORT_ONLY=1 merges and reports
-# the results already in the build folder for the tests named.
+# the results already in the build folder for the tests named. A test that
+# finished on the same rtl and dv trees is not run again unless
+# COVERAGE_FRESH=1, so a stopped run can be started again.
 set -u
 out=$1
 jobs=$2
@@ -22,6 +24,10 @@ else
 fi
 mapfile -t known < <(grep -v '^#' "$root/dv/known_failures.txt" 2>/dev/null | awk 'NF {print $1}')
 
+# Source stamp of a finished test
+stamp=$( (git -C "$root" rev-parse HEAD:rtl HEAD:dv HEAD:scripts/coverage.sh 2>/dev/null || echo none
+  git -C "$root" diff HEAD -- rtl dv scripts/coverage.sh 2>/dev/null) | cksum | cut -d' ' -f1)
+
 # ============================================================================
 # Build and run with coverage
 # ============================================================================
@@ -35,6 +41,14 @@ run_one() {
   local name=$1 dir run args csrc seed rc launch start
   dir=$(cd "$root" && ls -d dv/unit/"$name" dv/top/"$name" 2>/dev/null | head -n1)
   run=$out/$name
+
+  # Resume
+  if [ "${COVERAGE_FRESH:-0}" != 1 ] && [ -s "$run/coverage.dat" ] &&
+     [ "$(cat "$run/stamp" 2>/dev/null)" = "$stamp" ] &&
+     grep -qE '^(PASS|FAILED-TEST) ' "$out/$name.result" 2>/dev/null; then
+    return
+  fi
+  rm -f "$out/$name.result"
   rm -rf "$run"
   mkdir -p "$run"
   if [ -z "$dir" ]; then
@@ -75,6 +89,7 @@ run_one() {
     +CASE_DIR="$run" +ROOT="$root" >"$run/run.log" 2>&1)
   rc=$?
   echo "run $(($(date +%s) - start)) s" >>"$run/time.log"
+  echo "$stamp" >"$run/stamp"
   if [ $rc -eq 124 ]; then
     echo "FAIL $name (wall-clock time-out of 3600 s)" >"$out/$name.result"
   elif [ ! -s "$run/coverage.dat" ]; then
@@ -86,10 +101,9 @@ run_one() {
   fi
 }
 export -f run_one
-export root out COVERAGE_LAUNCH
+export root out stamp COVERAGE_LAUNCH COVERAGE_FRESH
 
 if [ "${COVERAGE_REPORT_ONLY:-0}" != 1 ]; then
-  for name in "${tests[@]}"; do rm -f "$out/$name.result"; done
   printf '%s\n' "${tests[@]}" | xargs -P "$jobs" -I{} bash -c 'run_one {}'
 fi
 
