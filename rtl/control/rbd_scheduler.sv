@@ -83,28 +83,32 @@ module rbd_scheduler
   localparam logic [RATIO_W-1:0] RATIO_RATE_3_4 = RATIO_W'(unsigned'(91));
   localparam logic [RATIO_W-1:0] RATIO_RATE_4_5 = RATIO_W'(unsigned'(88));
 
-  // Base graph 2 lifting sizes for 256 to 1,536 payload bits
+  // Base graph 2 lifting sizes for 256 to 1,536 payload bits. The case arms
+  // assign and one return follows, because Verilator 5.052 does not count a
+  // case arm that returns in line coverage.
   function automatic int lifting_size(int index);
+    int size;
     case (index)
-      0: return 36;
-      1: return 40;
-      2: return 44;
-      3: return 48;
-      4: return 52;
-      5: return 56;
-      6: return 60;
-      7: return 64;
-      8: return 72;
-      9: return 80;
-      10: return 88;
-      11: return 96;
-      12: return 104;
-      13: return 112;
-      14: return 120;
-      15: return 128;
-      16: return 144;
-      default: return 160;
+      0: size = 36;
+      1: size = 40;
+      2: size = 44;
+      3: size = 48;
+      4: size = 52;
+      5: size = 56;
+      6: size = 60;
+      7: size = 64;
+      8: size = 72;
+      9: size = 80;
+      10: size = 88;
+      11: size = 96;
+      12: size = 104;
+      13: size = 112;
+      14: size = 120;
+      15: size = 128;
+      16: size = 144;
+      default: size = 160;
     endcase
+    return size;
   endfunction
 
   // Rounded-up reciprocal, exact for floor division of any 13-bit value
@@ -114,11 +118,13 @@ module rbd_scheduler
 
   // 16APSK ring ratio, UQ3.5
   function automatic logic [RATIO_W-1:0] ring_ratio_of(logic [RATE_W-1:0] rate);
+    logic [RATIO_W-1:0] ratio;
     case (rate)
-      RATE_INDEX_3_4: return RATIO_RATE_3_4;
-      RATE_INDEX_4_5: return RATIO_RATE_4_5;
-      default:        return RATIO_LOW_RATES;
+      RATE_INDEX_3_4: ratio = RATIO_RATE_3_4;
+      RATE_INDEX_4_5: ratio = RATIO_RATE_4_5;
+      default:        ratio = RATIO_LOW_RATES;
     endcase
+    return ratio;
   endfunction
 
   // ==========================================================================

@@ -449,13 +449,16 @@ module rbd_demapper_llr
   tail_t i_side;
   msum_t i_delta [QM_MAX];
 
+  // Arms assign and one return follows, so that line coverage counts them
   function automatic int bits_of(rbd_mod_e modulation);
+    int bits;
     case (modulation)
-      MOD_QPSK:   return 2;
-      MOD_8PSK:   return 3;
-      MOD_16APSK: return 4;
-      default:    return 0;
+      MOD_QPSK:   bits = 2;
+      MOD_8PSK:   bits = 3;
+      MOD_16APSK: bits = 4;
+      default:    bits = 0;
     endcase
+    return bits;
   endfunction
 
   always_ff @(posedge clk or negedge rst_n) begin
