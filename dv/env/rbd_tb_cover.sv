@@ -99,13 +99,17 @@ module rbd_tb_cover
   // Outcomes
   // ==========================================================================
 
+  // Outcomes are taken from both the output stream and the status FIFO,
+  // because a status word dropped from a held stream (STREAM_LOST) reaches
+  // only the FIFO. An empty FIFO reads as zero, so a zero report word 1 is
+  // not sampled. That value is a decoded burst with no reason on carrier 0,
+  // a bin that the stream hits anyway.
   logic [2:0] outcome;
   logic [4:0] reason;
   logic [3:0] carrier;
+  logic       report_read;
 
-  assign outcome = m_axis_tdata[38:36];
-  assign reason  = m_axis_tdata[43:39];
-  assign carrier = m_axis_tdata[35:32];
+  assign report_read = apb_read && paddr == REG_STATUS_DATA0 + 16'd4 && prdata != '0;
 
   covergroup outcome_cg;
     option.per_instance = 1;
@@ -275,6 +279,9 @@ module rbd_tb_cover
 
   always @(posedge clk) begin
     if (status_beat) begin
+      outcome = m_axis_tdata[38:36];
+      reason  = m_axis_tdata[43:39];
+      carrier = m_axis_tdata[35:32];
       outcome_cover.sample();
       if (outcome <= OUT_NOT_CONVERGED && terminal_code.exists(int'(m_axis_tdata[31:16]))) begin
         logic [31:0] code;
@@ -285,6 +292,12 @@ module rbd_tb_cover
         zc         = lifting_size(int'(bytes));
         code_cover.sample();
       end
+    end
+    if (report_read) begin
+      outcome = prdata[15:13];
+      reason  = prdata[20:16];
+      carrier = prdata[3:0];
+      outcome_cover.sample();
     end
     if (swap_write) swap_cover.sample();
     if (rst_n && sf_pulse && (swap_waiting || swap_write)) pulse_cover.sample();
