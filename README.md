@@ -139,7 +139,7 @@ are those of the requirements.
 | Formal: job queue and context manager at four contexts, safety and progress bounds for all depths (formal/README.md) | proven | job queue: every task proven, the every-job bound with a helper invariant (leave and hold on this release, the rest on e826f46 with the queue unchanged); context manager: on this release's claim hold and round-robin expiry pick, hold and cover pass, unit proven only on a trial design (e3f61a2, formal/README.md) after the pick check moved to the claims taken, progress8 fails at step 30, progress, release, commit, outcome and region not decided; before them commit, outcome and hold proven and the eight-context progress check failed at step 24; per-task runs under heavy load, not one `make formal` run | `make formal` |
 | Mutants: 70 rows, 21 from seed roanne-bdm-closure and 18 from seed roanne-bdm-units | every one killed or proved equivalent | The 52 older rows in `.ci/run` on da243d5: 42 killed, 7 proved equivalent by eqy (M01, M04, M13, M25, M30, M37, M47), M48 and M56 waived, M14 open there and killed since by the decoder unit test's check read count (86446d6). The 18 new rows (M57 to M74), run alone with `MUTANT_IDS` on d5433f0 and M68 again on 2b34a82: 15 killed, M58, M66 and M73 open. Not run in `.ci/run` | `make mutants`, `make formal` |
 | Synthesis of every unit of rbd_top, 96 MHz, slow corner, worst register-to-register setup slack | ≥ 0 | Timing engine on c853be5: +0.45 ns register to register, +0.41 ns input to register (−0.39 and −0.05 ns on 0b40824). Revised phase tracker on its branch (afeb2c7) −1.42 ns. LDPC decoder not timed. Every other unit meets on its latest run (table below) | `make synth-units` |
-| Line coverage of every module of rbd_top, merged over the unit and top-level tests | at least 90% | Every module but rbd_scheduler (76.7%, function case arms that Verilator does not count). 27 unit and 19 of 40 top-level tests on 5235b32 (main 309a3ee with exclusion pragmas), about 86 minutes of wall time, the other 21 top-level tests not run for lack of machine time. Covergroups: 130 of 138 bins hit (table under Coverage) | `make coverage` |
+| Line coverage of every module of rbd_top, merged over the unit and top-level tests | at least 90% | Every module on 4cdb861 (rbd_scheduler 100.0% after its case functions were rewritten), over 27 unit tests and 3 of 42 top-level tests. 38 top-level tests not run for lack of machine time, and top_ring_overrun and phase_tracker_crowd wrote no coverage file. Covergroups: 33 of 138 bins hit (table under Coverage) | `make coverage` |
 | `.ci/run` on a clean clone, 8 cores | under 45 minutes | Not measured on the released commit. On a clean clone of 4d2fed8 it took 71 minutes (4,286 s) while a layout, a formal run and other test builds shared the machine, and failed only on the three tests listed since (mutants 68 passed, 0 failed, 7 proved equivalent, 2 waived, 5 open). The release then builds Verilator's one-time set-up code unoptimized, which cut the compile CPU time of a top-level testbench from 325 s to 279 s, and lints the tops in parallel. 38.6 minutes (2,319 s) on the previous release | `.ci/run` |
 
 The 16APSK figure on ad4af2a is coarse, because every point of its bracket lay below 1% and the
@@ -151,10 +151,14 @@ change, and no QPSK point above 2.25 dB was run in it.
 `make coverage` builds every unit and top-level test with Verilator line, branch and toggle
 coverage and the covergroups of dv/env/rbd_tb_cover.sv, runs it, merges the coverage files with
 verilator_coverage and prints the line, branch and toggle figures of every module of rbd_top.
-The covergroups are bound into the top-level environment and sampled from rbd_top's ports. Their
-figures are read from the merged file, because Verilator's `get_coverage()` returns 0.
-`COVERAGE_LAUNCH` is put in front of each top-level build (for example a script that holds a
-machine slot), and `COVERAGE_REPORT_ONLY=1` reports the results already in the build folder.
+The covergroups are bound into the top-level environment and sampled from rbd_top's ports.
+Outcomes are sampled both from the output stream and from reads of the status FIFO, because a
+status word dropped from a held stream (STREAM_LOST) reaches only the FIFO. The figures are read
+from the merged file, because Verilator's `get_coverage()` returns 0. `COVERAGE_LAUNCH` is put
+in front of each top-level build (for example a script that holds a machine slot or a lock), and
+`COVERAGE_REPORT_ONLY=1` reports the results already in the build folder. A test that finished on
+the same rtl and dv trees and the same scripts/coverage.sh is not run again, so a stopped run is
+resumed by giving the same command. `COVERAGE_FRESH=1` runs every test again.
 
 The target fails on a test without a build, coverage file or result, a wall-clock time-out, a
 failing test that is not a listed known failure, a line of the coverage file that is not parsed,
@@ -165,22 +169,33 @@ wrappers). Functions that run only during elaboration are kept out of coverage b
 coverage_off` pragma that gives this reason. These are the table builders of the SECDED coders,
 CORDICs, reciprocal and demapper, and the macro shape choice of the RAM wrappers.
 
+Verilator 5.052 does not count a case arm that ends in `return`, which was reproduced in a
+20-line module. The case functions that the design calls at run time (the scheduler's lifting
+size and ring ratio, the demapper's bits per symbol) therefore assign in each arm and return
+once. Written with a return in each arm, they held the scheduler at 76.7% line coverage in the
+previous release. A function called only with constant arguments is folded by Verilator and has
+no line points at all.
+
 The coverage build splits every generated function at 500 statements. In one piece, the coverage
 set-up function of an rbd_top build holds about 13,000 calls and gcc was still compiling it after
 20 minutes. With the split, a top-level build takes about 4 minutes at two jobs.
 
-The figures below come from one run on 5235b32, which is main at 309a3ee with the exclusion
-pragmas added. It was run from a copy of that commit while the tracker, dematcher, plan table and
-decoder were being changed on other branches. All 27 unit tests and 19 of the 40 top-level tests
-ran, and every one of them passed. Each top-level build held a machine slot, shared with seven
-other work streams, and the run was stopped at the deadline. The top-level tests took 102 minutes
-of build and run time in two slots (about 4.5 minutes a test), and the run took about 86 minutes
-of wall time from its start to its last result. The following 21 top-level tests were not run, so
-`make coverage` fails on this run with a missing result for each of them: top_r1_apsk,
-top_counters, top_swap_in_flight, top_log_order, top_silent_carrier, top_reset,
-top_reset_traffic, top_output_stream, top_back_to_back, top_region_reuse, top_watchdog_race,
-top_rate_offset, top_slow_edges, top_qpsk_clean, top_qpsk_noisy, top_llr_regions,
-top_alone_crowded, top_cycle_slip, top_long_slips, top_qpsk_long and top_long_bursts.
+The figures below come from one run of scripts/coverage.sh (the script of `make coverage`) on
+4cdb861, from a clone of that commit, while the machine ran at a load of 30 to 48 on 8 cores.
+The top-level tests and the unit tests ran as two streams of one test each, with top-level
+builds held to one at a time by a lock. A top-level build took 16 to 20 minutes and a unit
+build 1 to 9 minutes. All 28 unit tests and 4 of the 42 top-level tests (top_counters,
+top_silent_carrier, top_log_order and top_ring_overrun) ran. The top-level stream was stopped
+at 13:28 UTC, because its next build could not finish before the deadline of the run. The other
+38 top-level tests were not run, so `make coverage` fails on this run with a missing result for
+each of them. On the previous release's quieter machine a top-level test
+took about 4.5 minutes of build and run time at two jobs, so the 38 need about 3 hours in one
+build stream, and at this run's load about 12 hours.
+
+top_ring_overrun and phase_tracker_crowd are listed known failures, and both ended in `$fatal`,
+which aborts the simulation before Verilator writes its coverage file. Neither counts in the
+figures, and `make coverage` fails on each with a missing coverage file. Raising Verilator's
+error limit does not help, because `$fatal` stops at any limit.
 
 The merged figures of every module are given in the following table. A point is a Verilator line
 or branch point summed over every instance and test.
@@ -202,29 +217,29 @@ or branch point summed over every instance and test.
 | rbd_ingress | 33 of 33 (100.0%) | 65 of 66 (98.5%) |
 | rbd_sample_ring | 19 of 19 (100.0%) | 20 of 20 (100.0%) |
 | rbd_plan_table | 24 of 24 (100.0%) | 38 of 38 (100.0%) |
-| rbd_scheduler | 69 of 90 (76.7%) | 54 of 54 (100.0%) |
+| rbd_scheduler | 91 of 91 (100.0%) | 56 of 56 (100.0%) |
 | rbd_region_pool | 21 of 21 (100.0%) | 34 of 34 (100.0%) |
-| rbd_context_mgr | 50 of 50 (100.0%) | 64 of 64 (100.0%) |
+| rbd_context_mgr | 50 of 50 (100.0%) | 66 of 66 (100.0%) |
 | rbd_llr_pool | 33 of 33 (100.0%) | 38 of 38 (100.0%) |
 | rbd_dematcher_place | 21 of 21 (100.0%) | 46 of 46 (100.0%) |
 | rbd_dematcher_tail | 20 of 21 (95.2%) | 18 of 18 (100.0%) |
-| rbd_dematcher_writer | 37 of 38 (97.4%) | 45 of 46 (97.8%) |
-| rbd_dematcher | 2 of 2 (100.0%) | 18 of 18 (100.0%) |
-| rbd_job_queue | 55 of 55 (100.0%) | 90 of 98 (91.8%) |
+| rbd_dematcher_writer | 26 of 27 (96.3%) | 23 of 24 (95.8%) |
+| rbd_dematcher | 2 of 2 (100.0%) | 16 of 16 (100.0%) |
+| rbd_job_queue | 54 of 55 (98.2%) | 90 of 98 (91.8%) |
 | rbd_symbuf | 24 of 25 (96.0%) | 39 of 40 (97.5%) |
 | rbd_demapper_metrics | 26 of 27 (96.3%) | 14 of 18 (77.8%) |
-| rbd_demapper_llr | 64 of 68 (94.1%) | 55 of 60 (91.7%) |
-| rbd_demapper | 51 of 52 (98.1%) | 52 of 60 (86.7%) |
-| rbd_phase_tracker_cursor | 20 of 20 (100.0%) | 20 of 20 (100.0%) |
-| rbd_phase_tracker_step | 9 of 9 (100.0%) | 32 of 32 (100.0%) |
-| rbd_phase_tracker_cordic | 8 of 8 (100.0%) | 8 of 8 (100.0%) |
-| rbd_phase_tracker_state | 7 of 7 (100.0%) | 8 of 8 (100.0%) |
-| rbd_phase_tracker_issue | 20 of 20 (100.0%) | 12 of 12 (100.0%) |
-| rbd_phase_tracker_output | 2 of 2 (100.0%) | none |
-| rbd_phase_tracker | 43 of 43 (100.0%) | 82 of 82 (100.0%) |
+| rbd_demapper_llr | 68 of 68 (100.0%) | 46 of 60 (76.7%) |
+| rbd_demapper | 51 of 52 (98.1%) | 49 of 60 (81.7%) |
+| rbd_phase_tracker_measure | 17 of 17 (100.0%) | 26 of 26 (100.0%) |
+| rbd_phase_tracker_drift | 8 of 8 (100.0%) | 22 of 22 (100.0%) |
+| rbd_phase_tracker_setup | 50 of 52 (96.2%) | 75 of 76 (98.7%) |
+| rbd_phase_tracker_smooth | 31 of 31 (100.0%) | 38 of 38 (100.0%) |
+| rbd_phase_tracker_emit | 71 of 71 (100.0%) | 76 of 76 (100.0%) |
+| rbd_phase_tracker_output | 2 of 2 (100.0%) | no branches |
+| rbd_phase_tracker | 4 of 4 (100.0%) | 18 of 18 (100.0%) |
 | rbd_timing_farrow | 8 of 8 (100.0%) | 4 of 4 (100.0%) |
 | rbd_timing_loop | 8 of 8 (100.0%) | 10 of 10 (100.0%) |
-| rbd_timing_fetch | 15 of 15 (100.0%) | 18 of 18 (100.0%) |
+| rbd_timing_fetch | 18 of 18 (100.0%) | 24 of 24 (100.0%) |
 | rbd_timing_gain | 10 of 10 (100.0%) | 14 of 16 (87.5%) |
 | rbd_timing_output | 4 of 4 (100.0%) | 12 of 12 (100.0%) |
 | rbd_timing | 22 of 22 (100.0%) | 34 of 34 (100.0%) |
@@ -232,62 +247,52 @@ or branch point summed over every instance and test.
 | rbd_det_threshold | 5 of 5 (100.0%) | 12 of 12 (100.0%) |
 | rbd_det_search | 13 of 13 (100.0%) | 16 of 16 (100.0%) |
 | rbd_det_events | 10 of 10 (100.0%) | 12 of 12 (100.0%) |
-| rbd_preamble_detector | 41 of 42 (97.6%) | 107 of 108 (99.1%) |
+| rbd_preamble_detector | 41 of 42 (97.6%) | 106 of 108 (98.1%) |
 | rbd_est_lag_corr | 8 of 8 (100.0%) | 7 of 8 (87.5%) |
 | rbd_est_tap_corr | 12 of 12 (100.0%) | 10 of 10 (100.0%) |
 | rbd_est_vector | 17 of 17 (100.0%) | 16 of 16 (100.0%) |
-| rbd_est_fine | 14 of 14 (100.0%) | 30 of 30 (100.0%) |
-| rbd_preamble_est | 42 of 45 (93.3%) | 96 of 98 (98.0%) |
+| rbd_est_fine | 13 of 14 (92.9%) | 30 of 30 (100.0%) |
+| rbd_preamble_est | 42 of 45 (93.3%) | 91 of 98 (92.9%) |
 | rbd_crc_framer | 22 of 24 (91.7%) | 52 of 52 (100.0%) |
-| rbd_report | 28 of 28 (100.0%) | 52 of 52 (100.0%) |
-| rbd_apb_regs | 80 of 82 (97.6%) | 52 of 54 (96.3%) |
-| rbd_ldpc_rotate | 5 of 5 (100.0%) | none |
-| rbd_ldpc_shift_net | 5 of 5 (100.0%) | none |
-| rbd_ldpc_group | 47 of 47 (100.0%) | 83 of 86 (96.5%) |
+| rbd_report | 28 of 28 (100.0%) | 56 of 56 (100.0%) |
+| rbd_apb_regs | 80 of 82 (97.6%) | 53 of 54 (98.1%) |
+| rbd_ldpc_rotate | 5 of 5 (100.0%) | no branches |
+| rbd_ldpc_shift_net | 5 of 5 (100.0%) | no branches |
+| rbd_ldpc_group | 50 of 50 (100.0%) | 85 of 88 (96.6%) |
 | rbd_ldpc_ctrl | 4 of 4 (100.0%) | 40 of 40 (100.0%) |
 | rbd_ldpc_loader | 16 of 17 (94.1%) | 32 of 32 (100.0%) |
 | rbd_ldpc_output | 13 of 14 (92.9%) | 22 of 22 (100.0%) |
 | rbd_ldpc_decoder | 35 of 35 (100.0%) | 60 of 60 (100.0%) |
 | rbd_top | 1 of 1 (100.0%) | 2 of 2 (100.0%) |
 
-Every module but the scheduler reaches 90% of its line points. The groups of line points
-that stay uncovered are given in the following table, with their reason. A default arm is not
-reached because its state register takes only the values of the other arms.
+Every module reaches 90% of its line points. The uncovered line and branch points are listed by
+the run in uncovered.txt in its build folder. Its line points are apb_regs 309 and 331,
+crc_framer 187 and 289, demapper 366, demapper_metrics 157, dematcher_tail 99, dematcher_writer
+222, est_fine 195, job_queue 545, ldpc_loader 249, ldpc_output 253, phase_tracker_setup 476 and
+477, preamble_detector 521, preamble_est 288, 296 and 542, and symbuf 187. They were not
+examined on this run. In the previous release the same lines of the apb_regs, crc_framer,
+demapper, demapper_metrics, ldpc_loader, ldpc_output and symbuf were default arms of state cases,
+line 521 of the detector clamped the first eligible hypothesis, and the three estimator lines
+took a kill while the estimator read its window, waited to claim or emitted its fine estimate.
+Toggle figures cover buses of up to 256 bits only.
 
-| Module | Lines | Reason |
+The covergroup figures of the same run are given in the following table. Most bins are empty
+because only four top-level tests ran, so they are not listed one by one.
+
+| Covergroup | Bins hit | Note |
 |---|---|---|
-| rbd_scheduler | 88 to 105, 117 to 119 | Case arms of the lifting size and ring ratio functions, which run on every plan entry. Verilator 5.052 does not count the case arms of a function called from combinational logic, which was reproduced in a 20-line module |
-| rbd_demapper_llr | 454 to 457 | Case arms of the bits-per-symbol function, for the same reason |
-| rbd_apb_regs | 309, 331 | Default arms of the target and state cases |
-| rbd_crc_framer | 187, 289 | Default arms of the receive and send state cases |
-| rbd_demapper | 366 | Default arm of the finish step case |
-| rbd_demapper_metrics | 157 | Default arm of the report step case |
-| rbd_dematcher_tail | 116 | Default arm of the tail state case |
-| rbd_dematcher_writer | 323 | Default arm of the writer state case |
-| rbd_symbuf | 187 | Default arm of the scrubber state case |
-| rbd_ldpc_loader | 249 | Default arm of the loader state case |
-| rbd_ldpc_output | 253 | Default arm of the output state case |
-| rbd_preamble_detector | 521 | First eligible hypothesis clamped to the last one. No test run reaches it, and the cause was not examined |
-| rbd_preamble_est | 288, 296, 542 | A kill that arrives while the estimator reads its window, waits to claim, or emits its fine estimate. No test run kills a burst in those states |
+| Outcome crossed with reason | 6 of 23 | Slot missed is hit (top_silent_carrier). Late with ring overrun is now also sampled from status FIFO reads, but its test lost its coverage file |
+| Carrier | 4 of 16 | |
+| Modulation, code rate index and their cross | 1 of 3, 1 of 9 and 1 of 27 | |
+| Lifting size | 1 of 18 | |
+| Payload size (32, 33 to 95, 96 to 128, 129 to 191, 192 bytes) | 1 of 5 | |
+| Lane group span (alone, pair, all four) | 1 of 3 | |
+| Plan swap request after the superframe pulse | 1 of 4 | |
+| Superframe pulse after a plan swap request | 2 of 4 | |
+| Error log memory (6 bins), kind (2) and their cross (12) | 3, 2 and 5 | Symbol buffer uncorrectable is hit (top_log_order). Ring, both kinds, and decoder correctable have no stimulus: top_ring_error does not read the error log, and every decoder fault of the top-level tests is a double-bit error |
+| Interrupt source | 4 of 6 | The uncorrectable interrupt is hit (top_counters). Error log and overflow come from tests that were not run |
 
-The branch points that stay uncovered are listed by the run in uncovered.txt in its build folder
-and were not examined. Toggle figures cover buses of up to 256 bits only.
-
-The covergroup figures of the same run are given in the following table.
-
-| Covergroup | Bins hit | Bins never hit and reason |
-|---|---|---|
-| Outcome crossed with reason | 21 of 23 | Late with ring overrun: top_ring_overrun holds the output stream, so its two ring overrun status words are dropped from the stream (STREAM_LOST) and reach only the status FIFO, which the covergroup does not sample. Late with slot missed: its test (top_silent_carrier) was not run |
-| Carrier | 16 of 16 | |
-| Modulation crossed with code rate index | 27 of 27 | |
-| Lifting size | 18 of 18 | |
-| Payload size (32, 33 to 95, 96 to 128, 129 to 191, 192 bytes) | 5 of 5 | |
-| Lane group span (alone, pair, all four) | 3 of 3 | |
-| Plan swap request after the superframe pulse | 4 of 4 | |
-| Superframe pulse after a plan swap request | 4 of 4 | |
-| Error log memory (6 bins), kind (2) and their cross (12) | 5, 2 and 8 | Ring, both kinds: top_ring_error does not read the error log. Decoder correctable and symbol buffer uncorrectable: no test run reads such an entry from the log, and the tests were not examined further |
-| Interrupt source | 5 of 6 | Uncorrectable: its test (top_counters) was not run |
-
+In the previous release, with 19 top-level tests, 130 of 138 bins were hit.
 Code parameters are found through the terminal of the latest plan entry that named it, so a
 terminal that two entries use with different codes is counted with the later one.
 
@@ -335,7 +340,7 @@ decoder, and the demapper and tracker tables) map to logic.
 
 Not measured in this release: synthesis of `rbd_top` as one design (a flat run stopped after
 71 minutes at the flow's memory check in the last release, and was not repeated) and coverage
-of the 21 top-level tests named under Coverage.
+of the 38 top-level tests named under Coverage.
 
 ### Timing of rbd_top
 
@@ -547,14 +552,14 @@ listed in `dv/known_failures.txt` fail and do not fail CI.
     unit test never places either event in that window. The shared cells have few rows: none in the
     SECDED coders, reciprocal, arbiter, reset synchronizer and single-port SRAM cell, one each in
     the FIFO, the RAM wrappers and the vectoring CORDIC.
-22. Coverage was measured over the 27 unit tests and only 19 of the 40 top-level tests, for lack
-    of machine time, so `make coverage` fails on the 21 missing results. Line coverage of the
-    scheduler is 76.7%, because Verilator 5.052 does not count the case arms of its lifting size
-    and ring ratio functions. Eight covergroup bins are never hit: late with ring overrun (the
-    covergroup samples the output stream and not the status FIFO), late with slot missed, the
-    uncorrectable interrupt, ring error log entries (three bins), decoder correctable and symbol
-    buffer uncorrectable entries. Code parameters are matched to a status word through its
-    terminal only. The units being rewritten were measured on main.
+22. Coverage was measured on 4cdb861 over the 28 unit tests and only 4 of the 42 top-level tests,
+    for lack of machine time, so `make coverage` fails on the 38 missing results. A failing test
+    that ends in `$fatal` writes no coverage file, so the known failures top_ring_overrun and
+    phase_tracker_crowd do not count and fail the target too. Every module reaches 90% of its
+    line points. The uncovered lines of this run were not examined. With four top-level tests,
+    33 of 138 covergroup bins are hit. Ring error log entries (three bins) and decoder
+    correctable entries have no stimulus in any top-level test. Code parameters are matched to a
+    status word through its terminal only.
 23. top_long_bursts takes about 4 minutes on a free core against the 5-minute budget of a CI
     test.
 24. top_mixed, which passed with the previous tracker, fails because one QPSK burst (terminal 32)
