@@ -546,8 +546,8 @@ the two windows, the step is the signed angle
 where D(b) - D is read as a signed angle and the product is formed in 21 bits. Its size is the
 magnitude of Delta(b), with -32768 taken as 32768, and an untested boundary has size 0. A slip
 inside a right window also shows, reduced, at the boundaries before it, so only the tested
-boundary with the largest size can be found, the lowest b winning a tie. It is found when its test is on and its size exceeds the margin M
-(section 5.7). The test of boundary k0 + 1 is final and declares the slip. The tests of later
+boundary with the largest size can be found, the lowest b winning a tie. It is found when its
+test is on and the square of its size exceeds the squared margin M2 (section 5.7). The test of boundary k0 + 1 is final and declares the slip. The tests of later
 boundaries are provisional and only limit the smoothing, except in the last job, where every
 test is final. The slip count is the number of declared slips.
 
@@ -565,21 +565,30 @@ a shorter segment, is taken one whole stride from its neighbour.
 5.7 Slip margin
 ---------------
 
-The margin is M = min(65535, (SIGMA(e) x SHAPE(nL, nR, d) + 2048) >> 12), where e is the Es/N0
+The margin is MT = min(65535, (SIGMA(e) x SHAPE(nL, nR, d) + 2048) >> 12), where e is the Es/N0
 class and d = min(15, n(S) + t - 1) counts the products in the test's drift, t being the number
-of boundaries the job tests. The tables are generated at
-elaboration from the constants listed below, with round() to the nearest integer:
+of boundaries the job tests. The squared margin adds the share of phase noise:
+
+    M2 = MT^2 + PN(nL, nR, d)
+
+The tables are generated at elaboration from the constants listed below, with round() to the
+nearest integer:
 
     SIGMA(e) = round(Z_FALSE x 65536 / (2 pi) x sqrt(1 / (4 rho_e)))
     SHAPE(nL, nR, d) = round(4096 x sqrt(1/nL + 1/nR + ((nL + nR) / 2)^2 V(d)))
     V(d) = 1 / (1 / V_PRIOR + d^2 / 2)
+    PN(nL, nR, d) = round((Z_FALSE x 65536 / (2 pi))^2 x Q_PN x (K(nL, nR) + ((nL + nR) / 2)^2 U(d)))
+    K(nL, nR) = 1 + sum of (m / nL)^2 over m = 1 to nL - 1 + sum of (m / nR)^2 over m = 1 to nR - 1
+    U(d) = (64 PRIOR_PN + d) / (8 + d)^2
 
 1/(4 rho_e) is the variance in square radians of one block phase at the class's design Es/N0
 rho_e, and V(d) is the drift's variance per block relative to it, from the preamble's frequency
-bound and d products. The test is on when M <= LIMIT of the modulation, which is
-round(65536 theta Z_FALSE / (Z_FALSE + Z_MISS)) for the slip angle theta (1/4, 1/8 or 1/12
-turn). So the margin lies Z_FALSE deviations from zero, and the test is switched off where a
-true slip would lie less than Z_MISS deviations beyond it.
+bound and d products. K weighs a phase walk over the two windows, and U(d) its share in the
+drift, where the preamble's frequency estimate takes up the walk's slope. The test is on when
+M2 <= LIMIT^2, where LIMIT is round(65536 theta Z_FALSE / (Z_FALSE + Z_MISS)) for the slip angle
+theta (1/4, 1/8 or 1/12 turn) of the modulation. So the margin lies Z_FALSE deviations from zero,
+and the test is switched off where a true slip would lie less than Z_MISS deviations beyond it.
+The RTL holds M2 saturated to 28 bits, which changes no decision because LIMIT^2 is below 2^28.
 
 Z_FALSE is set above the two-sided Gaussian value for 10^-5 (4.42) because only the largest of
 up to four steps in a job can be found, and V(d) leaves out the second-order noise of the product
@@ -606,6 +615,13 @@ following table.
    * - V_PRIOR
      - 0.106
      - Variance of the preamble's frequency over one 34-symbol stride, relative to a block phase
+   * - Q_PN
+     - 6.5e-4
+     - Phase noise variance over one 34-symbol stride, in square radians
+   * - PRIOR_PN
+     - 0.637
+     - Variance of a walk's least-squares slope over the 64 preamble symbols per stride squared,
+       relative to the walk's variance over one stride
    * - LIMIT
      - 11176, 5588, 3725
      - QPSK, 8PSK and 16APSK
@@ -744,6 +760,9 @@ such boundaries, and the slip is smoothed over and not reported. The test is kep
 than run with a lower margin, because a margin small enough to find these slips would declare
 false slips at several percent of the boundaries of every such burst, and each false slip is
 reported and stops the smoothing.
+
+The phase noise term switches the 8PSK test off at most boundaries of short bursts at 15 dB, so
+slips there are smoothed over and not reported (design review T12).
 
 The drift's prior assumes that the preamble's frequency error is near its bound. A frequency
 bias in the estimator makes the first blocks' drift too small, which bends their smoothed phases

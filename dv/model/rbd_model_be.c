@@ -188,7 +188,7 @@ static int block_centre(int k, int blocks, int data_symbols) {
 #define Z_FALSE 5.0
 #define Z_MISS  2.33
 #define V_PRIOR 0.106
-#define Q_PN    0.0
+#define Q_PN    6.5e-4
 
 /* Variance of a walk's least-squares slope over the 64 preamble symbols, per
  * stride squared, relative to the walk's variance over one stride. The

@@ -82,6 +82,10 @@ package rbd_phase_tracker_pkg;
   localparam real Z_FALSE = 5.0;
   localparam real Z_MISS = 2.33;
   localparam real V_PRIOR = 0.106;
+  localparam real Q_PN = 6.5e-4;
+  localparam real PRIOR_PN = 0.637;
+  localparam int NOISE_W = 25;
+  localparam int MARGIN_SQUARE_W = 28;
 
   // Es/N0 class thresholds R(j) = 65536 rho / (1 + rho), rho from -2 dB in 2 dB steps
   function automatic logic [CLASSES-2:0][15:0] class_table();
@@ -127,6 +131,30 @@ package rbd_phase_tracker_pkg;
     return table_value;
   endfunction
 
+  // Phase noise walk over both windows and in the drift, in squared margin units
+  function automatic logic [TESTS-1:0][TESTS-1:0][15:0][NOISE_W-1:0] phase_noise_table();
+    logic [TESTS-1:0][TESTS-1:0][15:0][NOISE_W-1:0] table_value;
+    for (int left = 1; left <= TESTS; left++) begin
+      for (int right = 1; right <= TESTS; right++) begin
+        for (int d = 0; d < 16; d++) begin
+          real scale;
+          real walk;
+          real half;
+          real drift;
+          scale = Z_FALSE * 65536.0 / (2.0 * PI);
+          walk  = 1.0;
+          half  = real'(left + right) / 2.0;
+          drift = (64.0 * PRIOR_PN + real'(d)) / ((8.0 + real'(d)) * (8.0 + real'(d)));
+          for (int m = 1; m < left; m++) walk = walk + real'(m * m) / real'(left * left);
+          for (int m = 1; m < right; m++) walk = walk + real'(m * m) / real'(right * right);
+          table_value[left-1][right-1][d] =
+              NOISE_W'(unsigned'($rtoi(scale * scale * Q_PN * (walk + half * half * drift) + 0.5)));
+        end
+      end
+    end
+    return table_value;
+  endfunction
+
   // Largest margin at which a slip of the modulation's angle is still found
   function automatic logic [15:0] limit_of(real turns);
     return 16'(unsigned'($rtoi(65536.0 * turns * Z_FALSE / (Z_FALSE + Z_MISS) + 0.5)));
@@ -138,6 +166,7 @@ package rbd_phase_tracker_pkg;
   localparam logic [15:0] LIMIT_QPSK = limit_of(1.0 / 4.0);
   localparam logic [15:0] LIMIT_8PSK = limit_of(1.0 / 8.0);
   localparam logic [15:0] LIMIT_16APSK = limit_of(1.0 / 12.0);
+  localparam logic [TESTS-1:0][TESTS-1:0][15:0][NOISE_W-1:0] NOISE = phase_noise_table();
 
   // ==========================================================================
   // Interpolation

@@ -444,6 +444,7 @@ module rbd_phase_tracker_setup
   logic  [  TESTS-1:0]              t2_test;
   logic  [  TESTS-1:0][SHAPE_W-1:0] t2_shape;
   logic  [SIGMA_W-1:0]              t2_sigma;
+  logic  [  TESTS-1:0][NOISE_W-1:0] t2_noise;
   logic  [        3:0]              window_blocks[  SLOTS] [TESTS];
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -481,15 +482,32 @@ module rbd_phase_tracker_setup
         t2_sum_y[2*q+1] <= right_y;
         t2_shape[q] <= t1_test[q] ? SHAPE[t1_left[q]-1'b1][t1_right[q]-1'b1][
             t1_count > 5'd15 ? 4'hF : 4'(t1_count)] : '0;
+        t2_noise[q] <= t1_test[q] ? NOISE[t1_left[q]-1'b1][t1_right[q]-1'b1][
+            t1_count > 5'd15 ? 4'hF : 4'(t1_count)] : '0;
         window_blocks[t1_slot][q] <= 4'(t1_left[q]) + 4'(t1_right[q]);
       end
     end
   end
 
-  // Margins and their switch, formed while the windows go through the CORDIC
-  logic [TESTS-1:0][15:0] margin [SLOTS];
-  logic [TESTS-1:0]       test_on[SLOTS];
-  logic [TESTS-1:0]       tested [SLOTS];
+  // Margins and their switch, formed while the windows go through the CORDIC.
+  // The squared margin saturates at 28 bits, which every switched-on test is
+  // below because LIMIT squared is.
+  localparam int LIMIT_SQUARE_W = 32;
+
+  logic                                            m3_valid;
+  slot_t                                           m3_slot;
+  logic  [         TESTS-1:0]                      m3_test;
+  logic  [         TESTS-1:0][               15:0] m3_margin;
+  logic  [         TESTS-1:0][        NOISE_W-1:0] m3_noise;
+  logic  [LIMIT_SQUARE_W-1:0]                      m3_limit_square;
+  logic  [         TESTS-1:0][MARGIN_SQUARE_W-1:0] margin_square   [SLOTS];
+  logic  [         TESTS-1:0]                      test_on         [SLOTS];
+  logic  [         TESTS-1:0]                      tested          [SLOTS];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) m3_valid <= 1'b0;
+    else m3_valid <= t2_valid;
+  end
 
   always_ff @(posedge clk) begin
     if (t2_valid) begin
@@ -501,13 +519,29 @@ module rbd_phase_tracker_setup
         default: limit = LIMIT_16APSK;
       endcase
       tested[t2_slot] <= t2_test;
+      m3_slot <= t2_slot;
+      m3_test <= t2_test;
+      m3_noise <= t2_noise;
+      m3_limit_square <= LIMIT_SQUARE_W'(limit) * LIMIT_SQUARE_W'(limit);
       for (int q = 0; q < TESTS; q++) begin
         logic [SIGMA_W+SHAPE_W-1:0] product;
         logic [SIGMA_W+SHAPE_W-1:0] rounded;
         product = (SIGMA_W + SHAPE_W)'(t2_sigma) * (SIGMA_W + SHAPE_W)'(t2_shape[q]);
         rounded = (product + (SIGMA_W + SHAPE_W)'(unsigned'(2048))) >> 12;
-        margin[t2_slot][q]  <= rounded > 65535 ? 16'hFFFF : 16'(rounded);
-        test_on[t2_slot][q] <= t2_test[q] && rounded <= (SIGMA_W + SHAPE_W)'(limit);
+        m3_margin[q] <= rounded > 65535 ? 16'hFFFF : 16'(rounded);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (m3_valid) begin
+      for (int q = 0; q < TESTS; q++) begin
+        logic [LIMIT_SQUARE_W:0] square;
+        square = (LIMIT_SQUARE_W + 1)'(m3_margin[q]) * (LIMIT_SQUARE_W + 1)'(m3_margin[q]) +
+            (LIMIT_SQUARE_W + 1)'(m3_noise[q]);
+        margin_square[m3_slot][q] <= square > (LIMIT_SQUARE_W + 1)'({MARGIN_SQUARE_W{1'b1}}) ?
+            '1 : MARGIN_SQUARE_W'(square);
+        test_on[m3_slot][q] <= m3_test[q] && square <= (LIMIT_SQUARE_W + 1)'(m3_limit_square);
       end
     end
   end
@@ -603,24 +637,46 @@ module rbd_phase_tracker_setup
     end
   end
 
+  // Ranking and squares of the step sizes
+  logic                    ranking;
+  slot_t                   rank_slot;
+  logic  [      1:0]       rank_largest;
+  logic  [      1:0]       decide_largest;
+  logic  [TESTS-1:0][33:0] size_square;
+
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) decide <= 1'b0;
-    else decide <= sizing;
+    if (!rst_n) begin
+      ranking <= 1'b0;
+      decide  <= 1'b0;
+    end else begin
+      ranking <= sizing;
+      decide  <= ranking;
+    end
   end
 
   always_ff @(posedge clk) begin
-    decide_slot <= sizing_slot;
-    size        <= size_now;
+    rank_slot <= sizing_slot;
+    size      <= size_now;
   end
 
   // A slip inside a right window also shows, reduced, at the boundaries
   // before it, so only the largest step of a job can be a slip
   always_comb begin
-    int largest;
-    largest = 0;
-    for (int q = 1; q < TESTS; q++) if (size[q] > size[largest]) largest = q;
+    rank_largest = '0;
+    for (int q = 1; q < TESTS; q++)
+    if (size[q] > size[rank_largest]) rank_largest = 2'(unsigned'(q));
+  end
+
+  always_ff @(posedge clk) begin
+    decide_slot    <= rank_slot;
+    decide_largest <= rank_largest;
+    for (int q = 0; q < TESTS; q++) size_square[q] <= 34'(size[q]) * 34'(size[q]);
+  end
+
+  always_comb begin
     for (int q = 0; q < TESTS; q++) begin
-      found_now[q] = q == largest && test_on[decide_slot][q] && size[q] > 17'(margin[decide_slot][q]);
+      found_now[q] = 2'(unsigned'(q)) == decide_largest && test_on[decide_slot][q] &&
+          size_square[q] > 34'(margin_square[decide_slot][q]);
     end
   end
 
