@@ -735,18 +735,18 @@ the demapper takes the tracker's symbols, so the last LLR beat is timed as well.
    * - Region-full stalls of the writes at full rate
      - 0
    * - Symbols out per clock while eight bursts drain after the last write
-     - 1.0 (1,086 in 1,086 clocks)
+     - 1.0 (1,087 in 1,087 clocks)
    * - Last symbol out after the last write, 1,340-symbol burst alone
-     - 244 clocks
+     - 245 clocks
    * - Last LLR beat out of the demapper after the last write, 1,340-symbol burst alone
-     - 256 clocks
+     - 257 clocks
    * - First and last burst done after the last write, eight bursts ending together
-     - 287 and 1,086 clocks
+     - 288 and 1,087 clocks
    * - Region-full stalls of the writes, 25 bursts at one write a clock (phase_tracker_crowd)
      - 0
    * - Last LLR beat out of the demapper after the last write, 2,552-symbol burst alone
        (phase_tracker_crowd)
-     - 261 clocks
+     - 263 clocks
 
 5.11 Notes
 ----------

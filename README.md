@@ -132,8 +132,8 @@ are those of the requirements.
 | Front end against the fixed-point model, bit for bit | every record equal | Estimator unit test 1,595 of 1,595 estimates, timing unit test every write, demapper unit test 1,855 LLR beats and 39 reports. Top level: estimates and timing engine writes of all 45 bursts of top_qpsk_clean, top_qpsk_noisy, top_edge_offsets and top_rate_offset, enforced. Detector hits equal on those tests, not enforced | `make test` |
 | Timing engine interval for one context | 8 clocks per symbol | 8.00 clocks, 0.976 symbols per clock over 8 contexts, 0.965 with the detector reading the ring (0.747 before the read-ahead) | `make test TESTS=timing` |
 | Symbol rate offset of 0, ±20 and ±100 ppm, 2,538-symbol QPSK and 8PSK bursts at 6 dB and short 16APSK 4/5 bursts at 30 dB | every burst within ±20 ppm decodes | 30 of 30 decoded (6 at each offset), timing error at the end of a long burst up to 0.10 samples at ±20 ppm and 0.32 samples at ±100 ppm, on 9230f93 | `make test TESTS=top_rate_offset` |
-| Phase tracker rate over all contexts | 1 symbol per clock | 1.0 symbols per clock while eight bursts drain (1,086 in 1,086 clocks). No region-full stall of the writes with 25 bursts at one write a clock (phase_tracker_crowd). On 9402521 | `make test TESTS="phase_tracker phase_tracker_crowd"` |
-| Last symbol of a burst alone out of the demapper, after its last write | within 300 clocks | Last LLR beat 256 clocks after the last write of a 1,340-symbol burst (tracker output at 244 clocks), and 261 clocks for a 2,552-symbol burst in phase_tracker_crowd, the demapper taking the tracker's symbols in the unit test. On 9402521 | `make test TESTS="phase_tracker phase_tracker_crowd"` |
+| Phase tracker rate over all contexts | 1 symbol per clock | 1.0 symbols per clock while eight bursts drain (1,087 in 1,087 clocks). No region-full stall of the writes with 25 bursts at one write a clock (phase_tracker_crowd). On 19d773b | `make test TESTS="phase_tracker phase_tracker_crowd"` |
+| Last symbol of a burst alone out of the demapper, after its last write | within 300 clocks | Last LLR beat 257 clocks after the last write of a 1,340-symbol burst (tracker output at 245 clocks), and 263 clocks for a 2,552-symbol burst in phase_tracker_crowd, the demapper taking the tracker's symbols in the unit test. On 19d773b | `make test TESTS="phase_tracker phase_tracker_crowd"` |
 | Decoder clocks per iteration, 16APSK 2/3 256 bits (Zc 36), clean | 68 | 64.0 | `make test TESTS=ldpc_decoder` |
 | Decoder clocks per iteration, 16APSK 2/3 1,536 bits, clean | 75 | 72.0 | `make test TESTS=ldpc_decoder` |
 | Decoder clocks per iteration, QPSK 1/3 1,536 bits, clean | 162 | 150.5 | `make test TESTS=ldpc_decoder` |
