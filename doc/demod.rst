@@ -654,8 +654,9 @@ the tracker releases the symbol region and sends MET_SLIPS once with the slip co
 The tracker asks for the context's LLR region (``POOL_LLR``) when the context reaches its first
 data symbol, and emits no data symbol of the context until the grant for its tag has been seen.
 Meanwhile the other contexts are served, and the waiting context holds its symbol region, so the
-timing engine and the ring absorb the wait. One request is presented at a time, to the context
-with the lowest number among those waiting. A request for a context that has been killed is
+timing engine and the ring absorb the wait. One request is presented at a time, and the waiting
+contexts are taken round robin by context number, so a context is asked for after at most one
+request of every other waiting context. A request for a context that has been killed is
 taken and dropped by the region pool.
 
 5.10 Implementation

@@ -448,12 +448,23 @@ module rbd_phase_tracker_emit
   ctx_t                ask_ctx;
   logic                ask_any;
 
-  always_comb begin
-    asking  = llr_wanted & ~llr_asked & ~llr_granted & live;
-    ask_any = asking != '0;
-    ask_ctx = '0;
-    for (int c = CONTEXTS - 1; c >= 0; c--) if (asking[c]) ask_ctx = ctx_t'(c);
-  end
+  logic [CONTEXTS-1:0] unused_ask_grant;
+
+  assign asking  = llr_wanted & ~llr_asked & ~llr_granted & live;
+  assign ask_any = asking != '0;
+
+  // Taken in turn, so that a waiting context is asked for after at most one
+  // request of every other waiting context
+  rbd_rr_arbiter #(
+      .N(CONTEXTS)
+  ) u_ask (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .request    (asking),
+      .advance    (!region_req_valid),
+      .grant      (unused_ask_grant),
+      .grant_index(ask_ctx)
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) region_req_valid <= 1'b0;
@@ -519,7 +530,7 @@ module rbd_phase_tracker_emit
   end
 
   logic unused_inputs;
-  assign unused_inputs = ^{unused_grant, prepared_level, region_grant.region};
+  assign unused_inputs = ^{unused_grant, unused_ask_grant, prepared_level, region_grant.region};
 
   // ==========================================================================
   // Assertions
