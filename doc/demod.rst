@@ -714,12 +714,13 @@ region had filled could wait while the other contexts sent their runs, and its w
    * - Later pilot block k
      - m >= k + 2
 
-Every stored word is registered after its RAM read before any logic uses it. The tracker does
-not yet meet 96 MHz. The unit synthesis of syn/units.sh on afeb2c7 (slow corner, before
-placement) gives -1.42 ns register to register, +0.92 ns input to register and +2.98 ns register
-to output, with 603,187 cells in 7.84 mm². The worst paths end in the smoothing drift sums (the
-job's slot descriptor selects the context's drift sum, to which up to four products are added in
-the same clock) and in the Es/N0 class compare of the preamble power (-1.11 ns).
+Every stored word is registered after its RAM read before any logic uses it. The unit synthesis
+of syn/units.sh on afeb2c7 (slow corner, before placement) gave -1.42 ns register to register,
++0.92 ns input to register and +2.98 ns register to output, with 603,187 cells in 7.84 mm². The
+worst paths ended in the smoothing drift sums and in the Es/N0 class compare of the preamble
+power (-1.11 ns). The drift sum is now taken at the job's start, as described above, and the
+class thresholds are scaled by the energy a clock before their compare. The tracker has not been
+timed since.
 
 The tracker's rates from ``make test TESTS="phase_tracker phase_tracker_crowd"`` are given in
 the following table. The phase_tracker test writes nine bursts of 70 to 1,200 data symbols at up

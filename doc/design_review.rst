@@ -409,9 +409,13 @@ The findings, their severity, their fix and their coverage are given in the foll
        products are added to it in the same clock (sd_x, sd_y). The Es/N0 class compare of the
        preamble power misses by 1.11 ns.
      - high
-     - Open. Registering the selected drift sum and products at the decision, and the power
-       before the class compare, adds a clock to each path and leaves every value unchanged.
-     - syn/units.sh on afeb2c7 (603,187 cells, 7.84 mm²). Not synthesized again.
+     - The drift sum is taken as the job's rotation starts, the four products are added one a
+       clock, and each job's total is kept per slot, so the smoothing drift is the total less the
+       found product. The class thresholds are scaled by the energy a clock before the compare.
+       Every value is unchanged and the prior and class leave a clock later.
+     - Unit tests phase_tracker and phase_tracker_crowd, every symbol and slip count equal to
+       the model. syn/units.sh on afeb2c7 (603,187 cells, 7.84 mm²) before the change. The
+       synthesis of the change did not finish within the session, so it is not shown to meet.
    * - T11
      - A context whose second pilot symbol of block 0 was written in the same clock as another
        context's start lost its pilot position advance, so no later pilot of its burst was

@@ -486,7 +486,8 @@ listed in `dv/known_failures.txt` fail and do not fail CI.
     after 50 minutes when it was stopped, and the construct behind the stop was not found. The symbol buffer (+0.33 ns on
     52d7a96), plan table (+0.15 ns on fc56eb8) and sample ring (0.00 ns on 44313f2) were not
     taken to the 0.5 ns that placement needs. They were not synthesized in this release. The revised phase tracker on its
-    branch (afeb2c7) gave −1.42 ns register to register (the slot select into the drift sums).
+    branch (afeb2c7) gave −1.42 ns register to register (the slot select into the drift sums),
+    and the re-timed tracker was not synthesized to the end (item 27).
 11. `rbd_top` has not been synthesized or timed as one design. `make top-sta` needs the netlist
     of every unit, and two of the 19 (rbd_timing and the revised phase tracker on its branch)
     were synthesized in this release. `make gate` ran only the reset check, on the rbd_timing
@@ -595,12 +596,14 @@ listed in `dv/known_failures.txt` fail and do not fail CI.
     two bursts' timing engine back far enough to overrun the ring. The other 112 bursts and every
     stage compared are as expected. The test's stimulus was not reworked in this release, so
     late with ring overrun is now reached at the ports by no passing test.
-27. The revised phase tracker misses 96 MHz: syn/units.sh on afeb2c7 gives −1.42 ns register to
-    register, against the +0.5 ns of slack it must keep. The worst paths run from the smoothing
-    job's slot through the context's drift sum and four product adds into the smoothing drift
-    (sd_x, sd_y), and through the Es/N0 class compare of the preamble power (−1.11 ns). Both can
-    be cut by registering the selected operands a clock earlier, which was not done or
-    synthesized in this release.
+27. The phase tracker's timing after its re-timing is not known. syn/units.sh on afeb2c7 gave
+    −1.42 ns register to register, in the smoothing drift sums (sd_x, sd_y) and the Es/N0 class
+    compare (−1.11 ns), against the +0.5 ns the unit must keep. e966ce8 takes the drift sum at
+    the set-up job's start, adds the products one a clock and keeps each job's total, so the
+    smoothing drift is one subtraction, and scales the class thresholds a clock before the
+    compare. The synthesis of ecd4c99 (syn/units.sh, started at 12:25 under a load of about 45)
+    was still in its ABC mapping at 13:50, so no slack is given. The slip margin's squares
+    (19d773b) and the round-robin LLR request (8ca71c9) were not synthesized either.
 28. The time of `.ci/run` on a free machine was not measured in this release. It took 71 minutes
     on a shared machine, and about 80% of its work is the C++ build of the 42 top-level
     testbenches (about 280 s of CPU each) and of the 75 mutant unit tests, so it may exceed the
