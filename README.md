@@ -602,7 +602,7 @@ listed in `dv/known_failures.txt` fail and do not fail CI.
     the set-up job's start, adds the products one a clock and keeps each job's total, so the
     smoothing drift is one subtraction, and scales the class thresholds a clock before the
     compare. The synthesis of ecd4c99 (syn/units.sh, started at 12:25 under a load of about 45)
-    was still in its ABC mapping at 13:50, so no slack is given. The slip margin's squares
+    was still in its ABC mapping after 65 minutes, so no slack is given. The slip margin's squares
     (19d773b) and the round-robin LLR request (8ca71c9) were not synthesized either.
 28. The time of `.ci/run` on a free machine was not measured in this release. It took 71 minutes
     on a shared machine, and about 80% of its work is the C++ build of the 42 top-level
