@@ -133,8 +133,8 @@ are those of the requirements.
 | Front end against the fixed-point model, bit for bit | every record equal | Estimator unit test 1,595 of 1,595 estimates, timing unit test every write, demapper unit test 1,855 LLR beats and 39 reports. Top level: estimates and timing engine writes of all 45 bursts of top_qpsk_clean, top_qpsk_noisy, top_edge_offsets and top_rate_offset, enforced. Detector hits equal on those tests, not enforced | `make test` |
 | Timing engine interval for one context | 8 clocks per symbol | 8.00 clocks, 0.976 symbols per clock over 8 contexts, 0.965 with the detector reading the ring (0.747 before the read-ahead) | `make test TESTS=timing` |
 | Symbol rate offset of 0, ±20 and ±100 ppm, 2,538-symbol QPSK and 8PSK bursts at 6 dB and short 16APSK 4/5 bursts at 30 dB | every burst within ±20 ppm decodes | 30 of 30 decoded (6 at each offset), timing error at the end of a long burst up to 0.10 samples at ±20 ppm and 0.32 samples at ±100 ppm, on 9230f93 | `make test TESTS=top_rate_offset` |
-| Phase tracker rate over all contexts | 1 symbol per clock | 1.0 symbols per clock while eight bursts drain (1,086 in 1,086 clocks). No region-full stall of the writes with 25 bursts at one write a clock (phase_tracker_crowd). On 9402521 | `make test TESTS="phase_tracker phase_tracker_crowd"` |
-| Last symbol of a burst alone out of the demapper, after its last write | within 300 clocks | Last LLR beat 256 clocks after the last write of a 1,340-symbol burst (tracker output at 244 clocks), and 261 clocks for a 2,552-symbol burst in phase_tracker_crowd, the demapper taking the tracker's symbols in the unit test. On 9402521 | `make test TESTS="phase_tracker phase_tracker_crowd"` |
+| Phase tracker rate over all contexts | 1 symbol per clock | 1.0 symbols per clock while eight bursts drain (1,087 in 1,087 clocks). No region-full stall of the writes with 25 bursts at one write a clock (phase_tracker_crowd). On 19d773b | `make test TESTS="phase_tracker phase_tracker_crowd"` |
+| Last symbol of a burst alone out of the demapper, after its last write | within 300 clocks | Last LLR beat 257 clocks after the last write of a 1,340-symbol burst (tracker output at 245 clocks), and 263 clocks for a 2,552-symbol burst in phase_tracker_crowd, the demapper taking the tracker's symbols in the unit test. On 19d773b | `make test TESTS="phase_tracker phase_tracker_crowd"` |
 | Decoder clocks per iteration, 16APSK 2/3 256 bits (Zc 36), clean | 68 | 64.0 | `make test TESTS=ldpc_decoder` |
 | Decoder clocks per iteration, 16APSK 2/3 1,536 bits, clean | 75 | 72.0 | `make test TESTS=ldpc_decoder` |
 | Decoder clocks per iteration, QPSK 1/3 1,536 bits, clean | 162 | 150.5 | `make test TESTS=ldpc_decoder` |
@@ -496,7 +496,8 @@ listed in `dv/known_failures.txt` fail and do not fail CI.
     after 50 minutes when it was stopped, and the construct behind the stop was not found. The symbol buffer (+0.33 ns on
     52d7a96), plan table (+0.15 ns on fc56eb8) and sample ring (0.00 ns on 44313f2) were not
     taken to the 0.5 ns that placement needs. They were not synthesized in this release. The revised phase tracker on its
-    branch (afeb2c7) gave −1.42 ns register to register (the slot select into the drift sums).
+    branch (afeb2c7) gave −1.42 ns register to register (the slot select into the drift sums),
+    and the re-timed tracker was not synthesized to the end (item 27).
 11. `rbd_top` has not been synthesized or timed as one design. `make top-sta` needs the netlist
     of every unit, and two of the 19 (rbd_timing and the revised phase tracker on its branch)
     were synthesized in this release. `make gate` ran only the reset check, on the rbd_timing
@@ -609,12 +610,14 @@ listed in `dv/known_failures.txt` fail and do not fail CI.
     two bursts' timing engine back far enough to overrun the ring. The other 112 bursts and every
     stage compared are as expected. The test's stimulus was not reworked in this release, so
     late with ring overrun is now reached at the ports by no passing test.
-27. The revised phase tracker misses 96 MHz: syn/units.sh on afeb2c7 gives −1.42 ns register to
-    register, against the +0.5 ns of slack it must keep. The worst paths run from the smoothing
-    job's slot through the context's drift sum and four product adds into the smoothing drift
-    (sd_x, sd_y), and through the Es/N0 class compare of the preamble power (−1.11 ns). Both can
-    be cut by registering the selected operands a clock earlier, which was not done or
-    synthesized in this release.
+27. The phase tracker's timing after its re-timing is not known. syn/units.sh on afeb2c7 gave
+    −1.42 ns register to register, in the smoothing drift sums (sd_x, sd_y) and the Es/N0 class
+    compare (−1.11 ns), against the +0.5 ns the unit must keep. e966ce8 takes the drift sum at
+    the set-up job's start, adds the products one a clock and keeps each job's total, so the
+    smoothing drift is one subtraction, and scales the class thresholds a clock before the
+    compare. The synthesis of ecd4c99 (syn/units.sh, started at 12:25 under a load of about 45)
+    was still in its ABC mapping after 65 minutes, so no slack is given. The slip margin's squares
+    (19d773b) and the round-robin LLR request (8ca71c9) were not synthesized either.
 28. The time of `.ci/run` on a free machine was not measured in this release. It took 71 minutes
     on a shared machine, and about 80% of its work is the C++ build of the 42 top-level
     testbenches (about 280 s of CPU each) and of the 75 mutant unit tests, so it may exceed the
