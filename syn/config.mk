@@ -14,7 +14,7 @@ export PLATFORM         = ihp-sg13g2
 
 RBD_FILELIST              ?= rtl/rbd.f
 
-export VERILOG_FILES       = $(shell $(RBD_ROOT)/syn/filelist.sh $(RBD_ROOT) $(RBD_FILELIST))
+export VERILOG_FILES      := $(shell $(RBD_ROOT)/syn/filelist.sh $(RBD_ROOT) $(RBD_FILELIST))
 export SDC_FILE            = $(RBD_ROOT)/syn/constraint.sdc
 export SYNTH_HDL_FRONTEND  = slang
 # SAT-based resource sharing ran for over an hour on the full design without

@@ -10,14 +10,14 @@ expand() {
   local line
   while read -r line || [ -n "$line" ]; do
     line=${line%%//*}
-    line=$(echo "$line" | xargs)
+    line=${line%"${line##*[![:space:]]}"}
     [ -n "$line" ] || continue
     case $line in
       -f\ *) expand "${line#-f }" ;;
       -* | +*) ;;
-      *) echo "$root/$line" ;;
+      *) printf '%s ' "$root/$line" ;;
     esac
   done <"$root/$1"
 }
 
-expand "$list" | tr '\n' ' '
+expand "$list"
