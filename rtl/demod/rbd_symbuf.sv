@@ -142,6 +142,7 @@ module rbd_symbuf
 
   typedef enum logic [1:0] {
     SCRUB_IDLE,
+    SCRUB_READ,
     SCRUB_CHECK,
     SCRUB_WRITE
   } scrub_state_e;
@@ -168,8 +169,9 @@ module rbd_symbuf
       case (scrub_state)
         SCRUB_IDLE: begin
           scrub_hit <= 1'b0;
-          if (scrub_issue) scrub_state <= SCRUB_CHECK;
+          if (scrub_issue) scrub_state <= SCRUB_READ;
         end
+        SCRUB_READ: scrub_state <= SCRUB_CHECK;
         SCRUB_CHECK: begin
           if (check_single) begin
             scrub_state <= SCRUB_WRITE;
@@ -247,10 +249,19 @@ module rbd_symbuf
   // Read check
   // ==========================================================================
 
+  // The macro word is registered before the SECDED decode, because the 512
+  // word macros leave too little of the clock for the decode. The response
+  // keeps its two-clock latency: it is decoded from that register and leaves
+  // the unit unregistered.
   logic                   p1_valid;
   logic                   p1_allowed;
   rbd_tag_t               p1_tag;
   addr_t                  p1_addr;
+  logic                   p2_valid;
+  logic                   p2_allowed;
+  rbd_tag_t               p2_tag;
+  addr_t                  p2_addr;
+  logic     [ CODE_W-1:0] p2_code;
   logic     [ DATA_W-1:0] check_data;
   logic     [CHECK_W-1:0] check_syndrome;
   logic                   check_owned;
@@ -259,8 +270,10 @@ module rbd_symbuf
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       p1_valid <= 1'b0;
+      p2_valid <= 1'b0;
     end else begin
       p1_valid <= rd_fire && !(kill_valid && kill.tag == symbuf_rd.tag);
+      p2_valid <= p1_valid;
     end
   end
 
@@ -268,22 +281,26 @@ module rbd_symbuf
     p1_allowed <= rd_allowed;
     p1_tag     <= symbuf_rd.tag;
     p1_addr    <= ram_rd_addr;
+    p2_allowed <= p1_allowed;
+    p2_tag     <= p1_tag;
+    p2_addr    <= p1_addr;
+    p2_code    <= ram_rd_data;
   end
 
   rbd_secded_dec #(
       .DATA_W (DATA_W),
       .CHECK_W(CHECK_W)
   ) u_dec (
-      .code        (ram_rd_data),
+      .code        (p2_code),
       .data        (check_data),
       .syndrome    (check_syndrome),
       .single_error(check_single),
       .double_error(check_double)
   );
 
-  assign check_code  = {ram_rd_data[CODE_W-1:DATA_W], check_data};
-  assign check_owned = owner_valid[p1_addr[ADDR_W-1:SLOT_BITS]];
-  assign check_owner = owner_tag[p1_addr[ADDR_W-1:SLOT_BITS]];
+  assign check_code  = {p2_code[CODE_W-1:DATA_W], check_data};
+  assign check_owned = owner_valid[p2_addr[ADDR_W-1:SLOT_BITS]];
+  assign check_owner = owner_tag[p2_addr[ADDR_W-1:SLOT_BITS]];
 
   // ==========================================================================
   // Read response
@@ -297,10 +314,11 @@ module rbd_symbuf
     end
   end
 
-  always_ff @(posedge clk) begin
-    symbuf_rsp.tag   <= p1_tag;
-    symbuf_rsp.data  <= check_data;
-    symbuf_rsp.error <= !p1_allowed || check_double;
+  always_comb begin
+    symbuf_rsp       = '0;
+    symbuf_rsp.tag   = p2_tag;
+    symbuf_rsp.data  = check_data;
+    symbuf_rsp.error = !p2_allowed || check_double;
   end
 
   // ==========================================================================
@@ -335,19 +353,18 @@ module rbd_symbuf
 
   assign unused_ctrl      = ^ctrl;
   assign scrub_check      = scrub_state == SCRUB_CHECK;
-  assign functional_check = p1_valid && p1_allowed;
+  assign functional_check = p2_valid && p2_allowed;
 
   // Events are dropped while their queue is full, so a burst of errors
-  // never stalls the memory ports. Read events and claims are registered
-  // before their queues, because the decode follows a macro read.
+  // never stalls the memory ports
   always_comb begin
     read_event_next               = '0;
     read_event_next.mem           = MEM_SYMBUF;
-    read_event_next.address       = 16'(p1_addr);
+    read_event_next.address       = 16'(p2_addr);
     read_event_next.syndrome      = 8'(check_syndrome);
     read_event_next.uncorrectable = check_double;
-    read_event_next.tag           = scrub_check ? check_owner : p1_tag;
-    if (p1_valid && !p1_allowed) begin
+    read_event_next.tag           = scrub_check ? check_owner : p2_tag;
+    if (p2_valid && !p2_allowed) begin
       read_event_next.uncorrectable = 1'b1;
       read_event_next.syndrome      = OWNER_SYNDROME;
     end
@@ -359,7 +376,7 @@ module rbd_symbuf
       claim_found      <= 1'b0;
     end else begin
       read_event_found <= ((functional_check || scrub_check) && (check_single || check_double))
-          || (p1_valid && !p1_allowed);
+          || (p2_valid && !p2_allowed);
       claim_found <= check_double && (functional_check || (scrub_check && check_owned));
     end
   end
@@ -394,7 +411,7 @@ module rbd_symbuf
 
   always_comb begin
     claim_next         = '0;
-    claim_next.tag     = scrub_check ? check_owner : p1_tag;
+    claim_next.tag     = scrub_check ? check_owner : p2_tag;
     claim_next.outcome = OUT_MEM_ERROR;
     claim_next.reason  = RSN_SYMBUF_ECC;
   end
@@ -462,6 +479,8 @@ module rbd_symbuf
   assert property (@(posedge clk) disable iff (!rst_n) !(rd_fire && scrub_issue));
   a_scrub_write_idle :
   assert property (@(posedge clk) disable iff (!rst_n) scrub_write |-> !wr_fire && !sweeping);
+  a_scrub_check_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) scrub_check |-> !p2_valid);
   a_response_follows_read :
   assert property (@(posedge clk) disable iff (!rst_n) symbuf_rsp_valid |-> $past(p1_valid));
 `endif
