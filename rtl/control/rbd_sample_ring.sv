@@ -51,7 +51,7 @@ module rbd_sample_ring
   localparam int WORD_INDEX_W = SCOUNT_W - 2;
   localparam int CHECK_W = int'($clog2(RING_WORD_W + int'($clog2(RING_WORD_W)) + 1)) + 1;
   localparam int CODE_W = RING_WORD_W + CHECK_W;
-  localparam int EVENT_DEPTH = 4;
+  localparam int EVENT_DEPTH = 5;
 
   typedef enum logic {
     PORT_DET = 1'b0,
@@ -190,15 +190,41 @@ module rbd_sample_ring
     ram_addr <= {read_req.carrier, read_req.word[RING_WORD_INDEX_W-1:0]};
   end
 
-  logic [RING_WORD_W-1:0] corrected;
-  logic [    CHECK_W-1:0] syndrome;
-  logic                   single_error;
-  logic                   double_error;
+  // The macro word is registered before the SECDED decode, because the 512
+  // word macros leave too little of the clock for the decode. Both responses
+  // keep their two-clock latency: they are decoded from that register and
+  // leave the unit unregistered.
+  logic                       check_valid;
+  port_e                      check_port;
+  rbd_tag_t                   check_tag;
+  logic                       check_held;
+  logic     [     ADDR_W-1:0] check_addr;
+  logic     [     CODE_W-1:0] check_code;
+  logic     [RING_WORD_W-1:0] corrected;
+  logic     [    CHECK_W-1:0] syndrome;
+  logic                       single_error;
+  logic                       double_error;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_valid <= 1'b0;
+    end else begin
+      check_valid <= ram_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    check_port <= ram_port;
+    check_tag  <= ram_tag;
+    check_held <= ram_held;
+    check_addr <= ram_addr;
+    check_code <= ram_rd_data;
+  end
 
   rbd_secded_dec #(
       .DATA_W(RING_WORD_W)
   ) u_dec (
-      .code        (ram_rd_data),
+      .code        (check_code),
       .data        (corrected),
       .syndrome    (syndrome),
       .single_error(single_error),
@@ -211,29 +237,20 @@ module rbd_sample_ring
 
   ring_rsp_t response;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      det_ring_rsp_valid <= 1'b0;
-      tim_ring_rsp_valid <= 1'b0;
-    end else begin
-      det_ring_rsp_valid <= ram_valid && ram_port == PORT_DET;
-      tim_ring_rsp_valid <= ram_valid && ram_port == PORT_TIM;
-    end
-  end
+  assign det_ring_rsp_valid = check_valid && check_port == PORT_DET;
+  assign tim_ring_rsp_valid = check_valid && check_port == PORT_TIM;
 
   always_comb begin
     response      = '0;
-    response.tag  = ram_tag;
+    response.tag  = check_tag;
     response.data = corrected;
-    if (!ram_held) response.status = RING_OVERRUN;
+    if (!check_held) response.status = RING_OVERRUN;
     else if (double_error) response.status = RING_ECC;
     else response.status = RING_OK;
   end
 
-  always_ff @(posedge clk) begin
-    det_ring_rsp <= response;
-    tim_ring_rsp <= response;
-  end
+  assign det_ring_rsp = response;
+  assign tim_ring_rsp = response;
 
   // ==========================================================================
   // Error events
@@ -245,17 +262,17 @@ module rbd_sample_ring
   logic                                       event_ready;
   logic           [$clog2(EVENT_DEPTH+1)-1:0] event_level;
 
-  // Reads wait while the queue could not take the events of the read and the
-  // event register in flight and their own, so no event is lost
-  assign event_room = event_level <= ($clog2(EVENT_DEPTH + 1))'(unsigned'(EVENT_DEPTH - 3));
+  // Reads wait while the queue could not take the events of the two reads
+  // and the event register in flight and their own, so no event is lost
+  assign event_room = event_level <= ($clog2(EVENT_DEPTH + 1))'(unsigned'(EVENT_DEPTH - 4));
 
   always_comb begin
     event_next               = '0;
     event_next.mem           = MEM_RING;
     event_next.uncorrectable = double_error;
-    event_next.address       = 16'(ram_addr);
+    event_next.address       = 16'(check_addr);
     event_next.syndrome      = syndrome;
-    event_next.tag           = ram_tag;
+    event_next.tag           = check_tag;
   end
 
   // Events are registered before the queue to keep the decoder off its input
@@ -263,7 +280,7 @@ module rbd_sample_ring
     if (!rst_n) begin
       event_push <= 1'b0;
     end else begin
-      event_push <= ram_valid && ram_held && (single_error || double_error);
+      event_push <= check_valid && check_held && (single_error || double_error);
     end
   end
 
