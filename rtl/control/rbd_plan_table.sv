@@ -60,7 +60,7 @@ module rbd_plan_table
   localparam int ADDR_W = $clog2(DEPTH);
   localparam int WORD_INDEX_W = $clog2(PLAN_WORDS);
   localparam int CHECK_W = PLAN_CODE_W - PLAN_WORD_W;
-  localparam int EVENT_DEPTH = 4;
+  localparam int EVENT_DEPTH = 5;
 
   typedef logic [PLAN_WORDS-1:0][PLAN_CODE_W-1:0] entry_code_t;
 
@@ -165,6 +165,7 @@ module rbd_plan_table
 
   typedef enum logic [1:0] {
     SCRUB_READ,
+    SCRUB_WAIT,
     SCRUB_CHECK,
     SCRUB_WRITE
   } scrub_state_e;
@@ -194,8 +195,9 @@ module rbd_plan_table
   entry_code_t                                wr_data;
 
   // Walk and scrub reads wait while the event queue could not take the
-  // events of the read and the event register already in flight and their own
-  assign event_room = event_level <= ($clog2(EVENT_DEPTH + 1))'(unsigned'(EVENT_DEPTH - 3));
+  // events of the two reads and the event register already in flight and
+  // their own
+  assign event_room = event_level <= ($clog2(EVENT_DEPTH + 1))'(unsigned'(EVENT_DEPTH - 4));
   assign walk_req_ready = sweep_done && !apb_read && event_room;
   assign scrub_read     = scrub_state == SCRUB_READ && ctrl.scrub_enable && sweep_done
       && !apb_read && !walk_req_valid && event_room;
@@ -248,16 +250,47 @@ module rbd_plan_table
   // Correction
   // ==========================================================================
 
-  logic [PLAN_WORDS-1:0][PLAN_WORD_W-1:0] corrected;
-  logic [PLAN_WORDS-1:0][    CHECK_W-1:0] syndrome;
-  logic [PLAN_WORDS-1:0]                  single_error;
-  logic [PLAN_WORDS-1:0]                  double_error;
+  // The macro words are registered before the SECDED decode, because the
+  // 512-word macros leave too little of the clock for it. The register read
+  // keeps its two-clock latency: its response is decoded from that register
+  // and leaves the unit unregistered. The walk response carries the raw code,
+  // which the scheduler decodes itself.
+  entry_code_t                                     check_code;
+  logic                                            check_walk;
+  logic                                            check_scrub;
+  logic        [      ADDR_W-1:0]                  check_walk_addr;
+  logic                                            check_apb_read;
+  logic        [WORD_INDEX_W-1:0]                  check_word;
+  logic                                            check_refused;
+  logic        [  PLAN_WORDS-1:0][PLAN_WORD_W-1:0] corrected;
+  logic        [  PLAN_WORDS-1:0][    CHECK_W-1:0] syndrome;
+  logic        [  PLAN_WORDS-1:0]                  single_error;
+  logic        [  PLAN_WORDS-1:0]                  double_error;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_walk     <= 1'b0;
+      check_scrub    <= 1'b0;
+      check_apb_read <= 1'b0;
+    end else begin
+      check_walk     <= walk_rsp_valid;
+      check_scrub    <= scrub_state == SCRUB_WAIT;
+      check_apb_read <= read_pending;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    check_code      <= rd_data;
+    check_walk_addr <= walk_addr;
+    check_word      <= read_word;
+    check_refused   <= apb_refused;
+  end
 
   for (genvar w = 0; w < PLAN_WORDS; w++) begin : g_dec
     rbd_secded_dec #(
         .DATA_W(PLAN_WORD_W)
     ) u_dec (
-        .code        (rd_data[w]),
+        .code        (check_code[w]),
         .data        (corrected[w]),
         .syndrome    (syndrome[w]),
         .single_error(single_error[w]),
@@ -285,12 +318,15 @@ module rbd_plan_table
   always_ff @(posedge clk) begin
     read_word <= plan_req.word;
     walk_addr <= {active_bank, walk_req};
-    if (read_pending) begin
-      plan_rsp.rdata <= corrected[read_word];
-      plan_rsp.error <= double_error[read_word];
+  end
+
+  always_comb begin
+    plan_rsp = '0;
+    if (check_apb_read) begin
+      plan_rsp.rdata = corrected[check_word];
+      plan_rsp.error = double_error[check_word];
     end else begin
-      plan_rsp.rdata <= '0;
-      plan_rsp.error <= apb_refused;
+      plan_rsp.error = check_refused;
     end
   end
 
@@ -316,9 +352,13 @@ module rbd_plan_table
       unique case (scrub_state)
         SCRUB_READ: begin
           if (scrub_read) begin
-            scrub_state   <= SCRUB_CHECK;
+            scrub_state   <= SCRUB_WAIT;
             scrub_pending <= ~write_hit;
           end
+        end
+        SCRUB_WAIT: begin
+          scrub_state   <= SCRUB_CHECK;
+          scrub_pending <= scrub_pending & ~write_hit;
         end
         SCRUB_CHECK: begin
           scrub_pending <= scrub_pending & single_error & ~write_hit;
@@ -365,13 +405,13 @@ module rbd_plan_table
     event_next               = '0;
     event_next.mem           = MEM_PLAN;
     event_next.uncorrectable = |double_error;
-    event_next.address       = 16'({walk_rsp_valid ? walk_addr : scrub_addr, event_word});
+    event_next.address       = 16'({check_walk ? check_walk_addr : scrub_addr, event_word});
     event_next.syndrome      = 8'(syndrome[event_word]);
   end
 
   // The walk and the scrubber never read in the same clock, and an error
   // that the walk corrects is logged as well
-  assign event_found = (scrub_state == SCRUB_CHECK || walk_rsp_valid) && |(single_error | double_error);
+  assign event_found = (check_scrub || check_walk) && |(single_error | double_error);
 
   // A read logs its lowest bad word only, so the other bad words of the
   // entry are counted as lost
@@ -422,7 +462,8 @@ module rbd_plan_table
   assert property (@(posedge clk) disable iff (!rst_n) event_push |-> event_ready);
   assert property (@(posedge clk) disable iff (!rst_n)
       int'(mem_event_lost) < PLAN_WORDS && (mem_event_lost == '0 || event_push));
-  assert property (@(posedge clk) disable iff (!rst_n) !(walk_rsp_valid && scrub_state == SCRUB_CHECK));
+  assert property (@(posedge clk) disable iff (!rst_n) !(check_walk && check_scrub));
+  assert property (@(posedge clk) disable iff (!rst_n) check_scrub == (scrub_state == SCRUB_CHECK));
   assert property (@(posedge clk) disable iff (!rst_n) event_level <= ($clog2(
       EVENT_DEPTH + 1
   ))'(unsigned'(EVENT_DEPTH)));
