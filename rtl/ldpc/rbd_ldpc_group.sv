@@ -407,11 +407,26 @@ module rbd_ldpc_group
     end
   end
 
+  // The q row is written through constant bank and position indices. A
+  // variable index inside the lane loop made Yosys build a copy of the whole
+  // bank for every lane, which stalled the synthesis of the decoder.
+  qentry_t [GROUP_LANES-1:0] q_row4;
+
+  always_comb begin
+    for (int lane = 0; lane < GROUP_LANES; lane++) begin
+      q_row4[lane] = '{old_sign: old_sign4[lane], q: q4[lane]};
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (s4.valid) begin
       running <= running_next;
-      for (int lane = 0; lane < GROUP_LANES; lane++) begin
-        qbank[s4.bank][s4.position][lane] <= '{old_sign: old_sign4[lane], q: q4[lane]};
+      for (int bank = 0; bank < BANKS; bank++) begin
+        for (int position = 0; position < DEGREE_MAX; position++) begin
+          if (s4.bank == 1'(unsigned'(bank)) && s4.position == POSITION_W'(unsigned'(position))) begin
+            qbank[bank][position] <= q_row4;
+          end
+        end
       end
       if (s4.last) result[s4.bank] <= running_next;
     end
@@ -443,8 +458,8 @@ module rbd_ldpc_group
     qbank_view  = qbank[w0.bank];
     if (s4.valid && s4.bank == w0.bank) begin
       if (s4.last) result_view = running_next;
-      for (int lane = 0; lane < GROUP_LANES; lane++) begin
-        qbank_view[s4.position][lane] = '{old_sign: old_sign4[lane], q: q4[lane]};
+      for (int position = 0; position < DEGREE_MAX; position++) begin
+        if (s4.position == POSITION_W'(unsigned'(position))) qbank_view[position] = q_row4;
       end
     end
   end
@@ -461,10 +476,14 @@ module rbd_ldpc_group
     end
   end
 
+  qentry_t [GROUP_LANES-1:0] q_row0;
+
+  assign q_row0 = qbank_view[w0.position];
+
   always_ff @(posedge clk) begin
     for (int lane = 0; lane < GROUP_LANES; lane++) begin
       qentry_t entry;
-      entry = qbank_view[w0.position][lane];
+      entry = q_row0[lane];
       q1[lane] <= entry.q;
       old_sign1[lane] <= entry.old_sign;
       negative1[lane] <= result_view[lane].sign ^ is_negative(entry.q);
