@@ -6,7 +6,9 @@
 
 Writes a plain Verilog testbench that holds every data input low, asserts
 rst_n from time zero while the cell models' registers start as X, releases it
-and then checks that every control output is known in every clock.
+and then checks that every control output is known in every clock. An
+AXI4-Stream sideband output (TLAST, TUSER and the like) is checked only while
+its TVALID is high.
 """
 import re
 import sys
@@ -16,6 +18,8 @@ SETTLE_CLOCKS = 2
 CHECK_CLOCKS = 200
 CONTROL_WORDS = ("valid", "ready", "free", "busy", "done", "lost", "error", "irq", "full",
                  "empty")
+# AXI4-Stream sideband signals are payload, defined only while TVALID is high
+STREAM_PAYLOAD = ("_tlast", "_tuser", "_tkeep", "_tstrb", "_tid", "_tdest")
 
 
 def module_ports(path, module):
@@ -38,6 +42,14 @@ def module_ports(path, module):
 
 def is_control(width, name):
     return width == 1 or any(word in name for word in CONTROL_WORDS)
+
+
+def stream_valid(name, names):
+    """The TVALID that qualifies an AXI4-Stream sideband output, if any."""
+    for suffix in STREAM_PAYLOAD:
+        if name.endswith(suffix) and name[:-len(suffix)] + "_tvalid" in names:
+            return name[:-len(suffix)] + "_tvalid"
+    return None
 
 
 def main(netlist, module, out):
@@ -63,8 +75,10 @@ def main(netlist, module, out):
     checks = []
     for direction, width, name in ports:
         if direction == "output" and is_control(width, name):
+            valid = stream_valid(name, names)
+            qualifier = f"{valid} === 1'b1 && " if valid else ""
             checks.append(
-                f"      if (^{name} === 1'bx) begin\n"
+                f"      if ({qualifier}^{name} === 1'bx) begin\n"
                 f"        if (unknown < 20) $display(\"X on {name} at clock %0d\", clock);\n"
                 f"        unknown = unknown + 1;\n"
                 f"      end")
