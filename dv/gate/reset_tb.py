@@ -6,9 +6,9 @@
 
 Writes a plain Verilog testbench that holds every data input low, asserts
 rst_n from time zero while the cell models' registers start as X, releases it
-and then checks that every control output is known in every clock. An
-AXI4-Stream sideband output (TLAST, TUSER and the like) is checked only while
-its TVALID is high.
+and then checks that every control output is known in every clock. A
+one-bit payload output (a field beside its valid, or an AXI4-Stream sideband
+signal) is checked only while its valid is high.
 """
 import re
 import sys
@@ -18,7 +18,7 @@ SETTLE_CLOCKS = 2
 CHECK_CLOCKS = 200
 CONTROL_WORDS = ("valid", "ready", "free", "busy", "done", "lost", "error", "irq", "full",
                  "empty")
-# AXI4-Stream sideband signals are payload, defined only while TVALID is high
+# AXI4-Stream sideband signals, payload defined only while TVALID is high
 STREAM_PAYLOAD = ("_tlast", "_tuser", "_tkeep", "_tstrb", "_tid", "_tdest")
 
 
@@ -44,17 +44,30 @@ def is_control(width, name):
     return width == 1 or any(word in name for word in CONTROL_WORDS)
 
 
-def stream_valid(name, names):
-    """The TVALID that qualifies an AXI4-Stream sideband output, if any."""
+def qualifying_valid(name, outputs):
+    """The valid output that a payload output belongs to, if any.
+
+    A one-bit field of a request or response (report_rd_status beside
+    report_rd_valid) and an AXI4-Stream sideband signal are payload. An output
+    named after a control word is never payload.
+    """
+    if any(word in name for word in CONTROL_WORDS):
+        return None
     for suffix in STREAM_PAYLOAD:
-        if name.endswith(suffix) and name[:-len(suffix)] + "_tvalid" in names:
+        if name.endswith(suffix) and name[:-len(suffix)] + "_tvalid" in outputs:
             return name[:-len(suffix)] + "_tvalid"
+    parts = name.split("_")
+    for length in range(len(parts) - 1, 0, -1):
+        valid = "_".join(parts[:length]) + "_valid"
+        if valid in outputs:
+            return valid
     return None
 
 
 def main(netlist, module, out):
     ports = module_ports(netlist, module)
     names = [p[2] for p in ports]
+    outputs = {p[2] for p in ports if p[0] == "output"}
     if "clk" not in names or "rst_n" not in names:
         print(f"FAIL: {module} in {netlist} has no clk and rst_n ports", file=sys.stderr)
         return 1
@@ -75,7 +88,7 @@ def main(netlist, module, out):
     checks = []
     for direction, width, name in ports:
         if direction == "output" and is_control(width, name):
-            valid = stream_valid(name, names)
+            valid = qualifying_valid(name, outputs)
             qualifier = f"{valid} === 1'b1 && " if valid else ""
             checks.append(
                 f"      if ({qualifier}^{name} === 1'bx) begin\n"
