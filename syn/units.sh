@@ -7,9 +7,10 @@
 #
 # Synthesizes each unit instanced in rbd_top as its own top, from the same
 # config.mk and constraint.sdc, then buffers and times it with syn/sta.tcl. The LDPC
-# decoder keeps its hierarchy so that its four identical lane groups are
-# synthesized once. rbd_top's own glue (wiring and a few gates) is not in the
-# figures. Writes <build dir>/summary.txt and each unit's buffered netlist
+# decoder keeps its hierarchy. The slang frontend gives every lane group
+# instance a module of its own, so the four groups are still synthesized one by
+# one. rbd_top's own glue (wiring and a few gates) is not in the figures.
+# Writes <build dir>/summary.txt and each unit's buffered netlist
 # (<unit>/buffered.v, read by syn/top_sta.sh); a unit whose synthesis, memory
 # check or timing report is missing fails the run.
 
