@@ -51,7 +51,7 @@ synth-units:
 top-sta:
 	syn/top_sta.sh $(BUILD)/top_sta $(BUILD)/syn_units
 
-# Netlist simulation of synth-units and top-sta results with Icarus Verilog
+# Netlist simulation of synth-units and top-sta results, Icarus and Verilator
 gate:
 	scripts/gate_check.sh $(BUILD)/gate $(BUILD)/syn_units $(BUILD)/top_sta
 

@@ -88,7 +88,7 @@ the following table.
 | synth | Yosys synthesis of SYN_TOP for IHP SG13G2 in the stock OpenROAD flow, outside CI |
 | synth-units | Synthesis of every unit of rbd_top on its own from the same config and SDC, with slow-corner timing (syn/units.sh), outside CI |
 | top-sta | rbd_top timed at the slow and fast corners, setup and hold, from its glue (rbd_top synthesized with every unit as a black box) and the buffered unit netlists of synth-units (syn/top_sta.sh), outside CI |
-| gate | Netlist simulation with Icarus Verilog, the PDK's cell models and the project's SRAM macro models (dv/gate): a reset check of every unit netlist, each unit's own testbench and top_qpsk_clean and top_reset on rbd_top where they build (scripts/gate_check.sh), outside CI |
+| gate | Netlist simulation with the PDK's cell models and the project's SRAM macro models (dv/gate): a reset check of every unit netlist in Icarus Verilog, each unit's own testbench on its netlist in Verilator, and top_qpsk_clean and top_reset on rbd_top with GATE_TOP=1 (scripts/gate_check.sh), outside CI |
 | pnr | Layout of one unit in the stock OpenROAD flow, outside CI |
 | pnr-report | The area, utilization, setup and hold at both corners, DRC and antenna counts and power of finished layouts as a table (syn/pnr_report.py, PNR_DIRS names the work folders), outside CI |
 
@@ -138,7 +138,7 @@ are those of the requirements.
 | Decoder clocks per iteration, QPSK 1/3 1,536 bits, clean | 162 | 150.5 | `make test TESTS=ldpc_decoder` |
 | Formal: job queue and context manager at four contexts, safety and progress bounds for all depths (formal/README.md) | proven | job queue: every task proven, the every-job bound with a helper invariant (leave and hold on this release, the rest on e826f46 with the queue unchanged); context manager: on this release's claim hold and round-robin expiry pick, hold and cover pass, unit proven only on a trial design (e3f61a2, formal/README.md) after the pick check moved to the claims taken, progress8 fails at step 30, progress, release, commit, outcome and region not decided; before them commit, outcome and hold proven and the eight-context progress check failed at step 24; per-task runs under heavy load, not one `make formal` run | `make formal` |
 | Mutants: 70 rows, 21 from seed roanne-bdm-closure and 18 from seed roanne-bdm-units | every one killed or proved equivalent | The 52 older rows in `.ci/run` on da243d5: 42 killed, 7 proved equivalent by eqy (M01, M04, M13, M25, M30, M37, M47), M48 and M56 waived, M14 open there and killed since by the decoder unit test's check read count (86446d6). The 18 new rows (M57 to M74), run alone with `MUTANT_IDS` on d5433f0 and M68 again on 2b34a82: 15 killed, M58, M66 and M73 open. Not run in `.ci/run` | `make mutants`, `make formal` |
-| Synthesis of every unit of rbd_top, 96 MHz, slow corner, worst register-to-register setup slack | ≥ 0 | Timing engine on c853be5: +0.45 ns register to register, +0.41 ns input to register (−0.39 and −0.05 ns on 0b40824). Revised phase tracker on its branch (afeb2c7) −1.42 ns. LDPC decoder not timed. Every other unit meets on its latest run (table below) | `make synth-units` |
+| Synthesis of every unit of rbd_top, 96 MHz, slow corner, worst register-to-register setup slack | ≥ 0 | On 6785339, 10 of the 19 units (the run was stopped under the machine's load): every one meets, the least being the LLR pool at +0.66 ns. The symbol buffer, sample ring and plan table, at +0.33, 0.00 and +0.15 ns on 1bcb7f1, give +2.70, +2.96 and +3.23 ns (the plan table's walk response +0.32 ns register to output, known issue 29). Timing engine +0.45 ns on c853be5, revised phase tracker −1.42 ns on its branch (afeb2c7). LDPC decoder not timed (known issue 10). Table under Synthesis by unit | `make synth-units` |
 | Line coverage of every module of rbd_top, merged over the unit and top-level tests | at least 90% | Every module but rbd_scheduler (76.7%, function case arms that Verilator does not count). 27 unit and 19 of 40 top-level tests on 5235b32 (main 309a3ee with exclusion pragmas), about 86 minutes of wall time, the other 21 top-level tests not run for lack of machine time. Covergroups: 130 of 138 bins hit (table under Coverage) | `make coverage` |
 | `.ci/run` on a clean clone, 8 cores | under 45 minutes | Not measured on the released commit. On a clean clone of 4d2fed8 it took 71 minutes (4,286 s) while a layout, a formal run and other test builds shared the machine, and failed only on the three tests listed since (mutants 68 passed, 0 failed, 7 proved equivalent, 2 waived, 5 open). The release then builds Verilator's one-time set-up code unoptimized, which cut the compile CPU time of a top-level testbench from 325 s to 279 s, and lints the tops in parallel. 38.6 minutes (2,319 s) on the previous release | `.ci/run` |
 
@@ -298,44 +298,79 @@ terminal that two entries use with different codes is counted with the later one
 syn/constraint.sdc. The LDPC decoder keeps its hierarchy. Each netlist is then timed at the slow
 corner (1.08 V, 125 °C) by syn/sta.tcl in OpenROAD, after the flow's removal of ABC buffers and
 gain-based buffering of high-fanout nets, with no placement and no wire parasitics. Register to
-register, only data pins are timed, because resets are unbuffered before placement. Every unit
-was synthesized from ce8af27, and the units changed for timing were synthesized again on their
-own after the change. The following table gives the figures, with cells and area from ce8af27.
+register, only data pins are timed, because resets are unbuffered before placement.
 
-| Unit | Cells | Area (µm²) | Register to register on ce8af27 (ns) | Latest run: commit, register to register / input / output (ns) |
-|---|---|---|---|---|
-| rbd_ldpc_decoder | 1,079,813 | 28,101,478 | −0.89 (lane group memory event after an APP macro read) | whole decoder not re-timed; lane group alone +1.54 and dematcher +1.45 on 3123df4 and 90a8a42, layer controller +5.53 on 79b8ca5 |
-| rbd_llr_pool | 10,125 | 9,820,766 | +0.61 | |
-| rbd_timing | 291,466 | 4,079,900 | −0.36 (Farrow Z stage after the gain lookup) | c853be5: +0.45 (ring word store bypass, issue stage) / +0.41 (fetch word) / +2.69, 311,127 cells, 4.74 mm²; 0b40824: −0.39 (ring request arbiter through the word limit into the fetch threshold) / −0.05 (ring request ready into the same threshold) / +2.91, 305,644 cells, 4.69 mm², every other endpoint at +0.42 or better (the issue stage registers), the Farrow, gain and loop stages above +1.0; ef21156: −0.23 (Farrow gain stage) / +0.07 / −0.24 (ring request, 7.24 ns against 6.99); bc5b64f: −1.34 (burst length lookup into the fetch bounds) / −0.68 (estimate into the fetch reach) / +2.88, 303,606 cells, 4.64 mm² |
-| rbd_phase_tracker | 206,282 | 4,042,257 | −7.40 (ring macro read into the window sum and multiply) | afeb2c7 (revised tracker, its branch): −1.42 (slot select into the drift sums) / +0.92 / +2.98, 603,187 cells, 7.84 mm²; ccf9a8e: +0.61 / +0.79 / +3.02, area 4.35 mm² |
-| rbd_preamble_est | 319,932 | 3,570,116 | +1.80 | |
-| rbd_preamble_detector | 148,850 | 2,527,611 | +0.35 | eb6e927: +3.81 / +2.47 / +2.07 |
-| rbd_sample_ring | 5,535 | 2,511,608 | −0.39 (macro read through SECDED into the event queue) | 44313f2: 0.00 |
-| rbd_symbuf | 3,505 | 2,490,473 | −0.10 (macro read through SECDED into the event queue) | 52d7a96: +0.33 / +4.31 / +6.24 |
-| rbd_demapper | 214,625 | 2,270,979 | −6.51 (minimum search of the bit metrics) | 0708fb4: +1.14 / +3.09 / +3.22 |
-| rbd_plan_table | 4,897 | 2,203,508 | −0.66 (scrub word after the SECDED decode) | fc56eb8: +0.15 / +4.27 / +0.18 |
-| rbd_report | 94,838 | 1,821,334 | +5.66 | |
-| rbd_context_mgr | 82,548 | 1,648,932 | +4.08 | 285c6b6: +4.18 / +2.23 / +0.93 (claim_ready at 6.06 ns) |
-| rbd_dematcher | 31,907 | 1,337,557 | +1.53 | 90a8a42: +1.45 / +3.50 / +1.57 |
-| rbd_scheduler | 46,257 | 1,295,124 | +2.69 | ef21156: +2.61 / +0.42 / +0.10 |
-| rbd_job_queue | 91,637 | 1,285,924 | +2.85 | |
-| rbd_ingress | 17,730 | 378,987 | +4.29 | 3e32c1f: +3.51 |
-| rbd_crc_framer | 7,314 | 192,411 | +5.62 | |
-| rbd_apb_regs | 8,923 | 134,397 | +6.79 | fc56eb8: +5.66 / +2.67 / +1.78 |
-| rbd_reset_sync | 3 | 105 | +9.69 | |
-| Sum of units | 2,666,187 | 69,713,467 | | |
+In this release syn/units.sh (the script behind `make synth-units`) was run on 6785339, one or
+two units at a time on a machine shared by eight sessions at a load of about 45. Under that load
+the timing engine had not left ABC after 45 minutes and was stopped, and the run ended with the
+units marked 6785339 in the following table. The other units keep the figures of their latest
+earlier run, with its commit. Slacks are the worst of each path class.
+
+| Unit | Commit | Cells | Area (µm²) | Register to register (ns) | Input to register (ns) | Register to output (ns) |
+|---|---|---|---|---|---|---|
+| rbd_ldpc_decoder | ce8af27 | 1,079,813 | 28,101,478 | −0.89 | not recorded | not recorded |
+| rbd_llr_pool | 6785339 | 10,369 | 9,823,523 | +0.66 | +4.23 | +3.62 |
+| rbd_timing | c853be5 | 311,127 | 4.74 mm² | +0.45 | +0.41 | +2.69 |
+| rbd_phase_tracker | afeb2c7 (its branch) | 603,187 | 7.84 mm² | −1.42 | +0.92 | +2.98 |
+| rbd_preamble_est | ce8af27 | 319,932 | 3,570,116 | +1.80 | not recorded | not recorded |
+| rbd_preamble_detector | eb6e927 | 148,850 (ce8af27) | 2,527,611 (ce8af27) | +3.81 | +2.47 | +2.07 |
+| rbd_sample_ring | 6785339 | 5,415 | 2,514,348 | +2.96 | +2.55 | +3.65 |
+| rbd_symbuf | 6785339 | 3,440 | 2,491,518 | +2.70 | +4.43 | +4.46 |
+| rbd_demapper | 0708fb4 | 214,625 (ce8af27) | 2,270,979 (ce8af27) | +1.14 | +3.09 | +3.22 |
+| rbd_plan_table | 6785339 | 4,573 | 2,207,717 | +3.23 | +4.50 | +0.32 |
+| rbd_report | 6785339 | 94,032 | 1,831,327 | +5.57 | +2.74 | +1.22 |
+| rbd_context_mgr | 285c6b6 | 82,548 (ce8af27) | 1,648,932 (ce8af27) | +4.18 | +2.23 | +0.93 |
+| rbd_dematcher | 90a8a42 | 31,907 (ce8af27) | 1,337,557 (ce8af27) | +1.45 | +3.50 | +1.57 |
+| rbd_scheduler | ef21156 | 46,257 (ce8af27) | 1,295,124 (ce8af27) | +2.61 | +0.42 | +0.10 |
+| rbd_job_queue | 6785339 | 91,637 | 1,285,924 | +2.85 | +0.91 | +5.94 |
+| rbd_ingress | 6785339 | 39,702 | 726,710 | +3.51 | +1.76 | +6.71 |
+| rbd_crc_framer | 6785339 | 7,314 | 192,411 | +5.62 | +2.52 | +3.40 |
+| rbd_apb_regs | 6785339 | 11,433 | 151,909 | +5.24 | +2.38 | +2.12 |
+| rbd_reset_sync | 6785339 | 3 | 105 | +9.69 | +6.79 | +6.77 |
+
+The following table gives the worst register-to-register path of each unit that is not
+self-evident from its endpoint.
+
+| Unit | Worst register-to-register path |
+|---|---|
+| rbd_ldpc_decoder | lane group memory event after an APP macro read (ce8af27). The lane group alone gave +1.54 ns on 3123df4 and the layer controller +5.53 ns on 79b8ca5 |
+| rbd_timing | ring word store bypass into the issue stage (c853be5) |
+| rbd_phase_tracker | slot select into the drift sums (afeb2c7, known issue 27). The tracker before its revision gave +0.61 ns on ccf9a8e |
+| rbd_symbuf, rbd_sample_ring, rbd_plan_table | macro read into the register of the raw code word |
+| rbd_llr_pool | macro read into the pool's second-stage data register |
 
 The SRAM macros have about 6.25 ns from clock to data out at the slow corner, so every path
-that decodes a macro read in the clock it arrives is short of time. The macros used are
-RM_IHPSG13_1P_512x64 (LLR pool), RM_IHPSG13_2P_512x32 (ring, symbol buffer), RM_IHPSG13_2P_512x16
-(plan table, phase tracker), RM_IHPSG13_2P_256x32 (detector) and RM_IHPSG13_2P_64x32 (decoder
-memories and the small stores of most units). Every RAM above 4,096 bits maps to a macro
-(syn/mem_check.py). The constant tables (the LDPC shift table, four of 32 × 1,086 bits in the
-decoder, and the demapper and tracker tables) map to logic.
+that decodes a macro read in the clock it arrives is short of time. The symbol buffer, sample
+ring and plan table now register the macro word before the SECDED decode (df39630, 1e11a3e,
+0bb3d58). Each read response keeps its two-clock latency: it is decoded from that register and
+leaves the unit unregistered, so the decode now lies in front of the reader's own register (the
+phase tracker, the timing engine, the detector and the register file). The error events follow
+one clock later, and the scrubbers take one more clock per word. On 1bcb7f1, before the change,
+the three units gave +0.33 ns (symbol buffer scrub word), 0.00 ns (timing engine ring response)
+and +0.15 ns (plan table error event). The plan table's register-to-output figure is its walk
+response, the raw macro code that the scheduler decodes itself, and it stays below 0.5 ns
+(known issue 29).
+
+The macros used are RM_IHPSG13_1P_512x64 (LLR pool), RM_IHPSG13_2P_512x32 (ring, symbol buffer),
+RM_IHPSG13_2P_512x16 (plan table, phase tracker), RM_IHPSG13_2P_256x32 (detector) and
+RM_IHPSG13_2P_64x32 (decoder memories and the small stores of most units). Every RAM above 4,096
+bits maps to a macro (syn/mem_check.py). The constant tables (the LDPC shift table, four of
+32 × 1,086 bits in the decoder, and the demapper and tracker tables) map to logic.
+
+The decoder's synthesis used to stop in the flow's coarse passes. Each lane group wrote its q
+row with a variable bank and position index inside its loop over the 40 lanes, and Yosys built a
+copy of the whole q bank for every lane. Read with the flow's options, the lane group module
+held 1,275,038 wire bits, and PROC_DLATCH alone took 41 s on it. The rows are now written
+through constant indices (f1f5aa7), which leaves 101,858 wire bits and 0.7 s of PROC_DLATCH,
+measured on the lane group alone under a similar load. On f1f5aa7 the decoder's synthesis
+(SYNTH_HIERARCHICAL=1) reached the second coarse pass and went through its PROC_DLATCH and
+flatten in about 8 minutes. It was stopped at the release in that pass's optimization, before
+technology mapping, so the decoder was not timed. Note that the slang frontend gives every lane
+group instance a module of its own, so the kept hierarchy does not synthesize the four groups
+once.
 
 Not measured in this release: synthesis of `rbd_top` as one design (a flat run stopped after
-71 minutes at the flow's memory check in the last release, and was not repeated) and coverage
-of the 21 top-level tests named under Coverage.
+71 minutes at the flow's memory check in an earlier release, and was not repeated).
 
 ### Timing of rbd_top
 
@@ -349,36 +384,62 @@ a net of rbd_top's own level, which are the paths that cross a unit boundary. As
 runs, only register data pins are timed. A missing unit netlist or report section fails the
 target.
 
-The target was not run in this release, because `make synth-units` results existed for only
-two of the 19 units (rbd_timing and the revised phase tracker on its branch) by the end
-of the session. It was checked on a two-unit netlist
-written for the purpose.
+The target was not run to a result in this release. Its glue synthesis fails on the real
+design. Its glue step, the flow's synthesis of rbd_top with every unit as a black box as
+syn/top_sta.sh calls it, was run on d8b7798, and the cause was found by giving Yosys the flow's
+slang arguments directly. The flow hands each unit to slang as a black
+box (SYNTH_BLACKBOXES), and slang refuses a black box with a type parameter (`blackbox cannot
+have a type parameter`, on rbd_ingress first), which every unit has by the house style. The
+target had been checked only on a two-unit netlist written for the purpose. The glue has to come
+from another route, for example by reading rbd_top in full and replacing each unit module by a
+black box of its own name in Yosys, which was not done in this release (known issue 34).
 
 ### Gate-level check
 
-`make gate` simulates the netlists of `make synth-units` with Icarus Verilog 13, the PDK's
-standard cell models and the project's SRAM macro models (dv/gate/rbd_sram_models.v). Every
-register starts as X. For each unit a generated testbench (dv/gate/reset_tb.py) holds the data
-inputs low, asserts rst_n for 16 clocks and then checks in each of 200 clocks that every control
-output (every one-bit output and every valid, ready, free, busy, done, lost, error, full and
-empty bus) is known. The unit's own testbench is also built on its netlist, and top_qpsk_clean
-and top_reset on rbd_top's netlist. The target fails unless every netlist and testbench ran and
-passed.
+`make gate` simulates the netlists of `make synth-units` with the PDK's standard cell models and
+the project's SRAM macro models (dv/gate/rbd_sram_models.v). Each unit netlist gets two runs:
+
+- A reset check in Icarus Verilog 13, where every register starts as X. A generated testbench
+  (dv/gate/reset_tb.py) holds the data inputs low, asserts rst_n for 16 clocks and then checks
+  in each of 200 clocks that every control output (every one-bit output and every valid, ready,
+  free, busy, done, lost, error, full and empty bus) is known. A one-bit payload output is
+  checked only while its valid is high. That covers a field beside its valid (report_rd_status
+  beside report_rd_valid) and an AXI4-Stream sideband signal (m_axis_tlast beside m_axis_tvalid).
+- The unit's own testbench from dv/unit in Verilator, built and run with the flags and plusargs
+  of scripts/sim.sh, with the netlist in place of the unit's RTL. Verilator has two states, so
+  every register starts from a seeded random value instead of X. It ignores specify blocks,
+  which in the PDK's models drive the delayed clock, data and reset pins of the sequential
+  cells, so dv/gate/verilator_cells.py writes a copy of the models in which each delayed pin
+  follows its pin.
+
+top_qpsk_clean and top_reset are run on rbd_top's netlist (the glue of `make top-sta` with every
+unit netlist) when GATE_TOP=1. Netlists above 400,000 cells are not built in Icarus
+(GATE_MAX_CELLS), and unit testbenches are not attempted on netlists above 100,000 cells in
+Verilator (GATE_VERILATOR_MAX_CELLS). GATE_UNITS runs a subset of the units. The target fails
+unless every netlist and testbench ran and passed.
 
 The following table gives the result of each netlist in this release.
 
-| Netlist | Cells | Reset check | Own testbench |
+| Netlist | Cells | Reset check (Icarus) | Own testbench (Verilator) |
 |---|---|---|---|
-| rbd_timing on c853be5 | 311,127 | passed, 6 control outputs known in 200 clocks after reset (also on 0b40824) | not built, Icarus stops in rbd_pkg |
-| rbd_phase_tracker on afeb2c7 (its branch) | 603,187 | not run, above 400,000 cells | not run |
-| The other 17 units and rbd_top | | not run, no netlist synthesized in this release | not run |
+| rbd_job_queue on 6785339 | 91,637 | passed, 3 control outputs known in 200 clocks | not built, the testbench reads the queue's count by hierarchical name |
+| rbd_llr_pool on 6785339 | 10,369 | passed, 7 outputs | not built, reads the bank generate blocks |
+| rbd_symbuf on 6785339 | 3,440 | passed, 7 outputs | not built, reads write_code |
+| rbd_apb_regs on 6785339 | 11,433 | passed, 9 outputs. On 90eefd5 it failed on report_rd_status, a field of the report read request, unknown while report_rd_valid is low | not built, reads mem_lost_count |
+| rbd_plan_table on 6785339 | 4,573 | passed, 12 outputs | not built, reads the scrubber's state |
+| rbd_ingress on 6785339 | 39,702 | passed, 4 outputs | not built, connects an unpacked array port (sample_count) that the netlist flattens |
+| rbd_sample_ring on 6785339 | 5,415 | passed, 6 outputs | not built, reads the RAM wrapper |
+| rbd_crc_framer on 6785339 | 7,314 | passed, 6 outputs. A trial run before the payload rule failed on m_axis_tlast while m_axis_tvalid was low | built, fails: the watchdog ends case 1 (known issue 32) |
+| rbd_report on 6785339 | 94,032 | passed, 9 outputs | not built, sets the STREAM_DEPTH parameter, which the netlist does not have |
+| rbd_reset_sync on 6785339 | 3 | not run, the generator refuses it because its ports are not clk and rst_n, which the target counts as a failure | not run, no unit testbench |
+| The other 9 units | | not run, no netlist on this release's commit (Synthesis by unit) | not run |
+| rbd_top | | not run, no glue netlist (known issue 34) | top_qpsk_clean and top_reset not run |
 
-No unit testbench builds in Icarus 13, which has no named assignment patterns
-(`'{NUM_CARRIERS : 16, ...}`) and stops at the first one, in rbd_pkg. The top-level testbenches
-also use classes and DPI-C, which Icarus does not run. Icarus took 2.5 GB and 47 s to build the
-306,000 cells of rbd_timing, so the 1.1 million cells of the decoder and the 2.7 million of
-rbd_top are beyond the machine's memory, and the target skips every netlist above 400,000 cells
-(GATE_MAX_CELLS).
+The unit testbenches ran in one `make gate` on 90eefd5 (GATE_JOBS=1). The reset checks in the
+table ran on d8b7798 (GATE_UNITS naming the ten units, GATE_VERILATOR_MAX_CELLS=0), which extends
+the payload rule from stream sideband signals to request fields. Every netlist is that of
+`make synth-units` on 6785339. The target fails, because nine units have no netlist and most
+unit testbenches do not build on a netlist (known issue 33).
 
 ### Layout
 
@@ -474,20 +535,23 @@ listed in `dv/known_failures.txt` fail and do not fail CI.
     −0.05 ns input to register. The threshold now follows the grant by a clock. On the change (c853be5) it gives +0.45 ns register to register and
     +0.41 ns input to register, and the timing unit test passes at 8.00 clocks a symbol for one
     context. The top-level tests were not run on the change.
-    The whole LDPC decoder was not timed. Its synthesis (syn/units.sh with SYNTH_HIERARCHICAL=1)
-    stopped for hours in the flow's second coarse pass (PROC_DLATCH, after the first pass has
-    converted every process), while Yosys reads the decoder with the flow's options and runs
-    every proc pass in about 3 minutes. A run of this release was still in the first coarse pass
-    after 50 minutes when it was stopped, and the construct behind the stop was not found. The symbol buffer (+0.33 ns on
-    52d7a96), plan table (+0.15 ns on fc56eb8) and sample ring (0.00 ns on 44313f2) were not
-    taken to the 0.5 ns that placement needs. They were not synthesized in this release. The revised phase tracker on its
-    branch (afeb2c7) gave −1.42 ns register to register (the slot select into the drift sums).
+    The whole LDPC decoder was not timed in this release. The construct that stopped its
+    synthesis was found and removed (Synthesis by unit). On f1f5aa7 the run went through the
+    second coarse pass's PROC_DLATCH and flatten and was stopped at the release in that pass's
+    optimization, before technology mapping. The symbol buffer, plan table and sample ring now
+    meet by +2.70, +3.23 and +2.96 ns register to register on 6785339 (`make synth-units`). The
+    revised phase tracker on its branch (afeb2c7) gave −1.42 ns register to register (the slot
+    select into the drift sums).
 11. `rbd_top` has not been synthesized or timed as one design. `make top-sta` needs the netlist
-    of every unit, and two of the 19 (rbd_timing and the revised phase tracker on its branch)
-    were synthesized in this release. `make gate` ran only the reset check, on the rbd_timing
-    netlists of 0b40824 and c853be5, which passed. No unit testbench builds in Icarus 13, the
-    top-level testbenches use classes and DPI-C, and the decoder and rbd_top are too large for
-    Icarus in the machine's memory. No layout was finished in this release (see Layout).
+    of every unit on one commit, and the run of this release ended with 10 of the 19 units
+    (Synthesis by unit), because a 300,000-cell unit did not finish synthesis within 45 minutes
+    on the shared machine. The glue synthesis of `make top-sta` also fails on the real design
+    (known issue 34). `make gate` ran the reset check on every unit netlist of this release and
+    the unit testbenches where Verilator builds them (Gate-level check). No unit testbench passed
+    on its netlist: most read internal signals of their unit by hierarchical name, and the one
+    that builds without them (rbd_crc_framer) fails on its netlist. The top-level testbenches on
+    rbd_top's netlist were not run, because its units were not all synthesized. No layout was
+    finished in this release (see Layout).
 12. The LOOP reset value 0xF7 turns the timing loop's integral path off, so a symbol rate offset
     of ±100 ppm leaves 0.21 to 0.32 samples of timing error at the end of a 2,538-symbol burst.
 13. The timing engine reads ring words ahead. A burst whose carrier stops right after its last
@@ -583,6 +647,36 @@ listed in `dv/known_failures.txt` fail and do not fail CI.
     on a shared machine, and about 80% of its work is the C++ build of the 42 top-level
     testbenches (about 280 s of CPU each) and of the 75 mutant unit tests, so it may exceed the
     45-minute limit on 8 free cores.
+29. The plan table's walk response leaves it with +0.32 ns register to output on 6785339, below
+    the 0.5 ns that placement needs. It carries the raw macro code through the row select, and the
+    scheduler decodes it in the same clock, so at rbd_top the path runs on through the
+    scheduler's SECDED decode into its stage register, which was not timed in this release. Taking
+    the walk response a clock later in the scheduler would fix it. The wrapper's 256-word macros
+    would gain about 1.2 ns but double the plan table's macros from 24 to 48, about 1.1 mm² more
+    by the wrapper's area table. Neither was done.
+30. The read responses of the symbol buffer, sample ring and plan table are now decoded from a
+    registered macro word and leave their units unregistered, so the SECDED decode lies in front
+    of the reader's register: the tracker's symbol capture, the timing engine's ring word, the
+    register file's read data and the detector, which encodes the corrected word again for its
+    own store in the same clock. None of these paths was timed at rbd_top in this release.
+31. The top-level tests were not all run on the symbol buffer, sample ring, plan table and lane
+    group changes. On f1f5aa7 top_mem_errors and top_plan_words pass, each built with one
+    compiler job as scripts/sim.sh builds it, and so do the symbuf, sample_ring, plan_table and
+    ldpc_decoder unit tests, and phase_tracker, which contains the symbol buffer. The other
+    top-level tests and phase_tracker_crowd were not run on them.
+32. rbd_crc_framer's unit testbench fails on its netlist in Verilator: its watchdog ends case 1,
+    after the first run without the delayed-pin copy of the cell models had shown wrong payload
+    bytes. The testbench is not a known failure on the RTL, and the netlist passes the reset check
+    in Icarus.
+    The cause was not found. Verilator's evaluation of the PDK's sequential primitives is not
+    known to be exact, and the testbench cannot run in Icarus, which does not read rbd_pkg.
+33. Most unit testbenches cannot run on a netlist. Those of the decoder, detector, symbol buffer,
+    register file, plan table, ingress, sample ring, report, job queue and LLR pool read
+    internal signals of their unit by hierarchical name, or connect an unpacked array port
+    (ingress), which the flat netlist does not keep. rbd_reset_sync has no unit testbench.
+34. `make top-sta` cannot build rbd_top's glue. Its synthesis hands every unit to slang as a black
+    box, and slang refuses a black box with a type parameter, which every unit has. rbd_top was
+    therefore not timed, and the 20 worst paths across unit boundaries are not known.
 
 ## Tool notes
 
