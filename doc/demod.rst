@@ -355,11 +355,15 @@ claimed as memory error (symbol buffer ECC) for the owner.
 
 After reset the buffer writes the all-zero code word to all 8,192 words, which takes 8,192 clocks,
 and holds both ready signals low until ``sweep_done``. With ``ctrl.scrub_enable`` set, the scrubber
-reads one word in each clock without a functional read, writes a corrected word back in a clock
-without a functional write, and abandons the write-back if a functional write reached the word
-after its read. Read events and claims are registered before their queues, because the decode
-follows a macro read, so they reach their queues one clock after the check. An event that finds
-its queue full is dropped and counted on ``mem_event_lost``.
+reads a word in a clock without a functional read, checks it two clocks later, writes a corrected
+word back in a clock without a functional write, and abandons the write-back if a functional write
+reached the word after its read. It reads at most one word every three clocks.
+
+The macro word of every read is registered before the SECDED decode. The response is decoded from
+that register and leaves the buffer unregistered, still two clocks after the read, and the reader
+must register it before further logic. Read events and claims are registered after the decode, so
+they reach their queues three clocks after the read. An event that finds its queue full is
+dropped and counted on ``mem_event_lost``.
 
 5. Phase tracker
 ================
