@@ -677,6 +677,12 @@ listed in `dv/known_failures.txt` fail and do not fail CI.
 34. `make top-sta` cannot build rbd_top's glue. Its synthesis hands every unit to slang as a black
     box, and slang refuses a black box with a type parameter, which every unit has. rbd_top was
     therefore not timed, and the 20 worst paths across unit boundaries are not known.
+35. `make mutants` fails on this release's timing fixes until two rows are re-pointed. M39 (plan
+    table register read) and M44 (ring event push) no longer find their text and are reported
+    GONE. Their equivalents on the new lines (`if (!(check_apb_read))` and
+    `event_push <= check_valid || check_held && ...`) were each run once on a copy with their
+    unit test and killed. M41 now matches the scrubber's new wait state before its write state,
+    which it was drawn for, and was not run.
 
 ## Tool notes
 
