@@ -8,10 +8,18 @@ JOBS       ?= $(shell nproc)
 TOP        ?= rbd_top
 FILELIST   ?= rtl/rbd.f
 
+# Job counts of each CI step, which .ci/run sets apart when steps overlap
+LINT_JOBS   ?= $(JOBS)
+TEST_JOBS   ?= $(JOBS)
+MUTANT_JOBS ?= $(JOBS)
+
 # Unit tops linted on their own until every unit is reachable from rbd_top
 LINT_TOPS  ?= $(shell cat rtl/lint_tops.txt)
 
 export TMPDIR := /tmp
+
+# Compiler cache of every test and mutant build under BUILD
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
 
 .PHONY: all lint test elab coverage formal mutants synth synth-units top-sta gate pnr pnr-report \
         clean load
@@ -19,10 +27,10 @@ export TMPDIR := /tmp
 all: lint test elab
 
 lint:
-	scripts/lint.sh $(BUILD)/lint $(FILELIST) $(JOBS) $(LINT_TOPS)
+	scripts/lint.sh $(BUILD)/lint $(FILELIST) $(LINT_JOBS) $(LINT_TOPS)
 
 test:
-	scripts/run_tests.sh $(BUILD)/test $(JOBS) $(TESTS)
+	scripts/run_tests.sh $(BUILD)/test $(TEST_JOBS) $(TESTS)
 
 elab:
 	scripts/elab.sh $(BUILD)/elab $(FILELIST) $(TOP)
@@ -67,7 +75,7 @@ clean:
 	rm -rf $(BUILD)
 
 mutants:
-	scripts/mutants_run.sh $(BUILD)/mutants $(JOBS)
+	scripts/mutants_run.sh $(BUILD)/mutants $(MUTANT_JOBS)
 
 # Full-load run of 16 carriers, outside CI
 load:
