@@ -72,8 +72,11 @@ The test command, which `.ci/run` calls, is:
 make lint test elab mutants
 ```
 
-`.ci/run` runs `make elab` on one core beside the other three targets. The targets are listed in
-the following table.
+`.ci/run` starts `make elab` first and runs lint, test and mutants side by side, with six test
+jobs and two mutant jobs on 8 cores. Every test and mutant build goes through ccache, whose cache
+is kept in build/ccache, so Verilator's run-time library and the C models are compiled once.
+scripts/sim.sh builds at nice 5, so that the elaboration and the simulations, which run on one
+thread each, keep a whole core. The targets are listed in the following table.
 
 | Target | What it runs |
 |---|---|
@@ -101,8 +104,8 @@ time building the bit-level edge model of the wide decoder multiplexers (four la
 about 1.3 million wire bits each), which took about 12 minutes.
 
 Tools: Verilator 5.052, slang, Yosys with read_slang, SymbiYosys, eqy, the IHP SG13G2 PDK
-(its SRAM models for the RAM test), and Python 3 with NumPy, SciPy and py3gpp 0.6.0 (installed by
-`.ci/run`).
+(its SRAM models for the RAM test), ccache, and Python 3 with NumPy, SciPy and py3gpp 0.6.0
+(ccache and the Python packages are installed by `.ci/run`).
 
 ## Measured results
 
@@ -579,10 +582,54 @@ listed in `dv/known_failures.txt` fail and do not fail CI.
     (sd_x, sd_y), and through the Es/N0 class compare of the preamble power (−1.11 ns). Both can
     be cut by registering the selected operands a clock earlier, which was not done or
     synthesized in this release.
-28. The time of `.ci/run` on a free machine was not measured in this release. It took 71 minutes
-    on a shared machine, and about 80% of its work is the C++ build of the 42 top-level
-    testbenches (about 280 s of CPU each) and of the 75 mutant unit tests, so it may exceed the
-    45-minute limit on 8 free cores.
+28. The time of `.ci/run` on 8 free cores was not measured in this release. It is expected at
+    about 41 minutes, close to the 45-minute limit. That figure is the sum of the CPU time of
+    every item divided by 8, with the CPU time of each item measured one or two at a time on the
+    shared machine at a load average of about 45. CPU time on a loaded machine tends to run
+    higher than on a free one. Only 2 of the 42 top-level runs were measured, and the unit
+    builds not listed below were scaled from the size of their generated C++. The estimate is
+    given in the following table, with ccache in use.
+
+    | Item | Count | CPU per item | CPU in all |
+    |---|---|---|---|
+    | Top-level testbench build | 42 | 309 s for top_long_bursts without ccache, 306 s for top_qpsk_clean as the first top-level build in the cache, about 280 s estimated for the later ones | 11,800 s |
+    | Top-level run | 42 | 336 s for top_long_bursts and 65 s for top_qpsk_clean, the others taken as 65 s, or 336 s for top_long_slips and top_qpsk_long | 3,500 s |
+    | Unit test build and run | 28 | 180 s for ldpc_decoder, 9 s for arbiter, 7 to 75 s estimated for the others | 850 s |
+    | Mutant build and run | 75 | 7 to 9 s for the fifo and crc_framer rows (M02, M08, M47), 180 s estimated for each of the 5 ldpc_decoder rows | 2,800 s |
+    | `make lint` | 1 | 79 s | 79 s |
+    | `make elab` | 1 | 655 s, of which Yosys `check` takes 510 s | 655 s |
+    | Total | | | 19,700 s |
+
+    The longest single items are `make elab` (655 s) and top_long_bursts (645 s for its build
+    and run), both near 11 minutes, so the run is bound by the total CPU time and not by one
+    item. The C++ build of a top-level testbench splits as shown below. The parts were compiled
+    one after another from the generated files of top_long_bursts.
+
+    | Part | CPU |
+    |---|---|
+    | Verilator, C++ generation | 28 s |
+    | Run-time library, five files at -Os | 27 s |
+    | C models (dv/model) | 2 s |
+    | Precompiled headers, fast and slow | 12 s |
+    | Fast files, four groups at -O1 | 192 s |
+    | Slow files, unoptimized | 29 s |
+    | Link | 1 s |
+
+    ccache takes the run-time library and the C models from its cache after the first build,
+    which saves about 3,000 s of CPU over the 145 builds. A unit build such as arbiter falls from
+    25 s to 9 s. The generated code of each testbench differs, so the rest is compiled every
+    time. Faster options for the fast files were measured and not taken. -Og compiles the four
+    groups of top_qpsk_clean and their header in 139 s, against 199 s for those of
+    top_long_bursts at -O1, but the run of top_qpsk_clean then takes 148 s instead of 65 s. -O0 compiles one group in 17 s instead of 58 s, and its run time was not
+    measured. clang 14 at -O1 compiles the same group in 44 s with half the memory, but its run
+    time and a build of the whole suite with it were not tried.
+
+    Each compiler process of a top-level build takes up to 0.6 GB, and up to 32 of them can run
+    at once in `.ci/run`, which leaves little of the 23 GB of this machine.
+29. The run of top_long_bursts took 839 s of wall time on the shared machine (336 s of CPU),
+    against the 900 s wall-clock limit of scripts/sim.sh. On a loaded machine this test can time
+    out and fail although the design is not at fault. In `.ci/run` the builds run at nice 5 to
+    keep a core for each simulation. The limit itself was not changed in this release.
 
 ## Tool notes
 
