@@ -583,7 +583,7 @@ listed in `dv/known_failures.txt` fail and do not fail CI.
     be cut by registering the selected operands a clock earlier, which was not done or
     synthesized in this release.
 28. The time of `.ci/run` on 8 free cores was not measured in this release. It is expected at
-    about 41 minutes, close to the 45-minute limit. That figure is the sum of the CPU time of
+    about 40 minutes, close to the 45-minute limit. That figure is the sum of the CPU time of
     every item divided by 8, with the CPU time of each item measured one or two at a time on the
     shared machine at a load average of about 45. CPU time on a loaded machine tends to run
     higher than on a free one. Only 2 of the 42 top-level runs were measured, and the unit
@@ -595,10 +595,10 @@ listed in `dv/known_failures.txt` fail and do not fail CI.
     | Top-level testbench build | 42 | 309 s for top_long_bursts without ccache, 306 s for top_qpsk_clean as the first top-level build in the cache, about 280 s estimated for the later ones | 11,800 s |
     | Top-level run | 42 | 336 s for top_long_bursts and 65 s for top_qpsk_clean, the others taken as 65 s, or 336 s for top_long_slips and top_qpsk_long | 3,500 s |
     | Unit test build and run | 28 | 180 s for ldpc_decoder, 9 s for arbiter, 7 to 75 s estimated for the others | 850 s |
-    | Mutant build and run | 75 | 7 to 9 s for the fifo and crc_framer rows (M02, M08, M47), 180 s estimated for each of the 5 ldpc_decoder rows | 2,800 s |
+    | Mutant build and run | 75 | 7 to 9 s for the fifo and crc_framer rows (M02, M08, M47), 202 s for the first ldpc_decoder row (M11) and 60 s for a later one (M21), the others scaled from their unit | 2,300 s |
     | `make lint` | 1 | 79 s | 79 s |
     | `make elab` | 1 | 655 s, of which Yosys `check` takes 510 s | 655 s |
-    | Total | | | 19,700 s |
+    | Total | | | 19,200 s |
 
     The longest single items are `make elab` (655 s) and top_long_bursts (645 s for its build
     and run), both near 11 minutes, so the run is bound by the total CPU time and not by one
@@ -618,7 +618,9 @@ listed in `dv/known_failures.txt` fail and do not fail CI.
     ccache takes the run-time library and the C models from its cache after the first build,
     which saves about 3,000 s of CPU over the 145 builds. A unit build such as arbiter falls from
     25 s to 9 s. The generated code of each testbench differs, so the rest is compiled every
-    time. Faster options for the fast files were measured and not taken. -Og compiles the four
+    time, except in mutants of one unit. Their files that the mutation leaves unchanged are
+    taken from the cache, because scripts/sim.sh passes paths relative to the copy's root. Of
+    the 21 compiles of M21, which ran after M11, 19 came from the cache. Faster options for the fast files were measured and not taken. -Og compiles the four
     groups of top_qpsk_clean and their header in 139 s, against 199 s for those of
     top_long_bursts at -O1, but the run of top_qpsk_clean then takes 148 s instead of 65 s. -O0 compiles one group in 17 s instead of 58 s, and its run time was not
     measured. clang 14 at -O1 compiles the same group in 44 s with half the memory, but its run
