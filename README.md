@@ -594,7 +594,7 @@ listed in `dv/known_failures.txt` fail and do not fail CI.
     |---|---|---|---|
     | Top-level testbench build | 42 | 309 s for top_long_bursts without ccache, 306 s for top_qpsk_clean as the first top-level build in the cache, about 280 s estimated for the later ones | 11,800 s |
     | Top-level run | 42 | 336 s for top_long_bursts and 65 s for top_qpsk_clean, the others taken as 65 s, or 336 s for top_long_slips and top_qpsk_long | 3,500 s |
-    | Unit test build and run | 28 | 180 s for ldpc_decoder, 9 s for arbiter, 7 to 75 s estimated for the others | 850 s |
+    | Unit test build and run | 28 | 186 s for ldpc_decoder, 9 s for arbiter, 7 to 75 s estimated for the others | 850 s |
     | Mutant build and run | 75 | 7 to 9 s for the fifo and crc_framer rows (M02, M08, M47), 202 s for the first ldpc_decoder row (M11) and 60 s for a later one (M21), the others scaled from their unit | 2,300 s |
     | `make lint` | 1 | 79 s | 79 s |
     | `make elab` | 1 | 655 s, of which Yosys `check` takes 510 s | 655 s |
