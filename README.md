@@ -117,11 +117,12 @@ are those of the requirements.
 | Unit and top-level tests | all pass but the listed known failures | In `.ci/run` on a clean clone of 4d2fed8 (the tracker before the pilot position fix of design review T11): 63 passed, 3 failed (top_r1_apsk, top_rate_offset, top_ring_overrun), 4 listed known failures failed (top_cycle_slip, top_long_slips, top_mixed, phase_tracker_crowd), and top_decoder_counts, top_plan_words, top_qpsk_long and top_region_reuse, then listed, passed. After the fix, top_r1_apsk, top_long_slips and phase_tracker pass, and top_rate_offset and top_ring_overrun fail for the reasons in the known issues, which list them. The whole list was not run again on the released commit | `make test` |
 | Top-level tests in CI: 42 in dv/top, covering 16 carriers at mixed rates, R1 to R3, R5 to R9, D1 to D3, D5, D8, T1, T3 to T5, every outcome and reason, the corner cases, symbol rate offsets, error injection in every protected memory, lost memory events, a reset in mid-traffic, errors of two memories in one clock, registers, counter saturation, status FIFO and output stream | all pass | 38 pass and 4 fail, each listed (top_cycle_slip, top_mixed, top_rate_offset, top_ring_overrun), counted from the CI run on 4d2fed8 and the runs after the fix named in the row above | `make test` |
 | Target 4, largest outcome latency after the burst end, over every top-level test | under 20,000 clocks | 15,005 clocks (top_slow_edges, output held) on da243d5 | `make test` |
-| Target 1, late bursts with 16 carriers of 256-bit 16APSK 2/3 at 3 Msym/s, Es/N0 12.8 dB (1 dB above the double-precision model's 1% point of 11.8 dB), 448 bursts | none late | 0 late, largest outcome latency 3,751 clocks, deepest job queue 4, all 448 decoded, on ad4af2a. Not run in this release, for lack of machine time | `make load` |
+| Target 1, late bursts with 16 carriers of 256-bit 16APSK 2/3 at 3 Msym/s, Es/N0 12.8 dB (1 dB above the double-precision model's 1% point of 11.8 dB), 448 bursts | none late | 0 late, largest outcome latency 3,784 clocks, deepest job queue 1, 447 decoded and 1 not converged. Every stage of all 448 bursts and every outcome equal to the fixed twin, with the comparison enforced and no outcome difference allowed, on bd30a50 (the RTL of main 1bcb7f1) | `make load` |
 | Target 2, implementation loss at 1% packet error, QPSK 1/3, 1,536 bits, random offsets | under 0.5 dB | 0.12 dB (95% interval −0.08 to 0.28 dB) against the double twin's −0.16 dB: rbd_top 1% point −0.04 dB by logistic fit (−0.18 to 0.14 dB), −0.11 dB by interpolation (−0.17 to 0.06 dB). 2,304 bursts on eight carriers at −0.2, −0.1, 0.0 and 0.1 dB (13, 5, 5 and 4 of 576 failed), seeds 180 to 186, 190 and 191, on 7a75f8f (known issue 1). Every outcome and stage equal the fixed twin's on the same bursts. The loss interval pairs the bootstrap draws of both fits, as `make accuracy` does. The 16-carrier runs of accuracy_fine.json did not run | `rbd_targets.py top <folder> --cases dv/tests/cases/accuracy_fine8.json`, with the double twin from `rbd_targets.py sweeps <folder>` |
 | Target 2, implementation loss at 1% packet error, 16APSK 2/3, 1,536 bits, random offsets | under 0.5 dB | 0.15 dB (95% interval −0.01 to 0.22 dB) against the double twin's 9.94 dB: rbd_top 1% point 10.09 dB by logistic fit (10.03 to 10.17 dB), 3,072 bursts on eight carriers at 9.9, 10.0, 10.1 and 10.2 dB (26, 9, 9 and 4 of 768 failed), seeds 280 to 291, on 7a75f8f (known issue 1). Every outcome and stage equal the fixed twin's on the same bursts. The loss interval pairs the bootstrap draws of both fits, as `make accuracy` does. The 16-carrier runs of accuracy_fine.json did not run | `rbd_targets.py top <folder> --cases dv/tests/cases/accuracy_fine8.json`, with the double twin from `rbd_targets.py sweeps <folder>` |
 | Bursts reporting a repaired slip where none was sent, 16APSK 2/3 at 14, 17 and 20 dB | none | 23, 10 and 3 of 512 on ad4af2a, against 117, 81 and 86 on 3905c53, seeds 200 to 207 | same |
-| False slips per boundary, tracker model of the specification, slip-free bursts built from synthetic timing engine words (drift error at the preamble bound, no estimator bias), 40,000 bursts per point, seeds 41 to 44 | about 1e-5 (architecture) | Bursts of 3,794 data symbols: QPSK 0 dB 0 of 4,720,000 and 16APSK 12.8 dB 0 of 4,720,000, the test off at every boundary; 16APSK 20 dB 7 of 4,720,000, 1.5e-6 (95% upper bound 2.8e-6), test on at 99.2% of boundaries. Short bursts: QPSK 12 dB, 816 data symbols, 6 of 1,000,000, 6.0e-6 (upper bound 1.2e-5); QPSK 15 dB, 408 data symbols, 2 of 480,000, 4.2e-6 (upper bound 1.3e-5); 8PSK 15 dB, 352 data symbols, 1 of 400,000, 2.5e-6 (upper bound 1.2e-5), test on at 70%; 16APSK 20 dB, 198 data symbols, 0 of 240,000 (upper bound 1.2e-5), test on at 85%. Z_FALSE 5.0, on a7ef7f3 (tracker model of 9c7db3e). With Z_FALSE 4.42 (6d7d9ca) the same points gave 1.4e-5 at 16APSK 20 dB and 2.5e-5 to 7.0e-5 in the short bursts | `make accuracy`, or `rbd_targets.py sweeps <folder>` |
+| False slips per boundary, tracker model of the specification, slip-free bursts built from synthetic timing engine words (drift error at the preamble bound, no estimator bias), 40,000 bursts per point, seeds 41 to 44 | about 1e-5 (architecture) | Without phase noise, in bursts of 3,794 data symbols, QPSK 0 dB gives 0 of 4,720,000 and 16APSK 12.8 dB 0 of 4,720,000, the test being off at every boundary. 16APSK 20 dB gives 7 of 4,720,000, 1.5e-6 (95% upper bound 2.8e-6), with the test on at 99.1% of boundaries. Short bursts give 6 of 1,000,000 at QPSK 12 dB with 816 data symbols (6.0e-6, upper bound 1.2e-5), 2 of 480,000 at QPSK 15 dB with 408 (upper bound 1.3e-5), 1 of 400,000 at 8PSK 15 dB with 352 (upper bound 1.2e-5, test on at 70%) and 0 of 240,000 at 16APSK 20 dB with 198 (upper bound 1.2e-5, test on at 85%). With the tests' phase noise of 0.004 rad per sample the margin as built misses (known issue 24): 6.8e-5 at QPSK 12 dB, 2.6e-3 at QPSK 20 dB (816 data symbols), 2.9e-2 at 8PSK 30 dB (352), 1.5e-3 at 16APSK 20 dB (3,794) and 3.5e-2 at 16APSK 30 dB (485). Z_FALSE 5.0, on aec6a47 | `make accuracy`, or `rbd_targets.py sweeps <folder>` |
+| False slips per boundary with a phase noise term in the margin (Q_PN 6.5e-4 rad², not in the RTL), the same synthetic bursts with the tests' phase noise, 40,000 bursts per point (4,000 for 3,794 data symbols), seeds 21 and 41 | about 1e-5 (architecture) | 5 of 1,000,000 at QPSK 12 dB (816 data symbols), 3 of 480,000 at QPSK 15 and 20 dB (408), 3 of 1,000,000 at QPSK 30 dB (816), 2, 1 and 3 of 400,000 at 8PSK 15, 20 and 30 dB (352), 1 of 472,000 at 16APSK 20 dB (3,794), 1 and 0 of 600,000 at 16APSK 24 and 30 dB (485), 0 of 472,000 at 16APSK 30 dB (3,794). Where the test is on, 99.6% or more of true slips are found at every point tried. The test is on at 14% of boundaries at 8PSK 15 dB (352) and 46% at 16APSK 20 dB (3,794), on aec6a47 | the sweep program that `rbd_targets.py sweeps <folder>` builds (<folder>/sweep/track_sweep), with `phase_noise=0.004 q_pn=6.5e-4` |
 | Fixed decoder widths against the double twin, ideal channel (all-zero codeword through a random scrambler), 1,536 bits, 4,000 frames, seed 51 | within 0.3 dB | Frame errors at QPSK 1/3 −0.8 dB and 16APSK 2/3 9.5 dB: double twin 75 and 40, design widths with normalization 6/8 80 and 211 (about 0.13 dB lost at 16APSK), with 7/8 6 and 42 | same |
 | Double-precision model 1% points, QPSK 1/3 and 16APSK 2/3, 1,536 bits, random offsets | reference | −0.16 dB (95% interval −0.20 to −0.06 dB) and 9.94 dB (9.90 to 10.07 dB), 7,000 bursts each, seed 1, on 9d98ec5 and again with equal counts on 7a75f8f | `make accuracy`, or `rbd_targets.py sweeps <folder>` |
 | Fixed-point model 1% points, same bursts: front-end model, revised tracker, demapper and fixed decoder at the register reset values (normalization 7/8) | within 0.3 dB of the double twin | −0.06 dB (−0.15 to 0.05 dB), 0.10 dB above the double twin. 10.11 dB (10.07 to 10.21 dB), 0.17 dB above. On 7a75f8f, whose slip test is off at every boundary at these points, as it is with the Z_FALSE of 9c7db3e | same |
@@ -135,11 +136,12 @@ are those of the requirements.
 | Front end against the fixed-point model, bit for bit | every record equal | Estimator unit test 1,595 of 1,595 estimates, timing unit test every write, demapper unit test 1,855 LLR beats and 39 reports. Top level: estimates and timing engine writes of all 45 bursts of top_qpsk_clean, top_qpsk_noisy, top_edge_offsets and top_rate_offset, enforced. Detector hits equal on those tests, not enforced | `make test` |
 | Timing engine interval for one context | 8 clocks per symbol | 8.00 clocks, 0.976 symbols per clock over 8 contexts, 0.965 with the detector reading the ring (0.747 before the read-ahead) | `make test TESTS=timing` |
 | Symbol rate offset of 0, ±20 and ±100 ppm, 2,538-symbol QPSK and 8PSK bursts at 6 dB and short 16APSK 4/5 bursts at 30 dB | every burst within ±20 ppm decodes | 30 of 30 decoded (6 at each offset), timing error at the end of a long burst up to 0.10 samples at ±20 ppm and 0.32 samples at ±100 ppm, on 9230f93 | `make test TESTS=top_rate_offset` |
-| Phase tracker rate over all contexts | 1 symbol per clock | 1.0 symbols per clock while eight bursts drain (1,086 in 1,086 clocks), last symbol of a 1,340-symbol burst alone 244 clocks after its last write, on 9c7db3e | `make test TESTS=phase_tracker` |
+| Phase tracker rate over all contexts | 1 symbol per clock | 1.0 symbols per clock while eight bursts drain (1,086 in 1,086 clocks). No region-full stall of the writes with 25 bursts at one write a clock (phase_tracker_crowd). On 9402521 | `make test TESTS="phase_tracker phase_tracker_crowd"` |
+| Last symbol of a burst alone out of the demapper, after its last write | within 300 clocks | Last LLR beat 256 clocks after the last write of a 1,340-symbol burst (tracker output at 244 clocks), and 261 clocks for a 2,552-symbol burst in phase_tracker_crowd, the demapper taking the tracker's symbols in the unit test. On 9402521 | `make test TESTS="phase_tracker phase_tracker_crowd"` |
 | Decoder clocks per iteration, 16APSK 2/3 256 bits (Zc 36), clean | 68 | 64.0 | `make test TESTS=ldpc_decoder` |
 | Decoder clocks per iteration, 16APSK 2/3 1,536 bits, clean | 75 | 72.0 | `make test TESTS=ldpc_decoder` |
 | Decoder clocks per iteration, QPSK 1/3 1,536 bits, clean | 162 | 150.5 | `make test TESTS=ldpc_decoder` |
-| Formal: job queue and context manager at four contexts, safety and progress bounds for all depths (formal/README.md) | proven | job queue: every task proven, the every-job bound with a helper invariant (leave and hold on this release, the rest on e826f46 with the queue unchanged); context manager: on this release's claim hold and round-robin expiry pick, hold and cover pass, unit proven only on a trial design (e3f61a2, formal/README.md) after the pick check moved to the claims taken, progress8 fails at step 30, progress, release, commit, outcome and region not decided; before them commit, outcome and hold proven and the eight-context progress check failed at step 24; per-task runs under heavy load, not one `make formal` run | `make formal` |
+| Formal: job queue and context manager at four contexts, safety and progress bounds for all depths (formal/README.md) | proven | Job queue: every task proven in one `make formal` run on 3121024. Context manager: hold and cover pass, unit, commit and outcome proven in runs of their own, region, progress and release not decided, progress8 fails at step 30 (design review P2). The `make formal` run failed (known issue 20) | `make formal` |
 | Mutants: 70 rows, 21 from seed roanne-bdm-closure and 18 from seed roanne-bdm-units | every one killed or proved equivalent | The 52 older rows in `.ci/run` on da243d5: 42 killed, 7 proved equivalent by eqy (M01, M04, M13, M25, M30, M37, M47), M48 and M56 waived, M14 open there and killed since by the decoder unit test's check read count (86446d6). The 18 new rows (M57 to M74), run alone with `MUTANT_IDS` on d5433f0 and M68 again on 2b34a82: 15 killed, M58, M66 and M73 open. Not run in `.ci/run` | `make mutants`, `make formal` |
 | Synthesis of every unit of rbd_top, 96 MHz, slow corner, worst register-to-register setup slack | ≥ 0 | Timing engine on c853be5: +0.45 ns register to register, +0.41 ns input to register (−0.39 and −0.05 ns on 0b40824). Revised phase tracker on its branch (afeb2c7) −1.42 ns. LDPC decoder not timed. Every other unit meets on its latest run (table below) | `make synth-units` |
 | Line coverage of every module of rbd_top, merged over the unit and top-level tests | at least 90% | Every module but rbd_scheduler (76.7%, function case arms that Verilator does not count). 27 unit and 19 of 40 top-level tests on 5235b32 (main 309a3ee with exclusion pragmas), about 86 minutes of wall time, the other 21 top-level tests not run for lack of machine time. Covergroups: 130 of 138 bins hit (table under Coverage) | `make coverage` |
@@ -430,48 +432,51 @@ listed in `dv/known_failures.txt` fail and do not fail CI.
    upper bound of 0.097% only just meets the 0.1% limit. The runs were made on 7a75f8f, before
    the tracker's interleaving and slip margin changes, which do not touch the detector.
 4. The tracker output, LLR and slip stages are enforced against the fixed twin only in
-   top_alone_crowded, top_back_to_back, top_decoder_faults, top_detector_errors,
-   top_edge_offsets, top_empty_slots, top_iteration_budget, top_llr_regions, top_long_bursts
-   and top_lost_events, where every burst compared was equal in every stage on 9c7db3e. The estimate and
-   timing engine stages are also enforced in top_qpsk_clean, top_qpsk_noisy, top_edge_offsets
-   and top_rate_offset. The other top-level tests were not run on the revised tracker within
-   this release's machine time, so their masks are unchanged. In top_input_gap the three bursts
-   cut by the gap, and in top_mem_errors the burst ended by its injected error, differ from the
-   timing engine stage on by design, because the model has neither, so both stay unenforced.
-   In the eight-carrier accuracy runs on 7a75f8f every one of 5,376 bursts was equal to the
-   fixed twin in every stage. The outcome allowance against the model is still 9 in load_full
-   and follows the offset in top_rate_offset, because neither was run on the revised tracker
-   here.
-5. The tracker unit test never starts one context in the clock in which another context's second
-   pilot symbol of a block is written. That collision lost the second context's pilot position
-   and stopped its burst (design review T11), and it was found only at the top level, in
-   top_r1_apsk, top_long_slips and top_ring_overrun. It is fixed, and top_r1_apsk and
-   top_long_slips now pass, but no unit test aims at it.
-6. top_cycle_slip fails: its two 16APSK 2/3 bursts (64 bytes, 198 data symbols, seven pilot
-   blocks) carry 30 degree slips at boundaries 3 and 4 at 15 dB, where the slip test is off
-   under the rule of 10^-5 false slips and 99% detection (design review T6). In the tracker
-   model (dv/model/rbd_track_sweep.c, Z_FALSE 5.0, seed 7), on 10,000 such bursts at 15 dB the
-   test is on at none of the 60,000 boundaries, so no slip is found. It is on at 3.5% of
-   boundaries at 17 dB, 67% at 19 dB and 99% at 21 dB, and a slip at boundary 3 is found in
-   96.9% of bursts at 19 dB and 99.9% at 20 dB. The test stays in as a known failure. Its 8PSK
-   slips at 15 dB (boundaries 4 and 6 of 352 data symbols) are found in 96.7% and 97.1% of
-   model bursts, so another seed can also miss one of those.
-7. `make load` was not run on the revised tracker, for lack of machine time. On ad4af2a it met target 1 but failed its
-   check against the model, one burst needing 10 iterations against the model's 5.
-8. The tracker's slip margin is set for about 1e-5 false slips per boundary. In the tracker
-   step of `make accuracy` with Z_FALSE 5.0 every point gives 6e-6 or less, but the 95% upper
-   bounds of the short bursts lie at 1.2e-5 to 1.3e-5 (2 to 6 false slips in 240,000 to
-   1,000,000 boundaries), and a sweep of QPSK at 6 dB and 12 dB with 816 data symbols gives up
-   to 1.8e-5 (design review T9). The model's bursts have no estimator bias, and the rate through
-   rbd_top was not measured. The 16APSK test at 15 dB is on at only 5.3% of the boundaries of
-   the longest burst, and 8PSK slips at 15 dB in 352-symbol bursts are found in 97% of bursts,
-   short of the 99% aimed at.
-9. The phase tracker was measured in its unit test, with no demapper behind it: a 1,340-symbol
-   burst alone leaves it 244 clocks after its last write. The demapper's pipeline after it was not
-   included in that measurement, against the 300 clocks of the architecture's budget. At one write
-   a clock over 25 bursts (phase_tracker_crowd) one burst's writes stall for 15 clocks on a full
-   region, because the emission, which also runs at one symbol a clock, served other contexts'
-   runs first. The pick has no priority for a context whose region is nearly full.
+   top_alone_crowded, top_back_to_back, top_decoder_faults, top_detector_errors, top_edge_offsets,
+   top_empty_slots, top_iteration_budget, top_llr_regions, top_long_bursts and top_lost_events,
+   where every burst compared was equal in every stage on 9c7db3e. The estimate and timing engine
+   stages are also enforced in top_qpsk_clean, top_qpsk_noisy, top_edge_offsets and
+   top_rate_offset. The other top-level tests were not run on the revised tracker within this
+   release's machine time, so their masks are unchanged. In top_input_gap the three bursts cut by
+   the gap, and in top_mem_errors the burst ended by its injected error, differ from the timing
+   engine stage on by design, because the model has neither, so both stay unenforced. In the
+   eight-carrier accuracy runs on 7a75f8f every one of 5,376 bursts was equal to the fixed twin in
+   every stage. load_full enforces every stage with no outcome difference allowed, and all 448 of
+   its bursts were equal on bd30a50. The outcome allowance of top_rate_offset still follows the
+   offset, because it was not run on the revised tracker here.
+6. top_cycle_slip fails: its two 16APSK 2/3 bursts (64 bytes, 198 data symbols, seven pilot blocks)
+   carry 30 degree slips at boundaries 3 and 4 at 15 dB, where the slip test is off under the rule
+   of 10^-5 false slips and 99% detection (design review T6). No rule on the pilots can meet both
+   rates there. A least-squares fit of phase, drift and step over all seven blocks, the preamble's
+   phase and the preamble's frequency leaves a deviation of 5.3 to 6.1 degrees on the step at
+   boundaries 1 to 6 (5.7 at boundary 3) for a block phase deviation of 5.1 degrees. The two rates
+   need 4.4 degrees even with the Gaussian value of 4.42 for 10^-5, which such a fit reaches only
+   near 17 dB. In the tracker model (dv/model/rbd_track_sweep.c, Z_FALSE 5.0, seed 7), on 10,000
+   such bursts at 15 dB the test is on at none of the 60,000 boundaries, so no slip is found. It is
+   on at 3.5% of boundaries at 17 dB, 67% at 19 dB and 99% at 21 dB, and a slip at boundary 3 is
+   found in 96.9% of bursts at 19 dB and 99.9% at 20 dB. The 8PSK slips at 15 dB (boundaries 4 and
+   6 of 352 data symbols) are found in 96.7% and 97.1% of model bursts under the margin as built,
+   so another seed can also miss one of those. With the phase noise term of item 24 the 8PSK test
+   at 15 dB is on at boundary 6 in about 5% of model bursts, and the fixed twin on the test's own
+   stimulus then finds neither 8PSK slip. The test stays in as a known failure.
+7. `make load` meets target 1 on the revised tracker (the RTL of main 1bcb7f1), with every stage of
+   its 448 bursts equal to the fixed twin and no outcome difference allowed. Its 16APSK bursts at
+   12.8 dB lie where the slip test is off, so the run does not exercise the slip test. load_full is
+   still listed in dv/known_failures.txt.
+8. The tracker's slip margin as built covers thermal noise and the drift's error only. On slip-free
+   model bursts without phase noise every point of the tracker step of `make accuracy` gives 6e-6
+   or less per boundary, but the 95% upper bounds of the short bursts lie at 1.2e-5 to 1.3e-5 (2 to
+   6 false slips in 240,000 to 1,000,000 boundaries), and a sweep of QPSK at 6 dB and 12 dB with
+   816 data symbols gives up to 1.8e-5 (design review T9). With the phase noise of the top-level
+   tests the rates are far higher (item 24). The model's bursts have no estimator bias, and the
+   rate through rbd_top was not measured. The 16APSK test at 15 dB is on at only 5.3% of the
+   boundaries of the longest burst, and 8PSK slips at 15 dB in 352-symbol bursts are found in 97%
+   of bursts, short of the 99% aimed at.
+9. The phase tracker serves first the contexts whose symbol region nears full. This was tested
+   with up to 25 bursts written at one symbol a clock (phase_tracker_crowd). No test fills the
+   regions of more contexts at once, where the urgent contexts alone could need more than the
+   tracker's one symbol a clock. In the unit test the demapper takes the tracker's symbols only in
+   the pass of the longest burst alone, which times the last LLR beat.
 10. The timing engine meets 96 MHz by less than 0.5 ns. On 0b40824 it gave −0.39 ns register
     to register (the ring request arbiter through the word limit into the fetch threshold) and
     −0.05 ns input to register. The threshold now follows the grant by a clock. On the change (c853be5) it gives +0.45 ns register to register and
@@ -522,20 +527,26 @@ listed in `dv/known_failures.txt` fail and do not fail CI.
     table, but not the ring, detector or decoder memories, whose sweeps are seen only by their
     done flags. Error log entries of scrub errors carry context and generation fields that are
     not reset (context 62 generation 9 in one run).
-20. `make formal` fails, and it was not run as a whole in this release; each task was run on its
-    own with sby. The context manager's claims now wait a clock after passing a waiting commit
-    and its expiries are taken in turn (design review P1). Its unit assertions are proven on a
-    trial design that also moves the turn on when the context in turn is claimed (e3f61a2, not
-    kept, formal/README.md), and were not run on the released one. The eight-context progress check (progress8, BMC to depth 40)
-    fails at step 30: an expiry waits while other contexts expire, are claimed and expire again,
-    and reaches an age of 24 against the bound of watchdog + 2 x contexts + 1 = 24. The stated
-    wait bound of 129 clocks at 64 contexts is therefore not shown. The progress, release,
-    commit, outcome and region tasks at four contexts did not finish on that design (commit,
-    outcome and hold were proven on the design before it). The job queue's every-job bound and
-    hold tasks are proven. The watchdog part of every progress bound is proved with loads of at
-    most 7 clocks, and the symmetry argument for 64 contexts does not cover the queue depth of
-    32, the 32 regions or the 8 claim ports. The harnesses' concurrent copies of their
-    properties are not run in Verilator.
+20. `make formal` fails. Its eight-context progress check (progress8) fails at step 30 on the
+    released context manager. A claim that commits an expired context in the clock after a held
+    claim does not move the round-robin turn, so the same contexts expire again and pass a waiting
+    expiry, whose wait then has no bound against the stated 129 clocks at 64 contexts (design
+    review P2, formal/README.md section 6). The proposed change, which offers the arbiter only the
+    expiry in turn in the held clock and moves the turn on every commit of that expiry, is not in
+    this release. On a copy with the change, the unit task is proven, progress8 on a model without
+    the region pool found no failure to step 32 of 40 before its time limit, and the four-context
+    bound was not decided. One whole `make formal` was run on 3121024 (JOBS=6, lowered to the
+    lowest priority eight minutes after it started, on a machine running about 45 processes on 8
+    cores). Every job queue task and the context manager's hold and cover tasks passed. The context
+    manager's unit, commit, outcome, region, progress and release tasks reached the 25-minute
+    limit, and the job queue's kill and dispatch tasks were reported as failing because their
+    macro-written invariants had no source line, which the script now handles. The mutant
+    equivalence checks of the run had not all finished when this release closed. Run alone at
+    normal priority, the unit, commit and outcome tasks were proven in 226 s, 463 s and 689 s. The
+    region task run alone had not finished. The progress and release tasks were not decided. The
+    watchdog part of every progress bound is proved with loads of at most 7 clocks, and the
+    symmetry argument for 64 contexts does not cover the queue depth of 32, the 32 regions or the 8
+    claim ports. The harnesses' concurrent copies of their properties are not run in Verilator.
 21. Mutants M58 (the ingress noise shift clamp taken at its own maximum), M66 (an extra rotation
     step in the estimator's tap correlator outside set-up and run) and M73 (a wider cast of a
     sample in the timing loop's error term) survive. All three are argued equivalent in
@@ -560,22 +571,33 @@ listed in `dv/known_failures.txt` fail and do not fail CI.
     terminal only. The units being rewritten were measured on main.
 23. top_long_bursts takes about 4 minutes on a free core against the 5-minute budget of a CI
     test.
-24. top_mixed, which passed with the previous tracker, fails because one QPSK burst (terminal 32)
-    reports a slip that was never sent. top_rate_offset also reports 1 or 2 unsent slips on 6 of
-    its 10 short 16APSK 4/5 bursts at 24 to 30 dB, at every rate offset from −100 to +100 ppm, and
-    the fixed twin reports the same slips there (every slip record equal), so the slip test of the
-    specification is at fault and not the RTL. Such high rates at high Es/N0 point to a bias of the
-    16APSK block phase that the margin does not cover. It was not analysed in this release.
+24. The slip margin leaves out phase noise. top_mixed, top_rate_offset, top_long_bursts,
+    top_r1_apsk, top_r2_qpsk and load_full add a Wiener phase walk of 0.004 rad per sample (1.09e-3
+    rad² over one 34-symbol pilot stride), and wherever the slip test is on the RTL and the fixed
+    twin then declare slips that were never sent. top_mixed reports one (terminal 32, a QPSK 1/5 burst of 3,420 data symbols at 17 dB, with all 159 bursts of the test equal to the fixed twin in every stage, which the test now enforces) and
+    top_rate_offset 1 or 2 on 6 of its 10 short 16APSK 4/5 bursts at 30 dB, every slip record equal
+    to the fixed twin. The walk moves the phases of the one-sided windows and, through the
+    preamble's frequency estimate, the drift prior. A 16APSK phase bias, the saturation of the
+    Es/N0 class and the product count are not the cause: the fixed twin on the bursts of
+    top_rate_offset with the walk left out declares no slip, nor on 300 bursts of the same kind at
+    24 and 30 dB, against 28 and 81 slips with the walk. In the tracker step of `make accuracy`
+    with the walk, the margin as built gives 6.8e-5 false slips per boundary at QPSK 12 dB, 2.6e-3
+    at QPSK 20 dB, 2.9e-2 at 8PSK 30 dB, 1.5e-3 at 16APSK 20 dB and 3.5e-2 at 16APSK 30 dB. A phase
+    noise term in the squared margin (Q_PN 6.5e-4 rad², weighted for the walk over both windows and
+    in the drift prior) gives 0 to 7.5e-6 at QPSK from 12 to 30 dB, 8PSK from 15 to 30 dB and
+    16APSK from 20 to 30 dB (4,000 to 40,000 bursts a point), and finds 99.6% or more of the true
+    slips wherever the test is on. The model carries the term with Q_PN 0, equal to the RTL, until
+    the RTL has it. With Q_PN 6.5e-4 the fixed twin reports no slip in top_rate_offset's 16APSK
+    bursts or in terminal 32 of top_mixed, but it loses the 8PSK slips of top_cycle_slip (item 6).
+    The term also takes margin where there is no phase noise: the 16APSK test at 20 dB is then on
+    at 49% of the boundaries of the longest burst (99% as built), and the 8PSK test at 15 dB at 14%
+    of those of 352-symbol bursts (70% as built).
 25. top_ring_overrun fails with the revised tracker: terminals 57 and 58 decode where the test
     expects them to end late with ring overrun. The test stalls the output stream to fill the
     LLR regions, and the revised tracker, which takes the LLR region itself, no longer holds those
     two bursts' timing engine back far enough to overrun the ring. The other 112 bursts and every
     stage compared are as expected. The test's stimulus was not reworked in this release, so
     late with ring overrun is now reached at the ports by no passing test.
-26. phase_tracker_crowd fails its region-stall check. At one write a clock over 25 bursts, one
-    burst's writes waited 15 clocks on a full region (counted twice), because the emission served
-    other contexts' runs first, as item 9 says. Every one of the 134,630 symbols it emits equals
-    the fixed-point model, and the nine-burst phase_tracker test has no stall.
 27. The revised phase tracker misses 96 MHz: syn/units.sh on afeb2c7 gives −1.42 ns register to
     register, against the +0.5 ns of slack it must keep. The worst paths run from the smoothing
     job's slot through the context's drift sum and four product adds into the smoothing drift
