@@ -617,10 +617,10 @@ listed in `dv/known_failures.txt` fail and do not fail CI.
     | Top-level testbench build | 42 | 309 s for top_long_bursts without ccache, 306 s for top_qpsk_clean as the first top-level build in the cache, about 280 s estimated for the later ones | 11,800 s |
     | Top-level run | 42 | 336 s for top_long_bursts and 65 s for top_qpsk_clean, the others taken as 65 s, or 336 s for top_long_slips and top_qpsk_long | 3,500 s |
     | Unit test build and run | 28 | 186 s for ldpc_decoder, 9 s for arbiter, 7 to 75 s estimated for the others | 850 s |
-    | Mutant build and run | 75 | 7 to 9 s for the fifo and crc_framer rows (M02, M08, M47), 202 s for the first ldpc_decoder row (M11) and 60 s for a later one (M21), the others scaled from their unit | 2,300 s |
+    | Mutant build and run | 80 | 7 to 9 s for the fifo and crc_framer rows (M02, M08, M47), 202 s for the first of the 6 ldpc_decoder rows (M11) and 60 s for a later one (M21), the others scaled from their unit | 2,450 s |
     | `make lint` | 1 | 79 s | 79 s |
     | `make elab` | 1 | 655 s, of which Yosys `check` takes 510 s | 655 s |
-    | Total | | | 19,200 s |
+    | Total | | | 19,400 s |
 
     The longest single items are `make elab` (655 s) and top_long_bursts (645 s for its build
     and run), both near 11 minutes, so the run is bound by the total CPU time and not by one
@@ -638,7 +638,7 @@ listed in `dv/known_failures.txt` fail and do not fail CI.
     | Link | 1 s |
 
     ccache takes the run-time library and the C models from its cache after the first build,
-    which saves about 3,000 s of CPU over the 145 builds. A unit build such as arbiter falls from
+    which saves about 3,000 s of CPU over the 150 builds. A unit build such as arbiter falls from
     25 s to 9 s. The generated code of each testbench differs, so the rest is compiled every
     time, except in mutants of one unit. Their files that the mutation leaves unchanged are
     taken from the cache, because scripts/sim.sh passes paths relative to the copy's root. Of
