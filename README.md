@@ -605,22 +605,22 @@ listed in `dv/known_failures.txt` fail and do not fail CI.
     be cut by registering the selected operands a clock earlier, which was not done or
     synthesized in this release.
 28. The time of `.ci/run` on 8 free cores was not measured in this release. It is expected at
-    about 40 minutes, close to the 45-minute limit. That figure is the sum of the CPU time of
+    about 45 minutes, at the 45-minute limit. That figure is the sum of the CPU time of
     every item divided by 8, with the CPU time of each item measured one or two at a time on the
     shared machine at a load average of about 45. CPU time on a loaded machine tends to run
-    higher than on a free one. Only 2 of the 42 top-level runs were measured, and the unit
+    higher than on a free one. Only 3 of the 42 top-level runs were measured, and the unit
     builds not listed below were scaled from the size of their generated C++. The estimate is
     given in the following table, with ccache in use.
 
     | Item | Count | CPU per item | CPU in all |
     |---|---|---|---|
-    | Top-level testbench build | 42 | 309 s for top_long_bursts without ccache, 306 s for top_qpsk_clean as the first top-level build in the cache, about 280 s estimated for the later ones | 11,800 s |
-    | Top-level run | 42 | 336 s for top_long_bursts and 65 s for top_qpsk_clean, the others taken as 65 s, or 336 s for top_long_slips and top_qpsk_long | 3,500 s |
+    | Top-level testbench build | 42 | 309 s for top_long_bursts without ccache, 306 s for top_qpsk_clean and 328 s for top_mixed with it | 13,200 s |
+    | Top-level input generation and run | 42 | 338 s for top_long_bursts, 66 s for top_qpsk_clean and 126 s for top_mixed (which stopped at its first failure), the others taken as 96 s, or 338 s for top_long_slips and top_qpsk_long | 4,600 s |
     | Unit test build and run | 28 | 186 s for ldpc_decoder, 9 s for arbiter, 7 to 75 s estimated for the others | 850 s |
     | Mutant build and run | 80 | 7 to 9 s for the fifo and crc_framer rows (M02, M08, M47), 202 s for the first of the 6 ldpc_decoder rows (M11) and 60 s for a later one (M21), the others scaled from their unit | 2,450 s |
     | `make lint` | 1 | 79 s | 79 s |
     | `make elab` | 1 | 655 s, of which Yosys `check` takes 510 s | 655 s |
-    | Total | | | 19,400 s |
+    | Total | | | 21,800 s |
 
     The longest single items are `make elab` (655 s) and top_long_bursts (645 s for its build
     and run), both near 11 minutes, so the run is bound by the total CPU time and not by one
