@@ -615,7 +615,7 @@ listed in `dv/known_failures.txt` fail and do not fail CI.
     | Item | Count | CPU per item | CPU in all |
     |---|---|---|---|
     | Top-level testbench build | 42 | 309 s for top_long_bursts without ccache, 306 s for top_qpsk_clean and 328 s for top_mixed with it | 13,200 s |
-    | Top-level input generation and run | 42 | 338 s for top_long_bursts, 66 s for top_qpsk_clean and 126 s for top_mixed (which stopped at its first failure), the others taken as 96 s, or 338 s for top_long_slips and top_qpsk_long | 4,600 s |
+    | Top-level input generation and run | 42 | 338 s for top_long_bursts, 66 s for top_qpsk_clean and 126 s for top_mixed (a listed known failure, run to its end), the others taken as 96 s, or 338 s for top_long_slips and top_qpsk_long | 4,600 s |
     | Unit test build and run | 28 | 186 s for ldpc_decoder, 9 s for arbiter, 7 to 75 s estimated for the others | 850 s |
     | Mutant build and run | 80 | 7 to 9 s for the fifo and crc_framer rows (M02, M08, M47), 202 s for the first of the 6 ldpc_decoder rows (M11) and 60 s for a later one (M21), the others scaled from their unit | 2,450 s |
     | `make lint` | 1 | 79 s | 79 s |
