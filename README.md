@@ -761,12 +761,6 @@ listed in `dv/known_failures.txt` fail and do not fail CI.
 34. `make top-sta` cannot build rbd_top's glue. Its synthesis hands every unit to slang as a black
     box, and slang refuses a black box with a type parameter, which every unit has. rbd_top was
     therefore not timed, and the 20 worst paths across unit boundaries are not known.
-35. `make mutants` fails on this release's timing fixes until two rows are re-pointed. M39 (plan
-    table register read) and M44 (ring event push) no longer find their text and are reported
-    GONE. Their equivalents on the new lines (`if (!(check_apb_read))` and
-    `event_push <= check_valid || check_held && ...`) were each run once on a copy with their
-    unit test and killed. M41 now matches the scrubber's new wait state before its write state,
-    which it was drawn for, and was not run.
 36. The run of top_long_bursts took 839 s of wall time on the shared machine (336 s of CPU),
     against the 900 s wall-clock limit of scripts/sim.sh. On a loaded machine this test can time
     out and fail although the design is not at fault. In `.ci/run` the builds run at nice 5 to
