@@ -15,8 +15,8 @@ module tb_top_qpsk_long;
 
   rbd_tb_top_env env ();
 
-  // The LLRs and slip counts must equal the fixed twin's
-  initial env.exact_stages = (1 << STAGE_LLR) | (1 << STAGE_SLIPS);
+  // Every stage must equal the fixed twin's
+  initial env.exact_stages = STAGES_ALL;
 
   `include "rbd_recovery_tasks.svh"
 
