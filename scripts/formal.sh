@@ -75,11 +75,11 @@ connection = sqlite3.connect(database)
 columns = {row[1] for row in connection.execute("pragma table_info(task_property)")}
 where = "src" if "src" in columns else "location"
 rows = connection.execute(
-    f"select id, {where}, kind from task_property order by {where}, id").fetchall()
+    f"select id, {where}, kind, name from task_property order by {where}, id").fetchall()
 if not rows:
     sys.exit(1)
 failed = False
-for ident, location, kind in rows:
+for ident, location, kind, name in rows:
     last = connection.execute(
         "select status, data from task_property_status where task_property = ? "
         "order by id desc limit 1", (ident,)).fetchone()
@@ -94,9 +94,17 @@ for ident, location, kind in rows:
     elif status == "FAIL":
         result = f"FAILS at step {step}"
         failed = True
+    elif step is None:
+        result = "UNDECIDED"
+        failed = True
     else:
         result = f"UNDECIDED past step {step}"
         failed = True
+
+    # A property written through a macro carries no source line
+    if ":" not in location:
+        print(f"  {result:<24} {kind:<6} {json.loads(name)[-1].lstrip(chr(92))} (no source line)")
+        continue
     path, span = location.rsplit(":", 1)
     parts = span.split("-")
     first, final = int(parts[0].split(".")[0]), int(parts[-1].split(".")[0])
@@ -110,6 +118,11 @@ EOF
     echo "  FAIL $name: property list missing, or a property not proven"
     status=1
   fi
+  # Progress bound beside the specification's own
+  if [ "$mode" = prove ]; then reach="all depths"; else reach="depth $depth"; fi
+  awk -F'\t' -v task="$name" -v reach="$reach" '$1 == task {
+    printf "  BOUND %s, checked to %s\n        specification: %s\n", $2, reach, $3 }' \
+    formal/bounds.tsv
   if [ "$rc" != 0 ]; then
     grep -E 'summary|DONE' "$out/$name.log" | tail -n 8
   fi
@@ -167,21 +180,22 @@ for eqy_file in formal/equiv/*.eqy; do
     status=1
     continue
   fi
-  checks+=("$check")
+  checks+=("$check $eqy_file")
 done
 
 # A check that runs past 30 minutes is undecided, so it fails
 run_check() {
-  local check=$1
-  (cd "$out/equiv/$check" && timeout 1800 eqy -f -d work "$root/formal/equiv/$check.eqy" \
+  local check=$1 eqy_file=$2
+  (cd "$out/equiv/$check" && timeout 1800 eqy -f -d work "$root/$eqy_file" \
     >eqy.log 2>&1)
   echo $? >"$out/equiv/$check.rc"
 }
 export -f run_check
 export root
-[ ${#checks[@]} -gt 0 ] && printf '%s\n' "${checks[@]}" | xargs -P "$jobs" -I{} bash -c 'run_check {}'
+[ ${#checks[@]} -gt 0 ] && printf '%s\n' "${checks[@]}" | xargs -P "$jobs" -L 1 bash -c 'run_check "$@"' _
 
-for check in "${checks[@]}"; do
+for entry in "${checks[@]}"; do
+  read -r check _ <<<"$entry"
   rc=$(cat "$out/equiv/$check.rc" 2>/dev/null || echo none)
   if [ "$rc" = 0 ] && grep -q 'DONE (PASS' "$out/equiv/$check/eqy.log"; then
     echo "EQUIVALENT $check"
@@ -191,4 +205,15 @@ for check in "${checks[@]}"; do
     status=1
   fi
 done
+# The mutant table's own checks in dv/mutants/equiv have their own runner,
+# which must be present whenever that folder is
+if [ -d dv/mutants/equiv ]; then
+  if [ ! -x scripts/mutants_equiv.sh ]; then
+    echo "FAIL dv/mutants/equiv (scripts/mutants_equiv.sh missing)"
+    status=1
+  elif ! scripts/mutants_equiv.sh "$out/mutants_equiv" "$jobs"; then
+    echo "FAIL dv/mutants/equiv (scripts/mutants_equiv.sh)"
+    status=1
+  fi
+fi
 exit $status
