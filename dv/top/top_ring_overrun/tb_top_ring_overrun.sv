@@ -12,14 +12,16 @@ module tb_top_ring_overrun;
   localparam int TAIL_CLOCKS = 40_000;
   localparam logic [15:0] CARRIERS = 16'hFFFF;
 
-  // Eight short 16APSK bursts a carrier on 14 carriers fill the LLR
-  // regions while the output takes nothing, then two long QPSK bursts start
-  // at 3 Msym/s. They wait behind the short bursts for LLR regions, their
-  // symbol regions fill, the timing engine stops reading their carriers and
-  // the ring moves on past their samples. The decode deadline is raised to
-  // 19,000 clocks so that queued jobs keep their regions longer. With the
-  // reset deadline and six short bursts a carrier, the long bursts fell
-  // only 83 symbols behind the 256 of the ring and decoded.
+  // Ten short 16APSK 4/5 bursts a carrier on 14 carriers, 170 symbols
+  // apart, hold every LLR region while the output takes nothing and use up
+  // the 64 contexts in the fifth wave. The two long QPSK bursts at 3 Msym/s
+  // start within that wave, when only the top context numbers are free. The
+  // tracker serves the lowest waiting context first, so they wait for an
+  // LLR region in their symbol regions until the ring runs past their
+  // samples. The decode deadline is raised to 19,000 clocks so that queued
+  // jobs keep their regions longer. With eight 16APSK 2/3 bursts a carrier
+  // 200 symbols apart the long bursts got contexts 55 and 56, waited at
+  // most 2,400 clocks and decoded.
   localparam int RING_SYMBOLS = RBD_CFG_DEFAULT.RING_SYMBOLS;
   localparam int RELEASE_SLOT = 2;
   localparam int RELEASE_CLOCKS = 20_000;
@@ -27,8 +29,9 @@ module tb_top_ring_overrun;
 
   rbd_tb_top_env env ();
 
-  // Stage comparison with the fixed twin, reported only
-  initial env.exact_stages = STAGES_NONE;
+  // Every stage must equal the fixed twin's, except in the bursts ended by
+  // a ring overrun or the watchdog, which the model does not follow
+  initial env.exact_stages = STAGES_ALL;
 
   `include "rbd_recovery_tasks.svh"
 
@@ -98,12 +101,13 @@ module tb_top_ring_overrun;
 
   // One line a burst: context, region grants after the start, outcome
   function automatic void print_trace();
-    $display("terminal carrier context start symbol_grant llr_grant outcome reason");
+    $display("terminal carrier context start symbol_grant llr_grant report outcome reason");
     foreach (env.sb.expected[i]) begin
-      $display("%0d %0d %0d %0d %s %s %0d %0d", env.sb.expected[i].terminal,
+      $display("%0d %0d %0d %0d %s %s %s %0d %0d", env.sb.expected[i].terminal,
                env.sb.expected[i].carrier, start_tag.exists(i) ? int'(start_tag[i].ctx) : -1,
                start_clock.exists(i) ? start_clock[i] - env.run_start : -1,
                delay_text(symbol_grant_clock, i), delay_text(llr_grant_clock, i),
+               delay_text(commit_clock, i),
                env.sb.fifo_outcomes.exists(i) ? env.sb.fifo_outcomes[i] : -1,
                env.sb.fifo_reasons.exists(i) ? env.sb.fifo_reasons[i] : -1);
     end
@@ -152,6 +156,13 @@ module tb_top_ring_overrun;
     check_commit_latency();
     check_lost_reports();
     check_resources_returned();
+
+    foreach (env.sb.expected[i]) begin
+      if (env.sb.fifo_outcomes.exists(i) && env.sb.fifo_outcomes[i] == int'(OUT_LATE) &&
+          (env.sb.fifo_reasons[i] == int'(RSN_RING_OVERRUN) ||
+           env.sb.fifo_reasons[i] == int'(RSN_WATCHDOG)))
+        env.exempt_stages(env.sb.expected[i].terminal);
+    end
 
     check_statistics(CARRIERS, 1'b1);
     env.finish();

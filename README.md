@@ -428,19 +428,22 @@ listed in `dv/known_failures.txt` fail and do not fail CI.
 3. Target 3 through rbd_top rests on 3,072 empty windows, with no false detection, so its 95%
    upper bound of 0.097% only just meets the 0.1% limit. The runs were made on 7a75f8f, before
    the tracker's interleaving and slip margin changes, which do not touch the detector.
-4. The tracker output, LLR and slip stages are enforced against the fixed twin only in
+4. The tracker output, LLR and slip stages are enforced against the fixed twin in
    top_alone_crowded, top_back_to_back, top_decoder_faults, top_detector_errors, top_edge_offsets,
    top_empty_slots, top_iteration_budget, top_llr_regions, top_long_bursts and top_lost_events,
-   where every burst compared was equal in every stage on 9c7db3e. The estimate and timing engine
-   stages are also enforced in top_qpsk_clean, top_qpsk_noisy, top_edge_offsets and
-   top_rate_offset. The other top-level tests were not run on the revised tracker within this
-   release's machine time, so their masks are unchanged. In top_input_gap the three bursts cut by
-   the gap, and in top_mem_errors the burst ended by its injected error, differ from the timing
-   engine stage on by design, because the model has neither, so both stay unenforced. In the
+   where every burst compared was equal in every stage on 9c7db3e. Every stage is enforced in
+   top_mixed (159 bursts), top_rate_offset (30 bursts, outcome allowance now zero) and
+   top_qpsk_long (16 bursts), each of whose bursts was equal in every stage on 1bcb7f1, and in
+   top_ring_overrun, whose bursts ended by a ring overrun or the watchdog are compared but not
+   enforced. The estimate and timing engine stages are also enforced in top_qpsk_clean,
+   top_qpsk_noisy and top_edge_offsets. The other top-level tests were not run on the revised
+   tracker within this release's machine time, so their masks are unchanged. In top_input_gap the
+   three bursts cut by the gap, and in top_mem_errors the burst ended by its injected error, differ
+   from the timing engine stage on by design, because the model has neither. Both tests could now
+   exempt those bursts and enforce the rest, which was not done because neither was run. In the
    eight-carrier accuracy runs on 7a75f8f every one of 5,376 bursts was equal to the fixed twin in
    every stage. load_full enforces every stage with no outcome difference allowed, and all 448 of
-   its bursts were equal on bd30a50. The outcome allowance of top_rate_offset still follows the
-   offset, because it was not run on the revised tracker here.
+   its bursts were equal on bd30a50.
 6. top_cycle_slip fails: its two 16APSK 2/3 bursts (64 bytes, 198 data symbols, seven pilot blocks)
    carry 30 degree slips at boundaries 3 and 4 at 15 dB, where the slip test is off under the rule
    of 10^-5 false slips and 99% detection (design review T6). No rule on the pilots can meet both
@@ -510,9 +513,9 @@ listed in `dv/known_failures.txt` fail and do not fail CI.
     the hypothesis. The report unit's noise reference output is no longer read.
 15. The stray LLR beat with `last` set before a first burst, seen in earlier probe runs, was not
     seen in any top-level test.
-16. Late with ring overrun is reached at the ports only with the output stalled, the LLR regions
-    exhausted and the decode deadline raised (top_ring_overrun). Overrun of the detector's window
-    read was not reached.
+16. Late with ring overrun is reached at the ports only through the LLR region wait of a context
+    with a high number, behind a stalled output with the decode deadline raised to 19,000 clocks
+    (top_ring_overrun). Overrun of the detector's window read was not reached.
 17. Decoder memory errors are not injected into the loader at the top level. In
     top_decoder_counts the queue gives each of the single-group jobs that receive several bad
     words in one read to lane group 0, so lane groups 1 to 3 see such reads only as part of a job
@@ -589,12 +592,14 @@ listed in `dv/known_failures.txt` fail and do not fail CI.
     The term also takes margin where there is no phase noise: the 16APSK test at 20 dB is then on
     at 49% of the boundaries of the longest burst (99% as built), and the 8PSK test at 15 dB at 14%
     of those of 352-symbol bursts (70% as built).
-25. top_ring_overrun fails with the revised tracker: terminals 57 and 58 decode where the test
-    expects them to end late with ring overrun. The test stalls the output stream to fill the
-    LLR regions, and the revised tracker, which takes the LLR region itself, no longer holds those
-    two bursts' timing engine back far enough to overrun the ring. The other 112 bursts and every
-    stage compared are as expected. The test's stimulus was not reworked in this release, so
-    late with ring overrun is now reached at the ports by no passing test.
+25. The tracker grants a free LLR region to the lowest-numbered waiting context, so under
+    sustained overload a context with a high number can wait without bound. In top_ring_overrun on
+    1bcb7f1 two short bursts on contexts 60 and 62 never receive a region and end late by the
+    watchdog 19,500 clocks after their end, while bursts that started later on contexts 0 to 14
+    are granted a region about 6,000 clocks after their start. No region is left unused meanwhile. The test
+    relies on this order to hold its two long bursts (contexts 61 and 63) back until about 38,500
+    clocks after their start, so that they overrun the ring. An oldest-first pick would bound the
+    wait, and the test would then need another way to hold the long bursts back.
 27. The revised phase tracker misses 96 MHz: syn/units.sh on afeb2c7 gives −1.42 ns register to
     register, against the +0.5 ns of slack it must keep. The worst paths run from the smoothing
     job's slot through the context's drift sum and four product adds into the smoothing drift
