@@ -515,7 +515,9 @@ listed in `dv/known_failures.txt` fail and do not fail CI.
     seen in any top-level test.
 16. Late with ring overrun is reached at the ports only through the LLR region wait of a context
     with a high number, behind a stalled output with the decode deadline raised to 19,000 clocks
-    (top_ring_overrun). Overrun of the detector's window read was not reached.
+    (top_ring_overrun). Overrun of the detector's window read was not reached. top_ring_overrun
+    passes on 1bcb7f1 and stays in dv/known_failures.txt until it has passed on the tracker merged
+    into main since then.
 17. Decoder memory errors are not injected into the loader at the top level. In
     top_decoder_counts the queue gives each of the single-group jobs that receive several bad
     words in one read to lane group 0, so lane groups 1 to 3 see such reads only as part of a job
