@@ -515,9 +515,8 @@ listed in `dv/known_failures.txt` fail and do not fail CI.
     seen in any top-level test.
 16. Late with ring overrun is reached at the ports only through the LLR region wait of a context
     with a high number, behind a stalled output with the decode deadline raised to 19,000 clocks
-    (top_ring_overrun). Overrun of the detector's window read was not reached. top_ring_overrun
-    passes on 1bcb7f1 and stays in dv/known_failures.txt until it has passed on the tracker merged
-    into main since then.
+    (top_ring_overrun, which passes on main c3fcef5). Overrun of the detector's window read was not
+    reached.
 17. Decoder memory errors are not injected into the loader at the top level. In
     top_decoder_counts the queue gives each of the single-group jobs that receive several bad
     words in one read to lane group 0, so lane groups 1 to 3 see such reads only as part of a job
@@ -596,7 +595,7 @@ listed in `dv/known_failures.txt` fail and do not fail CI.
     of those of 352-symbol bursts (70% as built).
 25. The tracker grants a free LLR region to the lowest-numbered waiting context, so under
     sustained overload a context with a high number can wait without bound. In top_ring_overrun on
-    1bcb7f1 two short bursts on contexts 60 and 62 never receive a region and end late by the
+    c3fcef5 two short bursts on contexts 60 and 62 never receive a region and end late by the
     watchdog 19,500 clocks after their end, while bursts that started later on contexts 0 to 14
     are granted a region about 6,000 clocks after their start. No region is left unused meanwhile. The test
     relies on this order to hold its two long bursts (contexts 61 and 63) back until about 38,500
