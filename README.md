@@ -596,11 +596,12 @@ listed in `dv/known_failures.txt` fail and do not fail CI.
 25. The tracker grants a free LLR region to the lowest-numbered waiting context, so under
     sustained overload a context with a high number can wait without bound. In top_ring_overrun on
     c3fcef5 two short bursts on contexts 60 and 62 never receive a region and end late by the
-    watchdog 19,500 clocks after their end, while bursts that started later on contexts 0 to 14
-    are granted a region about 6,000 clocks after their start. No region is left unused meanwhile. The test
-    relies on this order to hold its two long bursts (contexts 61 and 63) back until about 38,500
-    clocks after their start, so that they overrun the ring. An oldest-first pick would bound the
-    wait, and the test would then need another way to hold the long bursts back.
+    watchdog 19,500 clocks after their end, while bursts that started later on contexts 0 to 14 are
+    granted a region about 6,000 clocks after their start. No region is left unused meanwhile. The
+    test relies on this order to hold its two long bursts (contexts 61 and 63) back until about
+    38,500 clocks after their start, so that they overrun the ring. A round-robin pick would bound
+    the wait. Such a pick is not on main, and top_ring_overrun must be run again when it lands,
+    because the long bursts need an LLR wait of about 13,000 clocks past their request to overrun.
 27. The revised phase tracker misses 96 MHz: syn/units.sh on afeb2c7 gives −1.42 ns register to
     register, against the +0.5 ns of slack it must keep. The worst paths run from the smoothing
     job's slot through the context's drift sum and four product adds into the smoothing drift
