@@ -22,8 +22,8 @@ module tb_top_alone_crowded;
   // being the input's limit.
   rbd_tb_top_env env ();
 
-  // The tracker output, LLRs and slip counts must equal the fixed twin's
-  initial env.exact_stages = STAGES_BACK;
+  // Every stage must equal the fixed twin's
+  initial env.exact_stages = STAGES_ALL;
 
   `include "rbd_recovery_tasks.svh"
 

@@ -433,7 +433,8 @@ listed in `dv/known_failures.txt` fail and do not fail CI.
    top_empty_slots, top_iteration_budget, top_llr_regions, top_long_bursts and top_lost_events,
    where every burst compared was equal in every stage on 9c7db3e. Every stage is enforced in
    top_mixed (159 bursts), top_rate_offset (30 bursts, outcome allowance now zero) and
-   top_qpsk_long (16 bursts), each of whose bursts was equal in every stage on 1bcb7f1, and in
+   top_qpsk_long (16 bursts), each of whose bursts was equal in every stage on 1bcb7f1, in
+   top_alone_crowded (17 bursts, equal in every stage on main c3fcef5), and in
    top_ring_overrun, whose bursts ended by a ring overrun or the watchdog are compared but not
    enforced. The estimate and timing engine stages are also enforced in top_qpsk_clean,
    top_qpsk_noisy and top_edge_offsets. The other top-level tests were not run on the revised
