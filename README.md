@@ -429,7 +429,7 @@ listed in `dv/known_failures.txt` fail and do not fail CI.
    upper bound of 0.097% only just meets the 0.1% limit. The runs were made on 7a75f8f, before
    the tracker's interleaving and slip margin changes, which do not touch the detector.
 4. The tracker output, LLR and slip stages are enforced against the fixed twin in
-   top_alone_crowded, top_back_to_back, top_decoder_faults, top_detector_errors, top_edge_offsets,
+   top_back_to_back, top_decoder_faults, top_detector_errors, top_edge_offsets,
    top_empty_slots, top_iteration_budget, top_llr_regions, top_long_bursts and top_lost_events,
    where every burst compared was equal in every stage on 9c7db3e. Every stage is enforced in
    top_mixed (159 bursts), top_rate_offset (30 bursts, outcome allowance now zero) and
