@@ -469,16 +469,18 @@ The findings, their severity, their fix and their coverage are given in the foll
        is not enough, because an expiry arriving in the held clock takes the turn and the held
        claim passes it without moving it. Found by the eight-context progress check.
      - medium
-     - Open. The proposed change keeps the held clock for the expiry that was in turn when the
-       claim passed. In the held clock the arbiter is offered only that context, and the turn
-       moves whenever the expiry in turn is committed, by its watchdog or by its own claim.
-       Every commit in the wait then moves the turn or is a claim followed by one that does.
-       An expiry waits at most 2 x contexts clocks including its own commit, within the stated
-       bound.
-     - ``make formal`` task progress8 fails at step 30 on the released design. With the change
-       applied to a copy, the same check on a model without the region pool found no failure
-       to step 32 of 40 and then reached its time limit. The unit and top-level tests were
-       not run on the change.
+     - The held clock is kept for the expiry that was in turn when the claim passed. In the
+       held clock the arbiter is offered only that context, and the turn moves whenever the
+       expiry in turn is committed, by its watchdog or by its own claim (89fa2df). Every commit
+       in the wait then moves the turn or is a claim followed by one that does. An expiry waits
+       at most 2 x contexts clocks including its own commit, within the stated bound.
+     - Fixed. ``make formal`` task progress8 fails at step 30 on the design before the fix.
+       On a copy of that design with the two changes of the fix, the unit, commit, outcome and
+       hold tasks are proven, and progress8 on a model without the region pool found no
+       failure to step 32 of 40 before its time limit. On c3fcef5 itself progress8 found no
+       failure to step 32 of 40 when the run was stopped at the deadline. The four-context
+       bound and the region task were not decided (README known issues). Unit test context_mgr, top_watchdog_race and
+       top_watchdog_early_kill pass on 89fa2df.
    * - C1
      - A plan entry with an uncorrectable word 0 was reported with the slot and carrier decoded
        from the bad word, and counted in that carrier's statistics. One with an uncorrectable

@@ -34,13 +34,13 @@ job queue task after 20.
 
 ## 2. Results
 
-The following table gives the result of every task on this release's design. The times in
-brackets come from one whole `make formal` run on 3121024 with JOBS=6, on a machine that ran
-about 45 processes on 8 cores. That run was lowered to the lowest priority after eight minutes
-so that other work could go on, and every context manager task that needed PDR for longer
-reached the time limit. The tasks marked alone were then run with `sby` at normal priority from
-the same copy of `rtl/`, at most three at a time, and their times are wall-clock times under the
-same load.
+The following table gives the result of every task on the design before the expiry turn fix
+(section 6), which is the design of 3121024. The times in brackets come from one whole `make
+formal` run on 3121024 with JOBS=6, on a machine that ran about 45 processes on 8 cores. That run
+was lowered to the lowest priority after eight minutes so that other work could go on, and every
+context manager task that needed PDR for longer reached the time limit. The tasks marked alone were
+then run with `sby` at normal priority from the same copy of `rtl/`, at most three at a time, and
+their times are wall-clock times under the same load.
 
 | Proof | Task | Properties | Engine | Result |
 |---|---|---|---|---|
@@ -55,7 +55,7 @@ same load.
 | Context manager | unit | the unit's own readable assertions but its release bound | abc pdr | timed out at 25 minutes, proven in 226 s alone (31 assertions) |
 | Context manager | commit | one commit per instance, reallocation only after the commit | abc pdr | timed out at 25 minutes, proven in 463 s alone |
 | Context manager | outcome | first claim wins, kill rules, arm never after kill | abc pdr | timed out at 25 minutes, proven in 689 s alone |
-| Context manager | region | one owner per region, grants only to the live instance | abc pdr | timed out at 25 minutes, run alone not finished |
+| Context manager | region | one owner per region, grants only to the live instance | abc pdr | timed out at 25 minutes, alone stopped undecided after 20 minutes |
 | Context manager | progress | an armed context commits within 16 ready clocks, a committed one is freed within 24 | abc pdr | timed out at 25 minutes, not decided |
 | Context manager | progress8 | the commit bound at eight contexts, 24 ready clocks | abc bmc3, depth 40 | fails at step 30 (section 6) |
 | Context manager | release | the unit's own release bound, with its helper invariants | abc pdr | timed out at 25 minutes, not decided |
@@ -64,8 +64,9 @@ same load.
 
 The unit task alone was run before wide registers were split (section 1), which removes no
 property. The commit and outcome tasks alone were run with the region pool left out as in
-section 4, as `make formal` runs them. `make formal` fails, because progress8 fails and the
-progress and release tasks are not decided.
+section 4, as `make formal` runs them. The whole run took 4,334 s and failed, because progress8 fails, several tasks reached their
+limit and the job queue's kill and dispatch tasks were listed as failing by the script (section
+1), although sby proved them.
 
 ## 3. Sizes and symmetry
 
@@ -200,8 +201,9 @@ ahead of X, and each of them and X's own commit take at most two clocks. X is th
 most 2 × contexts - 1 clocks after e, and its age from the arm stays at or below
 watchdog + 2 × contexts, one below the bound.
 
-The released context manager moves the turn only on a watchdog commit, so the bound is not met.
-In progress8 context 0 expires at step 12 with the turn at context 2. From then on a claim wins
+Before the fix, the context manager moved the turn only on a watchdog commit, so the bound was
+not met.
+In progress8 on 3121024 context 0 expires at step 12 with the turn at context 2. From then on a claim wins
 in every clock. A claim for another context holds the claims back, and in the held clock the
 claim for the context that was in turn goes ahead. Contexts 5, 7, 3, 6 and 5 again are committed
 that way at steps 12 to 20 without moving the turn, expire again and come round ahead of
@@ -210,12 +212,15 @@ has no bound while such claims continue. The trial change that moves the turn wh
 context is the one in turn (e3f61a2) fails at the same step, because an expiry that arrives in
 the held clock takes the turn and the held claim then passes it without moving it.
 
-A change was proposed to the context manager. In the held clock the arbiter is offered only the
-expiry that was in turn when the claim won, and the turn moves whenever the expiry in turn is
-committed, by its watchdog or by its own claim. On a copy with the change, the unit task is
-proven in 216 s, and progress8 on a model without the region pool found no failure to step 32
-of 40 before its time limit. The four-context commit bound on the same model was not decided in
-25 minutes. The results in section 2 were taken without the change.
+The context manager now offers the arbiter, in the held clock, only the expiry that was in turn
+when the claim won, and moves the turn whenever the expiry in turn is committed, by its watchdog or
+by its own claim (89fa2df). This fix was checked mostly on a copy of 3121024 with the same two
+changes. There the unit task is proven in 216 s, and progress8 on a model without the region pool
+found no failure to step 32 of 40 before its time limit. The four-context commit bound on the same
+model was not decided in 25 minutes, nor in 47 minutes of a second run. On the same copy the commit
+and outcome tasks are proven in 450 s and 678 s and the hold task in 74 s, and the region task was
+not decided in 22 minutes. The progress, release and cover tasks were not run on it. On c3fcef5
+itself progress8 found no failure to step 32 of 40 when it was stopped at the deadline.
 
 ## 7. Mutant equivalence checks
 
@@ -225,6 +230,7 @@ the unit, with the row's number in the file name.
 mutant table's own checks in `dv/mutants/equiv/` are run by `scripts/mutants_equiv.sh`, which
 `make formal` calls whenever that folder exists.
 
-The checks of M37 and M47 passed in runs of their own on an earlier commit. The check of M37
-compares the job queue at four contexts and four slots and took 21 minutes under load. The
-checks of M01, M04, M13, M25 and M30 were not run again in this release.
+In the whole run of section 2 the checks of M01, M04, M13, M25, M30 and M47 passed. The check of
+M37 compares the job queue at four contexts and four slots. It passed in 21 minutes in a run of
+its own on an earlier commit, and in the whole run, at the lowest priority, it reached its
+30-minute limit.
