@@ -475,11 +475,11 @@ The findings, their severity, their fix and their coverage are given in the foll
        in the wait then moves the turn or is a claim followed by one that does. An expiry waits
        at most 2 x contexts clocks including its own commit, within the stated bound.
      - Fixed. ``make formal`` task progress8 fails at step 30 on the design before the fix.
-       On a copy of that design with the two changes of the fix, the unit, commit, outcome and
-       hold tasks are proven, and progress8 on a model without the region pool found no
+       On a copy of that design with the two changes of the fix, the unit, commit, outcome,
+       region and hold tasks are proven, and progress8 on a model without the region pool found no
        failure to step 32 of 40 before its time limit. On c3fcef5 itself progress8 found no
        failure to step 32 of 40 when the run was stopped at the deadline. The four-context
-       bound and the region task were not decided (README known issues). Unit test context_mgr, top_watchdog_race and
+       bound was not decided (README known issues). Unit test context_mgr, top_watchdog_race and
        top_watchdog_early_kill pass on 89fa2df.
    * - C1
      - A plan entry with an uncorrectable word 0 was reported with the slot and carrier decoded

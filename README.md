@@ -138,7 +138,7 @@ are those of the requirements.
 | Decoder clocks per iteration, 16APSK 2/3 256 bits (Zc 36), clean | 68 | 64.0 | `make test TESTS=ldpc_decoder` |
 | Decoder clocks per iteration, 16APSK 2/3 1,536 bits, clean | 75 | 72.0 | `make test TESTS=ldpc_decoder` |
 | Decoder clocks per iteration, QPSK 1/3 1,536 bits, clean | 162 | 150.5 | `make test TESTS=ldpc_decoder` |
-| Formal: job queue and context manager at four contexts, safety and progress bounds for all depths (formal/README.md) | proven | On 3121024, before the expiry turn fix: job queue, every task proven in one `make formal` run. Context manager, hold and cover pass, unit, commit and outcome proven in runs of their own, region, progress and release not decided, progress8 fails at step 30 (design review P2). The `make formal` run failed. The fix (89fa2df) was checked on a copy of 3121024, where unit, commit, outcome and hold are proven, and progress8 holds to step 32 of 40 there and on c3fcef5. The four-context bound is not decided (known issue 20) | `make formal` |
+| Formal: job queue and context manager at four contexts, safety and progress bounds for all depths (formal/README.md) | proven | On 3121024, before the expiry turn fix: job queue, every task proven in one `make formal` run. Context manager, hold and cover pass, unit, commit and outcome proven in runs of their own, region, progress and release not decided, progress8 fails at step 30 (design review P2). The `make formal` run failed. The fix (89fa2df) was checked on a copy of 3121024, where unit, commit, outcome, region and hold are proven, and progress8 holds to step 32 of 40 there and on c3fcef5. The four-context bound is not decided (known issue 20) | `make formal` |
 | Mutants: 70 rows, 21 from seed roanne-bdm-closure and 18 from seed roanne-bdm-units | every one killed or proved equivalent | The 52 older rows in `.ci/run` on da243d5: 42 killed, 7 proved equivalent by eqy (M01, M04, M13, M25, M30, M37, M47), M48 and M56 waived, M14 open there and killed since by the decoder unit test's check read count (86446d6). The 18 new rows (M57 to M74), run alone with `MUTANT_IDS` on d5433f0 and M68 again on 2b34a82: 15 killed, M58, M66 and M73 open. Not run in `.ci/run` | `make mutants`, `make formal` |
 | Synthesis of every unit of rbd_top, 96 MHz, slow corner, worst register-to-register setup slack | ≥ 0 | Timing engine on c853be5: +0.45 ns register to register, +0.41 ns input to register (−0.39 and −0.05 ns on 0b40824). Revised phase tracker on its branch (afeb2c7) −1.42 ns. LDPC decoder not timed. Every other unit meets on its latest run (table below) | `make synth-units` |
 | Line coverage of every module of rbd_top, merged over the unit and top-level tests | at least 90% | Every module but rbd_scheduler (76.7%, function case arms that Verilator does not count). 27 unit and 19 of 40 top-level tests on 5235b32 (main 309a3ee with exclusion pragmas), about 86 minutes of wall time, the other 21 top-level tests not run for lack of machine time. Covergroups: 130 of 138 bins hit (table under Coverage) | `make coverage` |
@@ -531,22 +531,22 @@ listed in `dv/known_failures.txt` fail and do not fail CI.
     contexts (design review P2, formal/README.md section 6). The fix (89fa2df) was checked on a
     copy of 3121024 with the same two changes, and `make formal` was not run on it. On that copy
     the unit task is proven, progress8 on a model without the region pool found no failure to step
-    32 of 40 before its time limit, and the four-context bound was not decided. The commit, outcome
-    and hold tasks are proven on that copy too, and the region task was not decided. On c3fcef5
-    itself, with the fix, progress8 found no failure to step 32 of 40 when it was stopped at the
-    deadline. One whole `make formal` was run on 3121024 (JOBS=6, lowered to the lowest priority
-    eight minutes after it started, on a machine running about 45 processes on 8 cores). Every job
-    queue task and the context manager's hold and cover tasks passed. The context manager's unit,
-    commit, outcome, region, progress and release tasks reached the 25-minute limit, and the job
-    queue's kill and dispatch tasks were reported as failing because their macro-written invariants
-    had no source line, which the script now handles. Six of its seven mutant equivalence checks
-    passed, and that of M37 reached its 30-minute limit. The run took 4,334 s and failed. Run alone
-    on 3121024 at normal priority, the unit, commit and outcome tasks were proven in 226 s, 463 s
-    and 689 s, and the region task was stopped undecided after 20 minutes when the fix came in. The
-    progress and release tasks were not decided. The watchdog part of every progress bound is
-    proved with loads of at most 7 clocks, and the symmetry argument for 64 contexts does not cover
-    the queue depth of 32, the 32 regions or the 8 claim ports. The harnesses' concurrent copies of
-    their properties are not run in Verilator.
+    32 of 40 before its time limit, and the four-context bound was not decided. The commit,
+    outcome, region and hold tasks are proven on that copy too. On c3fcef5 itself, with the fix,
+    progress8 found no failure to step 32 of 40 when it was stopped at the deadline. One whole
+    `make formal` was run on 3121024 (JOBS=6, lowered to the lowest priority eight minutes after it
+    started, on a machine running about 45 processes on 8 cores). Every job queue task and the
+    context manager's hold and cover tasks passed. The context manager's unit, commit, outcome,
+    region, progress and release tasks reached the 25-minute limit, and the job queue's kill and
+    dispatch tasks were reported as failing because their macro-written invariants had no source
+    line, which the script now handles. Six of its seven mutant equivalence checks passed, and that
+    of M37 reached its 30-minute limit. The run took 4,334 s and failed. Run alone on 3121024 at
+    normal priority, the unit, commit and outcome tasks were proven in 226 s, 463 s and 689 s, and
+    the region task was stopped undecided after 20 minutes when the fix came in. The progress and
+    release tasks were not decided. The watchdog part of every progress bound is proved with loads
+    of at most 7 clocks, and the symmetry argument for 64 contexts does not cover the queue depth
+    of 32, the 32 regions or the 8 claim ports. The harnesses' concurrent copies of their
+    properties are not run in Verilator.
 21. Mutants M58 (the ingress noise shift clamp taken at its own maximum), M66 (an extra rotation
     step in the estimator's tap correlator outside set-up and run) and M73 (a wider cast of a
     sample in the timing loop's error term) survive. All three are argued equivalent in

@@ -218,9 +218,9 @@ by its own claim (89fa2df). This fix was checked mostly on a copy of 3121024 wit
 changes. There the unit task is proven in 216 s, and progress8 on a model without the region pool
 found no failure to step 32 of 40 before its time limit. The four-context commit bound on the same
 model was not decided in 25 minutes, nor in 47 minutes of a second run. On the same copy the commit
-and outcome tasks are proven in 450 s and 678 s and the hold task in 74 s, and the region task was
-not decided in 22 minutes. The progress, release and cover tasks were not run on it. On c3fcef5
-itself progress8 found no failure to step 32 of 40 when it was stopped at the deadline.
+and outcome tasks are proven in 450 s and 678 s and the hold task in 74 s, and the region task in
+1,371 s. The progress, release and cover tasks were not run on it. On c3fcef5 itself progress8
+found no failure to step 32 of 40 when it was stopped at the deadline.
 
 ## 7. Mutant equivalence checks
 
