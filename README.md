@@ -141,7 +141,7 @@ are those of the requirements.
 | Decoder clocks per iteration, 16APSK 2/3 256 bits (Zc 36), clean | 68 | 64.0 | `make test TESTS=ldpc_decoder` |
 | Decoder clocks per iteration, 16APSK 2/3 1,536 bits, clean | 75 | 72.0 | `make test TESTS=ldpc_decoder` |
 | Decoder clocks per iteration, QPSK 1/3 1,536 bits, clean | 162 | 150.5 | `make test TESTS=ldpc_decoder` |
-| Formal: job queue and context manager at four contexts, safety and progress bounds for all depths (formal/README.md) | proven | Job queue: every task proven in one `make formal` run on 3121024. Context manager: hold and cover pass, unit, commit and outcome proven in runs of their own, region, progress and release not decided, progress8 fails at step 30 (design review P2). The `make formal` run failed (known issue 20) | `make formal` |
+| Formal: job queue and context manager at four contexts, safety and progress bounds for all depths (formal/README.md) | proven | On 3121024, before the expiry turn fix: job queue, every task proven in one `make formal` run. Context manager, hold and cover pass, unit, commit and outcome proven in runs of their own, region, progress and release not decided, progress8 fails at step 30 (design review P2). The `make formal` run failed. The fix (89fa2df) was checked on a copy of 3121024, where unit, commit, outcome, region and hold are proven, and progress8 holds to step 32 of 40 there and on c3fcef5. The four-context bound is not decided (known issue 20) | `make formal` |
 | Mutants: 80 rows, 21 from seed roanne-bdm-closure, 24 from seed roanne-bdm-units and 5 from seed roanne-bdm-survivors | every one killed or proved equivalent | 67 killed, 10 proved equivalent, M48 and M56 waived, M66 surviving and argued equivalent (known issues). Equivalent: M01, M04, M13, M25, M30, M37 and M47 by eqy in `make formal`, M73 by eqy, and M58 (at two carriers) and M79 (with the RAM wrappers as black boxes) by Yosys's equivalence commands, in `scripts/mutants_equiv.sh`. Run in this release with `MUTANT_IDS`: M78 to M80 on bce1fb6, where M78 and M80 are killed (M80 by the dematcher unit test's new merge window checks), and M81 to M85 on 49d8fee and M75 to M77 on the tracker branch at 19d773b (whose tracker files are unchanged up to 4718105), all killed. M39, M41 and M44, moved to the lines that the plan table and ring timing changes rewrote, are killed on fc6dc5e. The other rows keep their results on da243d5 and d5433f0, and M14 on 86446d6. Not run whole in `.ci/run` | `make mutants`, `make formal`, `scripts/mutants_equiv.sh` |
 | Synthesis of every unit of rbd_top, 96 MHz, slow corner, worst register-to-register setup slack | ≥ 0 | On 6785339, 10 of the 19 units (the run was stopped under the machine's load): every one meets, the least being the LLR pool at +0.66 ns. The symbol buffer, sample ring and plan table, at +0.33, 0.00 and +0.15 ns on 1bcb7f1, give +2.70, +2.96 and +3.23 ns (the plan table's walk response +0.32 ns register to output, known issue 29). Timing engine +0.45 ns on c853be5, revised phase tracker −1.42 ns on its branch (afeb2c7). LDPC decoder not timed (known issue 10). Table under Synthesis by unit | `make synth-units` |
 | Line coverage of every module of rbd_top, merged over the unit and top-level tests | at least 90% | Every module on 4cdb861 (rbd_scheduler 100.0% after its case functions were rewritten), over 27 unit tests and 3 of 42 top-level tests. 38 top-level tests not run for lack of machine time, and top_ring_overrun and phase_tracker_crowd wrote no coverage file. Covergroups: 33 of 138 bins hit (table under Coverage) | `make coverage` |
@@ -608,26 +608,29 @@ listed in `dv/known_failures.txt` fail and do not fail CI.
     table, but not the ring, detector or decoder memories, whose sweeps are seen only by their
     done flags. Error log entries of scrub errors carry context and generation fields that are
     not reset (context 62 generation 9 in one run).
-20. `make formal` fails. Its eight-context progress check (progress8) fails at step 30 on the
-    released context manager. A claim that commits an expired context in the clock after a held
-    claim does not move the round-robin turn, so the same contexts expire again and pass a waiting
-    expiry, whose wait then has no bound against the stated 129 clocks at 64 contexts (design
-    review P2, formal/README.md section 6). The proposed change, which offers the arbiter only the
-    expiry in turn in the held clock and moves the turn on every commit of that expiry, is not in
-    this release. On a copy with the change, the unit task is proven, progress8 on a model without
-    the region pool found no failure to step 32 of 40 before its time limit, and the four-context
-    bound was not decided. One whole `make formal` was run on 3121024 (JOBS=6, lowered to the
-    lowest priority eight minutes after it started, on a machine running about 45 processes on 8
-    cores). Every job queue task and the context manager's hold and cover tasks passed. The context
-    manager's unit, commit, outcome, region, progress and release tasks reached the 25-minute
-    limit, and the job queue's kill and dispatch tasks were reported as failing because their
-    macro-written invariants had no source line, which the script now handles. The mutant
-    equivalence checks of the run had not all finished when this release closed. Run alone at
-    normal priority, the unit, commit and outcome tasks were proven in 226 s, 463 s and 689 s. The
-    region task run alone had not finished. The progress and release tasks were not decided. The
-    watchdog part of every progress bound is proved with loads of at most 7 clocks, and the
-    symmetry argument for 64 contexts does not cover the queue depth of 32, the 32 regions or the 8
-    claim ports. The harnesses' concurrent copies of their properties are not run in Verilator.
+20. `make formal` fails. Its eight-context progress check (progress8) fails at step 30 on 3121024,
+    the design before the expiry turn fix. There a claim that commits an expired context in the
+    clock after a held claim does not move the round-robin turn, so the same contexts expire again
+    and pass a waiting expiry, whose wait then has no bound against the stated 129 clocks at 64
+    contexts (design review P2, formal/README.md section 6). The fix (89fa2df) was checked on a
+    copy of 3121024 with the same two changes, and `make formal` was not run on it. On that copy
+    the unit task is proven, progress8 on a model without the region pool found no failure to step
+    32 of 40 before its time limit, and the four-context bound was not decided. The commit,
+    outcome, region and hold tasks are proven on that copy too. On c3fcef5 itself, with the fix,
+    progress8 found no failure to step 32 of 40 when it was stopped at the deadline. One whole
+    `make formal` was run on 3121024 (JOBS=6, lowered to the lowest priority eight minutes after it
+    started, on a machine running about 45 processes on 8 cores). Every job queue task and the
+    context manager's hold and cover tasks passed. The context manager's unit, commit, outcome,
+    region, progress and release tasks reached the 25-minute limit, and the job queue's kill and
+    dispatch tasks were reported as failing because their macro-written invariants had no source
+    line, which the script now handles. Six of its seven mutant equivalence checks passed, and that
+    of M37 reached its 30-minute limit. The run took 4,334 s and failed. Run alone on 3121024 at
+    normal priority, the unit, commit and outcome tasks were proven in 226 s, 463 s and 689 s, and
+    the region task was stopped undecided after 20 minutes when the fix came in. The progress and
+    release tasks were not decided. The watchdog part of every progress bound is proved with loads
+    of at most 7 clocks, and the symmetry argument for 64 contexts does not cover the queue depth
+    of 32, the 32 regions or the 8 claim ports. The harnesses' concurrent copies of their
+    properties are not run in Verilator.
 21. Mutant M66 (the estimator's tap correlator steps its rotation count outside set-up and through
     the end of run) survives and is argued equivalent in `dv/mutants/open.tsv`, not proved. The
     count could raise the rotation valid again only 64 clocks after the last phasor of a run, and
