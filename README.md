@@ -688,8 +688,11 @@ listed in `dv/known_failures.txt` fail and do not fail CI.
     test relies on this order to hold its two long bursts (contexts 61 and 63) back until about
     38,500 clocks after their start, so that they overrun the ring. The pick is now round robin
     (8ca71c9), which bounds the wait. The long bursts of top_ring_overrun need an LLR wait of about
-    13,000 clocks past their request to overrun, and the test was run on the round-robin pick only
-    in the release's CI run.
+    13,000 clocks past their request to overrun, and with the round-robin pick they get a region
+    sooner. In the release's CI run both (terminals 63 and 65) decoded where the test expects late
+    with ring overrun, so the test fails and is listed in dv/known_failures.txt again, and late with
+    ring overrun is reached at the ports by no passing test. Its stimulus was not reworked for the
+    new pick.
 25. The phase tracker's timing after its re-timing is not known. syn/units.sh on afeb2c7 gave
     −1.42 ns register to register, in the smoothing drift sums (sd_x, sd_y) and the Es/N0 class
     compare (−1.11 ns), against the +0.5 ns the unit must keep. e966ce8 takes the drift sum at
