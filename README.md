@@ -114,8 +114,8 @@ are those of the requirements.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Unit and top-level tests | all pass but the listed known failures | In `.ci/run` on a clean clone of 4d2fed8 (the tracker before the pilot position fix of design review T11): 63 passed, 3 failed (top_r1_apsk, top_rate_offset, top_ring_overrun), 4 listed known failures failed (top_cycle_slip, top_long_slips, top_mixed, phase_tracker_crowd), and top_decoder_counts, top_plan_words, top_qpsk_long and top_region_reuse, then listed, passed. After the fix, top_r1_apsk, top_long_slips and phase_tracker pass, and top_rate_offset and top_ring_overrun fail for the reasons in the known issues, which list them. The whole list was not run again on the released commit | `make test` |
-| Top-level tests in CI: 42 in dv/top, covering 16 carriers at mixed rates, R1 to R3, R5 to R9, D1 to D3, D5, D8, T1, T3 to T5, every outcome and reason, the corner cases, symbol rate offsets, error injection in every protected memory, lost memory events, a reset in mid-traffic, errors of two memories in one clock, registers, counter saturation, status FIFO and output stream | all pass | 38 pass and 4 fail, each listed (top_cycle_slip, top_mixed, top_rate_offset, top_ring_overrun), counted from the CI run on 4d2fed8 and the runs after the fix named in the row above | `make test` |
+| Unit and top-level tests | all pass but the listed known failures | In `.ci/run` on a clean clone of 89c3b73: 68 passed, top_cycle_slip failed as a listed known failure, and top_ring_overrun failed (listed since, known issue 24). top_mixed and top_rate_offset, then listed, passed, and were taken off the list | `.ci/run`, `make test` |
+| Top-level tests in CI: 42 in dv/top, covering 16 carriers at mixed rates, R1 to R3, R5 to R9, D1 to D3, D5, D8, T1, T3 to T5, every outcome and reason, the corner cases, symbol rate offsets, error injection in every protected memory, lost memory events, a reset in mid-traffic, errors of two memories in one clock, registers, counter saturation, status FIFO and output stream | all pass | 40 pass and 2 fail, each listed (top_cycle_slip, top_ring_overrun), in the CI run of 89c3b73 | `make test` |
 | Target 4, largest outcome latency after the burst end, over every top-level test | under 20,000 clocks | 15,005 clocks (top_slow_edges, output held) on da243d5 | `make test` |
 | Target 1, late bursts with 16 carriers of 256-bit 16APSK 2/3 at 3 Msym/s, Es/N0 12.8 dB (1 dB above the double-precision model's 1% point of 11.8 dB), 448 bursts | none late | 0 late, largest outcome latency 3,784 clocks, deepest job queue 1, 447 decoded and 1 not converged. Every stage of all 448 bursts and every outcome equal to the fixed twin, with the comparison enforced and no outcome difference allowed, on bd30a50 (the RTL of main 1bcb7f1) | `make load` |
 | Target 2, implementation loss at 1% packet error, QPSK 1/3, 1,536 bits, random offsets | under 0.5 dB | 16 carriers on the RTL of main 1bcb7f1: 1 of the 8 runs of the QPSK bracket finished, 512 bursts at −0.3 to 0.4 dB in 0.1 dB steps, 64 a point, with 2, 0, 3, 1, 0, 0, 0 and 0 failed (seed 160). That is too few for a 1% point, and the logistic fit has no finite interval. Every burst was equal to the fixed twin in every stage, and none reported a slip. Earlier, on eight carriers: 0.12 dB (95% interval −0.08 to 0.28 dB) against the double twin's −0.16 dB: rbd_top 1% point −0.04 dB by logistic fit (−0.18 to 0.14 dB), −0.11 dB by interpolation (−0.17 to 0.06 dB). 2,304 bursts on eight carriers at −0.2, −0.1, 0.0 and 0.1 dB (13, 5, 5 and 4 of 576 failed), seeds 180 to 186, 190 and 191, on 7a75f8f (known issue 1). Every outcome and stage equal the fixed twin's on the same bursts. The loss interval pairs the bootstrap draws of both fits, as `make accuracy` does. The 16-carrier runs of accuracy_fine.json did not run | `rbd_targets.py top <folder> --cases dv/tests/cases/accuracy_fine8.json`, with the double twin from `rbd_targets.py sweeps <folder>` |
@@ -145,7 +145,7 @@ are those of the requirements.
 | Mutants: 80 rows, 21 from seed roanne-bdm-closure, 24 from seed roanne-bdm-units and 5 from seed roanne-bdm-survivors | every one killed or proved equivalent | 67 killed, 10 proved equivalent, M48 and M56 waived, M66 surviving and argued equivalent (known issues). Equivalent: M01, M04, M13, M25, M30, M37 and M47 by eqy in `make formal`, M73 by eqy, and M58 (at two carriers) and M79 (with the RAM wrappers as black boxes) by Yosys's equivalence commands, in `scripts/mutants_equiv.sh`. Run in this release with `MUTANT_IDS`: M78 to M80 on bce1fb6, where M78 and M80 are killed (M80 by the dematcher unit test's new merge window checks), and M81 to M85 on 49d8fee and M75 to M77 on the tracker branch at 19d773b (whose tracker files are unchanged up to 4718105), all killed. M39, M41 and M44, moved to the lines that the plan table and ring timing changes rewrote, are killed on fc6dc5e. The other rows keep their results on da243d5 and d5433f0, and M14 on 86446d6. Not run whole in `.ci/run` | `make mutants`, `make formal`, `scripts/mutants_equiv.sh` |
 | Synthesis of every unit of rbd_top, 96 MHz, slow corner, worst register-to-register setup slack | ≥ 0 | On 6785339, 10 of the 19 units (the run was stopped under the machine's load): every one meets, the least being the LLR pool at +0.66 ns. The symbol buffer, sample ring and plan table, at +0.33, 0.00 and +0.15 ns on 1bcb7f1, give +2.70, +2.96 and +3.23 ns (the plan table's walk response +0.32 ns register to output, known issue 27). Timing engine +0.45 ns on c853be5, revised phase tracker −1.42 ns on its branch (afeb2c7). LDPC decoder not timed (known issue 9). Table under Synthesis by unit | `make synth-units` |
 | Line coverage of every module of rbd_top, merged over the unit and top-level tests | at least 90% | Every module on 4cdb861 (rbd_scheduler 100.0% after its case functions were rewritten), over 27 unit tests and 3 of 42 top-level tests. 38 top-level tests not run for lack of machine time, and top_ring_overrun and phase_tracker_crowd wrote no coverage file. Covergroups: 33 of 138 bins hit (table under Coverage) | `make coverage` |
-| `.ci/run` on a clean clone, 8 cores | under 45 minutes | Not measured on the released commit. On a clean clone of 4d2fed8 it took 71 minutes (4,286 s) while a layout, a formal run and other test builds shared the machine, and failed only on the three tests listed since (mutants 68 passed, 0 failed, 7 proved equivalent, 2 waived, 5 open). The release then builds Verilator's one-time set-up code unoptimized, which cut the compile CPU time of a top-level testbench from 325 s to 279 s, and lints the tops in parallel. 38.6 minutes (2,319 s) on the previous release | `.ci/run` |
+| `.ci/run` on a clean clone, 8 cores | under 45 minutes | 37.0 minutes (2,217 s) on 89c3b73 with an empty HOME and the machine otherwise idle. Lint passed on 29 tops, elab passed, tests as in the first row, mutants 77 passed and 0 failed (67 killed, 10 proved equivalent, M48 and M56 waived, M66 open) | `.ci/run` |
 
 The 16APSK figure on ad4af2a is coarse, because every point of its bracket lay below 1% and the
 lowest point (10.2 dB) holds 512 bursts. The QPSK bracket was not repeated after the slip test
@@ -403,7 +403,7 @@ box (SYNTH_BLACKBOXES), and slang refuses a black box with a type parameter (`bl
 have a type parameter`, on rbd_ingress first), which every unit has by the house style. The
 target had been checked only on a two-unit netlist written for the purpose. The glue has to come
 from another route, for example by reading rbd_top in full and replacing each unit module by a
-black box of its own name in Yosys, which was not done in this release (known issue 32).
+black box of its own name in Yosys, which was not done in this release (known issue 31).
 
 ### Gate-level check
 
@@ -440,17 +440,17 @@ The following table gives the result of each netlist in this release.
 | rbd_plan_table on 6785339 | 4,573 | passed, 12 outputs | not built, reads the scrubber's state |
 | rbd_ingress on 6785339 | 39,702 | passed, 4 outputs | not built, connects an unpacked array port (sample_count) that the netlist flattens |
 | rbd_sample_ring on 6785339 | 5,415 | passed, 6 outputs | not built, reads the RAM wrapper |
-| rbd_crc_framer on 6785339 | 7,314 | passed, 6 outputs. A trial run before the payload rule failed on m_axis_tlast while m_axis_tvalid was low | built, fails: the watchdog ends case 1 (known issue 30) |
+| rbd_crc_framer on 6785339 | 7,314 | passed, 6 outputs. A trial run before the payload rule failed on m_axis_tlast while m_axis_tvalid was low | built, fails: the watchdog ends case 1 (known issue 29) |
 | rbd_report on 6785339 | 94,032 | passed, 9 outputs | not built, sets the STREAM_DEPTH parameter, which the netlist does not have |
 | rbd_reset_sync on 6785339 | 3 | not run, the generator refuses it because its ports are not clk and rst_n, which the target counts as a failure | not run, no unit testbench |
 | The other 9 units | | not run, no netlist on this release's commit (Synthesis by unit) | not run |
-| rbd_top | | not run, no glue netlist (known issue 32) | top_qpsk_clean and top_reset not run |
+| rbd_top | | not run, no glue netlist (known issue 31) | top_qpsk_clean and top_reset not run |
 
 The unit testbenches ran in one `make gate` on 90eefd5 (GATE_JOBS=1). The reset checks in the
 table ran on d8b7798 (GATE_UNITS naming the ten units, GATE_VERILATOR_MAX_CELLS=0), which extends
 the payload rule from stream sideband signals to request fields. Every netlist is that of
 `make synth-units` on 6785339. The target fails, because nine units have no netlist and most
-unit testbenches do not build on a netlist (known issue 31).
+unit testbenches do not build on a netlist (known issue 30).
 
 ### Layout
 
@@ -570,7 +570,7 @@ listed in `dv/known_failures.txt` fail and do not fail CI.
     of every unit on one commit, and the run of this release ended with 10 of the 19 units
     (Synthesis by unit), because a 300,000-cell unit did not finish synthesis within 45 minutes
     on the shared machine. The glue synthesis of `make top-sta` also fails on the real design
-    (known issue 32). `make gate` ran the reset check on every unit netlist of this release and
+    (known issue 31). `make gate` ran the reset check on every unit netlist of this release and
     the unit testbenches where Verilator builds them (Gate-level check). No unit testbench passed
     on its netlist: most read internal signals of their unit by hierarchical name, and the one
     that builds without them (rbd_crc_framer) fails on its netlist. The top-level testbenches on
@@ -659,27 +659,17 @@ listed in `dv/known_failures.txt` fail and do not fail CI.
     status word through its terminal only.
 22. top_long_bursts takes about 4 minutes on a free core against the 5-minute budget of a CI
     test.
-23. The slip margin leaves out phase noise. top_mixed, top_rate_offset, top_long_bursts,
-    top_r1_apsk, top_r2_qpsk and load_full add a Wiener phase walk of 0.004 rad per sample (1.09e-3
-    rad² over one 34-symbol pilot stride), and wherever the slip test is on the RTL and the fixed
-    twin then declare slips that were never sent. top_mixed reports one (terminal 32, a QPSK 1/5 burst of 3,420 data symbols at 17 dB, with all 159 bursts of the test equal to the fixed twin in every stage, which the test now enforces) and
-    top_rate_offset 1 or 2 on 6 of its 10 short 16APSK 4/5 bursts at 30 dB, every slip record equal
-    to the fixed twin. The walk moves the phases of the one-sided windows and, through the
-    preamble's frequency estimate, the drift prior. A 16APSK phase bias, the saturation of the
-    Es/N0 class and the product count are not the cause: the fixed twin on the bursts of
-    top_rate_offset with the walk left out declares no slip, nor on 300 bursts of the same kind at
-    24 and 30 dB, against 28 and 81 slips with the walk. In the tracker step of `make accuracy`
-    with the walk, the margin as built gives 6.8e-5 false slips per boundary at QPSK 12 dB, 2.6e-3
-    at QPSK 20 dB, 2.9e-2 at 8PSK 30 dB, 1.5e-3 at 16APSK 20 dB and 3.5e-2 at 16APSK 30 dB. A phase
-    noise term in the squared margin (Q_PN 6.5e-4 rad², weighted for the walk over both windows and
-    in the drift prior) gives 0 to 7.5e-6 at QPSK from 12 to 30 dB, 8PSK from 15 to 30 dB and
-    16APSK from 20 to 30 dB (4,000 to 40,000 bursts a point), and finds 99.6% or more of the true
-    slips wherever the test is on. The model carries the term with Q_PN 0, equal to the RTL, until
-    the RTL has it. With Q_PN 6.5e-4 the fixed twin reports no slip in top_rate_offset's 16APSK
-    bursts or in terminal 32 of top_mixed, but it loses the 8PSK slips of top_cycle_slip (item 5).
-    The term also takes margin where there is no phase noise: the 16APSK test at 20 dB is then on
-    at 49% of the boundaries of the longest burst (99% as built), and the 8PSK test at 15 dB at 14%
-    of those of 352-symbol bursts (70% as built).
+23. The slip margin now carries a phase noise term (Q_PN 6.5e-4 rad² per pilot stride, in the RTL
+    and the fixed twin since 19d773b), because the Wiener phase walk of 0.004 rad per sample that
+    top_mixed, top_rate_offset, top_long_bursts, top_r1_apsk, top_r2_qpsk and load_full add made
+    the margin as built declare slips that were never sent (design review T12). With the term,
+    top_mixed and top_rate_offset pass in the CI run of 89c3b73. In the tracker sweep with the walk
+    the term gives 0 to 7.5e-6 false slips per boundary at QPSK from 12 to 30 dB, 8PSK from 15 to
+    30 dB and 16APSK from 20 to 30 dB, against 6.8e-5 to 3.5e-2 without it. The term also takes
+    margin where there is no phase noise. The 16APSK test at 20 dB is on at 49% of the boundaries
+    of the longest burst (99% without the term), the 8PSK test at 15 dB at 14% of those of
+    352-symbol bursts (70% without it), and top_cycle_slip now misses its 8PSK slips too (item 5).
+    The walk's size is the tests' choice, because the requirements give no phase noise profile.
 24. The tracker granted a free LLR region to the lowest-numbered waiting context, so under
     sustained overload a context with a high number could wait without bound. In top_ring_overrun on
     c3fcef5 two short bursts on contexts 60 and 62 never receive a region and end late by the
@@ -701,52 +691,16 @@ listed in `dv/known_failures.txt` fail and do not fail CI.
     compare. The synthesis of ecd4c99 (syn/units.sh, started at 12:25 under a load of about 45)
     was still in its ABC mapping after 65 minutes, so no slack is given. The slip margin's squares
     (19d773b) and the round-robin LLR request (8ca71c9) were not synthesized either.
-26. The time of `.ci/run` on 8 free cores was not measured in this release. It is expected at
-    about 45 minutes, at the 45-minute limit. That figure is the sum of the CPU time of
-    every item divided by 8, with the CPU time of each item measured one or two at a time on the
-    shared machine at a load average of about 45. CPU time on a loaded machine tends to run
-    higher than on a free one. Only 3 of the 42 top-level runs were measured, and the unit
-    builds not listed below were scaled from the size of their generated C++. The estimate is
-    given in the following table, with ccache in use.
-
-    | Item | Count | CPU per item | CPU in all |
-    |---|---|---|---|
-    | Top-level testbench build | 42 | 309 s for top_long_bursts without ccache, 306 s for top_qpsk_clean and 328 s for top_mixed with it | 13,200 s |
-    | Top-level input generation and run | 42 | 338 s for top_long_bursts, 66 s for top_qpsk_clean and 126 s for top_mixed (a listed known failure, run to its end), the others taken as 96 s, or 338 s for top_long_slips and top_qpsk_long | 4,600 s |
-    | Unit test build and run | 28 | 186 s for ldpc_decoder, 9 s for arbiter, 7 to 75 s estimated for the others | 850 s |
-    | Mutant build and run | 80 | 7 to 9 s for the fifo and crc_framer rows (M02, M08, M47), 202 s for the first of the 6 ldpc_decoder rows (M11) and 60 s for a later one (M21), the others scaled from their unit | 2,450 s |
-    | `make lint` | 1 | 79 s | 79 s |
-    | `make elab` | 1 | 655 s, of which Yosys `check` takes 510 s | 655 s |
-    | Total | | | 21,800 s |
-
-    The longest single items are `make elab` (655 s) and top_long_bursts (645 s for its build
-    and run), both near 11 minutes, so the run is bound by the total CPU time and not by one
-    item. The C++ build of a top-level testbench splits as shown below. The parts were compiled
-    one after another from the generated files of top_long_bursts.
-
-    | Part | CPU |
-    |---|---|
-    | Verilator, C++ generation | 28 s |
-    | Run-time library, five files at -Os | 27 s |
-    | C models (dv/model) | 2 s |
-    | Precompiled headers, fast and slow | 12 s |
-    | Fast files, four groups at -O1 | 192 s |
-    | Slow files, unoptimized | 29 s |
-    | Link | 1 s |
-
-    ccache takes the run-time library and the C models from its cache after the first build,
-    which saves about 3,000 s of CPU over the 150 builds. A unit build such as arbiter falls from
-    25 s to 9 s. The generated code of each testbench differs, so the rest is compiled every
-    time, except in mutants of one unit. Their files that the mutation leaves unchanged are
-    taken from the cache, because scripts/sim.sh passes paths relative to the copy's root. Of
-    the 21 compiles of M21, which ran after M11, 19 came from the cache. Faster options for the fast files were measured and not taken. -Og compiles the four
-    groups of top_qpsk_clean and their header in 139 s, against 199 s for those of
-    top_long_bursts at -O1, but the run of top_qpsk_clean then takes 148 s instead of 65 s. -O0 compiles one group in 17 s instead of 58 s, and its run time was not
-    measured. clang 14 at -O1 compiles the same group in 44 s with half the memory, but its run
-    time and a build of the whole suite with it were not tried.
-
-    Each compiler process of a top-level build takes up to 0.6 GB, and up to 32 of them can run
-    at once in `.ci/run`, which leaves little of the 23 GB of this machine.
+26. `.ci/run` took 2,217 s (37.0 minutes) on a clean clone of 89c3b73 with an empty HOME, on the
+    8 cores of this machine with the background layout paused and no other job running. The run
+    is bound by its CPU time, about 17,700 s: the 42 top-level testbenches 13,700 s (a build takes
+    about 300 s, most of it the -O1 compile of the fast files), the 28 unit tests 900 s, the 80
+    mutants 2,400 s, elab about 650 s and lint about 80 s. ccache took 47% of the compiles from its
+    cache, mostly the Verilator run-time library and the unchanged files of mutants of one unit.
+    The margin to the 45-minute limit is about 18%, so a slower machine of this kind, or more
+    top-level tests, can pass it. Faster compile options were measured and not taken: -Og compiles
+    the fast files in 139 s instead of 199 s but doubles a run, and clang 14 at -O1 compiles a group
+    in 44 s instead of 58 s with its run time not measured.
 27. The plan table's walk response leaves it with +0.32 ns register to output on 6785339, below
     the 0.5 ns that placement needs. It carries the raw macro code through the row select, and the
     scheduler decodes it in the same clock, so at rbd_top the path runs on through the
@@ -759,26 +713,21 @@ listed in `dv/known_failures.txt` fail and do not fail CI.
     of the reader's register: the tracker's symbol capture, the timing engine's ring word, the
     register file's read data and the detector, which encodes the corrected word again for its
     own store in the same clock. None of these paths was timed at rbd_top in this release.
-29. The top-level tests were not all run on the symbol buffer, sample ring, plan table and lane
-    group changes. On f1f5aa7 top_mem_errors and top_plan_words pass, each built with one
-    compiler job as scripts/sim.sh builds it, and so do the symbuf, sample_ring, plan_table and
-    ldpc_decoder unit tests, and phase_tracker, which contains the symbol buffer. The other
-    top-level tests and phase_tracker_crowd were not run on them.
-30. rbd_crc_framer's unit testbench fails on its netlist in Verilator: its watchdog ends case 1,
+29. rbd_crc_framer's unit testbench fails on its netlist in Verilator: its watchdog ends case 1,
     after the first run without the delayed-pin copy of the cell models had shown wrong payload
     bytes. The testbench is not a known failure on the RTL, and the netlist passes the reset check
     in Icarus.
     The cause was not found. Verilator's evaluation of the PDK's sequential primitives is not
     known to be exact, and the testbench cannot run in Icarus, which does not read rbd_pkg.
-31. Most unit testbenches cannot run on a netlist. Those of the decoder, detector, symbol buffer,
+30. Most unit testbenches cannot run on a netlist. Those of the decoder, detector, symbol buffer,
     register file, plan table, ingress, sample ring, report, job queue and LLR pool read
     internal signals of their unit by hierarchical name, or connect an unpacked array port
     (ingress), which the flat netlist does not keep. rbd_reset_sync has no unit testbench.
-32. `make top-sta` cannot build rbd_top's glue. Its synthesis hands every unit to slang as a black
+31. `make top-sta` cannot build rbd_top's glue. Its synthesis hands every unit to slang as a black
     box, and slang refuses a black box with a type parameter, which every unit has. rbd_top was
     therefore not timed, and the 20 worst paths across unit boundaries are not known.
-33. The run of top_long_bursts took 839 s of wall time on the shared machine (336 s of CPU),
-    against the 900 s wall-clock limit of scripts/sim.sh. On a loaded machine this test can time
+32. The run of top_long_bursts took 839 s of wall time on the shared machine (336 s of CPU),
+    and 366 s in the CI run of 89c3b73, against the 900 s wall-clock limit of scripts/sim.sh. On a loaded machine this test can time
     out and fail although the design is not at fault. In `.ci/run` the builds run at nice 5 to
     keep a core for each simulation. The limit itself was not changed in this release.
 
