@@ -439,14 +439,15 @@ The findings, their severity, their fix and their coverage are given in the foll
        30 dB.
      - high
      - A phase noise term PN(nL, nR, d) is added to the squared margin, from Q_PN = 6.5e-4 rad²
-       per stride and the walk's weights over both windows and the drift prior. The model
-       carries it with Q_PN = 0, as the RTL is, until the RTL has the term. With it the 8PSK
+       per stride and the walk's weights over both windows and the drift prior, in the RTL and
+       the fixed twin (19d773b). With it the 8PSK
        test at 15 dB in 352-symbol bursts is on at 14% of boundaries, so the 8PSK slips of
        top_cycle_slip are no longer found.
      - Tracker sweep program with the walk and Q_PN 6.5e-4: 0 to 7.5e-6 false slips per
        boundary at QPSK from 12 to 30 dB, 8PSK from 15 to 30 dB and 16APSK from 20 to 30 dB,
        99.6% or more of true slips found where the test is on. Fixed twin on top_rate_offset's stimulus: no slip in its
-       16APSK bursts. The RTL was not changed.
+       16APSK bursts. top_mixed and top_rate_offset pass in the CI run of 89c3b73, with every
+       stage enforced.
    * - P1
      - Outcome claims arrive every clock for contexts that are freed, allocated again and claimed
        a few clocks later. Claims always won over an expired watchdog, so the expiry waited as

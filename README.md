@@ -122,7 +122,7 @@ are those of the requirements.
 | Target 2, implementation loss at 1% packet error, 16APSK 2/3, 1,536 bits, random offsets | under 0.5 dB | 16 carriers on the RTL of main 1bcb7f1: 1 of the 12 runs of the 16APSK bracket finished, 512 bursts at 9.8 to 10.5 dB in 0.1 dB steps, 64 a point, with 3, 5, 1, 0, 0, 0, 0 and 0 failed (seed 260). That is too few for a 1% point (the fit gives 10.33 dB with a 95% interval of 10.15 to 13.69 dB). Every burst was equal to the fixed twin in every stage, and none reported a slip. Earlier, on eight carriers: 0.15 dB (95% interval −0.01 to 0.22 dB) against the double twin's 9.94 dB: rbd_top 1% point 10.09 dB by logistic fit (10.03 to 10.17 dB), 3,072 bursts on eight carriers at 9.9, 10.0, 10.1 and 10.2 dB (26, 9, 9 and 4 of 768 failed), seeds 280 to 291, on 7a75f8f (known issue 1). Every outcome and stage equal the fixed twin's on the same bursts. The loss interval pairs the bootstrap draws of both fits, as `make accuracy` does. The 16-carrier runs of accuracy_fine.json did not run | `rbd_targets.py top <folder> --cases dv/tests/cases/accuracy_fine8.json`, with the double twin from `rbd_targets.py sweeps <folder>` |
 | Bursts reporting a repaired slip where none was sent, 16APSK 2/3 at 14, 17 and 20 dB | none | 23, 10 and 3 of 512 on ad4af2a, against 117, 81 and 86 on 3905c53, seeds 200 to 207 | same |
 | False slips per boundary, tracker model of the specification, slip-free bursts built from synthetic timing engine words (drift error at the preamble bound, no estimator bias), 40,000 bursts per point, seeds 41 to 44 | about 1e-5 (architecture) | Without phase noise, in bursts of 3,794 data symbols, QPSK 0 dB gives 0 of 4,720,000 and 16APSK 12.8 dB 0 of 4,720,000, the test being off at every boundary. 16APSK 20 dB gives 7 of 4,720,000, 1.5e-6 (95% upper bound 2.8e-6), with the test on at 99.1% of boundaries. Short bursts give 6 of 1,000,000 at QPSK 12 dB with 816 data symbols (6.0e-6, upper bound 1.2e-5), 2 of 480,000 at QPSK 15 dB with 408 (upper bound 1.3e-5), 1 of 400,000 at 8PSK 15 dB with 352 (upper bound 1.2e-5, test on at 70%) and 0 of 240,000 at 16APSK 20 dB with 198 (upper bound 1.2e-5, test on at 85%). With the tests' phase noise of 0.004 rad per sample the margin as built misses (known issue 23): 6.8e-5 at QPSK 12 dB, 2.6e-3 at QPSK 20 dB (816 data symbols), 2.9e-2 at 8PSK 30 dB (352), 1.5e-3 at 16APSK 20 dB (3,794) and 3.5e-2 at 16APSK 30 dB (485). Z_FALSE 5.0, on aec6a47 | `make accuracy`, or `rbd_targets.py sweeps <folder>` |
-| False slips per boundary with a phase noise term in the margin (Q_PN 6.5e-4 rad², not in the RTL), the same synthetic bursts with the tests' phase noise, 40,000 bursts per point (4,000 for 3,794 data symbols), seeds 21 and 41 | about 1e-5 (architecture) | 5 of 1,000,000 at QPSK 12 dB (816 data symbols), 3 of 480,000 at QPSK 15 and 20 dB (408), 3 of 1,000,000 at QPSK 30 dB (816), 2, 1 and 3 of 400,000 at 8PSK 15, 20 and 30 dB (352), 1 of 472,000 at 16APSK 20 dB (3,794), 1 and 0 of 600,000 at 16APSK 24 and 30 dB (485), 0 of 472,000 at 16APSK 30 dB (3,794). Where the test is on, 99.6% or more of true slips are found at every point tried. The test is on at 14% of boundaries at 8PSK 15 dB (352) and 46% at 16APSK 20 dB (3,794), on aec6a47 | the sweep program that `rbd_targets.py sweeps <folder>` builds (<folder>/sweep/track_sweep), with `phase_noise=0.004 q_pn=6.5e-4` |
+| False slips per boundary with a phase noise term in the margin (Q_PN 6.5e-4 rad², in the RTL and the fixed twin since 19d773b), the same synthetic bursts with the tests' phase noise, 40,000 bursts per point (4,000 for 3,794 data symbols), seeds 21 and 41 | about 1e-5 (architecture) | 5 of 1,000,000 at QPSK 12 dB (816 data symbols), 3 of 480,000 at QPSK 15 and 20 dB (408), 3 of 1,000,000 at QPSK 30 dB (816), 2, 1 and 3 of 400,000 at 8PSK 15, 20 and 30 dB (352), 1 of 472,000 at 16APSK 20 dB (3,794), 1 and 0 of 600,000 at 16APSK 24 and 30 dB (485), 0 of 472,000 at 16APSK 30 dB (3,794). Where the test is on, 99.6% or more of true slips are found at every point tried. The test is on at 14% of boundaries at 8PSK 15 dB (352) and 46% at 16APSK 20 dB (3,794), on aec6a47 | the sweep program that `rbd_targets.py sweeps <folder>` builds (<folder>/sweep/track_sweep), with `phase_noise=0.004 q_pn=6.5e-4` |
 | Fixed decoder widths against the double twin, ideal channel (all-zero codeword through a random scrambler), 1,536 bits, 4,000 frames, seed 51 | within 0.3 dB | Frame errors at QPSK 1/3 −0.8 dB and 16APSK 2/3 9.5 dB: double twin 75 and 40, design widths with normalization 6/8 80 and 211 (about 0.13 dB lost at 16APSK), with 7/8 6 and 42 | same |
 | Double-precision model 1% points, QPSK 1/3 and 16APSK 2/3, 1,536 bits, random offsets | reference | −0.16 dB (95% interval −0.20 to −0.06 dB) and 9.94 dB (9.90 to 10.07 dB), 7,000 bursts each, seed 1, on 9d98ec5 and again with equal counts on 7a75f8f | `make accuracy`, or `rbd_targets.py sweeps <folder>` |
 | Fixed-point model 1% points, same bursts: front-end model, revised tracker, demapper and fixed decoder at the register reset values (normalization 7/8) | within 0.3 dB of the double twin | −0.06 dB (−0.15 to 0.05 dB), 0.10 dB above the double twin. 10.11 dB (10.07 to 10.21 dB), 0.17 dB above. On 7a75f8f, whose slip test is off at every boundary at these points, as it is with the Z_FALSE of 9c7db3e | same |
