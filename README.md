@@ -462,12 +462,18 @@ Two attempts were made on the sample ring (5,524 cells and 16 dual-port 512 x 32
 | Attempt | Settings | Result |
 |---|---|---|
 | 1 | CORE_UTILIZATION 40, PLACE_DENSITY 0.60, platform macro halo of 40 um | Placed and clock tree built. Global routing did not converge: 3,000 to 12,000 congested cells per overflow iteration after 85 minutes, all at the macros' pin rows, so the run was stopped |
-| 2 | CORE_UTILIZATION 25, PLACE_DENSITY 0.50, MACRO_PLACE_HALO 40 x 100 um (wider channels along the pin rows) | Running at the release, not finished |
+| 2 | CORE_UTILIZATION 25, PLACE_DENSITY 0.50, MACRO_PLACE_HALO 40 x 100 um (wider channels along the pin rows) | Global routing converged with no overflow (10.3% of the routing resource used, 6.77 m of wire). After global routing the slow-corner setup WNS is −5.37 ns and the TNS −604.9 ns, on the path from a macro read (6.75 ns from its clock) through about 2 ns of wire buffers across the macro array, the row multiplexer and the SECDED decode into the timing engine's ring response register. Detailed routing reached its third iteration with 4,962 violations and was stopped at the release, not finished |
 
 `make pnr-report` (syn/pnr_report.py) reads a finished run's reports into a table of area,
 utilization, setup and hold WNS and TNS at each corner (the routed design timed again per corner
 with the flow's extracted parasitics), DRC and antenna counts and power, and fails on a missing
 report or section. It has not yet been run on a finished layout.
+
+Both attempts ran on 0b40824, before the sample ring registered its macro word ahead of the
+SECDED decode (1e11a3e). That change takes the decode out of the failing path, but the macro read
+and the wire across the array alone take about 9 ns of the 10.42 ns clock, so the laid-out ring
+is not expected to meet setup without a further register at the macro outputs of each row. A
+layout of the current RTL was not started, because it could not finish within the session.
 
 rbd_top was not laid out. Its units sum to 2.7 million cells at synthesis. At the rate of about
 30,000 cells routed an hour expected on this machine a whole layout would take about 90 hours,
