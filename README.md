@@ -114,21 +114,21 @@ are those of the requirements.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Unit and top-level tests | all pass but the listed known failures | In `.ci/run` on a clean clone of 89c3b73: 68 passed, top_cycle_slip failed as a listed known failure, and top_ring_overrun failed (listed since, known issue 24). top_mixed and top_rate_offset, then listed, passed, and were taken off the list | `.ci/run`, `make test` |
+| Unit and top-level tests | all pass but the listed known failures | In `.ci/run` on a clean clone of 89c3b73: 68 passed, top_cycle_slip failed as a listed known failure, and top_ring_overrun failed (listed since, known issue 21). top_mixed and top_rate_offset, then listed, passed, and were taken off the list | `.ci/run`, `make test` |
 | Top-level tests in CI: 42 in dv/top, covering 16 carriers at mixed rates, R1 to R3, R5 to R9, D1 to D3, D5, D8, T1, T3 to T5, every outcome and reason, the corner cases, symbol rate offsets, error injection in every protected memory, lost memory events, a reset in mid-traffic, errors of two memories in one clock, registers, counter saturation, status FIFO and output stream | all pass | 40 pass and 2 fail, each listed (top_cycle_slip, top_ring_overrun), in the CI run of 89c3b73 | `make test` |
 | Target 4, largest outcome latency after the burst end, over every top-level test | under 20,000 clocks | 15,005 clocks (top_slow_edges, output held) on da243d5 | `make test` |
 | Target 1, late bursts with 16 carriers of 256-bit 16APSK 2/3 at 3 Msym/s, Es/N0 12.8 dB (1 dB above the double-precision model's 1% point of 11.8 dB), 448 bursts | none late | 0 late, largest outcome latency 3,784 clocks, deepest job queue 1, 447 decoded and 1 not converged. Every stage of all 448 bursts and every outcome equal to the fixed twin, with the comparison enforced and no outcome difference allowed, on bd30a50 (the RTL of main 1bcb7f1) | `make load` |
-| Target 2, implementation loss at 1% packet error, QPSK 1/3, 1,536 bits, random offsets | under 0.5 dB | 16 carriers on the RTL of main 1bcb7f1: 1 of the 8 runs of the QPSK bracket finished, 512 bursts at −0.3 to 0.4 dB in 0.1 dB steps, 64 a point, with 2, 0, 3, 1, 0, 0, 0 and 0 failed (seed 160). That is too few for a 1% point, and the logistic fit has no finite interval. Every burst was equal to the fixed twin in every stage, and none reported a slip. Earlier, on eight carriers: 0.12 dB (95% interval −0.08 to 0.28 dB) against the double twin's −0.16 dB: rbd_top 1% point −0.04 dB by logistic fit (−0.18 to 0.14 dB), −0.11 dB by interpolation (−0.17 to 0.06 dB). 2,304 bursts on eight carriers at −0.2, −0.1, 0.0 and 0.1 dB (13, 5, 5 and 4 of 576 failed), seeds 180 to 186, 190 and 191, on 7a75f8f (known issue 1). Every outcome and stage equal the fixed twin's on the same bursts. The loss interval pairs the bootstrap draws of both fits, as `make accuracy` does. The 16-carrier runs of accuracy_fine.json did not run | `rbd_targets.py top <folder> --cases dv/tests/cases/accuracy_fine8.json`, with the double twin from `rbd_targets.py sweeps <folder>` |
-| Target 2, implementation loss at 1% packet error, 16APSK 2/3, 1,536 bits, random offsets | under 0.5 dB | 16 carriers on the RTL of main 1bcb7f1: 1 of the 12 runs of the 16APSK bracket finished, 512 bursts at 9.8 to 10.5 dB in 0.1 dB steps, 64 a point, with 3, 5, 1, 0, 0, 0, 0 and 0 failed (seed 260). That is too few for a 1% point (the fit gives 10.33 dB with a 95% interval of 10.15 to 13.69 dB). Every burst was equal to the fixed twin in every stage, and none reported a slip. Earlier, on eight carriers: 0.15 dB (95% interval −0.01 to 0.22 dB) against the double twin's 9.94 dB: rbd_top 1% point 10.09 dB by logistic fit (10.03 to 10.17 dB), 3,072 bursts on eight carriers at 9.9, 10.0, 10.1 and 10.2 dB (26, 9, 9 and 4 of 768 failed), seeds 280 to 291, on 7a75f8f (known issue 1). Every outcome and stage equal the fixed twin's on the same bursts. The loss interval pairs the bootstrap draws of both fits, as `make accuracy` does. The 16-carrier runs of accuracy_fine.json did not run | `rbd_targets.py top <folder> --cases dv/tests/cases/accuracy_fine8.json`, with the double twin from `rbd_targets.py sweeps <folder>` |
+| Target 2, implementation loss at 1% packet error, QPSK 1/3, 1,536 bits, random offsets | under 0.5 dB | 16 carriers on 51f6499 (the RTL of this release): rbd_top 1% point −0.03 dB (95% interval −0.11 to 0.13 dB) against the double twin's −0.16 dB, a loss of 0.13 dB (95% interval −0.00 to 0.27 dB), on 4,096 bursts of 8 runs (seeds 160 to 167). Bracket −0.3 to 0.4 dB in 0.1 dB steps, 512 bursts a point, with 16, 9, 4, 5, 6, 1, 1 and 1 failed. Every burst was equal to the fixed twin in every stage, and none reported a slip | `make accuracy` |
+| Target 2, implementation loss at 1% packet error, 16APSK 2/3, 1,536 bits, random offsets | under 0.5 dB | 16 carriers on 51f6499: rbd_top 1% point 10.08 dB (95% interval 10.04 to 10.15 dB) against the double twin's 9.94 dB, a loss of 0.14 dB (95% interval 0.01 to 0.21 dB), on 6,144 bursts of 12 runs (seeds 260 to 271). Bracket 9.8 to 10.5 dB in 0.1 dB steps, 768 bursts a point, with 36, 28, 13, 6, 3, 2, 0 and 0 failed. Every burst was equal to the fixed twin in every stage | `make accuracy` |
 | Bursts reporting a repaired slip where none was sent, 16APSK 2/3 at 14, 17 and 20 dB | none | 23, 10 and 3 of 512 on ad4af2a, against 117, 81 and 86 on 3905c53, seeds 200 to 207 | same |
-| False slips per boundary, tracker model of the specification, slip-free bursts built from synthetic timing engine words (drift error at the preamble bound, no estimator bias), 40,000 bursts per point, seeds 41 to 44 | about 1e-5 (architecture) | Without phase noise, in bursts of 3,794 data symbols, QPSK 0 dB gives 0 of 4,720,000 and 16APSK 12.8 dB 0 of 4,720,000, the test being off at every boundary. 16APSK 20 dB gives 7 of 4,720,000, 1.5e-6 (95% upper bound 2.8e-6), with the test on at 99.1% of boundaries. Short bursts give 6 of 1,000,000 at QPSK 12 dB with 816 data symbols (6.0e-6, upper bound 1.2e-5), 2 of 480,000 at QPSK 15 dB with 408 (upper bound 1.3e-5), 1 of 400,000 at 8PSK 15 dB with 352 (upper bound 1.2e-5, test on at 70%) and 0 of 240,000 at 16APSK 20 dB with 198 (upper bound 1.2e-5, test on at 85%). With the tests' phase noise of 0.004 rad per sample the margin as built misses (known issue 23): 6.8e-5 at QPSK 12 dB, 2.6e-3 at QPSK 20 dB (816 data symbols), 2.9e-2 at 8PSK 30 dB (352), 1.5e-3 at 16APSK 20 dB (3,794) and 3.5e-2 at 16APSK 30 dB (485). Z_FALSE 5.0, on aec6a47 | `make accuracy`, or `rbd_targets.py sweeps <folder>` |
+| False slips per boundary, tracker model of the specification, slip-free bursts built from synthetic timing engine words (drift error at the preamble bound, no estimator bias), 40,000 bursts per point, seeds 41 to 44 | about 1e-5 (architecture) | Margin as built (with the phase noise term), tracker step of `make accuracy` on 51f6499. Without phase noise, in bursts of 3,794 data symbols: QPSK 0 dB and 16APSK 12.8 dB 0 of 4,720,000 each (the test off at every boundary), 16APSK 20 dB 0 of 4,720,000 (test on at 50%). Short bursts without phase noise: QPSK 12 dB with 816 data symbols 0 of 1,000,000, QPSK 15 dB with 408 0 of 480,000, 8PSK 15 dB with 352 0 of 400,000 (test on at 14%), 16APSK 20 dB with 198 0 of 240,000 (test on at 24 boundaries). With the tests' phase noise of 0.004 rad per sample: 8 of 1,000,000 at QPSK 12 and 20 dB (8.0e-6, 95% upper bound 1.4e-5), 1 of 400,000 at 8PSK 30 dB, 4 of 4,720,000 at 16APSK 20 dB and 2 of 600,000 at 16APSK 30 dB | `make accuracy`, or `rbd_targets.py sweeps <folder>` |
 | False slips per boundary with a phase noise term in the margin (Q_PN 6.5e-4 rad², in the RTL and the fixed twin since 19d773b), the same synthetic bursts with the tests' phase noise, 40,000 bursts per point (4,000 for 3,794 data symbols), seeds 21 and 41 | about 1e-5 (architecture) | 5 of 1,000,000 at QPSK 12 dB (816 data symbols), 3 of 480,000 at QPSK 15 and 20 dB (408), 3 of 1,000,000 at QPSK 30 dB (816), 2, 1 and 3 of 400,000 at 8PSK 15, 20 and 30 dB (352), 1 of 472,000 at 16APSK 20 dB (3,794), 1 and 0 of 600,000 at 16APSK 24 and 30 dB (485), 0 of 472,000 at 16APSK 30 dB (3,794). Where the test is on, 99.6% or more of true slips are found at every point tried. The test is on at 14% of boundaries at 8PSK 15 dB (352) and 46% at 16APSK 20 dB (3,794), on aec6a47 | the sweep program that `rbd_targets.py sweeps <folder>` builds (<folder>/sweep/track_sweep), with `phase_noise=0.004 q_pn=6.5e-4` |
 | Fixed decoder widths against the double twin, ideal channel (all-zero codeword through a random scrambler), 1,536 bits, 4,000 frames, seed 51 | within 0.3 dB | Frame errors at QPSK 1/3 −0.8 dB and 16APSK 2/3 9.5 dB: double twin 75 and 40, design widths with normalization 6/8 80 and 211 (about 0.13 dB lost at 16APSK), with 7/8 6 and 42 | same |
 | Double-precision model 1% points, QPSK 1/3 and 16APSK 2/3, 1,536 bits, random offsets | reference | −0.16 dB (95% interval −0.20 to −0.06 dB) and 9.94 dB (9.90 to 10.07 dB), 7,000 bursts each, seed 1, on 9d98ec5 and again with equal counts on 7a75f8f | `make accuracy`, or `rbd_targets.py sweeps <folder>` |
 | Fixed-point model 1% points, same bursts: front-end model, revised tracker, demapper and fixed decoder at the register reset values (normalization 7/8) | within 0.3 dB of the double twin | −0.06 dB (−0.15 to 0.05 dB), 0.10 dB above the double twin. 10.11 dB (10.07 to 10.21 dB), 0.17 dB above. On 7a75f8f, whose slip test is off at every boundary at these points, as it is with the Z_FALSE of 9c7db3e | same |
 | Fixed-point and double twins with the normalization of 7/8 and the estimator's frequency correction of this release, 1,000 bursts a point, seed 1, random offsets | fixed within 0.3 dB of double | QPSK 1/3 failures at −0.5, 0.0 and 0.5 dB: fixed 69, 6 and 1, double 112, 1 and 0. 16APSK 2/3 at 9.8, 10.0, 10.2 and 10.5 dB: fixed 60, 16, 5 and 2, double 28, 7, 1 and 0. About 0.15 dB between the twins at 1% in both modes by interpolation, too few bursts for an interval | `rbd_targets.py model <folder> --mode qpsk13` and `--mode apsk23 --points 9.8 10.0 10.2 10.5` |
-| Target 3, missed detection through rbd_top at −0.15 dB (at or below the QPSK 1/3 1% points of both twins), QPSK 1/3 256-bit bursts with random offsets, register reset values | under 1% | 1 of the 12 runs on the RTL of main 1bcb7f1 finished: 1 missed of 256 (95% upper bound 1.84%), seed 300. Earlier: 7 of 3,072 (0.23%, 95% upper bound 0.43%), seeds 300 to 311, on 7a75f8f, whose detector and estimator equal those of 9c7db3e | `rbd_targets.py top <folder> --cases dv/tests/cases/accuracy.json` (its detect case), also run by `make accuracy` |
-| Target 3, false detection on empty windows through rbd_top at −0.15 dB | under 0.1% | 1 of the 12 runs on the RTL of main 1bcb7f1 finished: 0 of 256 (95% upper bound 1.16%). Earlier: 0 of 3,072 (95% upper bound 0.097%), same runs | same |
+| Target 3, missed detection through rbd_top at −0.15 dB (at or below the QPSK 1/3 1% points of both twins), QPSK 1/3 256-bit bursts with random offsets, register reset values | under 1% | 16 carriers on 51f6499: 7 missed of 3,072 (0.23%, 95% upper bound 0.43%), seeds 300 to 311. Every detected burst was equal to the fixed twin in every stage | `make accuracy` (its detection case) |
+| Target 3, false detection on empty windows through rbd_top at −0.15 dB | under 0.1% | 16 carriers on 51f6499: 0 of 3,072 empty windows (95% upper bound 0.097%), seeds 300 to 311 | `make accuracy` (its detection case) |
 | False detection on empty windows, detector unit, including the 57 windows after refused bursts | under 0.1% | 4 of 5,989 (0.067%) | `make test TESTS=preamble_detector` |
 | Missed detection at Es/N0 −0.15 dB, ±8 symbols, ±5%, detector unit | under 1% | 6 of 3,196 (0.19%) | `make test TESTS=preamble_detector` |
 | Timing and phase error variance at −0.5 dB, estimator unit | under 2 × MCRB | 1.28 and 1.58 × MCRB | `make test TESTS=preamble_est` |
@@ -141,9 +141,9 @@ are those of the requirements.
 | Decoder clocks per iteration, 16APSK 2/3 256 bits (Zc 36), clean | 68 | 64.0 | `make test TESTS=ldpc_decoder` |
 | Decoder clocks per iteration, 16APSK 2/3 1,536 bits, clean | 75 | 72.0 | `make test TESTS=ldpc_decoder` |
 | Decoder clocks per iteration, QPSK 1/3 1,536 bits, clean | 162 | 150.5 | `make test TESTS=ldpc_decoder` |
-| Formal: job queue and context manager at four contexts, safety and progress bounds for all depths (formal/README.md) | proven | On 3121024, before the expiry turn fix: job queue, every task proven in one `make formal` run. Context manager, hold and cover pass, unit, commit and outcome proven in runs of their own, region, progress and release not decided, progress8 fails at step 30 (design review P2). The `make formal` run failed. The fix (89fa2df) was checked on a copy of 3121024, where unit, commit, outcome, region and hold are proven, and progress8 holds to step 32 of 40 there and on c3fcef5. The four-context bound is not decided (known issue 19) | `make formal` |
+| Formal: job queue and context manager at four contexts, safety and progress bounds for all depths (formal/README.md) | proven | On 3121024, before the expiry turn fix: job queue, every task proven in one `make formal` run. Context manager, hold and cover pass, unit, commit and outcome proven in runs of their own, region, progress and release not decided, progress8 fails at step 30 (design review P2). The `make formal` run failed. The fix (89fa2df) was checked on a copy of 3121024, where unit, commit, outcome, region and hold are proven, and progress8 holds to step 32 of 40 there and on c3fcef5. The four-context bound is not decided (known issue 16) | `make formal` |
 | Mutants: 80 rows, 21 from seed roanne-bdm-closure, 24 from seed roanne-bdm-units and 5 from seed roanne-bdm-survivors | every one killed or proved equivalent | 67 killed, 10 proved equivalent, M48 and M56 waived, M66 surviving and argued equivalent (known issues). Equivalent: M01, M04, M13, M25, M30, M37 and M47 by eqy in `make formal`, M73 by eqy, and M58 (at two carriers) and M79 (with the RAM wrappers as black boxes) by Yosys's equivalence commands, in `scripts/mutants_equiv.sh`. Run in this release with `MUTANT_IDS`: M78 to M80 on bce1fb6, where M78 and M80 are killed (M80 by the dematcher unit test's new merge window checks), and M81 to M85 on 49d8fee and M75 to M77 on the tracker branch at 19d773b (whose tracker files are unchanged up to 4718105), all killed. M39, M41 and M44, moved to the lines that the plan table and ring timing changes rewrote, are killed on fc6dc5e. The other rows keep their results on da243d5 and d5433f0, and M14 on 86446d6. Not run whole in `.ci/run` | `make mutants`, `make formal`, `scripts/mutants_equiv.sh` |
-| Synthesis of every unit of rbd_top, 96 MHz, slow corner, worst register-to-register setup slack | ≥ 0 | On 6785339, 10 of the 19 units (the run was stopped under the machine's load): every one meets, the least being the LLR pool at +0.66 ns. The symbol buffer, sample ring and plan table, at +0.33, 0.00 and +0.15 ns on 1bcb7f1, give +2.70, +2.96 and +3.23 ns (the plan table's walk response +0.32 ns register to output, known issue 27). Timing engine +0.45 ns on c853be5, revised phase tracker −1.42 ns on its branch (afeb2c7). LDPC decoder not timed (known issue 9). Table under Synthesis by unit | `make synth-units` |
+| Synthesis of every unit of rbd_top, 96 MHz, slow corner, worst register-to-register setup slack | ≥ 0 | On 6785339, 10 of the 19 units (the run was stopped under the machine's load): every one meets, the least being the LLR pool at +0.66 ns. The symbol buffer, sample ring and plan table, at +0.33, 0.00 and +0.15 ns on 1bcb7f1, give +2.70, +2.96 and +3.23 ns (the plan table's walk response +0.32 ns register to output, known issue 24). Timing engine +0.45 ns on c853be5, revised phase tracker −1.42 ns on its branch (afeb2c7). LDPC decoder not timed (known issue 6). Table under Synthesis by unit | `make synth-units` |
 | Line coverage of every module of rbd_top, merged over the unit and top-level tests | at least 90% | Every module on 4cdb861 (rbd_scheduler 100.0% after its case functions were rewritten), over 27 unit tests and 3 of 42 top-level tests. 38 top-level tests not run for lack of machine time, and top_ring_overrun and phase_tracker_crowd wrote no coverage file. Covergroups: 33 of 138 bins hit (table under Coverage) | `make coverage` |
 | `.ci/run` on a clean clone, 8 cores | under 45 minutes | 37.0 minutes (2,217 s) on 89c3b73 with an empty HOME and the machine otherwise idle. Lint passed on 29 tops, elab passed, tests as in the first row, mutants 77 passed and 0 failed (67 killed, 10 proved equivalent, M48 and M56 waived, M66 open) | `.ci/run` |
 
@@ -345,7 +345,7 @@ self-evident from its endpoint.
 |---|---|
 | rbd_ldpc_decoder | lane group memory event after an APP macro read (ce8af27). The lane group alone gave +1.54 ns on 3123df4 and the layer controller +5.53 ns on 79b8ca5 |
 | rbd_timing | ring word store bypass into the issue stage (c853be5) |
-| rbd_phase_tracker | slot select into the drift sums (afeb2c7, known issue 25). The tracker before its revision gave +0.61 ns on ccf9a8e |
+| rbd_phase_tracker | slot select into the drift sums (afeb2c7, known issue 22). The tracker before its revision gave +0.61 ns on ccf9a8e |
 | rbd_symbuf, rbd_sample_ring, rbd_plan_table | macro read into the register of the raw code word |
 | rbd_llr_pool | macro read into the pool's second-stage data register |
 
@@ -359,7 +359,7 @@ one clock later, and the scrubbers take one more clock per word. On 1bcb7f1, bef
 the three units gave +0.33 ns (symbol buffer scrub word), 0.00 ns (timing engine ring response)
 and +0.15 ns (plan table error event). The plan table's register-to-output figure is its walk
 response, the raw macro code that the scheduler decodes itself, and it stays below 0.5 ns
-(known issue 27).
+(known issue 24).
 
 The macros used are RM_IHPSG13_1P_512x64 (LLR pool), RM_IHPSG13_2P_512x32 (ring, symbol buffer),
 RM_IHPSG13_2P_512x16 (plan table, phase tracker), RM_IHPSG13_2P_256x32 (detector) and
@@ -403,7 +403,7 @@ box (SYNTH_BLACKBOXES), and slang refuses a black box with a type parameter (`bl
 have a type parameter`, on rbd_ingress first), which every unit has by the house style. The
 target had been checked only on a two-unit netlist written for the purpose. The glue has to come
 from another route, for example by reading rbd_top in full and replacing each unit module by a
-black box of its own name in Yosys, which was not done in this release (known issue 31).
+black box of its own name in Yosys, which was not done in this release (known issue 28).
 
 ### Gate-level check
 
@@ -440,17 +440,17 @@ The following table gives the result of each netlist in this release.
 | rbd_plan_table on 6785339 | 4,573 | passed, 12 outputs | not built, reads the scrubber's state |
 | rbd_ingress on 6785339 | 39,702 | passed, 4 outputs | not built, connects an unpacked array port (sample_count) that the netlist flattens |
 | rbd_sample_ring on 6785339 | 5,415 | passed, 6 outputs | not built, reads the RAM wrapper |
-| rbd_crc_framer on 6785339 | 7,314 | passed, 6 outputs. A trial run before the payload rule failed on m_axis_tlast while m_axis_tvalid was low | built, fails: the watchdog ends case 1 (known issue 29) |
+| rbd_crc_framer on 6785339 | 7,314 | passed, 6 outputs. A trial run before the payload rule failed on m_axis_tlast while m_axis_tvalid was low | built, fails: the watchdog ends case 1 (known issue 26) |
 | rbd_report on 6785339 | 94,032 | passed, 9 outputs | not built, sets the STREAM_DEPTH parameter, which the netlist does not have |
 | rbd_reset_sync on 6785339 | 3 | not run, the generator refuses it because its ports are not clk and rst_n, which the target counts as a failure | not run, no unit testbench |
 | The other 9 units | | not run, no netlist on this release's commit (Synthesis by unit) | not run |
-| rbd_top | | not run, no glue netlist (known issue 31) | top_qpsk_clean and top_reset not run |
+| rbd_top | | not run, no glue netlist (known issue 28) | top_qpsk_clean and top_reset not run |
 
 The unit testbenches ran in one `make gate` on 90eefd5 (GATE_JOBS=1). The reset checks in the
 table ran on d8b7798 (GATE_UNITS naming the ten units, GATE_VERILATOR_MAX_CELLS=0), which extends
 the payload rule from stream sideband signals to request fields. Every netlist is that of
 `make synth-units` on 6785339. The target fails, because nine units have no netlist and most
-unit testbenches do not build on a netlist (known issue 30).
+unit testbenches do not build on a netlist (known issue 27).
 
 ### Layout
 
@@ -484,34 +484,8 @@ and the sample ring alone, with 5,524 cells, did not leave global routing in 85 
 Each line is an open defect, a missed target or a feature not yet built, with its reason. Tests
 listed in `dv/known_failures.txt` fail and do not fail CI.
 
-1. Target 2 and target 3 through rbd_top with 16 carriers were run in part. `make accuracy` now
-   runs the brackets of dv/tests/cases/accuracy_fine.json and the detection case
-   (dv/tests/cases/accuracy.json), 32 runs in all. On the RTL of main 1bcb7f1, with the machine
-   shared at a load of 30 to 50 on 8 cores, 3 of them finished in 95 minutes (one QPSK, one 16APSK
-   and one detection run), and the rest were stopped, so `make accuracy` reports the targets
-   missed. The finished runs used 731, 199 and 171 s of simulator CPU time. The 29 runs left need
-   about 9,200 s of it, about 77 minutes at two processes on free cores, plus the stimulus of each
-   run. The eight-carrier figures were measured on 7a75f8f, not on the final tracker of 9c7db3e.
-   The accuracy simulator was not built on 9c7db3e within the release's machine time, and the
-   tracker of 7a75f8f passes only about 0.35 symbols per clock, so 16 carriers at 3 Msym/s overrun
-   its ring (32 of 48 bursts late in a short run). The two commits differ in the tracker only in
-   its emission order and its slip margin, and in the tracker sweep the slip test is off at every
-   boundary at both modes' 1% points under either margin. Every rbd_top burst equalled the fixed
-   twin in every stage and in its outcome, so the loss can be taken from the fixed twin, 0.10 dB
-   for QPSK 1/3 and 0.17 dB for 16APSK 2/3 on 7,000 bursts each. The rbd_top QPSK bracket alone
-   gives 0.12 dB on 2,304 bursts, with an upper 95% bound of 0.28 dB, and its points lie within
-   their counts' spread of 1% (13, 5, 5 and 4 failures in 576). Nine of its twelve runs finished,
-   and the other three needed about 15 more minutes at two processes.
-2. Target 2 for 16APSK 2/3 is met through rbd_top with 0.15 dB, but on 7a75f8f with eight
-   carriers (item 1), with 3,072 bursts and a 95% interval of the loss of −0.01 to 0.22 dB.
-3. Target 3 through rbd_top rests on 3,072 empty windows, with no false detection, so its 95% upper
-   bound of 0.097% only just meets the 0.1% limit. The runs were made on 7a75f8f, before the
-   tracker's interleaving and slip margin changes, which do not touch the detector. The one
-   detection run of this release on main 1bcb7f1 adds 256 empty windows with no false detection and
-   1 missed burst in 256.
-4. The tracker output, LLR and slip stages are enforced against the fixed twin in
+1. The tracker output, LLR and slip stages are enforced against the fixed twin in
    top_back_to_back, top_decoder_faults, top_detector_errors, top_edge_offsets,
-
    top_empty_slots, top_iteration_budget, top_llr_regions, top_long_bursts and top_lost_events,
    where every burst compared was equal in every stage on 9c7db3e. Every stage is enforced in
    top_mixed (159 bursts), top_rate_offset (30 bursts, outcome allowance now zero) and
@@ -527,7 +501,7 @@ listed in `dv/known_failures.txt` fail and do not fail CI.
    eight-carrier accuracy runs on 7a75f8f every one of 5,376 bursts was equal to the fixed twin in
    every stage. load_full enforces every stage with no outcome difference allowed, and all 448 of
    its bursts were equal on bd30a50.
-5. top_cycle_slip fails: its two 16APSK 2/3 bursts (64 bytes, 198 data symbols, seven pilot blocks)
+2. top_cycle_slip fails: its two 16APSK 2/3 bursts (64 bytes, 198 data symbols, seven pilot blocks)
    carry 30 degree slips at boundaries 3 and 4 at 15 dB, where the slip test is off under the rule
    of 10^-5 false slips and 99% detection (design review T6). No rule on the pilots can meet both
    rates there. A least-squares fit of phase, drift and step over all seven blocks, the preamble's
@@ -539,28 +513,28 @@ listed in `dv/known_failures.txt` fail and do not fail CI.
    on at 3.5% of boundaries at 17 dB, 67% at 19 dB and 99% at 21 dB, and a slip at boundary 3 is
    found in 96.9% of bursts at 19 dB and 99.9% at 20 dB. The 8PSK slips at 15 dB (boundaries 4 and
    6 of 352 data symbols) are found in 96.7% and 97.1% of model bursts under the margin as built,
-   so another seed can also miss one of those. With the phase noise term of item 23 the 8PSK test
+   so another seed can also miss one of those. With the phase noise term of item 20 the 8PSK test
    at 15 dB is on at boundary 6 in about 5% of model bursts, and the fixed twin on the test's own
    stimulus then finds neither 8PSK slip. The test stays in as a known failure.
-6. `make load` meets target 1 on the revised tracker (the RTL of main 1bcb7f1), with every stage of
+3. `make load` meets target 1 on the revised tracker (the RTL of main 1bcb7f1), with every stage of
    its 448 bursts equal to the fixed twin and no outcome difference allowed. Its 16APSK bursts at
    12.8 dB lie where the slip test is off, so the run does not exercise the slip test. load_full is
    still listed in dv/known_failures.txt.
-7. The tracker's slip margin as built covers thermal noise and the drift's error only. On slip-free
+4. The tracker's slip margin as built covers thermal noise and the drift's error only. On slip-free
    model bursts without phase noise every point of the tracker step of `make accuracy` gives 6e-6
    or less per boundary, but the 95% upper bounds of the short bursts lie at 1.2e-5 to 1.3e-5 (2 to
    6 false slips in 240,000 to 1,000,000 boundaries), and a sweep of QPSK at 6 dB and 12 dB with
    816 data symbols gives up to 1.8e-5 (design review T9). With the phase noise of the top-level
-   tests the rates are far higher (item 23). The model's bursts have no estimator bias, and the
+   tests the rates are far higher (item 20). The model's bursts have no estimator bias, and the
    rate through rbd_top was not measured. The 16APSK test at 15 dB is on at only 5.3% of the
    boundaries of the longest burst, and 8PSK slips at 15 dB in 352-symbol bursts are found in 97%
    of bursts, short of the 99% aimed at.
-8. The phase tracker serves first the contexts whose symbol region nears full. This was tested
+5. The phase tracker serves first the contexts whose symbol region nears full. This was tested
    with up to 25 bursts written at one symbol a clock (phase_tracker_crowd). No test fills the
    regions of more contexts at once, where the urgent contexts alone could need more than the
    tracker's one symbol a clock. In the unit test the demapper takes the tracker's symbols only in
    the pass of the longest burst alone, which times the last LLR beat.
-9. The timing engine meets 96 MHz by less than 0.5 ns. On 0b40824 it gave −0.39 ns register
+6. The timing engine meets 96 MHz by less than 0.5 ns. On 0b40824 it gave −0.39 ns register
     to register (the ring request arbiter through the word limit into the fetch threshold) and
     −0.05 ns input to register. The threshold now follows the grant by a clock. On the change (c853be5) it gives +0.45 ns register to register and
     +0.41 ns input to register, and the timing unit test passes at 8.00 clocks a symbol for one
@@ -571,50 +545,50 @@ listed in `dv/known_failures.txt` fail and do not fail CI.
     optimization, before technology mapping. The symbol buffer, plan table and sample ring now
     meet by +2.70, +3.23 and +2.96 ns register to register on 6785339 (`make synth-units`). The
     revised phase tracker on its branch (afeb2c7) gave −1.42 ns register to register (the slot
-    select into the drift sums), and the re-timed tracker was not synthesized to the end (item 25).
-10. `rbd_top` has not been synthesized or timed as one design. `make top-sta` needs the netlist
+    select into the drift sums), and the re-timed tracker was not synthesized to the end (item 22).
+7. `rbd_top` has not been synthesized or timed as one design. `make top-sta` needs the netlist
     of every unit on one commit, and the run of this release ended with 10 of the 19 units
     (Synthesis by unit), because a 300,000-cell unit did not finish synthesis within 45 minutes
     on the shared machine. The glue synthesis of `make top-sta` also fails on the real design
-    (known issue 31). `make gate` ran the reset check on every unit netlist of this release and
+    (known issue 28). `make gate` ran the reset check on every unit netlist of this release and
     the unit testbenches where Verilator builds them (Gate-level check). No unit testbench passed
     on its netlist: most read internal signals of their unit by hierarchical name, and the one
     that builds without them (rbd_crc_framer) fails on its netlist. The top-level testbenches on
     rbd_top's netlist were not run, because its units were not all synthesized. No layout was
     finished in this release (see Layout).
-11. The LOOP reset value 0xF7 turns the timing loop's integral path off, so a symbol rate offset
+8. The LOOP reset value 0xF7 turns the timing loop's integral path off, so a symbol rate offset
     of ±100 ppm leaves 0.21 to 0.32 samples of timing error at the end of a 2,538-symbol burst.
-12. The timing engine reads ring words ahead. A burst whose carrier stops right after its last
+9. The timing engine reads ring words ahead. A burst whose carrier stops right after its last
     sample, where that sample's ring word is also needed by the symbol before, waits for samples
     that never come and ends by the watchdog. A ring error on a word read ahead beyond a burst's
     end could end it late, which needs the context to be nearly a whole ring behind. With the
     detector reading the ring in every other clock the engine is capped at 0.965 symbols per
     clock.
-13. The window floor depends only on the carrier's samples and window positions when the window
+10. The window floor depends only on the carrier's samples and window positions when the window
     request arrives within 33 samples of the nominal start. A burst that gets no context is not
     held off the floor, and a carrier whose windows follow each other with no idle samples keeps
     the floor it had before its first window. No test makes the end wait block a window, and no
     test aims a kill at the detector's decision clock. The frequency correction is linear and
     leaves up to 3e-4 turns per symbol at timing offsets between a quarter and half a symbol from
     the hypothesis. The report unit's noise reference output is no longer read.
-14. The stray LLR beat with `last` set before a first burst, seen in earlier probe runs, was not
+11. The stray LLR beat with `last` set before a first burst, seen in earlier probe runs, was not
     seen in any top-level test.
-15. Late with ring overrun is reached at the ports only through the LLR region wait of a context
+12. Late with ring overrun is reached at the ports only through the LLR region wait of a context
     with a high number, behind a stalled output with the decode deadline raised to 19,000 clocks
     (top_ring_overrun, which passes on main c3fcef5). Overrun of the detector's window read was not
     reached.
-16. Decoder memory errors are not injected into the loader at the top level. In
+13. Decoder memory errors are not injected into the loader at the top level. In
     top_decoder_counts the queue gives each of the single-group jobs that receive several bad
     words in one read to lane group 0, so lane groups 1 to 3 see such reads only as part of a job
     ganged across all four groups.
-17. top_plan_words turns the plan scrubber off, so that only the walk reads the faulted entries
+14. top_plan_words turns the plan scrubber off, so that only the walk reads the faulted entries
     and its log and MEM_LOST counts are exact. With scrubbing on, the scrubber reads the bad words
     too, and no top-level test checks the counts in that case.
-18. After the reset of top_reset_traffic the test reads back the symbol buffer, LLR pool and plan
+15. After the reset of top_reset_traffic the test reads back the symbol buffer, LLR pool and plan
     table, but not the ring, detector or decoder memories, whose sweeps are seen only by their
     done flags. Error log entries of scrub errors carry context and generation fields that are
     not reset (context 62 generation 9 in one run).
-19. `make formal` fails. Its eight-context progress check (progress8) fails at step 30 on 3121024,
+16. `make formal` fails. Its eight-context progress check (progress8) fails at step 30 on 3121024,
     the design before the expiry turn fix. There a claim that commits an expired context in the
     clock after a held claim does not move the round-robin turn, so the same contexts expire again
     and pass a waiting expiry, whose wait then has no bound against the stated 129 clocks at 64
@@ -637,7 +611,7 @@ listed in `dv/known_failures.txt` fail and do not fail CI.
     of at most 7 clocks, and the symmetry argument for 64 contexts does not cover the queue depth
     of 32, the 32 regions or the 8 claim ports. The harnesses' concurrent copies of their
     properties are not run in Verilator.
-20. Mutant M66 (the estimator's tap correlator steps its rotation count outside set-up and through
+17. Mutant M66 (the estimator's tap correlator steps its rotation count outside set-up and through
     the end of run) survives and is argued equivalent in `dv/mutants/open.tsv`, not proved. The
     count could raise the rotation valid again only 64 clocks after the last phasor of a run, and
     run ends about 16 clocks after it. eqy matches the count register by register, and the
@@ -655,7 +629,7 @@ listed in `dv/known_failures.txt` fail and do not fail CI.
     waivers that the sign-off allows. The older rows were not run again in this release. The shared
     cells have few rows: none in the SECDED coders, reciprocal, arbiter, reset synchronizer and
     single-port SRAM cell, one each in the FIFO, the RAM wrappers and the vectoring CORDIC.
-21. Coverage was measured on 4cdb861 over the 28 unit tests and only 4 of the 42 top-level tests,
+18. Coverage was measured on 4cdb861 over the 28 unit tests and only 4 of the 42 top-level tests,
     for lack of machine time, so `make coverage` fails on the 38 missing results. A failing test
     that ends in `$fatal` writes no coverage file, so the known failures top_ring_overrun and
     phase_tracker_crowd do not count and fail the target too. Every module reaches 90% of its
@@ -663,9 +637,9 @@ listed in `dv/known_failures.txt` fail and do not fail CI.
     33 of 138 covergroup bins are hit. Ring error log entries (three bins) and decoder
     correctable entries have no stimulus in any top-level test. Code parameters are matched to a
     status word through its terminal only.
-22. top_long_bursts takes about 4 minutes on a free core against the 5-minute budget of a CI
+19. top_long_bursts takes about 4 minutes on a free core against the 5-minute budget of a CI
     test.
-23. The slip margin now carries a phase noise term (Q_PN 6.5e-4 rad² per pilot stride, in the RTL
+20. The slip margin now carries a phase noise term (Q_PN 6.5e-4 rad² per pilot stride, in the RTL
     and the fixed twin since 19d773b), because the Wiener phase walk of 0.004 rad per sample that
     top_mixed, top_rate_offset, top_long_bursts, top_r1_apsk, top_r2_qpsk and load_full add made
     the margin as built declare slips that were never sent (design review T12). With the term,
@@ -674,9 +648,9 @@ listed in `dv/known_failures.txt` fail and do not fail CI.
     30 dB and 16APSK from 20 to 30 dB, against 6.8e-5 to 3.5e-2 without it. The term also takes
     margin where there is no phase noise. The 16APSK test at 20 dB is on at 49% of the boundaries
     of the longest burst (99% without the term), the 8PSK test at 15 dB at 14% of those of
-    352-symbol bursts (70% without it), and top_cycle_slip now misses its 8PSK slips too (item 5).
+    352-symbol bursts (70% without it), and top_cycle_slip now misses its 8PSK slips too (item 2).
     The walk's size is the tests' choice, because the requirements give no phase noise profile.
-24. The tracker granted a free LLR region to the lowest-numbered waiting context, so under
+21. The tracker granted a free LLR region to the lowest-numbered waiting context, so under
     sustained overload a context with a high number could wait without bound. In top_ring_overrun on
     c3fcef5 two short bursts on contexts 60 and 62 never receive a region and end late by the
     watchdog 19,500 clocks after their end, while bursts that started later on contexts 0 to 14 are
@@ -689,7 +663,7 @@ listed in `dv/known_failures.txt` fail and do not fail CI.
     with ring overrun, so the test fails and is listed in dv/known_failures.txt again, and late with
     ring overrun is reached at the ports by no passing test. Its stimulus was not reworked for the
     new pick.
-25. The phase tracker's timing after its re-timing is not known. syn/units.sh on afeb2c7 gave
+22. The phase tracker's timing after its re-timing is not known. syn/units.sh on afeb2c7 gave
     −1.42 ns register to register, in the smoothing drift sums (sd_x, sd_y) and the Es/N0 class
     compare (−1.11 ns), against the +0.5 ns the unit must keep. e966ce8 takes the drift sum at
     the set-up job's start, adds the products one a clock and keeps each job's total, so the
@@ -697,7 +671,7 @@ listed in `dv/known_failures.txt` fail and do not fail CI.
     compare. The synthesis of ecd4c99 (syn/units.sh, started at 12:25 under a load of about 45)
     was still in its ABC mapping after 65 minutes, so no slack is given. The slip margin's squares
     (19d773b) and the round-robin LLR request (8ca71c9) were not synthesized either.
-26. `.ci/run` took 2,217 s (37.0 minutes) on a clean clone of 89c3b73 with an empty HOME, on the
+23. `.ci/run` took 2,217 s (37.0 minutes) on a clean clone of 89c3b73 with an empty HOME, on the
     8 cores of this machine with the background layout paused and no other job running. The run
     is bound by its CPU time, about 17,700 s: the 42 top-level testbenches 13,700 s (a build takes
     about 300 s, most of it the -O1 compile of the fast files), the 28 unit tests 900 s, the 80
@@ -707,32 +681,32 @@ listed in `dv/known_failures.txt` fail and do not fail CI.
     top-level tests, can pass it. Faster compile options were measured and not taken: -Og compiles
     the fast files in 139 s instead of 199 s but doubles a run, and clang 14 at -O1 compiles a group
     in 44 s instead of 58 s with its run time not measured.
-27. The plan table's walk response leaves it with +0.32 ns register to output on 6785339, below
+24. The plan table's walk response leaves it with +0.32 ns register to output on 6785339, below
     the 0.5 ns that placement needs. It carries the raw macro code through the row select, and the
     scheduler decodes it in the same clock, so at rbd_top the path runs on through the
     scheduler's SECDED decode into its stage register, which was not timed in this release. Taking
     the walk response a clock later in the scheduler would fix it. The wrapper's 256-word macros
     would gain about 1.2 ns but double the plan table's macros from 24 to 48, about 1.1 mm² more
     by the wrapper's area table. Neither was done.
-28. The read responses of the symbol buffer, sample ring and plan table are now decoded from a
+25. The read responses of the symbol buffer, sample ring and plan table are now decoded from a
     registered macro word and leave their units unregistered, so the SECDED decode lies in front
     of the reader's register: the tracker's symbol capture, the timing engine's ring word, the
     register file's read data and the detector, which encodes the corrected word again for its
     own store in the same clock. None of these paths was timed at rbd_top in this release.
-29. rbd_crc_framer's unit testbench fails on its netlist in Verilator: its watchdog ends case 1,
+26. rbd_crc_framer's unit testbench fails on its netlist in Verilator: its watchdog ends case 1,
     after the first run without the delayed-pin copy of the cell models had shown wrong payload
     bytes. The testbench is not a known failure on the RTL, and the netlist passes the reset check
     in Icarus.
     The cause was not found. Verilator's evaluation of the PDK's sequential primitives is not
     known to be exact, and the testbench cannot run in Icarus, which does not read rbd_pkg.
-30. Most unit testbenches cannot run on a netlist. Those of the decoder, detector, symbol buffer,
+27. Most unit testbenches cannot run on a netlist. Those of the decoder, detector, symbol buffer,
     register file, plan table, ingress, sample ring, report, job queue and LLR pool read
     internal signals of their unit by hierarchical name, or connect an unpacked array port
     (ingress), which the flat netlist does not keep. rbd_reset_sync has no unit testbench.
-31. `make top-sta` cannot build rbd_top's glue. Its synthesis hands every unit to slang as a black
+28. `make top-sta` cannot build rbd_top's glue. Its synthesis hands every unit to slang as a black
     box, and slang refuses a black box with a type parameter, which every unit has. rbd_top was
     therefore not timed, and the 20 worst paths across unit boundaries are not known.
-32. The run of top_long_bursts took 839 s of wall time on the shared machine (336 s of CPU),
+29. The run of top_long_bursts took 839 s of wall time on the shared machine (336 s of CPU),
     and 366 s in the CI run of 89c3b73, against the 900 s wall-clock limit of scripts/sim.sh. On a loaded machine this test can time
     out and fail although the design is not at fault. In `.ci/run` the builds run at nice 5 to
     keep a core for each simulation. The limit itself was not changed in this release.
