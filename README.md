@@ -117,7 +117,7 @@ are those of the requirements.
 | Unit and top-level tests | all pass but the listed known failures | In `.ci/run` on a clean clone of 89c3b73: 68 passed, top_cycle_slip failed as a listed known failure, and top_ring_overrun failed (listed since, known issue 21). top_mixed and top_rate_offset, then listed, passed, and were taken off the list | `.ci/run`, `make test` |
 | Top-level tests in CI: 42 in dv/top, covering 16 carriers at mixed rates, R1 to R3, R5 to R9, D1 to D3, D5, D8, T1, T3 to T5, every outcome and reason, the corner cases, symbol rate offsets, error injection in every protected memory, lost memory events, a reset in mid-traffic, errors of two memories in one clock, registers, counter saturation, status FIFO and output stream | all pass | 40 pass and 2 fail, each listed (top_cycle_slip, top_ring_overrun), in the CI run of 89c3b73 | `make test` |
 | Target 4, largest outcome latency after the burst end, over every top-level test | under 20,000 clocks | 15,005 clocks (top_slow_edges, output held) on da243d5 | `make test` |
-| Target 1, late bursts with 16 carriers of 256-bit 16APSK 2/3 at 3 Msym/s, Es/N0 12.8 dB (1 dB above the double-precision model's 1% point of 11.8 dB), 448 bursts | none late | 0 late, largest outcome latency 3,784 clocks, deepest job queue 1, 447 decoded and 1 not converged. Every stage of all 448 bursts and every outcome equal to the fixed twin, with the comparison enforced and no outcome difference allowed, on bd30a50 (the RTL of main 1bcb7f1) | `make load` |
+| Target 1, late bursts with 16 carriers of 256-bit 16APSK 2/3 at 3 Msym/s, Es/N0 12.8 dB (1 dB above the double-precision model's 1% point of 11.8 dB), 448 bursts | none late | 0 late, largest outcome latency 3,787 clocks, deepest job queue 1, 447 decoded and 1 not converged. Every stage of all 448 bursts and every outcome equal to the fixed twin, with the comparison enforced and no outcome difference allowed, on 51f6499 (this release's RTL). 3,784 clocks on bd30a50 before the tracker's last changes | `make load` |
 | Target 2, implementation loss at 1% packet error, QPSK 1/3, 1,536 bits, random offsets | under 0.5 dB | 16 carriers on 51f6499 (the RTL of this release): rbd_top 1% point −0.03 dB (95% interval −0.11 to 0.13 dB) against the double twin's −0.16 dB, a loss of 0.13 dB (95% interval −0.00 to 0.27 dB), on 4,096 bursts of 8 runs (seeds 160 to 167). Bracket −0.3 to 0.4 dB in 0.1 dB steps, 512 bursts a point, with 16, 9, 4, 5, 6, 1, 1 and 1 failed. Every burst was equal to the fixed twin in every stage, and none reported a slip | `make accuracy` |
 | Target 2, implementation loss at 1% packet error, 16APSK 2/3, 1,536 bits, random offsets | under 0.5 dB | 16 carriers on 51f6499: rbd_top 1% point 10.08 dB (95% interval 10.04 to 10.15 dB) against the double twin's 9.94 dB, a loss of 0.14 dB (95% interval 0.01 to 0.21 dB), on 6,144 bursts of 12 runs (seeds 260 to 271). Bracket 9.8 to 10.5 dB in 0.1 dB steps, 768 bursts a point, with 36, 28, 13, 6, 3, 2, 0 and 0 failed. Every burst was equal to the fixed twin in every stage | `make accuracy` |
 | Bursts reporting a repaired slip where none was sent, 16APSK 2/3 at 14, 17 and 20 dB | none | 23, 10 and 3 of 512 on ad4af2a, against 117, 81 and 86 on 3905c53, seeds 200 to 207 | same |
