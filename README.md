@@ -516,19 +516,15 @@ listed in `dv/known_failures.txt` fail and do not fail CI.
    so another seed can also miss one of those. With the phase noise term of item 20 the 8PSK test
    at 15 dB is on at boundary 6 in about 5% of model bursts, and the fixed twin on the test's own
    stimulus then finds neither 8PSK slip. The test stays in as a known failure.
-3. `make load` meets target 1 on the revised tracker (the RTL of main 1bcb7f1), with every stage of
-   its 448 bursts equal to the fixed twin and no outcome difference allowed. Its 16APSK bursts at
-   12.8 dB lie where the slip test is off, so the run does not exercise the slip test. load_full is
-   still listed in dv/known_failures.txt.
-4. The tracker's slip margin as built covers thermal noise and the drift's error only. On slip-free
-   model bursts without phase noise every point of the tracker step of `make accuracy` gives 6e-6
-   or less per boundary, but the 95% upper bounds of the short bursts lie at 1.2e-5 to 1.3e-5 (2 to
-   6 false slips in 240,000 to 1,000,000 boundaries), and a sweep of QPSK at 6 dB and 12 dB with
-   816 data symbols gives up to 1.8e-5 (design review T9). With the phase noise of the top-level
-   tests the rates are far higher (item 20). The model's bursts have no estimator bias, and the
-   rate through rbd_top was not measured. The 16APSK test at 15 dB is on at only 5.3% of the
-   boundaries of the longest burst, and 8PSK slips at 15 dB in 352-symbol bursts are found in 97%
-   of bursts, short of the 99% aimed at.
+3. The 16APSK bursts of `make load` at 12.8 dB lie where the slip test is off, so target 1's run
+   does not exercise the slip test.
+4. The slip margin is set for about 1e-5 false slips per boundary. In the tracker step of
+   `make accuracy` on 51f6499 every point gives 8.0e-6 or less, but the 95% upper bounds reach
+   1.4e-5 at QPSK 12 and 20 dB with the tests' phase noise (8 in 1,000,000 boundaries) and 1.25e-5
+   for the short 16APSK bursts at 20 dB, whose count (240,000 boundaries) cannot show less. The
+   model's bursts have no estimator bias, and the rate through rbd_top was not measured. With the
+   phase noise term the test is on at only 14% of the boundaries of 352-symbol 8PSK bursts at 15
+   dB and at 50% of those of the longest 16APSK bursts at 20 dB.
 5. The phase tracker serves first the contexts whose symbol region nears full. This was tested
    with up to 25 bursts written at one symbol a clock (phase_tracker_crowd). No test fills the
    regions of more contexts at once, where the urgent contexts alone could need more than the
