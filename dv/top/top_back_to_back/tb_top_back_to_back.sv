@@ -15,8 +15,8 @@ module tb_top_back_to_back;
 
   rbd_tb_top_env env ();
 
-  // The tracker output, LLRs and slip counts must equal the fixed twin's
-  initial env.exact_stages = STAGES_BACK;
+  // Every stage must equal the fixed twin's
+  initial env.exact_stages = STAGES_ALL;
 
   `include "rbd_recovery_tasks.svh"
 

@@ -42,8 +42,8 @@ module tb_top_decoder_counts;
 
   rbd_tb_top_env env ();
 
-  // Detector, estimate and timing engine stages equal to the fixed twin
-  initial env.exact_stages = STAGES_FRONT;
+  // Every stage must equal the fixed twin's
+  initial env.exact_stages = STAGES_ALL;
 
   `include "rbd_recovery_tasks.svh"
 

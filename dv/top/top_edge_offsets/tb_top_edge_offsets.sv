@@ -15,8 +15,8 @@ module tb_top_edge_offsets;
 
   rbd_tb_top_env env ();
 
-  // Every stage after the detector must equal the fixed twin's
-  initial env.exact_stages = (1 << STAGE_ESTIMATE) | (1 << STAGE_WRITTEN) | STAGES_BACK;
+  // Every stage must equal the fixed twin's
+  initial env.exact_stages = STAGES_ALL;
 
   `include "rbd_recovery_tasks.svh"
 

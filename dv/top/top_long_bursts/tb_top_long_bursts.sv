@@ -15,8 +15,8 @@ module tb_top_long_bursts;
 
   rbd_tb_top_env env ();
 
-  // The tracker output, LLRs and slip counts must equal the fixed twin's
-  initial env.exact_stages = STAGES_BACK;
+  // Every stage must equal the fixed twin's
+  initial env.exact_stages = STAGES_ALL;
 
   initial begin
     string case_dir;

@@ -19,8 +19,8 @@ module tb_top_long_slips;
   // bursts each, with a slip at boundary 1, 6 or 11 of 12.
   rbd_tb_top_env env ();
 
-  // The slip counts must equal the fixed twin's
-  initial env.exact_stages = 1 << STAGE_SLIPS;
+  // Every stage must equal the fixed twin's
+  initial env.exact_stages = STAGES_ALL;
 
   `include "rbd_recovery_tasks.svh"
 

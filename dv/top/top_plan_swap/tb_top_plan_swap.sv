@@ -15,8 +15,8 @@ module tb_top_plan_swap;
 
   rbd_tb_top_env env ();
 
-  // Stage comparison with the fixed twin, reported only
-  initial env.exact_stages = STAGES_NONE;
+  // Every stage must equal the fixed twin's
+  initial env.exact_stages = STAGES_ALL;
 
   `include "rbd_recovery_tasks.svh"
 

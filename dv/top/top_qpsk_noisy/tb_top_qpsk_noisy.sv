@@ -18,8 +18,8 @@ module tb_top_qpsk_noisy;
 
   rbd_tb_top_env env ();
 
-  // The estimates and timing engine writes must equal the fixed twin's
-  initial env.exact_stages = (1 << STAGE_ESTIMATE) | (1 << STAGE_WRITTEN);
+  // Every stage must equal the fixed twin's
+  initial env.exact_stages = STAGES_ALL;
 
   initial begin
     string case_dir;

@@ -15,8 +15,8 @@ module tb_top_r1_apsk;
 
   rbd_tb_top_env env ();
 
-  // Stage comparison with the fixed twin, reported only
-  initial env.exact_stages = STAGES_NONE;
+  // Every stage must equal the fixed twin's
+  initial env.exact_stages = STAGES_ALL;
 
   initial begin
     string case_dir;
