@@ -484,23 +484,18 @@ and the sample ring alone, with 5,524 cells, did not leave global routing in 85 
 Each line is an open defect, a missed target or a feature not yet built, with its reason. Tests
 listed in `dv/known_failures.txt` fail and do not fail CI.
 
-1. The tracker output, LLR and slip stages are enforced against the fixed twin in
-   top_back_to_back, top_decoder_faults, top_detector_errors, top_edge_offsets,
-   top_empty_slots, top_iteration_budget, top_llr_regions, top_long_bursts and top_lost_events,
-   where every burst compared was equal in every stage on 9c7db3e. Every stage is enforced in
-   top_mixed (159 bursts), top_rate_offset (30 bursts, outcome allowance now zero) and
-   top_qpsk_long (16 bursts), each of whose bursts was equal in every stage on 1bcb7f1, in
-   top_alone_crowded (17 bursts, equal in every stage on main c3fcef5), and in
-   top_ring_overrun, whose bursts ended by a ring overrun or the watchdog are compared but not
-   enforced. The estimate and timing engine stages are also enforced in top_qpsk_clean,
-   top_qpsk_noisy and top_edge_offsets. The other top-level tests were not run on the revised
-   tracker within this release's machine time, so their masks are unchanged. In top_input_gap the
-   three bursts cut by the gap, and in top_mem_errors the burst ended by its injected error, differ
-   from the timing engine stage on by design, because the model has neither. Both tests could now
-   exempt those bursts and enforce the rest, which was not done because neither was run. In the
-   eight-carrier accuracy runs on 7a75f8f every one of 5,376 bursts was equal to the fixed twin in
-   every stage. load_full enforces every stage with no outcome difference allowed, and all 448 of
-   its bursts were equal on bd30a50.
+1. Every stage (detector hit, estimate, timing engine writes, tracker output, LLRs and slip
+   counts) is enforced against the fixed twin in 34 of the 42 top-level tests and in load_full.
+   The other eight compare every stage and only report it, because some of their bursts are cut
+   on purpose where the model has no such event: by the input gap (top_input_gap, 3 bursts), an
+   injected memory error (top_mem_errors, 1), a kill or the watchdog (top_outcomes 1,
+   top_watchdog_early_kill 8, top_watchdog_race 7) or a reset (top_reset 1, top_output_stream 15).
+   Every such burst has fewer design records than model records and is equal up to its cut. They
+   could be exempted by terminal, as top_ring_overrun does, which was not done. After the reset of
+   top_reset_traffic (terminals 101 and 117) and of top_output_stream (six terminals from 34), the
+   detector's noise floor in the first hit of a carrier differs from the model's by one, so the
+   floor behind the detection threshold still depends on the reset's timing and not only on the
+   burst's own samples. That was not examined further.
 2. top_cycle_slip fails: its two 16APSK 2/3 bursts (64 bytes, 198 data symbols, seven pilot blocks)
    carry 30 degree slips at boundaries 3 and 4 at 15 dB, where the slip test is off under the rule
    of 10^-5 false slips and 99% detection (design review T6). No rule on the pilots can meet both
@@ -515,7 +510,9 @@ listed in `dv/known_failures.txt` fail and do not fail CI.
    6 of 352 data symbols) are found in 96.7% and 97.1% of model bursts under the margin as built,
    so another seed can also miss one of those. With the phase noise term of item 20 the 8PSK test
    at 15 dB is on at boundary 6 in about 5% of model bursts, and the fixed twin on the test's own
-   stimulus then finds neither 8PSK slip. The test stays in as a known failure.
+   stimulus then finds neither 8PSK slip. In the CI run of 89c3b73 and with every stage enforced on
+   its stimulus, all six bursts equal the fixed twin, and the slips of terminals 2 and 3 (8PSK) and 5
+   and 6 (16APSK) are not reported. The test stays in as a known failure.
 3. The 16APSK bursts of `make load` at 12.8 dB lie where the slip test is off, so target 1's run
    does not exercise the slip test.
 4. The slip margin is set for about 1e-5 false slips per boundary. In the tracker step of
