@@ -306,6 +306,16 @@ The findings, their severity, their fix and their coverage are given in the foll
        LLR_W 6, Q_W 8, R_W 6): 42 errors at 16APSK and 10 against the double twin's 78 at QPSK
        1/3, -0.8 dB.
      - Width step of make accuracy (dv/tests/cases/accuracy.json, "widths").
+   * - F9
+     - After a reset in traffic, the first detector hit of some carriers carries a noise floor
+       one step away from the fixed twin's (terminals 101 and 117 of top_reset_traffic, six
+       terminals of top_output_stream). The floor behind the threshold then depends on the
+       reset's timing and not only on the burst's own samples.
+     - low
+     - Open. The cause (the ingress checkpoint after reset, or the model's start of the floor)
+       was not examined.
+     - top_reset_traffic and top_output_stream report the difference and do not enforce the
+       detector stage (README known issues).
    * - T1
      - A slip test that stops the smoothing at slips needs block k + 7 before block k is final,
        272 symbols ahead, but a symbol region holds 256, so the context stalls until the ring
