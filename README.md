@@ -663,7 +663,9 @@ listed in `dv/known_failures.txt` fail and do not fail CI.
     smoothing drift is one subtraction, and scales the class thresholds a clock before the
     compare. The synthesis of ecd4c99 (syn/units.sh, started at 12:25 under a load of about 45)
     was still in its ABC mapping after 65 minutes, so no slack is given. The slip margin's squares
-    (19d773b) and the round-robin LLR request (8ca71c9) were not synthesized either.
+    (19d773b) and the round-robin LLR request (8ca71c9) were not synthesized either. A second run
+    on 51f6499, with every one of those changes, was started at the release beside the accuracy
+    runs and was stopped after 42 minutes, still in ABC's technology mapping.
 23. `.ci/run` took 2,217 s (37.0 minutes) on a clean clone of 89c3b73 with an empty HOME, on the
     8 cores of this machine with the background layout paused and no other job running. The run
     is bound by its CPU time, about 17,700 s: the 42 top-level testbenches 13,700 s (a build takes
