@@ -524,6 +524,11 @@ given in the following table, with their codes.
      - ring, symbol, LLR, decoder
      - An uncorrectable error in that memory, or an access by a stale owner. The ring reason also
        covers the preamble detector's window store and descriptor table.
+   * - 5
+     - memory error
+     - 22
+     - state
+     - An uncorrectable error in a unit's per-context state RAM before the outcome was committed
 
 An input stall ends only entries whose slot has begun, so a short gap on the input ends the bursts
 that overlap it and no later ones. The watchdog of a burst is armed at most 20 clocks after the
@@ -1001,6 +1006,11 @@ first. The address field of a decoder entry gives the read in bits 1:0 (1 APP, 2
 3 hard decision) and the lane group in bits 3:2. A job ganged across several lane groups reports
 one error a clock from each group.
 
+A state RAM entry (memory 6) gives the unit in address bits 15:13 (0 timing engine, 1 tracker
+measurement and set-up, 2 tracker emission, 3 demapper, 4 job queue, 5 report, 6 context manager)
+and the context in bits 5:0. A correctable state word is corrected and written back with the
+unit's next update of it.
+
 Writing one to ERRLOG_CLEAR bit 0 empties the log and zeroes both fields of ERRLOG_COUNT and
 MEM_LOST. Errors lost in the first clock of the clear's access phase are counted after the clear.
 CORRECTED and UNCORRECTED are cleared only by reset. The fields of an entry are given in the
@@ -1025,7 +1035,7 @@ following table.
    * - 0
      - 26:24
      - memory
-     - 0 plan, 1 ring, 2 symbol buffer, 3 LLR pool, 4 decoder, 5 preamble detector
+     - 0 plan, 1 ring, 2 symbol buffer, 3 LLR pool, 4 decoder, 5 preamble detector, 6 state RAM
    * - 0
      - 27
      - uncorrectable

@@ -4,6 +4,7 @@ rtl/common/rbd_sram_1p_cell.sv
 rtl/common/rbd_sram_2p_cell.sv
 rtl/common/rbd_ram_1p.sv
 rtl/common/rbd_ram_2p.sv
+rtl/common/rbd_state_ram.sv
 rtl/common/rbd_secded_enc.sv
 rtl/common/rbd_secded_dec.sv
 rtl/common/rbd_fifo.sv

@@ -170,6 +170,18 @@
 #define RBD_MEM_LLR                3u
 #define RBD_MEM_DECODER            4u
 #define RBD_MEM_DETECT             5u
+#define RBD_MEM_STATE              6u
+
+/* State RAM events: unit in address bits 15:13, context in bits 5:0 */
+#define RBD_STATE_UNIT_SHIFT       13u
+#define RBD_STATE_UNIT_MASK        0x0000E000u
+#define RBD_STATE_TIMING           0u
+#define RBD_STATE_TRACK_MEASURE    1u
+#define RBD_STATE_TRACK_EMIT       2u
+#define RBD_STATE_DEMAPPER         3u
+#define RBD_STATE_JOB_QUEUE        4u
+#define RBD_STATE_REPORT           5u
+#define RBD_STATE_CONTEXT          6u
 
 /* ============================================================================
  * Status FIFO report, words 0 to 3 (reading word 3 pops the entry)
@@ -263,7 +275,8 @@ enum rbd_reason {
   RBD_RSN_RING_ECC       = 18,
   RBD_RSN_SYMBUF_ECC     = 19,
   RBD_RSN_LLR_ECC        = 20,
-  RBD_RSN_DECODER_ECC    = 21
+  RBD_RSN_DECODER_ECC    = 21,
+  RBD_RSN_STATE_ECC      = 22
 };
 
 static inline uint32_t rbd_field(uint32_t value, uint32_t mask, uint32_t shift)

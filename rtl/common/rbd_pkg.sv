@@ -159,7 +159,8 @@ package rbd_pkg;
     RSN_RING_ECC      = 5'd18,
     RSN_SYMBUF_ECC    = 5'd19,
     RSN_LLR_ECC       = 5'd20,
-    RSN_DECODER_ECC   = 5'd21
+    RSN_DECODER_ECC   = 5'd21,
+    RSN_STATE_ECC     = 5'd22
   } rbd_reason_e;
 
   // ==========================================================================
@@ -498,8 +499,23 @@ package rbd_pkg;
     MEM_SYMBUF  = 3'd2,
     MEM_LLR     = 3'd3,
     MEM_DECODER = 3'd4,
-    MEM_DETECT  = 3'd5
+    MEM_DETECT  = 3'd5,
+    MEM_STATE   = 3'd6
   } rbd_mem_e;
+
+  // State RAM events name their unit in the top bits of the address and the
+  // context in the low bits
+  typedef enum logic [2:0] {
+    STATE_TIMING        = 3'd0,
+    STATE_TRACK_MEASURE = 3'd1,
+    STATE_TRACK_EMIT    = 3'd2,
+    STATE_DEMAPPER      = 3'd3,
+    STATE_JOB_QUEUE     = 3'd4,
+    STATE_REPORT        = 3'd5,
+    STATE_CONTEXT       = 3'd6
+  } rbd_state_unit_e;
+
+  localparam int STATE_UNIT_LSB = 13;
 
   typedef struct packed {
     rbd_mem_e    mem;
@@ -674,5 +690,17 @@ package rbd_pkg;
   // Memory events a source can lose in one clock. The decoder can drop 59
   // bad words in each of its four lane groups and one held event per group.
   localparam int MEM_LOST_W = 8;
+
+  // ==========================================================================
+  // RAM wrapper read latency
+  // ==========================================================================
+
+  // Clocks from a wrapper's read enable to its read data. A macro's read data
+  // is registered beside the macro and the row is selected in the next clock.
+  localparam int RAM_FLOP_LIMIT_BITS = 4096;
+
+  function automatic int ram_read_latency(int width, int depth);
+    return (width * depth > RAM_FLOP_LIMIT_BITS) ? 2 : 1;
+  endfunction
 
 endpackage

@@ -6,6 +6,9 @@ module rbd_ram_2p #(
     parameter int WIDTH = 32,
     parameter int DEPTH = 256,
     parameter int ACCESS_LIMIT_PS = 6600,
+    // Read latency of rbd_pkg::ram_read_latency, with a macro's read data
+    // registered beside the macro. Callers not yet moved to it keep one clock.
+    parameter bit SIZE_LATENCY = 1'b0,
 `ifdef RBD_SG13G2_MACROS
     parameter bit USE_MACROS = 1'b1
 `else
@@ -25,7 +28,8 @@ module rbd_ram_2p #(
   localparam int ADDR_W = $clog2(DEPTH);
 
   // Arrays up to this size stay as flops in every build
-  localparam int FLOP_LIMIT_BITS = 4096;
+  localparam int FLOP_LIMIT_BITS = rbd_pkg::RAM_FLOP_LIMIT_BITS;
+  localparam bit EXTRA_STAGE = SIZE_LATENCY && rbd_pkg::ram_read_latency(WIDTH, DEPTH) > 1;
 
   // ==========================================================================
   // SG13G2 two-port macro shapes
@@ -170,7 +174,35 @@ module rbd_ram_2p #(
       if (rd_en) last_read_row <= read_row;
     end
 
-    assign rd_data = bypass ? bypass_data : row_data[last_read_row][WIDTH-1:0];
+    if (EXTRA_STAGE) begin : g_macro_register
+
+      // Each macro's read data is taken into a register placed beside it, and
+      // the row and the write buffer are selected in the next clock
+      logic [ROWS-1:0][PADDED_W-1:0] row_held;
+      logic [   ROW_W-1:0]           held_row;
+      logic                          held_bypass;
+      logic [   WIDTH-1:0]           held_bypass_data;
+      logic                          read_pending;
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) read_pending <= 1'b0;
+        else read_pending <= rd_en;
+      end
+
+      always_ff @(posedge clk) begin
+        if (read_pending) begin
+          row_held         <= row_data;
+          held_row         <= last_read_row;
+          held_bypass      <= bypass;
+          held_bypass_data <= bypass_data;
+        end
+      end
+
+      assign rd_data = held_bypass ? held_bypass_data : row_held[held_row][WIDTH-1:0];
+
+    end else begin : g_macro_direct
+      assign rd_data = bypass ? bypass_data : row_data[last_read_row][WIDTH-1:0];
+    end
 
   end else begin : g_flops
 
@@ -180,10 +212,26 @@ module rbd_ram_2p #(
 
     // A read of the word being written returns the old data
     logic [WIDTH-1:0] memory[DEPTH];
+    logic [WIDTH-1:0] array_data;
 
     always_ff @(posedge clk) begin
       if (wr_en) memory[wr_addr] <= wr_data;
-      if (rd_en) rd_data <= memory[rd_addr];
+      if (rd_en) array_data <= memory[rd_addr];
+    end
+
+    if (EXTRA_STAGE) begin : g_flop_register
+      logic read_pending;
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) read_pending <= 1'b0;
+        else read_pending <= rd_en;
+      end
+
+      always_ff @(posedge clk) begin
+        if (read_pending) rd_data <= array_data;
+      end
+    end else begin : g_flop_direct
+      assign rd_data = array_data;
     end
 
   end
