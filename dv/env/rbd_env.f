@@ -6,3 +6,4 @@ dv/env/rbd_tb_switch.sv
 dv/env/rbd_tb_probe.sv
 dv/env/rbd_tb_top_env.sv
 dv/env/rbd_tb_cover.sv
+dv/env/rbd_tb_process.cpp

@@ -27,6 +27,17 @@ package rbd_env_pkg;
   localparam real PLAN_AMPLITUDE_SCALE = 16.0;
 
   // ==========================================================================
+  // Test choice
+  // ==========================================================================
+
+  // Every test module is built into one testbench, and only the one named by
+  // +TEST=<name> runs
+  function automatic bit test_chosen(string name);
+    string chosen_name;
+    return $value$plusargs("TEST=%s", chosen_name) != 0 && chosen_name == name;
+  endfunction
+
+  // ==========================================================================
   // Report tolerances against the fixed-point model
   // ==========================================================================
 

@@ -27,6 +27,11 @@ module rbd_tb_top_env
     if (clock > watchdog_clocks) $fatal(1, "watchdog expired at clock %0d", clock);
   end
 
+  // Stack limit, and the coverage file of a run that a check ends
+  import "DPI-C" function void rbd_tb_process_setup();
+
+  initial rbd_tb_process_setup();
+
   // ==========================================================================
   // Time base and channelizer
   // ==========================================================================

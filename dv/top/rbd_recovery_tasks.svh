@@ -10,7 +10,7 @@
 
 // Give rst_n a falling edge before the first clock, so that no flop or RAM
 // check sees its random initial state.
-initial begin
+initial if (chosen) begin
   env.rst_n = 1'b1;
   #1;
   env.rst_n = 1'b0;
@@ -25,7 +25,7 @@ int     status_iterations[int];
 int     report_slips[int];
 int     report_entry[int];
 
-always @(posedge env.clk) begin
+always @(posedge env.clk) if (chosen) begin
   int index;
   if (env.rst_n && env.m_axis_tvalid && env.m_axis_tready && env.m_axis_tuser) begin
     index = env.sb.find(int'(env.m_axis_tdata[SW_TERMINAL_LSB+:TERMINAL_W]));
@@ -333,7 +333,7 @@ function automatic int index_from_tag(rbd_tag_t tag);
   return index_of_tag.exists(int'(tag)) ? index_of_tag[int'(tag)] : -1;
 endfunction
 
-always @(posedge env.clk) begin
+always @(posedge env.clk) if (chosen) begin
   int index;
   int key;
   if (env.rst_n) begin

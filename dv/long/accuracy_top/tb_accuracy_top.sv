@@ -12,10 +12,11 @@ module tb_accuracy_top;
   localparam int          READY_PERCENT     = 90;
   localparam logic [31:0] DETECT_RESET_UQ44 = 32'h49;
 
-  rbd_tb_top_env env ();
+  // Set when +TEST names this test
+  bit chosen = test_chosen("accuracy_top");
 
   // Stage comparison with the fixed twin, reported only
-  initial env.exact_stages = STAGES_NONE;
+  initial if (chosen) env.exact_stages = STAGES_NONE;
 
   // ==========================================================================
   // Outcome latency
@@ -25,7 +26,7 @@ module tb_accuracy_top;
   longint latency;
   int     index;
 
-  always @(posedge env.clk) begin
+  always @(posedge env.clk) if (chosen) begin
     if (env.m_axis_tvalid && env.m_axis_tready && env.m_axis_tuser) begin
       index = env.sb.find(int'(env.m_axis_tdata[SW_TERMINAL_LSB+:TERMINAL_W]));
       if (index >= 0 && env.sb.expected[index].end_clock >= 0) begin
@@ -39,7 +40,7 @@ module tb_accuracy_top;
   // Test sequence
   // ==========================================================================
 
-  initial begin
+  initial if (chosen) begin
     string       case_dir;
     longint      run_clocks;
     logic [31:0] detect;

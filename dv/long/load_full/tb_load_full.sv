@@ -12,12 +12,13 @@ module tb_load_full;
   localparam int TAIL_CLOCKS = 30_000;
   localparam logic [15:0] ALL_CARRIERS = 16'hFFFF;
 
-  rbd_tb_top_env env ();
+  // Set when +TEST names this test
+  bit chosen = test_chosen("load_full");
 
   // Every stage equal to the fixed twin
-  initial env.exact_stages = STAGES_ALL;
+  initial if (chosen) env.exact_stages = STAGES_ALL;
 
-  initial begin
+  initial if (chosen) begin
     string case_dir;
 
     if (!$value$plusargs("CASE_DIR=%s", case_dir)) $fatal(1, "CASE_DIR not given");

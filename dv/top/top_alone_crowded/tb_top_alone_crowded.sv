@@ -20,10 +20,11 @@ module tb_top_alone_crowded;
   // positions. The crowded bursts have the same length and no timing
   // offset, so they end within 16 clocks of each other, one sample a clock
   // being the input's limit.
-  rbd_tb_top_env env ();
+  // Set when +TEST names this test
+  bit chosen = test_chosen("top_alone_crowded");
 
   // Every stage must equal the fixed twin's
-  initial env.exact_stages = STAGES_ALL;
+  initial if (chosen) env.exact_stages = STAGES_ALL;
 
   `include "rbd_recovery_tasks.svh"
 
@@ -62,7 +63,7 @@ module tb_top_alone_crowded;
     end
   endfunction
 
-  initial begin
+  initial if (chosen) begin
     string case_dir;
     int    first_crowded;
 

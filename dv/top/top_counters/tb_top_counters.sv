@@ -32,10 +32,11 @@ module tb_top_counters;
   localparam logic [31:0] COUNT_MAX         = 32'hFFFF_FFFF;
   localparam logic [31:0] MISSED_MAX        = 32'h0000_FFFF;
 
-  rbd_tb_top_env env ();
+  // Set when +TEST names this test
+  bit chosen = test_chosen("top_counters");
 
   // Every stage must equal the fixed twin's
-  initial env.exact_stages = STAGES_ALL;
+  initial if (chosen) env.exact_stages = STAGES_ALL;
 
   `include "rbd_regs_tasks.svh"
 
@@ -82,7 +83,7 @@ module tb_top_counters;
   int         commits[16][NUM_OUTCOMES];
   int         status_beats = 0;
 
-  always @(posedge env.clk) begin
+  always @(posedge env.clk) if (chosen) begin
     if (env.rst_n !== 1'b1) begin
       foreach (commits[c, o]) commits[c][o] = 0;
       status_beats = 0;
@@ -791,7 +792,7 @@ module tb_top_counters;
   // Test
   // ==========================================================================
 
-  initial begin
+  initial if (chosen) begin
     logic [31:0] status_lost_preload = COUNT_MAX - 10;
     logic [31:0] stream_lost_preload = COUNT_MAX - 5;
 

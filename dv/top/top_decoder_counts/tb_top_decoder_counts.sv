@@ -40,10 +40,11 @@ module tb_top_decoder_counts;
   // Codewords hit in a row, spread over the lanes
   localparam int WORD_PLACE[4] = '{0, 9, 4, 6};
 
-  rbd_tb_top_env env ();
+  // Set when +TEST names this test
+  bit chosen = test_chosen("top_decoder_counts");
 
   // Every stage must equal the fixed twin's
-  initial env.exact_stages = STAGES_ALL;
+  initial if (chosen) env.exact_stages = STAGES_ALL;
 
   `include "rbd_recovery_tasks.svh"
 
@@ -65,7 +66,7 @@ module tb_top_decoder_counts;
     return terminal >= SET_FIRST_TERMINAL[set] && terminal <= SET_LAST_TERMINAL[set];
   endfunction
 
-  always @(posedge env.clk) begin
+  always @(posedge env.clk) if (chosen) begin
     int index;
     int first;
     if (env.rst_n && env.dut.dispatch_valid && env.dut.dispatch_ready) begin
@@ -92,7 +93,7 @@ module tb_top_decoder_counts;
   // dispatch sees every one of them.
   for (genvar g = 0; g < GROUPS; g++) begin : g_fault_group
     for (genvar b = 0; b < APP_BANKS; b++) begin : g_fault_bank
-      always @(negedge env.clk) begin
+      always @(negedge env.clk) if (chosen) begin
         int address;
         int lsb;
         if (armed_words[g] != 0 &&
@@ -124,7 +125,7 @@ module tb_top_decoder_counts;
   int port_events = 0;
   int port_lost = 0;
 
-  always @(posedge env.clk) begin
+  always @(posedge env.clk) if (chosen) begin
     if (env.rst_n) begin
       if (env.dut.mem_event_valid[DECODER_MEMORY_PORT] &&
           env.dut.mem_event_ready[DECODER_MEMORY_PORT]) begin
@@ -229,7 +230,7 @@ module tb_top_decoder_counts;
   // Test
   // ==========================================================================
 
-  initial begin
+  initial if (chosen) begin
     string case_dir;
     int    terminal;
     bit    faulted;

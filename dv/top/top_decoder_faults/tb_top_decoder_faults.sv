@@ -31,10 +31,11 @@ module tb_top_decoder_faults;
   localparam int LOAD_AIM_EIGHTHS[4] = '{2, 3, 5, 6};
   localparam int OUTPUT_AIM_EIGHTHS[4] = '{2, 3, 5, 6};
 
-  rbd_tb_top_env env ();
+  // Set when +TEST names this test
+  bit chosen = test_chosen("top_decoder_faults");
 
   // Every stage must equal the fixed twin's
-  initial env.exact_stages = STAGES_ALL;
+  initial if (chosen) env.exact_stages = STAGES_ALL;
 
   `include "rbd_recovery_tasks.svh"
 
@@ -51,7 +52,7 @@ module tb_top_decoder_faults;
   longint output_last[int];
   longint kill_clock[int];
 
-  always @(posedge env.clk) begin
+  always @(posedge env.clk) if (chosen) begin
     int index;
     if (env.rst_n) begin
       if (env.dut.armed_valid) begin
@@ -110,7 +111,7 @@ module tb_top_decoder_faults;
   int     fault_address[NUM_FAULTS];
   longint fault_clock  [NUM_FAULTS];
 
-  always @(posedge env.clk) begin
+  always @(posedge env.clk) if (chosen) begin
     int index;
     if (env.rst_n && env.dut.dispatch_valid && env.dut.dispatch_ready) begin
       index = index_from_tag(env.dut.dispatch.job.tag);
@@ -125,7 +126,7 @@ module tb_top_decoder_faults;
 
   for (genvar g = 0; g < GROUPS; g++) begin : g_fault_group
     for (genvar b = 0; b < APP_BANKS; b++) begin : g_fault_bank
-      always @(negedge env.clk) begin
+      always @(negedge env.clk) if (chosen) begin
         int address;
         for (int fault = 0; fault < NUM_FAULTS; fault++) begin
           if (FAULT_IN_APP[fault] && fault_armed[fault] && fault_group[fault] == g &&
@@ -141,7 +142,7 @@ module tb_top_decoder_faults;
       end
     end
 
-    always @(negedge env.clk) begin
+    always @(negedge env.clk) if (chosen) begin
       int address;
       for (int fault = 0; fault < NUM_FAULTS; fault++) begin
         if (!FAULT_IN_APP[fault] && fault_armed[fault] && fault_group[fault] == g &&
@@ -164,7 +165,7 @@ module tb_top_decoder_faults;
   // Decoder events as they leave the decoder, to tell its tag from the log's
   localparam int DECODER_MEMORY_PORT = 4;
 
-  always @(posedge env.clk) begin
+  always @(posedge env.clk) if (chosen) begin
     if (env.rst_n && env.dut.mem_event_valid[DECODER_MEMORY_PORT] &&
         env.dut.mem_event_ready[DECODER_MEMORY_PORT])
       $display("decoder memory event: uncorrectable %0d, address %0d, context %0d, generation %0d",
@@ -221,7 +222,7 @@ module tb_top_decoder_faults;
   // Test
   // ==========================================================================
 
-  initial begin
+  initial if (chosen) begin
     string       case_dir;
     int          terminal;
     int          index;

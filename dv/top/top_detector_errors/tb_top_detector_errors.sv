@@ -42,10 +42,11 @@ module tb_top_detector_errors;
   // Each phase's log is read this far into its slot, then cleared
   localparam int LOG_READ_CLOCKS = 12_000;
 
-  rbd_tb_top_env env ();
+  // Set when +TEST names this test
+  bit chosen = test_chosen("top_detector_errors");
 
   // Every stage must equal the fixed twin's
-  initial env.exact_stages = STAGES_ALL;
+  initial if (chosen) env.exact_stages = STAGES_ALL;
 
   `include "rbd_recovery_tasks.svh"
 
@@ -68,7 +69,7 @@ module tb_top_detector_errors;
   int desc_reads[2] = '{0, 0};
   int desc_written[$];
 
-  always @(posedge env.clk) begin
+  always @(posedge env.clk) if (chosen) begin
     int address;
     if (env.rst_n && env.dut.u_preamble_detector.u_desc_table.rd_en) begin
       address = int'(env.dut.u_preamble_detector.u_desc_table.rd_addr);
@@ -87,7 +88,7 @@ module tb_top_detector_errors;
     end
   end
 
-  always @(negedge env.clk) begin
+  always @(negedge env.clk) if (chosen) begin
     int address;
     while (desc_written.size() != 0) begin
       address = desc_written.pop_front();
@@ -118,7 +119,7 @@ module tb_top_detector_errors;
   int store_flips = 0;
   int store_written[$];
 
-  always @(posedge env.clk) begin
+  always @(posedge env.clk) if (chosen) begin
     int address;
     if (env.rst_n && env.dut.u_preamble_detector.u_store.rd_en &&
         store_bad.exists(int'(env.dut.u_preamble_detector.u_store.rd_addr)))
@@ -130,7 +131,7 @@ module tb_top_detector_errors;
     end
   end
 
-  always @(negedge env.clk) begin
+  always @(negedge env.clk) if (chosen) begin
     int address;
     while (store_written.size() != 0) begin
       address = store_written.pop_front();
@@ -229,7 +230,7 @@ module tb_top_detector_errors;
   // Test
   // ==========================================================================
 
-  initial begin
+  initial if (chosen) begin
     string case_dir;
     int    corrected;
     int    uncorrected;

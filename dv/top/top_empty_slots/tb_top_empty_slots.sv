@@ -12,14 +12,15 @@ module tb_top_empty_slots;
   localparam int TAIL_CLOCKS = 30_000;
   localparam int READY_PERCENT = 60;
 
-  rbd_tb_top_env env ();
+  // Set when +TEST names this test
+  bit chosen = test_chosen("top_empty_slots");
 
   // Every stage must equal the fixed twin's
-  initial env.exact_stages = STAGES_ALL;
+  initial if (chosen) env.exact_stages = STAGES_ALL;
 
   `include "rbd_recovery_tasks.svh"
 
-  initial begin
+  initial if (chosen) begin
     string case_dir;
 
     bring_up(case_dir, 16'h0001, READY_PERCENT, SLOTS * SLOT_CLOCKS + 4 * TAIL_CLOCKS);

@@ -23,10 +23,11 @@ module tb_top_input_gap;
   localparam int GAP_PHASE = 8_000;
   localparam int GAP_CLOCKS = 3_000;
 
-  rbd_tb_top_env env ();
+  // Set when +TEST names this test
+  bit chosen = test_chosen("top_input_gap");
 
   // Stage comparison with the fixed twin, reported only
-  initial env.exact_stages = STAGES_NONE;
+  initial if (chosen) env.exact_stages = STAGES_NONE;
 
   `include "rbd_recovery_tasks.svh"
 
@@ -37,7 +38,7 @@ module tb_top_input_gap;
     env.samples_enable <= 1'b1;
   endtask
 
-  initial begin
+  initial if (chosen) begin
     string case_dir;
     int    carrier;
 

@@ -23,14 +23,15 @@ module tb_top_iteration_budget;
   localparam int BUDGET = NUM_CARRIERS * SHARE + 20;
   localparam logic [31:0] CALIBRATED_DETECT = 32'h49;
 
-  rbd_tb_top_env env ();
+  // Set when +TEST names this test
+  bit chosen = test_chosen("top_iteration_budget");
 
   // Every stage must equal the fixed twin's
-  initial env.exact_stages = STAGES_ALL;
+  initial if (chosen) env.exact_stages = STAGES_ALL;
 
   `include "rbd_recovery_tasks.svh"
 
-  initial begin
+  initial if (chosen) begin
     string        case_dir;
     int           iterations[SUPERFRAMES][NUM_CARRIERS];
     int           total;

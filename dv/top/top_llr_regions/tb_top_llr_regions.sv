@@ -32,10 +32,11 @@ module tb_top_llr_regions;
   localparam int FLOW_GAP = 2_048;
   localparam int FLOW_BACKLOG = 64 + 5 * 34;
 
-  rbd_tb_top_env env ();
+  // Set when +TEST names this test
+  bit chosen = test_chosen("top_llr_regions");
 
   // Every stage must equal the fixed twin's
-  initial env.exact_stages = STAGES_ALL;
+  initial if (chosen) env.exact_stages = STAGES_ALL;
 
   `include "rbd_recovery_tasks.svh"
 
@@ -51,7 +52,7 @@ module tb_top_llr_regions;
   longint longest_wait = 0;
   int     waits = 0;
 
-  always @(posedge env.clk) begin
+  always @(posedge env.clk) if (chosen) begin
     int key;
     if (!env.rst_n) begin
       llr_held = 0;
@@ -97,7 +98,7 @@ module tb_top_llr_regions;
   int     longest_flow_gap = 0;
   longint longest_gap_clock = 0;
 
-  always @(posedge env.clk) begin
+  always @(posedge env.clk) if (chosen) begin
     int  key;
     bit  ready;
     if (env.rst_n) begin
@@ -134,7 +135,7 @@ module tb_top_llr_regions;
   // Test
   // ==========================================================================
 
-  initial begin
+  initial if (chosen) begin
     string case_dir;
     int    killed = 0;
     int    killed_after_free = 0;

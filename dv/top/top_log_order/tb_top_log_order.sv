@@ -16,10 +16,11 @@ module tb_top_log_order;
   // gets a bad bit or two, so that both scrubbers raise an event at each
   // word they read. The first round has correctable symbol and
   // uncorrectable LLR errors, the second, after a reset, the reverse.
-  rbd_tb_top_env env ();
+  // Set when +TEST names this test
+  bit chosen = test_chosen("top_log_order");
 
   // Every stage must equal the fixed twin's
-  initial env.exact_stages = STAGES_ALL;
+  initial if (chosen) env.exact_stages = STAGES_ALL;
 
   `include "rbd_recovery_tasks.svh"
 
@@ -37,7 +38,7 @@ module tb_top_log_order;
   event_t events[$];
   bit     recording = 1'b0;
 
-  always @(posedge env.clk) begin
+  always @(posedge env.clk) if (chosen) begin
     event_t taken;
     if (env.rst_n && recording) begin
       for (int port = 0; port < $size(env.dut.mem_event_valid); port++) begin
@@ -144,7 +145,7 @@ module tb_top_log_order;
   // Test
   // ==========================================================================
 
-  initial begin
+  initial if (chosen) begin
     string case_dir;
 
     bring_up(case_dir, CARRIERS, 100, LIMIT_CLOCKS);

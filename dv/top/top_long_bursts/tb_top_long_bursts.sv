@@ -13,12 +13,13 @@ module tb_top_long_bursts;
   localparam logic [15:0] CARRIERS = 16'h0003;
   localparam int MODEL_ALLOWANCE = 0;
 
-  rbd_tb_top_env env ();
+  // Set when +TEST names this test
+  bit chosen = test_chosen("top_long_bursts");
 
   // Every stage must equal the fixed twin's
-  initial env.exact_stages = STAGES_ALL;
+  initial if (chosen) env.exact_stages = STAGES_ALL;
 
-  initial begin
+  initial if (chosen) begin
     string case_dir;
 
     if (!$value$plusargs("CASE_DIR=%s", case_dir)) $fatal(1, "CASE_DIR not given");

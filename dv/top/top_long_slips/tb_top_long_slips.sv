@@ -17,24 +17,25 @@ module tb_top_long_slips;
   // Carriers 0 to 11 carry 4,096-symbol bursts with a 90 degree slip at
   // boundary 1, 59 or 116 of 118. Carriers 12 to 15 carry six 498-symbol
   // bursts each, with a slip at boundary 1, 6 or 11 of 12.
-  rbd_tb_top_env env ();
+  // Set when +TEST names this test
+  bit chosen = test_chosen("top_long_slips");
 
   // Every stage must equal the fixed twin's
-  initial env.exact_stages = STAGES_ALL;
+  initial if (chosen) env.exact_stages = STAGES_ALL;
 
   `include "rbd_recovery_tasks.svh"
 
   // Ring reads past the ring's reach, by either reader
   int ring_overruns = 0;
 
-  always @(posedge env.clk) begin
+  always @(posedge env.clk) if (chosen) begin
     if (env.rst_n) begin
       if (env.dut.tim_ring_rsp_valid && env.dut.tim_ring_rsp.status == RING_OVERRUN) ring_overruns++;
       if (env.dut.det_ring_rsp_valid && env.dut.det_ring_rsp.status == RING_OVERRUN) ring_overruns++;
     end
   end
 
-  initial begin
+  initial if (chosen) begin
     string case_dir;
 
     bring_up(case_dir, CARRIERS, 100, SLOTS * SLOT_CLOCKS + 2 * TAIL_CLOCKS);

@@ -38,10 +38,11 @@ module tb_top_lost_events;
   localparam int APP_BANK = 0;
   localparam int SETTLE_CLOCKS = 2_000;
 
-  rbd_tb_top_env env ();
+  // Set when +TEST names this test
+  bit chosen = test_chosen("top_lost_events");
 
   // Every stage must equal the fixed twin's
-  initial env.exact_stages = STAGES_ALL;
+  initial if (chosen) env.exact_stages = STAGES_ALL;
 
   `include "rbd_recovery_tasks.svh"
 
@@ -58,7 +59,7 @@ module tb_top_lost_events;
   longint pair_clock[NUM_PAIRS][$];
   int decoder_group = -1;
 
-  always @(posedge env.clk) begin
+  always @(posedge env.clk) if (chosen) begin
     int index;
     if (env.rst_n && env.dut.load_req_valid && env.dut.load_req_ready) begin
       index = index_from_tag(env.dut.load_req.tag);
@@ -95,7 +96,7 @@ module tb_top_lost_events;
   for (genvar b = 0; b < LLR_BANKS; b++) begin : g_llr_bank
     bit bad_word[int];
 
-    always @(negedge env.clk) begin
+    always @(negedge env.clk) if (chosen) begin
       int address;
       if (env.dut.u_llr_pool.g_bank[b].u_ram.en && !env.dut.u_llr_pool.g_bank[b].u_ram.we) begin
         address = int'(env.dut.u_llr_pool.g_bank[b].u_ram.addr);
@@ -115,7 +116,7 @@ module tb_top_lost_events;
       end
     end
 
-    always @(posedge env.clk) begin
+    always @(posedge env.clk) if (chosen) begin
       int address;
       if (env.rst_n && env.dut.u_llr_pool.g_bank[b].u_ram.en) begin
         address = int'(env.dut.u_llr_pool.g_bank[b].u_ram.addr);
@@ -131,7 +132,7 @@ module tb_top_lost_events;
     for (genvar b = 0; b < APP_BANKS; b++) begin : g_app_bank
       bit bad_word[int];
 
-      always @(negedge env.clk) begin
+      always @(negedge env.clk) if (chosen) begin
         int address;
         if (pair_armed[PAIR_DECODER] && decoder_group == g && b == APP_BANK &&
             env.dut.u_ldpc_decoder.g_group[g].u_group.g_app[b].u_ram.rd_en) begin
@@ -143,7 +144,7 @@ module tb_top_lost_events;
         end
       end
 
-      always @(posedge env.clk) begin
+      always @(posedge env.clk) if (chosen) begin
         if (env.rst_n && env.dut.u_ldpc_decoder.g_group[g].u_group.g_app[b].u_ram.wr_en)
           bad_word.delete(int'(env.dut.u_ldpc_decoder.g_group[g].u_group.g_app[b].u_ram.wr_addr));
         if (env.rst_n && env.dut.u_ldpc_decoder.g_group[g].u_group.g_app[b].u_ram.rd_en &&
@@ -161,7 +162,7 @@ module tb_top_lost_events;
   for (genvar w = 0; w < PLAN_WORDS; w++) begin : g_plan_word
     bit bad_word[int];
 
-    always @(posedge env.clk) begin
+    always @(posedge env.clk) if (chosen) begin
       if (plan_loading && env.dut.u_plan_table.g_ram[w].u_ram.wr_en)
         plan_address[w].push_back(int'(env.dut.u_plan_table.g_ram[w].u_ram.wr_addr));
       if (env.rst_n && env.dut.u_plan_table.g_ram[w].u_ram.rd_en &&
@@ -247,7 +248,7 @@ module tb_top_lost_events;
   // Test
   // ==========================================================================
 
-  initial begin
+  initial if (chosen) begin
     string case_dir;
 
     // The scrubber is turned off, so that only the loads and the decoder

@@ -34,10 +34,11 @@ module tb_top_mem_errors;
   localparam int SCRUB_POLL_CLOCKS = 1_000;
   localparam int PLAN_SCRUB_CLOCKS = 5_000;
 
-  rbd_tb_top_env env ();
+  // Set when +TEST names this test
+  bit chosen = test_chosen("top_mem_errors");
 
   // Stage comparison with the fixed twin, reported only
-  initial env.exact_stages = STAGES_NONE;
+  initial if (chosen) env.exact_stages = STAGES_NONE;
 
   `include "rbd_recovery_tasks.svh"
 
@@ -51,7 +52,7 @@ module tb_top_mem_errors;
   int plan_address[PLAN_WORDS][$];
 
   for (genvar w = 0; w < PLAN_WORDS; w++) begin : g_plan_word
-    always @(posedge env.clk) begin
+    always @(posedge env.clk) if (chosen) begin
       if (plan_loading && env.dut.u_plan_table.g_ram[w].u_ram.wr_en)
         plan_address[w].push_back(int'(env.dut.u_plan_table.g_ram[w].u_ram.wr_addr));
     end
@@ -79,12 +80,12 @@ module tb_top_mem_errors;
   int llr_flips = 0;
   int symbol_written[$];
 
-  always @(posedge env.clk) begin
+  always @(posedge env.clk) if (chosen) begin
     if (symbol_window && env.dut.u_symbuf.u_ram.wr_en)
       symbol_written.push_back(int'(env.dut.u_symbuf.u_ram.wr_addr));
   end
 
-  always @(negedge env.clk) begin
+  always @(negedge env.clk) if (chosen) begin
     int address;
     while (symbol_written.size() != 0) begin
       address = symbol_written.pop_front();
@@ -96,12 +97,12 @@ module tb_top_mem_errors;
   for (genvar b = 0; b < LLR_BANKS; b++) begin : g_llr_bank
     int written[$];
 
-    always @(posedge env.clk) begin
+    always @(posedge env.clk) if (chosen) begin
       if (llr_window && env.dut.u_llr_pool.g_bank[b].u_ram.en && env.dut.u_llr_pool.g_bank[b].u_ram.we)
         written.push_back(int'(env.dut.u_llr_pool.g_bank[b].u_ram.addr));
     end
 
-    always @(negedge env.clk) begin
+    always @(negedge env.clk) if (chosen) begin
       int address;
       while (written.size() != 0) begin
         address = written.pop_front();
@@ -223,7 +224,7 @@ module tb_top_mem_errors;
   int symbol_event_tags[int];
   int llr_event_tags[int];
 
-  always @(posedge env.clk) begin
+  always @(posedge env.clk) if (chosen) begin
     if (env.rst_n) begin
       if (env.dut.mem_event_valid[SYMBOL_MEMORY_PORT] && env.dut.mem_event_ready[SYMBOL_MEMORY_PORT] &&
           env.dut.mem_event[SYMBOL_MEMORY_PORT].uncorrectable)
@@ -250,7 +251,7 @@ module tb_top_mem_errors;
   // Test
   // ==========================================================================
 
-  initial begin
+  initial if (chosen) begin
     string       case_dir;
     logic [31:0] corrected;
     logic [31:0] uncorrected;

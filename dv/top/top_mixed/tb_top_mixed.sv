@@ -16,16 +16,17 @@ module tb_top_mixed;
   // Bursts at 17 dB decode with a wide margin on both sides
   localparam int MODEL_ALLOWANCE = 0;
 
-  rbd_tb_top_env env ();
+  // Set when +TEST names this test
+  bit chosen = test_chosen("top_mixed");
 
   // Every stage must equal the fixed twin's
-  initial env.exact_stages = STAGES_ALL;
+  initial if (chosen) env.exact_stages = STAGES_ALL;
 
   task automatic wait_slot(int slot);
     while (env.slot_number < slot) @(posedge env.clk);
   endtask
 
-  initial begin
+  initial if (chosen) begin
     string case_dir;
 
     if (!$value$plusargs("CASE_DIR=%s", case_dir)) $fatal(1, "CASE_DIR not given");

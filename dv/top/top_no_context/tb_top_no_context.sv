@@ -17,14 +17,15 @@ module tb_top_no_context;
   // until the watchdog, and later entries find no free context.
   localparam int RELEASE_SLOT = 2;
 
-  rbd_tb_top_env env ();
+  // Set when +TEST names this test
+  bit chosen = test_chosen("top_no_context");
 
   // Every stage must equal the fixed twin's
-  initial env.exact_stages = STAGES_ALL;
+  initial if (chosen) env.exact_stages = STAGES_ALL;
 
   `include "rbd_recovery_tasks.svh"
 
-  initial begin
+  initial if (chosen) begin
     string case_dir;
 
     bring_up(case_dir, CARRIERS, 0, SLOTS * SLOT_CLOCKS + 6 * TAIL_CLOCKS);

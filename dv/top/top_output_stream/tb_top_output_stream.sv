@@ -22,10 +22,11 @@ module tb_top_output_stream;
   localparam int RANDOM_PERCENT        = 35;
   localparam logic [23:0] PROBE_SAMPLE = 24'h00F_00A;
 
-  rbd_tb_top_env env ();
+  // Set when +TEST names this test
+  bit chosen = test_chosen("top_output_stream");
 
   // Stage comparison with the fixed twin, reported only
-  initial env.exact_stages = STAGES_NONE;
+  initial if (chosen) env.exact_stages = STAGES_NONE;
 
   `include "rbd_regs_tasks.svh"
 
@@ -37,7 +38,7 @@ module tb_top_output_stream;
   bit     pattern_on = 1'b0;
   longint pattern_clock = 0;
 
-  always @(negedge env.clk) begin
+  always @(negedge env.clk) if (chosen) begin
     if (pattern_on) begin
       env.ready_percent = (pattern_clock % PATTERN_PERIOD) < LONG_STALL ? 0 : RANDOM_PERCENT;
       pattern_clock++;
@@ -55,7 +56,7 @@ module tb_top_output_stream;
 
   // Status word fields the scoreboard leaves out, and the header's fields
   // against the scoreboard's
-  always @(posedge env.clk) begin
+  always @(posedge env.clk) if (chosen) begin
     int      outcome;
     int      iterations;
     status_t status;
@@ -82,7 +83,7 @@ module tb_top_output_stream;
   end
 
   // No beat is offered in reset or during the sweep
-  always @(negedge env.clk) begin
+  always @(negedge env.clk) if (chosen) begin
     if (quiet && env.m_axis_tvalid !== 1'b0) begin
       if (quiet_errors == 0)
         env.sb.error($sformatf("m_axis_tvalid %b at clock %0d, rst_n %b, s_axis_tready %b",
@@ -198,7 +199,7 @@ module tb_top_output_stream;
   // Test
   // ==========================================================================
 
-  initial begin
+  initial if (chosen) begin
     string        case_dir;
     int           outcomes_before;
     int           had_outcome[int];

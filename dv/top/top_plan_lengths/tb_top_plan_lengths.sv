@@ -15,10 +15,11 @@ module tb_top_plan_lengths;
   localparam int READY_PERCENT = 60;
   localparam logic [15:0] CARRIERS = 16'h0003;
 
-  rbd_tb_top_env env ();
+  // Set when +TEST names this test
+  bit chosen = test_chosen("top_plan_lengths");
 
   // Every stage must equal the fixed twin's
-  initial env.exact_stages = STAGES_ALL;
+  initial if (chosen) env.exact_stages = STAGES_ALL;
 
   `include "rbd_recovery_tasks.svh"
 
@@ -31,7 +32,7 @@ module tb_top_plan_lengths;
                     $sformatf("PLAN_ACTIVE_COUNT in superframe %0d", superframe));
   endtask
 
-  initial begin
+  initial if (chosen) begin
     string       case_dir;
     logic [31:0] status;
 

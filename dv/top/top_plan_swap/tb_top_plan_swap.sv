@@ -13,14 +13,15 @@ module tb_top_plan_swap;
   localparam int TAIL_CLOCKS = 30_000;
   localparam int READY_PERCENT = 50;
 
-  rbd_tb_top_env env ();
+  // Set when +TEST names this test
+  bit chosen = test_chosen("top_plan_swap");
 
   // Every stage must equal the fixed twin's
-  initial env.exact_stages = STAGES_ALL;
+  initial if (chosen) env.exact_stages = STAGES_ALL;
 
   `include "rbd_recovery_tasks.svh"
 
-  initial begin
+  initial if (chosen) begin
     string case_dir;
 
     // Longer plan swapped in at the first pulse

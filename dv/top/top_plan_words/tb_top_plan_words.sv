@@ -20,10 +20,11 @@ module tb_top_plan_words;
   localparam logic [PLAN_WORDS-1:0] FAULT_WORDS[FAULTS] = '{4'b0001, 4'b0010, 4'b0100, 4'b1000,
                                                             4'b0101};
 
-  rbd_tb_top_env env ();
+  // Set when +TEST names this test
+  bit chosen = test_chosen("top_plan_words");
 
   // Every stage must equal the fixed twin's
-  initial env.exact_stages = STAGES_ALL;
+  initial if (chosen) env.exact_stages = STAGES_ALL;
 
   `include "rbd_recovery_tasks.svh"
 
@@ -38,7 +39,7 @@ module tb_top_plan_words;
   logic [31:0] plan_word[int][PLAN_WORDS];
 
   for (genvar w = 0; w < PLAN_WORDS; w++) begin : g_plan_word
-    always @(posedge env.clk) begin
+    always @(posedge env.clk) if (chosen) begin
       if (plan_loading && env.dut.u_plan_table.g_ram[w].u_ram.wr_en)
         plan_address[w].push_back(int'(env.dut.u_plan_table.g_ram[w].u_ram.wr_addr));
     end
@@ -142,7 +143,7 @@ module tb_top_plan_words;
     env.sb.outcome_count[status.outcome]++;
   endtask
 
-  always @(posedge env.clk) begin
+  always @(posedge env.clk) if (chosen) begin
     packet_t packet;
     status_t status;
     while (env.test_packets.size() != 0) begin
@@ -293,7 +294,7 @@ module tb_top_plan_words;
   // Test
   // ==========================================================================
 
-  initial begin
+  initial if (chosen) begin
     string       case_dir;
     logic [31:0] control;
     int          terminal;

@@ -12,12 +12,13 @@ module tb_top_qpsk_clean;
   localparam int TAIL_CLOCKS = 40_000;
   localparam int READY_PERCENT = 70;
 
-  rbd_tb_top_env env ();
+  // Set when +TEST names this test
+  bit chosen = test_chosen("top_qpsk_clean");
 
   // Every stage must equal the fixed twin's
-  initial env.exact_stages = STAGES_ALL;
+  initial if (chosen) env.exact_stages = STAGES_ALL;
 
-  initial begin
+  initial if (chosen) begin
     string case_dir;
 
     if (!$value$plusargs("CASE_DIR=%s", case_dir)) $fatal(1, "CASE_DIR not given");

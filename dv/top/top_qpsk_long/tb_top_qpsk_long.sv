@@ -13,14 +13,15 @@ module tb_top_qpsk_long;
   localparam logic [15:0] CARRIERS = 16'hFFFF;
   localparam int MODEL_ALLOWANCE = 0;
 
-  rbd_tb_top_env env ();
+  // Set when +TEST names this test
+  bit chosen = test_chosen("top_qpsk_long");
 
   // Every stage must equal the fixed twin's
-  initial env.exact_stages = STAGES_ALL;
+  initial if (chosen) env.exact_stages = STAGES_ALL;
 
   `include "rbd_recovery_tasks.svh"
 
-  initial begin
+  initial if (chosen) begin
     string case_dir;
 
     bring_up(case_dir, CARRIERS, 100, SLOTS * SLOT_CLOCKS + 2 * TAIL_CLOCKS);

@@ -16,12 +16,13 @@ module tb_top_qpsk_noisy;
   // model decodes may be lost by the design.
   localparam int DECODE_ALLOWANCE = 1;
 
-  rbd_tb_top_env env ();
+  // Set when +TEST names this test
+  bit chosen = test_chosen("top_qpsk_noisy");
 
   // Every stage must equal the fixed twin's
-  initial env.exact_stages = STAGES_ALL;
+  initial if (chosen) env.exact_stages = STAGES_ALL;
 
-  initial begin
+  initial if (chosen) begin
     string case_dir;
     int    model_decoded = 0;
     int    design_decoded = 0;

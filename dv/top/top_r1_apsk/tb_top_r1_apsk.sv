@@ -13,12 +13,13 @@ module tb_top_r1_apsk;
   localparam logic [15:0] ALL_CARRIERS = 16'hFFFF;
   localparam int MODEL_ALLOWANCE = 0;
 
-  rbd_tb_top_env env ();
+  // Set when +TEST names this test
+  bit chosen = test_chosen("top_r1_apsk");
 
   // Every stage must equal the fixed twin's
-  initial env.exact_stages = STAGES_ALL;
+  initial if (chosen) env.exact_stages = STAGES_ALL;
 
-  initial begin
+  initial if (chosen) begin
     string case_dir;
 
     if (!$value$plusargs("CASE_DIR=%s", case_dir)) $fatal(1, "CASE_DIR not given");

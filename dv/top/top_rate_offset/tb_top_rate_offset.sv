@@ -16,11 +16,12 @@ module tb_top_rate_offset;
   localparam int OFFSET_PPM[OFFSETS] = '{0, 20, -20, 100, -100};
   localparam int MODEL_ALLOWANCE = 0;
 
-  rbd_tb_top_env env ();
+  // Set when +TEST names this test
+  bit chosen = test_chosen("top_rate_offset");
 
   // Every stage must equal the fixed twin's, whose Gardner loop follows the
   // offset as the timing engine does
-  initial env.exact_stages = STAGES_ALL;
+  initial if (chosen) env.exact_stages = STAGES_ALL;
 
   int rate_ppm[int];
 
@@ -70,7 +71,7 @@ module tb_top_rate_offset;
       $display("rate offset %0d ppm: %0d of %0d decoded", OFFSET_PPM[n], decoded[n], bursts[n]);
   endfunction
 
-  initial begin
+  initial if (chosen) begin
     string case_dir;
 
     if (!$value$plusargs("CASE_DIR=%s", case_dir)) $fatal(1, "CASE_DIR not given");

@@ -20,10 +20,11 @@ module tb_top_region_reuse;
   localparam int LEAST_REUSES = 4;
   localparam int CHUNK = 8;
 
-  rbd_tb_top_env env ();
+  // Set when +TEST names this test
+  bit chosen = test_chosen("top_region_reuse");
 
   // Every stage must equal the fixed twin's
-  initial env.exact_stages = STAGES_ALL;
+  initial if (chosen) env.exact_stages = STAGES_ALL;
 
   `include "rbd_recovery_tasks.svh"
 
@@ -85,7 +86,7 @@ module tb_top_region_reuse;
   int   load_rows[int][$];
   llr_t loaded[int][int];
 
-  always @(posedge env.clk) begin
+  always @(posedge env.clk) if (chosen) begin
     int index;
     int row;
     if (env.rst_n) begin
@@ -179,7 +180,7 @@ module tb_top_region_reuse;
   // Test
   // ==========================================================================
 
-  initial begin
+  initial if (chosen) begin
     string case_dir;
     int    reuses = 0;
     int    stale;

@@ -99,7 +99,7 @@
   longint pulse_clock = -1;
   longint irq_seen_clock = -1;
 
-  always @(negedge env.clk) begin
+  always @(negedge env.clk) if (chosen) begin
     if (env.sf_pulse === 1'b1) pulse_clock = env.clock;
   end
 
@@ -126,7 +126,7 @@
   // Clock of each status beat taken from the stream, by terminal
   longint status_clock[int];
 
-  always @(posedge env.clk) begin
+  always @(posedge env.clk) if (chosen) begin
     if (env.rst_n === 1'b1 && env.m_axis_tvalid === 1'b1 && env.m_axis_tready === 1'b1 &&
         env.m_axis_tuser === 1'b1)
       status_clock[field(env.m_axis_tdata, "RBD_SW_TERMINAL")] = env.clock;

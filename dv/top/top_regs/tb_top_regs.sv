@@ -14,10 +14,11 @@ module tb_top_regs;
   localparam int MEET_OFFSETS      = 4;
   localparam logic [31:0] ALL_ONES = 32'hFFFF_FFFF;
 
-  rbd_tb_top_env env ();
+  // Set when +TEST names this test
+  bit chosen = test_chosen("top_regs");
 
   // Every stage must equal the fixed twin's
-  initial env.exact_stages = STAGES_ALL;
+  initial if (chosen) env.exact_stages = STAGES_ALL;
 
   `include "rbd_regs_tasks.svh"
 
@@ -26,7 +27,7 @@ module tb_top_regs;
   int     irq_low_clocks = 0;
   logic   active_bank = 1'b0;
 
-  always @(negedge env.clk) begin
+  always @(negedge env.clk) if (chosen) begin
     if (count_irq_low && env.irq !== 1'b1) irq_low_clocks++;
   end
 
@@ -604,7 +605,7 @@ module tb_top_regs;
   // Test
   // ==========================================================================
 
-  initial begin
+  initial if (chosen) begin
     env.watchdog_clocks = 400_000;
 
     env.reset_for(10);

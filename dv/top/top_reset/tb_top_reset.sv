@@ -18,16 +18,17 @@ module tb_top_reset;
   localparam int POST_RESET_TERMINAL = 3;
   localparam logic [23:0] PROBE_SAMPLE = 24'h00F_00A;
 
-  rbd_tb_top_env env ();
+  // Set when +TEST names this test
+  bit chosen = test_chosen("top_reset");
 
   // Stage comparison with the fixed twin, reported only
-  initial env.exact_stages = STAGES_NONE;
+  initial if (chosen) env.exact_stages = STAGES_NONE;
 
   // Clocks from the release of rst_n until s_axis_tready rises
   longint release_clock = -1;
   longint ready_clock = -1;
 
-  always @(posedge env.clk) begin
+  always @(posedge env.clk) if (chosen) begin
     if (release_clock >= 0 && ready_clock < 0 && env.s_axis_tready) ready_clock = env.clock;
   end
 
@@ -36,7 +37,7 @@ module tb_top_reset;
       @(posedge env.clk);
   endtask
 
-  initial begin
+  initial if (chosen) begin
     string         case_dir;
     logic   [31:0] value;
     logic          error;

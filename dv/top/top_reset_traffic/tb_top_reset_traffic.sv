@@ -28,11 +28,12 @@ module tb_top_reset_traffic;
   localparam int BUSY_FROM_PHASE = 8_000;
   localparam int LLR_BANKS = LOAD_LLRS / rbd_decode_pkg::CHUNK_LLRS;
 
-  rbd_tb_top_env env ();
+  // Set when +TEST names this test
+  bit chosen = test_chosen("top_reset_traffic");
 
   // Stage comparison with the fixed twin, reported only, because the
   // design's sample counts restart at the reset while the stream runs on
-  initial env.exact_stages = STAGES_NONE;
+  initial if (chosen) env.exact_stages = STAGES_NONE;
 
   `include "rbd_recovery_tasks.svh"
 
@@ -60,9 +61,9 @@ module tb_top_reset_traffic;
     assign bank_read[b]  = env.dut.u_llr_pool.g_bank[b].u_ram.en && !env.dut.u_llr_pool.g_bank[b].u_ram.we;
   end
 
-  initial foreach (last_access[a]) last_access[a] = -1_000_000;
+  initial if (chosen) foreach (last_access[a]) last_access[a] = -1_000_000;
 
-  always @(posedge env.clk) begin
+  always @(posedge env.clk) if (chosen) begin
     if (env.rst_n) begin
       if (env.dut.ring_wr_valid) last_access[RING_WRITE] = env.clock;
       if (env.dut.tim_ring_rsp_valid || env.dut.det_ring_rsp_valid) last_access[RING_READ] = env.clock;
@@ -98,7 +99,7 @@ module tb_top_reset_traffic;
   assign sweep_flags[4] = env.dut.decoder_sweep_done;
   assign sweep_flags[5] = env.dut.detector_sweep_done;
 
-  always @(posedge env.clk) begin
+  always @(posedge env.clk) if (chosen) begin
     if (release_clock >= 0) begin
       foreach (sweep_flags[m]) begin
         if (sweep_flags[m] && sweep_done_clock[m] < 0) sweep_done_clock[m] = env.clock;
@@ -140,7 +141,7 @@ module tb_top_reset_traffic;
   bit    watching_stale = 1'b0;
   int    stale_beats[string];
 
-  always @(posedge env.clk) begin
+  always @(posedge env.clk) if (chosen) begin
     if (watching_stale && env.rst_n) begin
       if (env.dut.ctx_start_valid) begin
         watching_stale = 1'b0;
@@ -169,7 +170,7 @@ module tb_top_reset_traffic;
     return count;
   endfunction
 
-  initial begin
+  initial if (chosen) begin
     string         case_dir;
     logic   [31:0] value;
     logic          error;

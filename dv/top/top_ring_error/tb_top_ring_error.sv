@@ -18,10 +18,11 @@ module tb_top_ring_error;
   localparam int WINDOW_FIRST = 4;
   localparam int WINDOW_LAST = 60;
 
-  rbd_tb_top_env env ();
+  // Set when +TEST names this test
+  bit chosen = test_chosen("top_ring_error");
 
   // Every stage must equal the fixed twin's
-  initial env.exact_stages = STAGES_ALL;
+  initial if (chosen) env.exact_stages = STAGES_ALL;
 
   `include "rbd_recovery_tasks.svh"
 
@@ -39,7 +40,7 @@ module tb_top_ring_error;
   int flips = 0;
   int order_errors = 0;
 
-  always @(posedge env.clk) begin
+  always @(posedge env.clk) if (chosen) begin
     int carrier;
     if (env.rst_n && env.dut.u_sample_ring.ring_wr_valid)
       ring_carriers.push_back(int'(env.dut.u_sample_ring.ring_wr.carrier));
@@ -54,7 +55,7 @@ module tb_top_ring_error;
     end
   end
 
-  always @(negedge env.clk) begin
+  always @(negedge env.clk) if (chosen) begin
     int address;
     while (ring_written.size() != 0) begin
       address = ring_written.pop_front();
@@ -79,7 +80,7 @@ module tb_top_ring_error;
   // Test
   // ==========================================================================
 
-  initial begin
+  initial if (chosen) begin
     string case_dir;
 
     bring_up(case_dir, CARRIERS, READY_PERCENT, SLOTS * SLOT_CLOCKS + 4 * TAIL_CLOCKS);

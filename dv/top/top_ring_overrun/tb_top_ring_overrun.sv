@@ -27,11 +27,12 @@ module tb_top_ring_overrun;
   localparam int RELEASE_CLOCKS = 20_000;
   localparam logic [31:0] LONG_DEADLINE = 32'd19_000;
 
-  rbd_tb_top_env env ();
+  // Set when +TEST names this test
+  bit chosen = test_chosen("top_ring_overrun");
 
   // Every stage must equal the fixed twin's, except in the bursts ended by
   // a ring overrun or the watchdog, which the model does not follow
-  initial env.exact_stages = STAGES_ALL;
+  initial if (chosen) env.exact_stages = STAGES_ALL;
 
   `include "rbd_recovery_tasks.svh"
 
@@ -48,7 +49,7 @@ module tb_top_ring_overrun;
   int     symbol_regions = 0;
   int     most_symbol_regions = 0;
 
-  always @(posedge env.clk) begin
+  always @(posedge env.clk) if (chosen) begin
     int index;
     if (env.rst_n) begin
       if (env.dut.region_event_valid) begin
@@ -74,7 +75,7 @@ module tb_top_ring_overrun;
 
   // Symbols of a long burst that have arrived but are not yet in its
   // symbol region
-  always @(posedge env.clk) begin
+  always @(posedge env.clk) if (chosen) begin
     int     index;
     int     carrier;
     longint arrived;
@@ -118,7 +119,7 @@ module tb_top_ring_overrun;
   // Test
   // ==========================================================================
 
-  initial begin
+  initial if (chosen) begin
     string case_dir;
     int    index;
 

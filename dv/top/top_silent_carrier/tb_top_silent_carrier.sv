@@ -17,10 +17,11 @@ module tb_top_silent_carrier;
   localparam int SILENT_CARRIER = 1;
   localparam int SKIPPED_SLOT = 4;
 
-  rbd_tb_top_env env ();
+  // Set when +TEST names this test
+  bit chosen = test_chosen("top_silent_carrier");
 
   // Every stage must equal the fixed twin's
-  initial env.exact_stages = STAGES_ALL;
+  initial if (chosen) env.exact_stages = STAGES_ALL;
 
   `include "rbd_recovery_tasks.svh"
 
@@ -35,7 +36,7 @@ module tb_top_silent_carrier;
     env.timebase.slot_count = env.timebase.slot_count + 32'd1;
   endtask
 
-  initial begin
+  initial if (chosen) begin
     string       case_dir;
     logic [31:0] status;
     int          carrier;

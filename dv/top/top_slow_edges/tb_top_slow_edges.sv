@@ -17,10 +17,11 @@ module tb_top_slow_edges;
   localparam int HOLD_BEFORE_END = 5_000;
   localparam int HOLD_AFTER_END = 15_000;
 
-  rbd_tb_top_env env ();
+  // Set when +TEST names this test
+  bit chosen = test_chosen("top_slow_edges");
 
   // Every stage must equal the fixed twin's
-  initial env.exact_stages = STAGES_ALL;
+  initial if (chosen) env.exact_stages = STAGES_ALL;
 
   `include "rbd_recovery_tasks.svh"
 
@@ -33,7 +34,7 @@ module tb_top_slow_edges;
     end
   endtask
 
-  initial begin
+  initial if (chosen) begin
     string  case_dir;
     longint latency;
     longint largest = 0;

@@ -27,10 +27,11 @@ module tb_top_status_fifo;
   localparam int DESCRIPTOR_BITS    = 3 * 98;
   localparam int DESCRIPTOR_BIT     = 17;
 
-  rbd_tb_top_env env ();
+  // Set when +TEST names this test
+  bit chosen = test_chosen("top_status_fifo");
 
   // Every stage must equal the fixed twin's
-  initial env.exact_stages = STAGES_ALL;
+  initial if (chosen) env.exact_stages = STAGES_ALL;
 
   `include "rbd_regs_tasks.svh"
 
@@ -396,7 +397,7 @@ module tb_top_status_fifo;
   // Test
   // ==========================================================================
 
-  initial begin
+  initial if (chosen) begin
     string  case_dir;
     longint pulse;
 

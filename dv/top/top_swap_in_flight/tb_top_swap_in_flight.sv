@@ -18,10 +18,11 @@ module tb_top_swap_in_flight;
   localparam int OLD_ENTRIES = 18;
   localparam int IN_FLIGHT = 16;
 
-  rbd_tb_top_env env ();
+  // Set when +TEST names this test
+  bit chosen = test_chosen("top_swap_in_flight");
 
   // Every stage must equal the fixed twin's
-  initial env.exact_stages = STAGES_ALL;
+  initial if (chosen) env.exact_stages = STAGES_ALL;
 
   `include "rbd_recovery_tasks.svh"
 
@@ -34,7 +35,7 @@ module tb_top_swap_in_flight;
     return count;
   endfunction
 
-  initial begin
+  initial if (chosen) begin
     string case_dir;
     int    entry;
     int    arriving;

@@ -22,14 +22,15 @@ module tb_top_watchdog_race;
   localparam int WATCHDOG_FIRST = 2_050;
   localparam int WATCHDOG_STEP = 250;
 
-  rbd_tb_top_env env ();
+  // Set when +TEST names this test
+  bit chosen = test_chosen("top_watchdog_race");
 
   // Stage comparison with the fixed twin, reported only
-  initial env.exact_stages = STAGES_NONE;
+  initial if (chosen) env.exact_stages = STAGES_NONE;
 
   `include "rbd_recovery_tasks.svh"
 
-  initial begin
+  initial if (chosen) begin
     string case_dir;
 
     bring_up(case_dir, CARRIERS, READY_PERCENT, SLOTS * SLOT_CLOCKS + 4 * TAIL_CLOCKS);
