@@ -281,3 +281,13 @@ same clock. The memories are listed in the following table.
    * - Status FIFO
      - 64 × 128 bits
      - no
+
+7. Verification
+===============
+
+The top-level tests share one testbench, ``tb_top`` in dv/top, which holds the environment with
+rbd_top and every test as a module of its own, each in its test's folder. The plusarg
+``+TEST=<name>`` chooses the test at run time, and the processes of every other test module stay
+idle. rbd_top and the environment are therefore compiled once for ``make test`` and once, with
+coverage on, for ``make coverage``, and a test costs only its run. Each run keeps the seed that is
+derived from its test's name. Every unit test is built on its own from its folder in dv/unit.
