@@ -57,7 +57,8 @@ build_top() {
     return
   fi
   rm -rf "$top"
-  if "$root/scripts/slot.sh" top "$root/scripts/sim.sh" --top "$top" "${cover_flags[@]}" \
+  if SIM_TOP_JOBS=${SIM_TOP_JOBS:-$((jobs > 4 ? jobs : 4))} \
+     "$root/scripts/slot.sh" top "$root/scripts/sim.sh" --top "$top" "${cover_flags[@]}" \
        >"$top.log" 2>&1 && [ -x "$top/obj/sim" ]; then
     rm -f "$top"/obj/*.o "$top"/obj/*.cpp "$top"/obj/*.gch
     echo "$stamp" >"$top/stamp"

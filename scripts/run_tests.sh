@@ -32,13 +32,17 @@ test_dir() {
 # machine slot of rbd_top builds while it compiles
 top=$build/top
 build_top() {
+  local start
+  start=$(date +%s)
   rm -f "$top.status"
-  if "$root/scripts/slot.sh" top "$root/scripts/sim.sh" --top "$top" >"$top.log" 2>&1 &&
+  if SIM_TOP_JOBS=${SIM_TOP_JOBS:-$((jobs > 4 ? jobs : 4))} \
+     "$root/scripts/slot.sh" top "$root/scripts/sim.sh" --top "$top" >"$top.log" 2>&1 &&
      [ -x "$top/obj/sim" ]; then
     echo ok >"$top.status"
   else
     echo failed >"$top.status"
   fi
+  echo $(($(date +%s) - start)) >"$top.seconds"
 }
 
 run_one() {
@@ -79,7 +83,7 @@ for t in "${tests[@]}"; do
   esac
 done
 
-rm -f "$build"/*.result "$top.status"
+rm -f "$build"/*.result "$top.status" "$top.seconds"
 building=0
 if [ ${#tops[@]} -gt 0 ]; then
   build_top &
@@ -109,6 +113,11 @@ wait
 # ============================================================================
 # Results
 # ============================================================================
+
+if [ -s "$top.seconds" ] && [ -s "$top/times.tsv" ]; then
+  built=$(awk '$1 == "build" {printf "%.0f", $2}' "$top/times.tsv")
+  echo "testbench build ${built:-?} s, $(($(cat "$top.seconds") - ${built:-0})) s spent waiting for a machine slot"
+fi
 
 pass=0
 fail=0
