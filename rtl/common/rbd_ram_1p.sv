@@ -5,7 +5,7 @@
 module rbd_ram_1p #(
     parameter int WIDTH = 32,
     parameter int DEPTH = 256,
-    parameter int ACCESS_LIMIT_PS = 6600,
+    parameter int ACCESS_LIMIT_PS = 9800,
 `ifdef RBD_SG13G2_MACROS
     parameter bit USE_MACROS = 1'b1
 `else
@@ -24,7 +24,8 @@ module rbd_ram_1p #(
   localparam int ADDR_W = $clog2(DEPTH);
 
   // Arrays up to this size stay as flops in every build
-  localparam int FLOP_LIMIT_BITS = 4096;
+  localparam int FLOP_LIMIT_BITS = rbd_pkg::RAM_FLOP_LIMIT_BITS;
+  localparam int READ_LATENCY = rbd_pkg::ram_read_latency(WIDTH, DEPTH);
 
   // ==========================================================================
   // SG13G2 single-port macro shapes
@@ -49,10 +50,9 @@ module rbd_ram_1p #(
   };
 
   // Clock to read data at the slow corner, in picoseconds, from the macro
-  // Liberty files. The deep macros take 9 ns of the 10.4 ns cycle, which
-  // leaves no time for the row multiplexer, let alone an error decoder, so
-  // shapes slower than ACCESS_LIMIT_PS are not used. A caller that registers
-  // rdata straight away can raise the limit for denser macros.
+  // Liberty files. A macro's read data goes straight into a register placed
+  // beside it, so a shape only has to reach that register within the clock
+  // less its uncertainty and setup. The default limit admits every shape.
   localparam int SHAPE_ACCESS_PS[NUM_SHAPES] = '{
         5168,   4977,   5009,   5141,   5274,   5166,   4971,   6265,   6397,
         6432,   7065,   7131,   7263,   7290,   9010,   8822,   8909,   9384
@@ -140,7 +140,19 @@ module rbd_ram_1p #(
       if (en && !we) read_row <= row;
     end
 
-    assign rdata = row_rdata[read_row][WIDTH-1:0];
+    // Each macro's read data is taken into a register placed beside it, with
+    // nothing between, and the row is selected in the next clock. The macros
+    // hold their read data through writes and idle clocks, so the registers
+    // need no enable.
+    logic [ROWS-1:0][PADDED_W-1:0] row_held;
+    logic [   ROW_W-1:0]           held_row;
+
+    always_ff @(posedge clk) begin
+      row_held <= row_rdata;
+      held_row <= read_row;
+    end
+
+    assign rdata = row_held[held_row][WIDTH-1:0];
 
   end else begin : g_flops
 
@@ -148,12 +160,23 @@ module rbd_ram_1p #(
     // Behavioural array
     // ========================================================================
 
-    // rdata changes only after a read and holds through writes and idle clocks
+    // rdata changes only after a read and holds through writes and idle
+    // clocks. Above the flop limit the read data passes one more register,
+    // as it does beside a macro, so that both builds have the same latency.
     logic [WIDTH-1:0] memory[DEPTH];
+    logic [WIDTH-1:0] array_data;
 
     always_ff @(posedge clk) begin
       if (en && we) memory[addr] <= wdata;
-      if (en && !we) rdata <= memory[addr];
+      if (en && !we) array_data <= memory[addr];
+    end
+
+    if (READ_LATENCY > 1) begin : g_flop_register
+      always_ff @(posedge clk) begin
+        rdata <= array_data;
+      end
+    end else begin : g_flop_direct
+      assign rdata = array_data;
     end
 
   end

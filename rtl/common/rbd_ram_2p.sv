@@ -5,9 +5,9 @@
 module rbd_ram_2p #(
     parameter int WIDTH = 32,
     parameter int DEPTH = 256,
-    parameter int ACCESS_LIMIT_PS = 6600,
-    // Read latency of rbd_pkg::ram_read_latency, with a macro's read data
-    // registered beside the macro. Callers not yet moved to it keep one clock.
+    parameter int ACCESS_LIMIT_PS = 9800,
+    // Read latency of rbd_pkg::ram_read_latency. Callers not yet moved to it
+    // keep one clock.
     parameter bit SIZE_LATENCY = 1'b0,
 `ifdef RBD_SG13G2_MACROS
     parameter bit USE_MACROS = 1'b1
@@ -29,7 +29,7 @@ module rbd_ram_2p #(
 
   // Arrays up to this size stay as flops in every build
   localparam int FLOP_LIMIT_BITS = rbd_pkg::RAM_FLOP_LIMIT_BITS;
-  localparam bit EXTRA_STAGE = SIZE_LATENCY && rbd_pkg::ram_read_latency(WIDTH, DEPTH) > 1;
+  localparam int READ_LATENCY = SIZE_LATENCY ? rbd_pkg::ram_read_latency(WIDTH, DEPTH) : 1;
 
   // ==========================================================================
   // SG13G2 two-port macro shapes
@@ -50,10 +50,9 @@ module rbd_ram_2p #(
   };
 
   // Clock to read data at the slow corner, in picoseconds, from the macro
-  // Liberty files. The deep macros take 9 ns of the 10.4 ns cycle, which
-  // leaves no time for the row multiplexer, let alone an error decoder, so
-  // shapes slower than ACCESS_LIMIT_PS are not used. A caller that registers
-  // rd_data straight away can raise the limit for denser macros.
+  // Liberty files. A macro's read data goes straight into a register placed
+  // beside it, so a shape only has to reach that register within the clock
+  // less its uncertainty and setup. The default limit admits every shape.
   localparam int SHAPE_ACCESS_PS[NUM_SHAPES] = '{
         5103,   5228,   5000,   5090,   5270,   6275,   6373,   6571,   7221,   7424
   };
@@ -174,28 +173,22 @@ module rbd_ram_2p #(
       if (rd_en) last_read_row <= read_row;
     end
 
-    if (EXTRA_STAGE) begin : g_macro_register
+    if (READ_LATENCY > 1) begin : g_macro_register
 
-      // Each macro's read data is taken into a register placed beside it, and
-      // the row and the write buffer are selected in the next clock
+      // Each macro's read data is taken into a register placed beside it,
+      // with nothing between, and the row and the write buffer are selected
+      // in the next clock. The macros hold their read data between reads, so
+      // the registers need no enable.
       logic [ROWS-1:0][PADDED_W-1:0] row_held;
       logic [   ROW_W-1:0]           held_row;
       logic                          held_bypass;
       logic [   WIDTH-1:0]           held_bypass_data;
-      logic                          read_pending;
-
-      always_ff @(posedge clk or negedge rst_n) begin
-        if (!rst_n) read_pending <= 1'b0;
-        else read_pending <= rd_en;
-      end
 
       always_ff @(posedge clk) begin
-        if (read_pending) begin
-          row_held         <= row_data;
-          held_row         <= last_read_row;
-          held_bypass      <= bypass;
-          held_bypass_data <= bypass_data;
-        end
+        row_held         <= row_data;
+        held_row         <= last_read_row;
+        held_bypass      <= bypass;
+        held_bypass_data <= bypass_data;
       end
 
       assign rd_data = held_bypass ? held_bypass_data : row_held[held_row][WIDTH-1:0];
@@ -210,7 +203,9 @@ module rbd_ram_2p #(
     // Behavioural array
     // ========================================================================
 
-    // A read of the word being written returns the old data
+    // A read of the word being written returns the old data. Above the flop
+    // limit the read data passes one more register, as it does beside a
+    // macro, so that both builds have the same latency.
     logic [WIDTH-1:0] memory[DEPTH];
     logic [WIDTH-1:0] array_data;
 
@@ -219,16 +214,9 @@ module rbd_ram_2p #(
       if (rd_en) array_data <= memory[rd_addr];
     end
 
-    if (EXTRA_STAGE) begin : g_flop_register
-      logic read_pending;
-
-      always_ff @(posedge clk or negedge rst_n) begin
-        if (!rst_n) read_pending <= 1'b0;
-        else read_pending <= rd_en;
-      end
-
+    if (READ_LATENCY > 1) begin : g_flop_register
       always_ff @(posedge clk) begin
-        if (read_pending) rd_data <= array_data;
+        rd_data <= array_data;
       end
     end else begin : g_flop_direct
       assign rd_data = array_data;
