@@ -236,7 +236,7 @@ module rbd_timing_fetch
   // Responses
   // ==========================================================================
 
-  logic                                 sent_valid[2];
+  logic                                 sent_valid[3];
   logic             [STORE_INDEX_W-1:0] sent_slot [2];
   logic                                 r_valid;
   logic             [STORE_INDEX_W-1:0] r_slot;
@@ -246,16 +246,17 @@ module rbd_timing_fetch
   logic                                 r_live;
   logic                                 r_write;
 
-  // The ring answers two clocks after it takes a request, in order
+  // The ring answers from its response register three clocks after it takes
+  // a request, in order
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sent_valid[0] <= 1'b0;
       sent_valid[1] <= 1'b0;
-      r_valid       <= 1'b0;
+      sent_valid[2] <= 1'b0;
     end else begin
       sent_valid[0] <= tim_ring_req_valid && tim_ring_req_ready;
       sent_valid[1] <= sent_valid[0];
-      r_valid       <= tim_ring_rsp_valid;
+      sent_valid[2] <= sent_valid[1];
     end
   end
 
@@ -263,10 +264,12 @@ module rbd_timing_fetch
     sent_slot[0] <= tim_ring_req.word[STORE_INDEX_W-1:0];
     sent_slot[1] <= sent_slot[0];
     r_slot       <= sent_slot[1];
-    r_tag        <= tim_ring_rsp.tag;
-    r_data       <= tim_ring_rsp.data;
-    r_status     <= tim_ring_rsp.status;
   end
+
+  assign r_valid  = tim_ring_rsp_valid;
+  assign r_tag    = tim_ring_rsp.tag;
+  assign r_data   = tim_ring_rsp.data;
+  assign r_status = tim_ring_rsp.status;
 
   assign r_live  = r_valid && active[r_tag.ctx] && ctx_tag[r_tag.ctx] == r_tag;
   assign r_write = r_live && r_status == RING_OK;
@@ -307,7 +310,7 @@ module rbd_timing_fetch
 
 `ifndef SYNTHESIS
   a_response_in_step :
-  assert property (@(posedge clk) disable iff (!rst_n) sent_valid[1] == tim_ring_rsp_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) sent_valid[2] == tim_ring_rsp_valid);
   a_request_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       tim_ring_req_valid && !tim_ring_req_ready |=> tim_ring_req_valid && $stable(

@@ -202,12 +202,14 @@ module tb_timing;
   endtask
 
   // ==========================================================================
-  // Ring model: fixed latency of two clocks, samples arriving over time
+  // Ring model: fixed latency of three clocks, samples arriving over time
   // ==========================================================================
 
   int            carrier;
   logic          rsp_valid_1;
   rbd_ring_rsp_t rsp_1;
+  logic          rsp_valid_2;
+  rbd_ring_rsp_t rsp_2;
 
   always @(posedge clk) begin
     rbd_ring_rsp_t response;
@@ -229,8 +231,10 @@ module tb_timing;
     end
     rsp_valid_1        <= rst_n && tim_ring_req_valid && tim_ring_req_ready;
     rsp_1              <= response;
-    tim_ring_rsp_valid <= rsp_valid_1;
-    tim_ring_rsp       <= rsp_1;
+    rsp_valid_2        <= rsp_valid_1;
+    rsp_2              <= rsp_1;
+    tim_ring_rsp_valid <= rsp_valid_2;
+    tim_ring_rsp       <= rsp_2;
   end
 
   // ==========================================================================
