@@ -154,16 +154,14 @@ module rbd_sample_ring
   // RAM and correction
   // ==========================================================================
 
-  logic                  ram_valid;
-  port_e                 ram_port;
-  rbd_tag_t              ram_tag;
-  logic                  ram_held;
-  logic     [ADDR_W-1:0] ram_addr;
-  logic     [CODE_W-1:0] ram_rd_data;
+  localparam int RAM_LATENCY = ram_read_latency(CODE_W, DEPTH);
+
+  logic [CODE_W-1:0] ram_rd_data;
 
   rbd_ram_2p #(
-      .WIDTH(CODE_W),
-      .DEPTH(DEPTH)
+      .WIDTH       (CODE_W),
+      .DEPTH       (DEPTH),
+      .SIZE_LATENCY(1'b1)
   ) u_ram (
       .clk    (clk),
       .rst_n  (rst_n),
@@ -175,56 +173,56 @@ module rbd_sample_ring
       .rd_data(ram_rd_data)
   );
 
+  // Read details travel beside the RAM, and the word is decoded in the clock
+  // it leaves the wrapper
+  logic     [RAM_LATENCY-1:0]             ram_valid;
+  port_e    [RAM_LATENCY-1:0]             ram_port;
+  rbd_tag_t [RAM_LATENCY-1:0]             ram_tag;
+  logic     [RAM_LATENCY-1:0]             ram_held;
+  logic     [RAM_LATENCY-1:0][ADDR_W-1:0] ram_addr;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ram_valid <= 1'b0;
+      ram_valid <= '0;
     end else begin
-      ram_valid <= read_accept;
+      ram_valid[0] <= read_accept;
+      for (int stage = 1; stage < RAM_LATENCY; stage++) ram_valid[stage] <= ram_valid[stage-1];
     end
   end
 
   always_ff @(posedge clk) begin
-    ram_port <= port_e'(read_index);
-    ram_tag  <= read_req.tag;
-    ram_held <= read_held;
-    ram_addr <= {read_req.carrier, read_req.word[RING_WORD_INDEX_W-1:0]};
+    ram_port[0] <= port_e'(read_index);
+    ram_tag[0]  <= read_req.tag;
+    ram_held[0] <= read_held;
+    ram_addr[0] <= {read_req.carrier, read_req.word[RING_WORD_INDEX_W-1:0]};
+    for (int stage = 1; stage < RAM_LATENCY; stage++) begin
+      ram_port[stage] <= ram_port[stage-1];
+      ram_tag[stage]  <= ram_tag[stage-1];
+      ram_held[stage] <= ram_held[stage-1];
+      ram_addr[stage] <= ram_addr[stage-1];
+    end
   end
 
-  // The macro word is registered before the SECDED decode, because the 512
-  // word macros leave too little of the clock for the decode. Both responses
-  // keep their two-clock latency: they are decoded from that register and
-  // leave the unit unregistered.
   logic                       check_valid;
   port_e                      check_port;
   rbd_tag_t                   check_tag;
   logic                       check_held;
   logic     [     ADDR_W-1:0] check_addr;
-  logic     [     CODE_W-1:0] check_code;
   logic     [RING_WORD_W-1:0] corrected;
   logic     [    CHECK_W-1:0] syndrome;
   logic                       single_error;
   logic                       double_error;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      check_valid <= 1'b0;
-    end else begin
-      check_valid <= ram_valid;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    check_port <= ram_port;
-    check_tag  <= ram_tag;
-    check_held <= ram_held;
-    check_addr <= ram_addr;
-    check_code <= ram_rd_data;
-  end
+  assign check_valid = ram_valid[RAM_LATENCY-1];
+  assign check_port  = ram_port[RAM_LATENCY-1];
+  assign check_tag   = ram_tag[RAM_LATENCY-1];
+  assign check_held  = ram_held[RAM_LATENCY-1];
+  assign check_addr  = ram_addr[RAM_LATENCY-1];
 
   rbd_secded_dec #(
       .DATA_W(RING_WORD_W)
   ) u_dec (
-      .code        (check_code),
+      .code        (ram_rd_data),
       .data        (corrected),
       .syndrome    (syndrome),
       .single_error(single_error),
@@ -235,18 +233,31 @@ module rbd_sample_ring
   // Responses
   // ==========================================================================
 
+  // Both ports share one response register
+  ring_rsp_t response_next;
   ring_rsp_t response;
 
-  assign det_ring_rsp_valid = check_valid && check_port == PORT_DET;
-  assign tim_ring_rsp_valid = check_valid && check_port == PORT_TIM;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      det_ring_rsp_valid <= 1'b0;
+      tim_ring_rsp_valid <= 1'b0;
+    end else begin
+      det_ring_rsp_valid <= check_valid && check_port == PORT_DET;
+      tim_ring_rsp_valid <= check_valid && check_port == PORT_TIM;
+    end
+  end
 
   always_comb begin
-    response      = '0;
-    response.tag  = check_tag;
-    response.data = corrected;
-    if (!check_held) response.status = RING_OVERRUN;
-    else if (double_error) response.status = RING_ECC;
-    else response.status = RING_OK;
+    response_next      = '0;
+    response_next.tag  = check_tag;
+    response_next.data = corrected;
+    if (!check_held) response_next.status = RING_OVERRUN;
+    else if (double_error) response_next.status = RING_ECC;
+    else response_next.status = RING_OK;
+  end
+
+  always_ff @(posedge clk) begin
+    response <= response_next;
   end
 
   assign det_ring_rsp = response;
@@ -262,9 +273,9 @@ module rbd_sample_ring
   logic                                       event_ready;
   logic           [$clog2(EVENT_DEPTH+1)-1:0] event_level;
 
-  // Reads wait while the queue could not take the events of the two reads
-  // and the event register in flight and their own, so no event is lost
-  assign event_room = event_level <= ($clog2(EVENT_DEPTH + 1))'(unsigned'(EVENT_DEPTH - 4));
+  // Reads wait while the queue could not take the events of the reads and
+  // the event register in flight and their own, so no event is lost
+  assign event_room = event_level <= ($clog2(EVENT_DEPTH + 1))'(unsigned'(EVENT_DEPTH - RAM_LATENCY - 2));
 
   always_comb begin
     event_next               = '0;

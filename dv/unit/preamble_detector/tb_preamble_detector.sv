@@ -15,7 +15,7 @@ module tb_preamble_detector;
   localparam int MAX_JOBS = 16384;
   localparam int WINDOW_SAMPLES = WINDOW_WORDS * RING_WORD_SAMPLES;
   localparam int MAX_SAMPLES = MAX_JOBS * WINDOW_SAMPLES;
-  localparam int RING_LATENCY = 2;
+  localparam int RING_LATENCY = 3;
   localparam int STALL_LIMIT = 20000;
   localparam int KILL_SETTLE = 400;
   localparam int RESET_AFTER = 1500;

@@ -12,7 +12,8 @@ module tb_sample_ring;
   localparam int CARRIERS = 16;
   localparam int RING_WORDS = 128;
   localparam int DEPTH = CARRIERS * RING_WORDS;
-  localparam int LATENCY = 2;
+  // The wrapper read, then the response register after the decode
+  localparam int LATENCY = ram_read_latency(RING_WORD_W + 8, DEPTH) + 1;
   localparam int READERS = 2;
   localparam int TRAFFIC_CLOCKS = 30000;
   localparam int WATCHDOG_CLOCKS = 200000;
