@@ -143,7 +143,6 @@ module rbd_symbuf
   typedef enum logic [1:0] {
     SCRUB_IDLE,
     SCRUB_READ,
-    SCRUB_CHECK,
     SCRUB_WRITE
   } scrub_state_e;
 
@@ -152,6 +151,7 @@ module rbd_symbuf
   logic         [CODE_W-1:0] scrub_code;
   logic                      scrub_hit;
   logic                      scrub_issue;
+  logic                      scrub_check;
   logic                      scrub_write;
   logic                      check_single;
   logic                      check_double;
@@ -171,11 +171,10 @@ module rbd_symbuf
           scrub_hit <= 1'b0;
           if (scrub_issue) scrub_state <= SCRUB_READ;
         end
-        SCRUB_READ: scrub_state <= SCRUB_CHECK;
-        SCRUB_CHECK: begin
-          if (check_single) begin
+        SCRUB_READ: begin
+          if (scrub_check && check_single) begin
             scrub_state <= SCRUB_WRITE;
-          end else begin
+          end else if (scrub_check) begin
             scrub_state <= SCRUB_IDLE;
             scrub_addr  <= scrub_addr + 1'b1;
           end
@@ -197,7 +196,7 @@ module rbd_symbuf
   end
 
   always_ff @(posedge clk) begin
-    if (scrub_state == SCRUB_CHECK) scrub_code <= check_code;
+    if (scrub_check) scrub_code <= check_code;
   end
 
   // ==========================================================================
@@ -232,8 +231,9 @@ module rbd_symbuf
   assign ram_rd_addr = rd_fire ? rd_addr : scrub_addr;
 
   rbd_ram_2p #(
-      .WIDTH(CODE_W),
-      .DEPTH(DEPTH)
+      .WIDTH       (CODE_W),
+      .DEPTH       (DEPTH),
+      .SIZE_LATENCY(1'b1)
   ) u_ram (
       .clk    (clk),
       .rst_n  (rst_n),
@@ -249,58 +249,76 @@ module rbd_symbuf
   // Read check
   // ==========================================================================
 
-  // The macro word is registered before the SECDED decode, because the 512
-  // word macros leave too little of the clock for the decode. The response
-  // keeps its two-clock latency: it is decoded from that register and leaves
-  // the unit unregistered.
-  logic                   p1_valid;
-  logic                   p1_allowed;
-  rbd_tag_t               p1_tag;
-  addr_t                  p1_addr;
-  logic                   p2_valid;
-  logic                   p2_allowed;
-  rbd_tag_t               p2_tag;
-  addr_t                  p2_addr;
-  logic     [ CODE_W-1:0] p2_code;
-  logic     [ DATA_W-1:0] check_data;
-  logic     [CHECK_W-1:0] check_syndrome;
-  logic                   check_owned;
-  rbd_tag_t               check_owner;
+  // Read details travel beside the RAM, and the word is decoded in the clock
+  // it leaves the wrapper. A kill in any clock of the read drops its
+  // response, and a kill at the request drops its events too.
+  localparam int RAM_LATENCY = ram_read_latency(CODE_W, DEPTH);
+
+  logic     [RAM_LATENCY-1:0]             stage_valid;
+  logic     [RAM_LATENCY-1:0]             stage_live;
+  logic     [RAM_LATENCY-1:0]             stage_scrub;
+  logic     [RAM_LATENCY-1:0]             stage_allowed;
+  rbd_tag_t [RAM_LATENCY-1:0]             stage_tag;
+  addr_t    [RAM_LATENCY-1:0]             stage_addr;
+  logic                                   check_valid;
+  logic                                   check_live;
+  logic                                   check_allowed;
+  rbd_tag_t                               check_tag;
+  addr_t                                  check_addr;
+  logic     [     DATA_W-1:0]             check_data;
+  logic     [    CHECK_W-1:0]             check_syndrome;
+  logic                                   check_owned;
+  rbd_tag_t                               check_owner;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      p1_valid <= 1'b0;
-      p2_valid <= 1'b0;
+      stage_valid <= '0;
+      stage_live  <= '0;
+      stage_scrub <= '0;
     end else begin
-      p1_valid <= rd_fire && !(kill_valid && kill.tag == symbuf_rd.tag);
-      p2_valid <= p1_valid;
+      stage_valid[0] <= rd_fire && !(kill_valid && kill.tag == symbuf_rd.tag);
+      stage_live[0]  <= rd_fire && !(kill_valid && kill.tag == symbuf_rd.tag);
+      stage_scrub[0] <= scrub_issue;
+      for (int stage = 1; stage < RAM_LATENCY; stage++) begin
+        stage_valid[stage] <= stage_valid[stage-1];
+        stage_live[stage]  <= stage_live[stage-1] && !(kill_valid && kill.tag == stage_tag[stage-1]);
+        stage_scrub[stage] <= stage_scrub[stage-1];
+      end
     end
   end
 
   always_ff @(posedge clk) begin
-    p1_allowed <= rd_allowed;
-    p1_tag     <= symbuf_rd.tag;
-    p1_addr    <= ram_rd_addr;
-    p2_allowed <= p1_allowed;
-    p2_tag     <= p1_tag;
-    p2_addr    <= p1_addr;
-    p2_code    <= ram_rd_data;
+    stage_allowed[0] <= rd_allowed;
+    stage_tag[0]     <= symbuf_rd.tag;
+    stage_addr[0]    <= ram_rd_addr;
+    for (int stage = 1; stage < RAM_LATENCY; stage++) begin
+      stage_allowed[stage] <= stage_allowed[stage-1];
+      stage_tag[stage]     <= stage_tag[stage-1];
+      stage_addr[stage]    <= stage_addr[stage-1];
+    end
   end
+
+  assign check_valid   = stage_valid[RAM_LATENCY-1];
+  assign check_live    = stage_live[RAM_LATENCY-1];
+  assign scrub_check   = stage_scrub[RAM_LATENCY-1];
+  assign check_allowed = stage_allowed[RAM_LATENCY-1];
+  assign check_tag     = stage_tag[RAM_LATENCY-1];
+  assign check_addr    = stage_addr[RAM_LATENCY-1];
 
   rbd_secded_dec #(
       .DATA_W (DATA_W),
       .CHECK_W(CHECK_W)
   ) u_dec (
-      .code        (p2_code),
+      .code        (ram_rd_data),
       .data        (check_data),
       .syndrome    (check_syndrome),
       .single_error(check_single),
       .double_error(check_double)
   );
 
-  assign check_code  = {p2_code[CODE_W-1:DATA_W], check_data};
-  assign check_owned = owner_valid[p2_addr[ADDR_W-1:SLOT_BITS]];
-  assign check_owner = owner_tag[p2_addr[ADDR_W-1:SLOT_BITS]];
+  assign check_code  = {ram_rd_data[CODE_W-1:DATA_W], check_data};
+  assign check_owned = owner_valid[check_addr[ADDR_W-1:SLOT_BITS]];
+  assign check_owner = owner_tag[check_addr[ADDR_W-1:SLOT_BITS]];
 
   // ==========================================================================
   // Read response
@@ -310,15 +328,15 @@ module rbd_symbuf
     if (!rst_n) begin
       symbuf_rsp_valid <= 1'b0;
     end else begin
-      symbuf_rsp_valid <= p1_valid && !(kill_valid && kill.tag == p1_tag);
+      symbuf_rsp_valid <= check_live && !(kill_valid && kill.tag == check_tag);
     end
   end
 
-  always_comb begin
-    symbuf_rsp       = '0;
-    symbuf_rsp.tag   = p2_tag;
-    symbuf_rsp.data  = check_data;
-    symbuf_rsp.error = !p2_allowed || check_double;
+  always_ff @(posedge clk) begin
+    symbuf_rsp       <= '0;
+    symbuf_rsp.tag   <= check_tag;
+    symbuf_rsp.data  <= check_data;
+    symbuf_rsp.error <= !check_allowed || check_double;
   end
 
   // ==========================================================================
@@ -344,7 +362,6 @@ module rbd_symbuf
   logic                                       claim_in_ready;
   rbd_claim_t                                 claim_next;
   rbd_claim_t                                 claim_in;
-  logic                                       scrub_check;
   logic           [$clog2(EVENT_DEPTH+1)-1:0] unused_read_level;
   logic           [$clog2(EVENT_DEPTH+1)-1:0] unused_write_level;
   logic           [$clog2(CLAIM_DEPTH+1)-1:0] unused_claim_level;
@@ -352,19 +369,18 @@ module rbd_symbuf
   logic                                       functional_check;
 
   assign unused_ctrl      = ^ctrl;
-  assign scrub_check      = scrub_state == SCRUB_CHECK;
-  assign functional_check = p2_valid && p2_allowed;
+  assign functional_check = check_valid && check_allowed;
 
   // Events are dropped while their queue is full, so a burst of errors
   // never stalls the memory ports
   always_comb begin
     read_event_next               = '0;
     read_event_next.mem           = MEM_SYMBUF;
-    read_event_next.address       = 16'(p2_addr);
+    read_event_next.address       = 16'(check_addr);
     read_event_next.syndrome      = 8'(check_syndrome);
     read_event_next.uncorrectable = check_double;
-    read_event_next.tag           = scrub_check ? check_owner : p2_tag;
-    if (p2_valid && !p2_allowed) begin
+    read_event_next.tag           = scrub_check ? check_owner : check_tag;
+    if (check_valid && !check_allowed) begin
       read_event_next.uncorrectable = 1'b1;
       read_event_next.syndrome      = OWNER_SYNDROME;
     end
@@ -376,7 +392,7 @@ module rbd_symbuf
       claim_found      <= 1'b0;
     end else begin
       read_event_found <= ((functional_check || scrub_check) && (check_single || check_double))
-          || (p2_valid && !p2_allowed);
+          || (check_valid && !check_allowed);
       claim_found <= check_double && (functional_check || (scrub_check && check_owned));
     end
   end
@@ -411,7 +427,7 @@ module rbd_symbuf
 
   always_comb begin
     claim_next         = '0;
-    claim_next.tag     = scrub_check ? check_owner : p2_tag;
+    claim_next.tag     = scrub_check ? check_owner : check_tag;
     claim_next.outcome = OUT_MEM_ERROR;
     claim_next.reason  = RSN_SYMBUF_ECC;
   end
@@ -480,9 +496,11 @@ module rbd_symbuf
   a_scrub_write_idle :
   assert property (@(posedge clk) disable iff (!rst_n) scrub_write |-> !wr_fire && !sweeping);
   a_scrub_check_alone :
-  assert property (@(posedge clk) disable iff (!rst_n) scrub_check |-> !p2_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) scrub_check |-> !check_valid);
+  a_scrub_check_state :
+  assert property (@(posedge clk) disable iff (!rst_n) scrub_check |-> scrub_state == SCRUB_READ);
   a_response_follows_read :
-  assert property (@(posedge clk) disable iff (!rst_n) symbuf_rsp_valid |-> $past(p1_valid));
+  assert property (@(posedge clk) disable iff (!rst_n) symbuf_rsp_valid |-> $past(check_valid));
 `endif
 
 endmodule

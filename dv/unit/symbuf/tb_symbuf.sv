@@ -11,6 +11,8 @@ module tb_symbuf;
 
   localparam int DEPTH = RBD_CFG_DEFAULT.SYMBUF_REGIONS * RBD_CFG_DEFAULT.SYMBUF_SYMBOLS;
   localparam int SYMBOLS = RBD_CFG_DEFAULT.SYMBUF_SYMBOLS;
+  // The wrapper read, then the response register after the decode
+  localparam int LATENCY = ram_read_latency(30, DEPTH) + 1;
   localparam int WATCHDOG = 400_000;
   localparam int SEED = 7;
 
@@ -170,7 +172,10 @@ module tb_symbuf;
     count_before = responses.size();
     #1;
     symbuf_rd_valid = 1'b0;
-    repeat (2) @(posedge clk);
+    repeat (LATENCY - 1) @(posedge clk);
+    #1;
+    check(responses.size() == count_before, "read response early");
+    @(posedge clk);
     #1;
     check(responses.size() == count_before + 1, "read response missing or late");
     response = responses.size() > 0 ? responses[$] : '0;
@@ -292,7 +297,7 @@ module tb_symbuf;
     write(tag_b, 7, 11, 24'h111111, 30'h0000_0004);
     ctrl.scrub_enable = 1'b1;
     @(negedge clk);
-    while (!(dut.scrub_state == dut.SCRUB_CHECK && dut.scrub_addr == 13'(7 * SYMBOLS + 11))) begin
+    while (!(dut.scrub_check && dut.scrub_addr == 13'(7 * SYMBOLS + 11))) begin
       @(negedge clk);
     end
     symbuf_wr_valid  = 1'b1;
@@ -324,23 +329,28 @@ module tb_symbuf;
           "%0d events kept and %0d counted as lost", events.size(), lost_total));
     events.delete();
 
-    // Kill drops a read in flight
-    @(negedge clk);
-    symbuf_rd_valid  = 1'b1;
-    symbuf_rd.tag    = tag_b;
-    symbuf_rd.region = 7;
-    symbuf_rd.index  = 9;
-    @(negedge clk);
-    symbuf_rd_valid = 1'b0;
-    kill_valid      = 1'b1;
-    kill.tag        = tag_b;
-    begin
+    // A kill in any clock from the request to the response register drops
+    // the read's response
+    for (int delay = 0; delay < LATENCY; delay++) begin
       int count_before;
-      count_before = responses.size();
       @(negedge clk);
-      kill_valid = 1'b0;
-      repeat (3) @(negedge clk);
-      check(responses.size() == count_before, "killed read answered");
+      count_before     = responses.size();
+      symbuf_rd_valid  = 1'b1;
+      symbuf_rd.tag    = tag_b;
+      symbuf_rd.region = 7;
+      symbuf_rd.index  = 9;
+      for (int wait_clock = 0; wait_clock < delay; wait_clock++) begin
+        @(negedge clk);
+        symbuf_rd_valid = 1'b0;
+      end
+      kill_valid = 1'b1;
+      kill.tag   = tag_b;
+      @(negedge clk);
+      symbuf_rd_valid = 1'b0;
+      kill_valid      = 1'b0;
+      repeat (LATENCY) @(negedge clk);
+      check(responses.size() == count_before, $sformatf("read killed %0d clocks after it answered",
+                                                        delay));
     end
 
     // Reset under traffic clears ownership and sweeps the data
