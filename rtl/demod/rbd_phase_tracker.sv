@@ -400,25 +400,26 @@ module rbd_phase_tracker
   // ==========================================================================
 
 `ifndef SYNTHESIS
-  logic     [1:0] read_due;
-  rbd_tag_t       read_tag [2];
+  logic     [2:0] read_due;
+  rbd_tag_t       read_tag [3];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) read_due <= '0;
-    else read_due <= {read_due[0], symbuf_rd_valid};
+    else read_due <= {read_due[1:0], symbuf_rd_valid};
   end
 
   always_ff @(posedge clk) begin
     read_tag[0] <= symbuf_rd.tag;
     read_tag[1] <= read_tag[0];
+    read_tag[2] <= read_tag[1];
   end
 
   a_read_accepted :
   assert property (@(posedge clk) disable iff (!rst_n) symbuf_rd_valid |-> symbuf_rd_ready);
   a_response_in_step :
   assert property (@(posedge clk) disable iff (!rst_n)
-      read_due[1] && active[read_tag[1].ctx] && ctx_tag[read_tag[1].ctx] == read_tag[1] &&
-      !(kill_valid && kill.tag == read_tag[1]) |-> symbuf_rsp_valid);
+      read_due[2] && active[read_tag[2].ctx] && ctx_tag[read_tag[2].ctx] == read_tag[2] &&
+      !(kill_valid && kill.tag == read_tag[2]) |-> symbuf_rsp_valid);
 `endif
 
 endmodule

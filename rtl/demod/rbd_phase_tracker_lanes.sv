@@ -232,7 +232,8 @@ module rbd_phase_tracker_lanes
     e3_angle <= -(e2_nco + e2_phase);
   end
 
-  // The buffer answers in E3, and its word is registered before the CORDIC
+  // The buffer answers in E4 from its response register, which feeds the
+  // CORDIC directly
   logic                       e4_valid;
   sym_side_t                  e4_side;
   turn_t                      e4_angle;
@@ -247,9 +248,10 @@ module rbd_phase_tracker_lanes
   always_ff @(posedge clk) begin
     e4_side  <= e3_side;
     e4_angle <= e3_angle;
-    e4_x     <= signed'(symbuf_rsp.data[SAMPLE_W-1:0]);
-    e4_y     <= signed'(symbuf_rsp.data[IQ_W-1:SAMPLE_W]);
   end
+
+  assign e4_x = signed'(symbuf_rsp.data[SAMPLE_W-1:0]);
+  assign e4_y = signed'(symbuf_rsp.data[IQ_W-1:SAMPLE_W]);
 
   sym_side_t [ROTATE_LATENCY-1:0] rot_delay;
 
