@@ -196,12 +196,11 @@ package rbd_pkg;
     logic [PLAN_WORDS-1:0] unknown;
   } rbd_plan_ecc_t;
 
-  // Plan walk response, the stored codes of an entry and the bank they came
-  // from. The codes leave the RAM undecoded, because the macro read leaves no
-  // time for the decode before the port.
+  // Plan walk response, the corrected words of an entry with its bank and
+  // uncorrectable words
   typedef struct packed {
-    logic                                   bank;
-    logic [PLAN_WORDS-1:0][PLAN_CODE_W-1:0] code;
+    rbd_plan_ecc_t                          ecc;
+    logic [PLAN_WORDS-1:0][PLAN_WORD_W-1:0] word;
   } rbd_plan_walk_t;
 
   // ==========================================================================

@@ -141,7 +141,6 @@ module rbd_plan_table
   logic [      ADDR_W-1:0] apb_addr;
   logic [ PLAN_CODE_W-1:0] apb_code;
   logic                    read_pending;
-  logic [WORD_INDEX_W-1:0] read_word;
 
   assign plan_req_ready = sweep_done && !read_pending;
   assign apb_accept     = plan_req_valid && plan_req_ready;
@@ -166,7 +165,6 @@ module rbd_plan_table
   typedef enum logic [1:0] {
     SCRUB_READ,
     SCRUB_WAIT,
-    SCRUB_CHECK,
     SCRUB_WRITE
   } scrub_state_e;
 
@@ -186,7 +184,6 @@ module rbd_plan_table
   entry_code_t                                scrub_code;
 
   logic                                       event_room;
-  logic           [               ADDR_W-1:0] walk_addr;
   logic                                       rd_en;
   logic           [               ADDR_W-1:0] rd_addr;
   entry_code_t                                rd_data;
@@ -194,10 +191,13 @@ module rbd_plan_table
   logic           [               ADDR_W-1:0] wr_addr       [PLAN_WORDS];
   entry_code_t                                wr_data;
 
+  localparam int RAM_LATENCY = ram_read_latency(PLAN_CODE_W, DEPTH);
+
   // Walk and scrub reads wait while the event queue could not take the
-  // events of the two reads and the event register already in flight and
-  // their own
-  assign event_room = event_level <= ($clog2(EVENT_DEPTH + 1))'(unsigned'(EVENT_DEPTH - 4));
+  // events of the reads and the event register already in flight and their
+  // own
+  assign event_room = event_level <=
+      ($clog2(EVENT_DEPTH + 1))'(unsigned'(EVENT_DEPTH - RAM_LATENCY - 2));
   assign walk_req_ready = sweep_done && !apb_read && event_room;
   assign scrub_read     = scrub_state == SCRUB_READ && ctrl.scrub_enable && sweep_done
       && !apb_read && !walk_req_valid && event_room;
@@ -229,8 +229,9 @@ module rbd_plan_table
 
   for (genvar w = 0; w < PLAN_WORDS; w++) begin : g_ram
     rbd_ram_2p #(
-        .WIDTH(PLAN_CODE_W),
-        .DEPTH(DEPTH)
+        .WIDTH       (PLAN_CODE_W),
+        .DEPTH       (DEPTH),
+        .SIZE_LATENCY(1'b1)
     ) u_ram (
         .clk    (clk),
         .rst_n  (rst_n),
@@ -243,54 +244,64 @@ module rbd_plan_table
     );
   end
 
-  assign walk_rsp.code = rd_data;
-  assign walk_rsp.bank = walk_addr[ADDR_W-1];
-
   // ==========================================================================
   // Correction
   // ==========================================================================
 
-  // The macro words are registered before the SECDED decode, because the
-  // 512-word macros leave too little of the clock for it. The register read
-  // keeps its two-clock latency: its response is decoded from that register
-  // and leaves the unit unregistered. The walk response carries the raw code,
-  // which the scheduler decodes itself.
-  entry_code_t                                     check_code;
-  logic                                            check_walk;
-  logic                                            check_scrub;
-  logic        [      ADDR_W-1:0]                  check_walk_addr;
-  logic                                            check_apb_read;
-  logic        [WORD_INDEX_W-1:0]                  check_word;
-  logic                                            check_refused;
-  logic        [  PLAN_WORDS-1:0][PLAN_WORD_W-1:0] corrected;
-  logic        [  PLAN_WORDS-1:0][    CHECK_W-1:0] syndrome;
-  logic        [  PLAN_WORDS-1:0]                  single_error;
-  logic        [  PLAN_WORDS-1:0]                  double_error;
+  // Read details travel beside the RAMs, and the words are decoded in the
+  // clock they leave the wrappers
+  logic [RAM_LATENCY-1:0]                   stage_walk;
+  logic [RAM_LATENCY-1:0]                   stage_scrub;
+  logic [RAM_LATENCY-1:0]                   stage_apb_read;
+  logic [RAM_LATENCY-1:0][      ADDR_W-1:0] stage_addr;
+  logic [RAM_LATENCY-1:0][WORD_INDEX_W-1:0] stage_word;
+  logic                                     check_walk;
+  logic                                     check_scrub;
+  logic                                     check_apb_read;
+  logic [     ADDR_W-1:0]                   check_addr;
+  logic [WORD_INDEX_W-1:0]                  check_word;
+  logic [ PLAN_WORDS-1:0][ PLAN_WORD_W-1:0] corrected;
+  logic [ PLAN_WORDS-1:0][     CHECK_W-1:0] syndrome;
+  logic [ PLAN_WORDS-1:0]                   single_error;
+  logic [ PLAN_WORDS-1:0]                   double_error;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      check_walk     <= 1'b0;
-      check_scrub    <= 1'b0;
-      check_apb_read <= 1'b0;
+      stage_walk     <= '0;
+      stage_scrub    <= '0;
+      stage_apb_read <= '0;
     end else begin
-      check_walk     <= walk_rsp_valid;
-      check_scrub    <= scrub_state == SCRUB_WAIT;
-      check_apb_read <= read_pending;
+      stage_walk[0]     <= walk_req_valid && walk_req_ready;
+      stage_scrub[0]    <= scrub_read;
+      stage_apb_read[0] <= apb_read;
+      for (int stage = 1; stage < RAM_LATENCY; stage++) begin
+        stage_walk[stage]     <= stage_walk[stage-1];
+        stage_scrub[stage]    <= stage_scrub[stage-1];
+        stage_apb_read[stage] <= stage_apb_read[stage-1];
+      end
     end
   end
 
   always_ff @(posedge clk) begin
-    check_code      <= rd_data;
-    check_walk_addr <= walk_addr;
-    check_word      <= read_word;
-    check_refused   <= apb_refused;
+    stage_addr[0] <= rd_addr;
+    stage_word[0] <= plan_req.word;
+    for (int stage = 1; stage < RAM_LATENCY; stage++) begin
+      stage_addr[stage] <= stage_addr[stage-1];
+      stage_word[stage] <= stage_word[stage-1];
+    end
   end
+
+  assign check_walk     = stage_walk[RAM_LATENCY-1];
+  assign check_scrub    = stage_scrub[RAM_LATENCY-1];
+  assign check_apb_read = stage_apb_read[RAM_LATENCY-1];
+  assign check_addr     = stage_addr[RAM_LATENCY-1];
+  assign check_word     = stage_word[RAM_LATENCY-1];
 
   for (genvar w = 0; w < PLAN_WORDS; w++) begin : g_dec
     rbd_secded_dec #(
         .DATA_W(PLAN_WORD_W)
     ) u_dec (
-        .code        (check_code[w]),
+        .code        (rd_data[w]),
         .data        (corrected[w]),
         .syndrome    (syndrome[w]),
         .single_error(single_error[w]),
@@ -302,32 +313,38 @@ module rbd_plan_table
   // Responses
   // ==========================================================================
 
-  // A write is answered one clock after the request, a read two clocks after
+  // A write is answered one clock after the request, a read from the
+  // response register after the decode. No request is taken while a read is
+  // in flight.
+  plan_rsp_t plan_rsp_next;
+
+  assign read_pending = stage_apb_read != '0;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       walk_rsp_valid <= 1'b0;
-      read_pending   <= 1'b0;
       plan_rsp_valid <= 1'b0;
     end else begin
-      walk_rsp_valid <= walk_req_valid && walk_req_ready;
-      read_pending   <= apb_read;
-      plan_rsp_valid <= read_pending || (apb_accept && plan_req.write);
+      walk_rsp_valid <= check_walk;
+      plan_rsp_valid <= check_apb_read || (apb_accept && plan_req.write);
+    end
+  end
+
+  always_comb begin
+    plan_rsp_next = '0;
+    if (check_apb_read) begin
+      plan_rsp_next.rdata = corrected[check_word];
+      plan_rsp_next.error = double_error[check_word];
+    end else begin
+      plan_rsp_next.error = apb_refused;
     end
   end
 
   always_ff @(posedge clk) begin
-    read_word <= plan_req.word;
-    walk_addr <= {active_bank, walk_req};
-  end
-
-  always_comb begin
-    plan_rsp = '0;
-    if (check_apb_read) begin
-      plan_rsp.rdata = corrected[check_word];
-      plan_rsp.error = double_error[check_word];
-    end else begin
-      plan_rsp.error = check_refused;
-    end
+    walk_rsp.ecc.bank    <= check_addr[ADDR_W-1];
+    walk_rsp.ecc.unknown <= double_error;
+    walk_rsp.word        <= corrected;
+    plan_rsp             <= plan_rsp_next;
   end
 
   // ==========================================================================
@@ -357,16 +374,15 @@ module rbd_plan_table
           end
         end
         SCRUB_WAIT: begin
-          scrub_state   <= SCRUB_CHECK;
-          scrub_pending <= scrub_pending & ~write_hit;
-        end
-        SCRUB_CHECK: begin
-          scrub_pending <= scrub_pending & single_error & ~write_hit;
-          if (|(scrub_pending & single_error & ~write_hit)) begin
-            scrub_state <= SCRUB_WRITE;
+          if (!check_scrub) begin
+            scrub_pending <= scrub_pending & ~write_hit;
+          end else if (|(scrub_pending & single_error & ~write_hit)) begin
+            scrub_state   <= SCRUB_WRITE;
+            scrub_pending <= scrub_pending & single_error & ~write_hit;
           end else begin
-            scrub_state <= SCRUB_READ;
-            scrub_addr  <= scrub_addr + 1'b1;
+            scrub_state   <= SCRUB_READ;
+            scrub_pending <= scrub_pending & single_error & ~write_hit;
+            scrub_addr    <= scrub_addr + 1'b1;
           end
         end
         SCRUB_WRITE: begin
@@ -386,7 +402,7 @@ module rbd_plan_table
   // because decoding and encoding after the macro read do not fit one clock
   for (genvar w = 0; w < PLAN_WORDS; w++) begin : g_scrub_enc
     always_ff @(posedge clk) begin
-      if (scrub_state == SCRUB_CHECK) scrub_data[w] <= corrected[w];
+      if (check_scrub) scrub_data[w] <= corrected[w];
     end
 
     rbd_secded_enc #(
@@ -405,7 +421,7 @@ module rbd_plan_table
     event_next               = '0;
     event_next.mem           = MEM_PLAN;
     event_next.uncorrectable = |double_error;
-    event_next.address       = 16'({check_walk ? check_walk_addr : scrub_addr, event_word});
+    event_next.address       = 16'({check_addr, event_word});
     event_next.syndrome      = 8'(syndrome[event_word]);
   end
 
@@ -463,7 +479,7 @@ module rbd_plan_table
   assert property (@(posedge clk) disable iff (!rst_n)
       int'(mem_event_lost) < PLAN_WORDS && (mem_event_lost == '0 || event_push));
   assert property (@(posedge clk) disable iff (!rst_n) !(check_walk && check_scrub));
-  assert property (@(posedge clk) disable iff (!rst_n) check_scrub == (scrub_state == SCRUB_CHECK));
+  assert property (@(posedge clk) disable iff (!rst_n) check_scrub |-> scrub_state == SCRUB_WAIT);
   assert property (@(posedge clk) disable iff (!rst_n) event_level <= ($clog2(
       EVENT_DEPTH + 1
   ))'(unsigned'(EVENT_DEPTH)));
@@ -483,9 +499,7 @@ module rbd_plan_table
   assert property (@(posedge clk) disable iff (!rst_n)
       sweep_done || !(plan_req_ready || walk_req_ready));
   assert property (@(posedge clk) disable iff (!rst_n) !(read_pending && plan_req_ready));
-  assert property (@(posedge clk) disable iff (!rst_n) walk_rsp_valid == $past(
-      walk_req_valid && walk_req_ready
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n) walk_rsp_valid == $past(check_walk));
 `endif
 
 endmodule

@@ -192,62 +192,64 @@ module rbd_scheduler
   walk_t               stage_next   [STAGES];
   logic                final_accept;
 
-  // Walk position and read issue
-  logic  [COUNT_W-1:0] walk_head;
-  logic                w1_valid;
-  logic  [ENTRY_W-1:0] w1_entry;
-  logic                w1_move;
-  logic  [COUNT_W-1:0] read_index;
+  // Walk position and read issue. Entries come back in order from the plan
+  // table's response register into a queue, whose room the reads in flight
+  // reserve, so that a stalled walk never loses or reads again an entry.
+  // The queue holds the four clocks from a read to its entry's turn for
+  // stage 0 and one more, so the walk keeps one entry per clock without the
+  // stage chain reaching the read.
+  localparam int WALK_DEPTH = 5;
 
-  assign w1_move        = w1_valid && (!stage_valid[0] || stage_move[0]);
-  assign read_index     = w1_move ? walk_head + 1'b1 : walk_head;
-  assign walk_req_valid = read_index < active_count;
-  assign walk_req       = ENTRY_W'(read_index);
+  logic           [COUNT_W-1:0] walk_head;
+  logic           [COUNT_W-1:0] issue_index;
+  logic           [COUNT_W-1:0] walk_outstanding;
+  logic                         walk_pop;
+  logic                         walk_in_ready;
+  logic                         walk_out_valid;
+  walk_rsp_t                    walk_out;
+  logic [$clog2(WALK_DEPTH+1)-1:0] unused_walk_level;
 
-  // The word held in the RAM output is read again while the stage after it
-  // is stalled, so a stalled walk never loses an entry.
+  assign walk_outstanding = issue_index - walk_head;
+  assign walk_req_valid   = issue_index < active_count
+      && walk_outstanding < COUNT_W'(unsigned'(WALK_DEPTH));
+  assign walk_req         = ENTRY_W'(issue_index);
+  assign walk_pop         = walk_out_valid && (!stage_valid[0] || stage_move[0]);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      w1_valid  <= 1'b0;
-      w1_entry  <= '0;
-      walk_head <= '0;
+      walk_head   <= '0;
+      issue_index <= '0;
+    end else if (flush_done) begin
+      walk_head   <= '0;
+      issue_index <= '0;
     end else begin
-      w1_valid <= walk_req_valid && walk_req_ready && !flush_done;
-      w1_entry <= walk_req;
-      if (flush_done) begin
-        walk_head <= '0;
-      end else if (w1_move) begin
-        walk_head <= walk_head + 1'b1;
-      end
+      if (walk_req_valid && walk_req_ready) issue_index <= issue_index + 1'b1;
+      if (walk_pop) walk_head <= walk_head + 1'b1;
     end
   end
 
-  // Stage 0: SECDED correction
-  logic [PLAN_WORDS-1:0][PLAN_WORD_W-1:0] decoded;
-  logic [PLAN_WORDS-1:0]                  word_single;
-  logic [PLAN_WORDS-1:0]                  word_double;
+  rbd_fifo #(
+      .T    (walk_rsp_t),
+      .DEPTH(WALK_DEPTH)
+  ) u_walk_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (walk_rsp_valid),
+      .in_ready (walk_in_ready),
+      .in_data  (walk_rsp),
+      .out_valid(walk_out_valid),
+      .out_ready(walk_pop),
+      .out_data (walk_out),
+      .level    (unused_walk_level)
+  );
 
-  for (genvar w = 0; w < PLAN_WORDS; w++) begin : g_decode
-    logic [PLAN_CODE_W-PLAN_WORD_W-1:0] syndrome;
-
-    rbd_secded_dec #(
-        .DATA_W(PLAN_WORD_W)
-    ) u_dec (
-        .code        (walk_rsp.code[w]),
-        .data        (decoded[w]),
-        .syndrome    (syndrome),
-        .single_error(word_single[w]),
-        .double_error(word_double[w])
-    );
-  end
-
+  // Stage 0: entry index and uncorrectable words
   always_comb begin
-    stage_next[0]                  = '0;
-    stage_next[0].entry            = w1_entry;
-    stage_next[0].word             = decoded;
-    stage_next[0].plan_ecc.bank    = walk_rsp.bank;
-    stage_next[0].plan_ecc.unknown = word_double;
-    stage_next[0].ecc_error        = |word_double;
+    stage_next[0]           = '0;
+    stage_next[0].entry     = ENTRY_W'(walk_head);
+    stage_next[0].word      = walk_out.word;
+    stage_next[0].plan_ecc  = walk_out.ecc;
+    stage_next[0].ecc_error = |walk_out.ecc.unknown;
   end
 
   // Stage 1: fields, range checks, length, K' and Kb
@@ -364,7 +366,7 @@ module rbd_scheduler
     if (!rst_n) begin
       stage_valid <= '0;
     end else begin
-      if (!stage_valid[0] || stage_move[0]) stage_valid[0] <= w1_move;
+      if (!stage_valid[0] || stage_move[0]) stage_valid[0] <= walk_pop;
       for (int k = 1; k < STAGES; k++) begin
         if (!stage_valid[k] || stage_move[k]) stage_valid[k] <= stage_move[k-1];
       end
@@ -562,11 +564,14 @@ module rbd_scheduler
   end
 
   // Descriptor store
+  localparam int DESC_LATENCY = ram_read_latency(DESC_W, QUEUE_SLOTS);
+
   logic [DESC_W-1:0] desc_read;
 
   rbd_ram_2p #(
-      .WIDTH(DESC_W),
-      .DEPTH(QUEUE_SLOTS)
+      .WIDTH       (DESC_W),
+      .DEPTH       (QUEUE_SLOTS),
+      .SIZE_LATENCY(1'b1)
   ) u_desc_ram (
       .clk    (clk),
       .rst_n  (rst_n),
@@ -619,28 +624,46 @@ module rbd_scheduler
   // Output
   // ==========================================================================
 
-  event_e                       event_stage_kind;
-  logic                         event_stage_overlap;
-  logic       [   SCOUNT_W-1:0] event_stage_start;
-  sched_req_t                   out_data;
-  logic                         out_valid;
-  logic                         out_ready;
-  logic       [OUT_COUNT_W-1:0] out_level;
-  logic                         out_done;
+  // An event waits beside the descriptor read and leaves with its word
+  logic       [DESC_LATENCY-1:0]               event_delay_valid;
+  event_e     [DESC_LATENCY-1:0]               event_delay_kind;
+  logic       [DESC_LATENCY-1:0]               event_delay_overlap;
+  logic       [DESC_LATENCY-1:0][SCOUNT_W-1:0] event_delay_start;
+  event_e                                      event_stage_kind;
+  logic                                        event_stage_overlap;
+  logic       [    SCOUNT_W-1:0]               event_stage_start;
+  sched_req_t                                  out_data;
+  logic                                        out_valid;
+  logic                                        out_ready;
+  logic       [ OUT_COUNT_W-1:0]               out_level;
+  logic                                        out_done;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      event_stage_valid <= 1'b0;
+      event_delay_valid <= '0;
     end else begin
-      event_stage_valid <= event_issue;
+      event_delay_valid[0] <= event_issue;
+      for (int delay = 1; delay < DESC_LATENCY; delay++) begin
+        event_delay_valid[delay] <= event_delay_valid[delay-1];
+      end
     end
   end
 
   always_ff @(posedge clk) begin
-    event_stage_kind    <= event_kind;
-    event_stage_start   <= head_start[event_carrier];
-    event_stage_overlap <= head_start[event_carrier] < last_end[event_carrier];
+    event_delay_kind[0]    <= event_kind;
+    event_delay_start[0]   <= head_start[event_carrier];
+    event_delay_overlap[0] <= head_start[event_carrier] < last_end[event_carrier];
+    for (int delay = 1; delay < DESC_LATENCY; delay++) begin
+      event_delay_kind[delay]    <= event_delay_kind[delay-1];
+      event_delay_start[delay]   <= event_delay_start[delay-1];
+      event_delay_overlap[delay] <= event_delay_overlap[delay-1];
+    end
   end
+
+  assign event_stage_valid   = event_delay_valid[DESC_LATENCY-1];
+  assign event_stage_kind    = event_delay_kind[DESC_LATENCY-1];
+  assign event_stage_start   = event_delay_start[DESC_LATENCY-1];
+  assign event_stage_overlap = event_delay_overlap[DESC_LATENCY-1];
 
   // An entry with an uncorrectable word keeps reason plan ECC in a flush, so
   // that its unknown fields stay marked
@@ -712,7 +735,7 @@ module rbd_scheduler
     end
   end
 
-  assign flush_done = flushing && queues_empty && !event_stage_valid && !w1_valid
+  assign flush_done = flushing && queues_empty && event_delay_valid == '0
       && stage_valid == '0 && walk_head >= active_count;
 
   // A pulse during a flush is ignored. A flush takes a few hundred clocks at
@@ -732,8 +755,12 @@ module rbd_scheduler
   // ==========================================================================
 
 `ifndef SYNTHESIS
-  // RAM data arrives exactly one clock after each granted read
-  assert property (@(posedge clk) disable iff (!rst_n) walk_rsp_valid == w1_valid || flush_done);
+  // Every response finds room, and the walk is idle when it restarts
+  assert property (@(posedge clk) disable iff (!rst_n) walk_rsp_valid |-> walk_in_ready);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      walk_outstanding <= COUNT_W'(unsigned'(WALK_DEPTH)));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      flush_done |-> issue_index == walk_head && !walk_out_valid && !walk_rsp_valid);
 
   // Output queue never overflows and reports are never dropped
   assert property (@(posedge clk) disable iff (!rst_n) !(out_valid && !out_ready));

@@ -276,36 +276,58 @@ module tb_plan_table;
   // Walk port
   // ==========================================================================
 
-  int walk_reads;
+  // The walk answers from the response register after the decode, the
+  // wrapper read plus one clock after each request taken
+  localparam int WALK_LATENCY = ram_read_latency(PLAN_CODE_W, 2 * ENTRIES) + 1;
+
+  typedef struct {
+    longint         due;
+    rbd_plan_walk_t response;
+  } walk_seen_t;
+
+  int         walk_reads;
+  longint     walk_clock = 0;
+  walk_seen_t walk_log   [$];
+
+  always @(posedge clk) begin
+    walk_clock <= walk_clock + 1;
+    if (rst_n && walk_rsp_valid) walk_log.push_back('{walk_clock, walk_rsp});
+  end
 
   task automatic walk_check(input int count);
-    int entry;
-    entry = 0;
-    while (entry < count) begin
+    longint sent[$];
+    walk_log.delete();
+    while (sent.size() < count) begin
       walk_req_valid <= ($urandom_range(0, 99) < 70);
-      walk_req       <= ENTRY_W'(entry);
+      walk_req       <= ENTRY_W'(sent.size());
       @(posedge clk);
-      if (walk_req_valid && walk_req_ready) begin
-        @(negedge clk);
-        if (!walk_rsp_valid) fail("walk response missing");
-        for (int w = 0; w < PLAN_WORDS; w++) begin
-          if (walk_rsp.code[w] != encode(stored[model_active][entry][w])) begin
-            fail($sformatf("walk entry %0d word %0d", entry, w));
-          end
-        end
-        if (walk_rsp.bank != model_active[0]) begin
-          fail($sformatf("walk entry %0d bank %0b", entry, walk_rsp.bank));
-        end
-        walk_reads++;
-        entry++;
-      end
+      if (walk_req_valid && walk_req_ready) sent.push_back(walk_clock);
     end
     walk_req_valid <= 1'b0;
+    repeat (WALK_LATENCY + 1) @(posedge clk);
+    if (walk_log.size() != count) fail($sformatf("%0d walk responses for %0d reads", walk_log.size(), count));
+    foreach (walk_log[entry]) begin
+      if (entry >= count) break;
+      if (walk_log[entry].due != sent[entry] + WALK_LATENCY) begin
+        fail($sformatf("walk entry %0d answered after %0d clocks", entry,
+                       walk_log[entry].due - sent[entry]));
+      end
+      for (int w = 0; w < PLAN_WORDS; w++) begin
+        if (walk_log[entry].response.word[w] != stored[model_active][entry][w]) begin
+          fail($sformatf("walk entry %0d word %0d", entry, w));
+        end
+      end
+      if (walk_log[entry].response.ecc != '{bank: model_active[0], unknown: '0}) begin
+        fail($sformatf("walk entry %0d bank %0b unknown %b", entry,
+                       walk_log[entry].response.ecc.bank, walk_log[entry].response.ecc.unknown));
+      end
+      walk_reads++;
+    end
   endtask
 
   // Double-bit errors in the given words of one entry of the active bank. The
-  // walk passes the stored codes and the bank, and the lowest bad word is
-  // logged with the rest counted lost.
+  // walk marks the bad words and passes the others corrected with the bank,
+  // and the lowest bad word is logged with the rest counted lost.
   task automatic walk_bad_words(input int entry, input logic [PLAN_WORDS-1:0] bad);
     int                     address;
     int                     lost;
@@ -322,24 +344,30 @@ module tb_plan_table;
       end
     end
     event_log.delete();
+    walk_log.delete();
     lost = lost_events;
     walk_req_valid <= 1'b1;
     walk_req       <= ENTRY_W'(entry);
     do @(posedge clk); while (!walk_req_ready);
     walk_req_valid <= 1'b0;
-    @(negedge clk);
-    if (!walk_rsp_valid) fail("walk response missing");
-    if (walk_rsp.bank != model_active[0]) begin
-      fail($sformatf("bad words %b: walk gave bank %0b, expected %0d", bad, walk_rsp.bank,
-                     model_active));
-    end
-    for (int w = 0; w < PLAN_WORDS; w++) begin
-      if (walk_rsp.code[w] != code[w]) begin
-        fail($sformatf("bad words %b: word %0d read %h, stored %h", bad, w, walk_rsp.code[w],
-                       code[w]));
+    repeat (40) @(posedge clk);
+    if (walk_log.size() != 1) begin
+      fail($sformatf("bad words %b: %0d walk responses", bad, walk_log.size()));
+    end else begin
+      if (walk_log[0].response.ecc.bank != model_active[0]) begin
+        fail($sformatf("bad words %b: walk gave bank %0b, expected %0d", bad,
+                       walk_log[0].response.ecc.bank, model_active));
+      end
+      if (walk_log[0].response.ecc.unknown != bad) begin
+        fail($sformatf("bad words %b: walk marked %b", bad, walk_log[0].response.ecc.unknown));
+      end
+      for (int w = 0; w < PLAN_WORDS; w++) begin
+        if (!bad[w] && walk_log[0].response.word[w] != stored[model_active][entry][w]) begin
+          fail($sformatf("bad words %b: word %0d read %h, stored %h", bad, w,
+                         walk_log[0].response.word[w], stored[model_active][entry][w]));
+        end
       end
     end
-    repeat (40) @(posedge clk);
     if (event_log.size() != 1 || !event_log[0].uncorrectable
         || int'(event_log[0].address) != address * 4 + first) begin
       fail($sformatf("bad words %b: %0d events, first at address %0d", bad, event_log.size(),
@@ -492,7 +520,7 @@ module tb_plan_table;
       int entry;
       entry = 10 + round;
       poke(round, ENTRIES + entry, encode(stored[1][entry][round]) ^ (39'd1 << (3 + round)));
-      while (!(u_dut.scrub_state == u_dut.SCRUB_CHECK && int'(u_dut.scrub_addr) == ENTRIES + entry))
+      while (!(u_dut.check_scrub && int'(u_dut.scrub_addr) == ENTRIES + entry))
       @(posedge clk);
       value = $urandom;
       write_word(1'b0, entry, round, value, 1'b0);

@@ -207,7 +207,20 @@ module tb_scheduler;
   // Plan table model
   // ==========================================================================
 
-  rbd_plan_walk_t                         bank         [2] [512];
+  // Stored entries keep their codes, which the model decodes as the plan
+  // table does and answers three clocks after the read
+  typedef struct packed {
+    logic                                   bank;
+    logic [PLAN_WORDS-1:0][PLAN_CODE_W-1:0] code;
+  } stored_entry_t;
+
+  localparam int WALK_LATENCY = 3;
+
+  stored_entry_t                          bank         [2] [512];
+  logic                                   read_valid   [WALK_LATENCY];
+  stored_entry_t                          read_entry   [WALK_LATENCY];
+  logic [PLAN_WORDS-1:0][PLAN_WORD_W-1:0] read_word;
+  logic [PLAN_WORDS-1:0]                  read_double;
   int                                     bank_count   [2];
   int                                     plan_bank    [2];
   int                                     active;
@@ -235,10 +248,33 @@ module tb_scheduler;
     swap_pending         = 1'b1;
   endtask
 
+  for (genvar w = 0; w < PLAN_WORDS; w++) begin : g_decode
+    logic [PLAN_CODE_W-PLAN_WORD_W-1:0] unused_syndrome;
+    logic                               unused_single;
+
+    rbd_secded_dec #(
+        .DATA_W(PLAN_WORD_W)
+    ) u_dec (
+        .code        (read_entry[WALK_LATENCY-2].code[w]),
+        .data        (read_word[w]),
+        .syndrome    (unused_syndrome),
+        .single_error(unused_single),
+        .double_error(read_double[w])
+    );
+  end
+
   always @(posedge clk) begin
     walk_req_ready <= ($urandom_range(0, 99) < 80);
-    walk_rsp_valid <= walk_req_valid && walk_req_ready;
-    if (walk_req_valid && walk_req_ready) walk_rsp <= bank[active][walk_req];
+    read_valid[0]  <= rst_n && walk_req_valid && walk_req_ready;
+    read_entry[0]  <= bank[active][walk_req];
+    for (int stage = 1; stage < WALK_LATENCY - 1; stage++) begin
+      read_valid[stage] <= read_valid[stage-1];
+      read_entry[stage] <= read_entry[stage-1];
+    end
+    walk_rsp_valid          <= read_valid[WALK_LATENCY-2];
+    walk_rsp.ecc.bank       <= read_entry[WALK_LATENCY-2].bank;
+    walk_rsp.ecc.unknown    <= read_double;
+    walk_rsp.word           <= read_word;
     if (rst_n && flush_done && swap_pending) begin
       active       <= 1 - active;
       swap_pending <= 1'b0;
