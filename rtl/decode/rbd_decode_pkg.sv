@@ -32,7 +32,10 @@ package rbd_decode_pkg;
     rbd_chunk_t               data;
   } rbd_chunk_req_t;
 
-  // Answer to every accepted request, two clocks later
+  // Clocks from an accepted chunk or load request to its answer
+  localparam int POOL_LATENCY = 3;
+
+  // Answer to every accepted request, POOL_LATENCY clocks later
   typedef struct packed {
     rbd_tag_t   tag;
     logic       write;

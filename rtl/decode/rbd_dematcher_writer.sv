@@ -43,14 +43,15 @@ module rbd_dematcher_writer
   // ==========================================================================
 
   localparam int FLUSH_FIFO_DEPTH = 8;
-  localparam int CLAIM_FIFO_DEPTH = 4;
+  localparam int CLAIM_FIFO_DEPTH = POOL_LATENCY + 2;
   localparam int JOB_SLOTS = 4;
   localparam int JOB_LEVEL_W = $clog2(JOB_SLOTS + 1);
   localparam logic [JOB_LEVEL_W-1:0] JOB_LEVEL_MAX = JOB_LEVEL_W'(JOB_SLOTS);
   localparam int LLR_MAX = 31;
 
   localparam int LEVEL_W = $clog2(CLAIM_FIFO_DEPTH + 1);
-  localparam logic [LEVEL_W-1:0] CLAIM_ROOM = LEVEL_W'(CLAIM_FIFO_DEPTH - 3);
+  localparam logic [LEVEL_W-1:0] CLAIM_ROOM = LEVEL_W'(CLAIM_FIFO_DEPTH - POOL_LATENCY - 1);
+  localparam int OUTSTANDING_W = $clog2(POOL_LATENCY + 1);
   localparam int FLUSH_LEVEL_W = $clog2(FLUSH_FIFO_DEPTH + 1);
   localparam logic [FLUSH_LEVEL_W-1:0] FLUSH_LEVEL_MAX = FLUSH_LEVEL_W'(FLUSH_FIFO_DEPTH);
   localparam logic signed [CH_LLR_W:0] SUM_MAX = (CH_LLR_W + 1)'(LLR_MAX);
@@ -128,7 +129,7 @@ module rbd_dematcher_writer
   } writer_state_e;
 
   writer_state_e                     writer_state;
-  logic             [           1:0] outstanding;
+  logic             [OUTSTANDING_W-1:0] outstanding;
   logic                              chunk_fire;
   logic                              claim_fifo_ready;
   logic             [   LEVEL_W-1:0] claim_level;
@@ -211,7 +212,7 @@ module rbd_dematcher_writer
       writer_state <= WRITER_NEXT;
       outstanding  <= '0;
     end else begin
-      outstanding <= outstanding + 2'(chunk_fire) - 2'(chunk_rsp_valid);
+      outstanding <= outstanding + OUTSTANDING_W'(chunk_fire) - OUTSTANDING_W'(chunk_rsp_valid);
       case (writer_state)
         WRITER_NEXT: if (chunk_fire && !chunk_req.write) writer_state <= WRITER_READ_WAIT;
         WRITER_READ_WAIT:

@@ -52,7 +52,13 @@ module rbd_llr_pool
   localparam int CODE_W = CHUNK_W + CHECK_W;
   localparam int EVENT_FIFO_DEPTH = 4;
 
+  localparam int RAM_LATENCY = ram_read_latency(CODE_W, DEPTH);
   localparam logic [ADDR_W-1:0] LAST_ADDR = ADDR_W'(DEPTH - 1);
+
+  // The readers count on the answer in POOL_LATENCY clocks
+  if (RAM_LATENCY + 1 != POOL_LATENCY) begin : g_latency_error
+    $error("rbd_llr_pool: read latency differs from POOL_LATENCY");
+  end
   localparam int EVENT_LEVEL_W = $clog2(EVENT_FIFO_DEPTH + 1);
   localparam logic [EVENT_LEVEL_W-1:0] EVENT_LEVEL_MAX = EVENT_LEVEL_W'(EVENT_FIFO_DEPTH);
 
@@ -136,6 +142,33 @@ module rbd_llr_pool
   );
 
   // ==========================================================================
+  // Access details along the pipeline
+  // ==========================================================================
+
+  logic     [RAM_LATENCY-1:0]             access_load_valid;
+  logic     [RAM_LATENCY-1:0]             access_chunk_valid;
+  rbd_tag_t [RAM_LATENCY-1:0]             access_tag;
+  logic     [RAM_LATENCY-1:0]             access_ok;
+  logic     [RAM_LATENCY-1:0]             access_write;
+  logic     [RAM_LATENCY-1:0][BANK_W-1:0] access_bank;
+  addr_t    [RAM_LATENCY-1:0]             access_addr;
+  logic                                   check_load_valid;
+  logic                                   check_chunk_valid;
+  logic                                   check_load_ok;
+  logic                                   check_chunk_ok;
+  logic                                   check_uncorrectable;
+  logic     [      BANKS-1:0]             check_double;
+  logic     [    CHUNK_W-1:0]             check_data     [BANKS];
+  rbd_tag_t                               stage2_load_tag;
+  logic                                   stage2_load_ok;
+  logic                                   stage2_chunk_valid;
+  rbd_tag_t                               stage2_chunk_tag;
+  logic                                   stage2_chunk_ok;
+  logic     [     BANK_W-1:0]             stage2_chunk_bank;
+  logic                                   stage2_load_valid;
+  addr_t                                  stage2_access_addr;
+
+  // ==========================================================================
   // Banks
   // ==========================================================================
 
@@ -146,8 +179,9 @@ module rbd_llr_pool
     READ_SCRUB = 2'd3
   } read_kind_e;
 
-  read_kind_e               stage1_kind    [BANKS];
-  addr_t                    stage1_addr    [BANKS];
+  read_kind_e               read_kind      [BANKS][RAM_LATENCY];
+  addr_t                    read_addr      [BANKS][RAM_LATENCY];
+  logic                     read_hit       [BANKS][RAM_LATENCY];
   read_kind_e               stage2_kind    [BANKS];
   addr_t                    stage2_addr    [BANKS];
   logic                     stage2_hit     [BANKS];
@@ -174,6 +208,9 @@ module rbd_llr_pool
     logic                scrub_read;
     logic                scrub_write;
     logic                scrub_idle;
+    logic                scrub_in_flight;
+    read_kind_e          check_kind;
+    addr_t               check_addr;
     logic  [CHUNK_W-1:0] decoded;
     logic  [CHECK_W-1:0] syndrome;
     logic                single_error;
@@ -185,8 +222,14 @@ module rbd_llr_pool
     assign chunk_here = chunk_fire && chunk_bank == BANK_INDEX;
     assign busy = sweeping || load_fire || chunk_here;
     assign scrub_write = !busy && writeback_valid[bank];
-    assign scrub_idle  = stage1_kind[bank] != READ_SCRUB && stage2_kind[bank] != READ_SCRUB &&
-        !writeback_valid[bank];
+    always_comb begin
+      scrub_in_flight = stage2_kind[bank] == READ_SCRUB;
+      for (int stage = 0; stage < RAM_LATENCY; stage++) begin
+        scrub_in_flight |= read_kind[bank][stage] == READ_SCRUB;
+      end
+    end
+
+    assign scrub_idle = !scrub_in_flight && !writeback_valid[bank];
     assign scrub_read = !busy && ctrl.scrub_enable && scrub_idle;
 
     // Bank port
@@ -233,19 +276,39 @@ module rbd_llr_pool
         .rdata(ram_rdata)
     );
 
-    // Read pipeline
+    // Read details travel beside the RAM, the word is decoded in the clock it
+    // leaves the wrapper, and the result is registered. A write that lands
+    // on the word while its read is in flight is noted for the scrubber.
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        stage1_kind[bank] <= READ_NONE;
+        for (int stage = 0; stage < RAM_LATENCY; stage++) read_kind[bank][stage] <= READ_NONE;
         stage2_kind[bank] <= READ_NONE;
       end else begin
-        if (load_fire) stage1_kind[bank] <= READ_LOAD;
-        else if (chunk_here && !chunk_req.write) stage1_kind[bank] <= READ_CHUNK;
-        else if (scrub_read) stage1_kind[bank] <= READ_SCRUB;
-        else stage1_kind[bank] <= READ_NONE;
-        stage2_kind[bank] <= stage1_kind[bank];
+        if (load_fire) read_kind[bank][0] <= READ_LOAD;
+        else if (chunk_here && !chunk_req.write) read_kind[bank][0] <= READ_CHUNK;
+        else if (scrub_read) read_kind[bank][0] <= READ_SCRUB;
+        else read_kind[bank][0] <= READ_NONE;
+        for (int stage = 1; stage < RAM_LATENCY; stage++) begin
+          read_kind[bank][stage] <= read_kind[bank][stage-1];
+        end
+        stage2_kind[bank] <= check_kind;
       end
     end
+
+    always_ff @(posedge clk) begin
+      read_addr[bank][0] <= ram_addr;
+      read_hit[bank][0]  <= 1'b0;
+      for (int stage = 1; stage < RAM_LATENCY; stage++) begin
+        read_addr[bank][stage] <= read_addr[bank][stage-1];
+        read_hit[bank][stage]  <= read_hit[bank][stage-1] ||
+            (bank_write[bank] && bank_write_addr[bank] == read_addr[bank][stage-1]);
+      end
+    end
+
+    assign check_kind = read_kind[bank][RAM_LATENCY-1];
+    assign check_addr = read_addr[bank][RAM_LATENCY-1];
+    assign check_data[bank] = decoded;
+    assign check_double[bank] = double_error;
 
     rbd_secded_dec #(
         .DATA_W(CHUNK_W)
@@ -257,14 +320,16 @@ module rbd_llr_pool
         .double_error(double_error)
     );
 
+    // A blocked access returns zeros
     always_ff @(posedge clk) begin
-      stage1_addr[bank]     <= ram_addr;
-      stage2_addr[bank]     <= stage1_addr[bank];
-      stage2_hit[bank]      <= bank_write[bank] && bank_write_addr[bank] == stage1_addr[bank];
-      stage2_data[bank]     <= decoded;
+      stage2_addr[bank]     <= check_addr;
+      stage2_hit[bank]      <= read_hit[bank][RAM_LATENCY-1] ||
+          (bank_write[bank] && bank_write_addr[bank] == check_addr);
+      stage2_data[bank]     <= (check_kind == READ_LOAD && !check_load_ok) ||
+          (check_kind == READ_CHUNK && !check_chunk_ok) ? '0 : decoded;
       stage2_syndrome[bank] <= syndrome;
-      stage2_single[bank]   <= single_error && stage1_kind[bank] != READ_NONE;
-      stage2_double[bank]   <= double_error && stage1_kind[bank] != READ_NONE;
+      stage2_single[bank]   <= single_error && check_kind != READ_NONE;
+      stage2_double[bank]   <= double_error && check_kind != READ_NONE;
     end
 
     // Scrub write-back
@@ -304,92 +369,86 @@ module rbd_llr_pool
   end
 
   // ==========================================================================
-  // Access details along the pipeline
+  // Access pipeline
   // ==========================================================================
-
-  rbd_tag_t              stage1_load_tag;
-  logic                  stage1_load_ok;
-  rbd_tag_t              stage2_load_tag;
-  logic                  stage2_load_ok;
-  logic                  stage1_chunk_valid;
-  rbd_tag_t              stage1_chunk_tag;
-  logic                  stage1_chunk_write;
-  logic                  stage1_chunk_ok;
-  logic     [BANK_W-1:0] stage1_chunk_bank;
-  logic                  stage2_chunk_valid;
-  rbd_tag_t              stage2_chunk_tag;
-  logic                  stage2_chunk_write;
-  logic                  stage2_chunk_ok;
-  logic     [BANK_W-1:0] stage2_chunk_bank;
-  logic                  stage1_load_valid;
-  logic                  stage2_load_valid;
-  addr_t                 stage1_access_addr;
-  addr_t                 stage2_access_addr;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      stage1_load_valid  <= 1'b0;
+      access_load_valid  <= '0;
+      access_chunk_valid <= '0;
       stage2_load_valid  <= 1'b0;
-      stage1_chunk_valid <= 1'b0;
       stage2_chunk_valid <= 1'b0;
     end else begin
-      stage1_load_valid  <= load_fire;
-      stage2_load_valid  <= stage1_load_valid;
-      stage1_chunk_valid <= chunk_fire;
-      stage2_chunk_valid <= stage1_chunk_valid;
+      access_load_valid[0]  <= load_fire;
+      access_chunk_valid[0] <= chunk_fire;
+      for (int stage = 1; stage < RAM_LATENCY; stage++) begin
+        access_load_valid[stage]  <= access_load_valid[stage-1];
+        access_chunk_valid[stage] <= access_chunk_valid[stage-1];
+      end
+      stage2_load_valid  <= check_load_valid;
+      stage2_chunk_valid <= check_chunk_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    stage1_load_tag    <= load_req.tag;
-    stage1_load_ok     <= load_owner_ok;
-    stage2_load_tag    <= stage1_load_tag;
-    stage2_load_ok     <= stage1_load_ok;
-    stage1_chunk_tag   <= chunk_req.tag;
-    stage1_chunk_write <= chunk_req.write;
-    stage1_chunk_ok    <= chunk_owner_ok;
-    stage1_chunk_bank  <= chunk_bank;
-    stage2_chunk_tag   <= stage1_chunk_tag;
-    stage2_chunk_write <= stage1_chunk_write;
-    stage2_chunk_ok    <= stage1_chunk_ok;
-    stage2_chunk_bank  <= stage1_chunk_bank;
-    stage1_access_addr <= load_fire ? load_addr : chunk_addr;
-    stage2_access_addr <= stage1_access_addr;
+    access_tag[0]   <= load_fire ? load_req.tag : chunk_req.tag;
+    access_ok[0]    <= load_fire ? load_owner_ok : chunk_owner_ok;
+    access_write[0] <= chunk_req.write;
+    access_bank[0]  <= chunk_bank;
+    access_addr[0]  <= load_fire ? load_addr : chunk_addr;
+    for (int stage = 1; stage < RAM_LATENCY; stage++) begin
+      access_tag[stage]   <= access_tag[stage-1];
+      access_ok[stage]    <= access_ok[stage-1];
+      access_write[stage] <= access_write[stage-1];
+      access_bank[stage]  <= access_bank[stage-1];
+      access_addr[stage]  <= access_addr[stage-1];
+    end
+    stage2_load_tag    <= access_tag[RAM_LATENCY-1];
+    stage2_load_ok     <= check_load_ok;
+    stage2_chunk_tag   <= access_tag[RAM_LATENCY-1];
+    stage2_chunk_ok    <= check_chunk_ok;
+    stage2_chunk_bank  <= access_bank[RAM_LATENCY-1];
+    stage2_access_addr <= access_addr[RAM_LATENCY-1];
   end
+
+  assign check_load_valid  = access_load_valid[RAM_LATENCY-1];
+  assign check_chunk_valid = access_chunk_valid[RAM_LATENCY-1];
+  assign check_load_ok     = access_ok[RAM_LATENCY-1];
+  assign check_chunk_ok    = access_ok[RAM_LATENCY-1];
 
   // ==========================================================================
   // Responses
   // ==========================================================================
 
-  logic load_uncorrectable;
+  // Both responses leave from registers: the load takes the banks' result
+  // registers, and the chunk its own word, chosen before the register
+  assign check_uncorrectable = check_double != '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      load_rsp_valid  <= 1'b0;
+      chunk_rsp_valid <= 1'b0;
+    end else begin
+      load_rsp_valid  <= check_load_valid;
+      chunk_rsp_valid <= check_chunk_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    load_rsp.tag    <= access_tag[RAM_LATENCY-1];
+    load_rsp.error  <= !check_load_ok || check_uncorrectable;
+    chunk_rsp.tag   <= access_tag[RAM_LATENCY-1];
+    chunk_rsp.write <= access_write[RAM_LATENCY-1];
+    chunk_rsp.error <= !check_chunk_ok ||
+        (!access_write[RAM_LATENCY-1] && check_double[access_bank[RAM_LATENCY-1]]);
+    chunk_rsp.data  <= rbd_chunk_t'(check_chunk_ok && !access_write[RAM_LATENCY-1] ?
+        check_data[access_bank[RAM_LATENCY-1]] : '0);
+  end
 
   always_comb begin
-    load_uncorrectable = 1'b0;
     for (int bank = 0; bank < BANKS; bank++) begin
-      load_uncorrectable |= stage2_double[bank];
+      load_rsp.llr[bank*CHUNK_LLRS+:CHUNK_LLRS] = rbd_chunk_t'(stage2_data[bank]);
     end
-  end
-
-  always_comb begin
-    load_rsp_valid = stage2_load_valid;
-    load_rsp       = '0;
-    load_rsp.tag   = stage2_load_tag;
-    load_rsp.error = !stage2_load_ok || load_uncorrectable;
-    if (stage2_load_ok) begin
-      for (int bank = 0; bank < BANKS; bank++) begin
-        load_rsp.llr[bank*CHUNK_LLRS+:CHUNK_LLRS] = rbd_chunk_t'(stage2_data[bank]);
-      end
-    end
-  end
-
-  always_comb begin
-    chunk_rsp_valid = stage2_chunk_valid;
-    chunk_rsp = '0;
-    chunk_rsp.tag = stage2_chunk_tag;
-    chunk_rsp.write = stage2_chunk_write;
-    chunk_rsp.error = !stage2_chunk_ok || (!stage2_chunk_write && stage2_double[stage2_chunk_bank]);
-    if (stage2_chunk_ok && !stage2_chunk_write)
-      chunk_rsp.data = rbd_chunk_t'(stage2_data[stage2_chunk_bank]);
   end
 
   // ==========================================================================
@@ -506,8 +565,8 @@ module rbd_llr_pool
 `ifndef SYNTHESIS
   assert property (@(posedge clk) disable iff (!rst_n) sweeping |-> !load_fire && !chunk_fire);
   assert property (@(posedge clk) disable iff (!rst_n) load_fire |-> !chunk_fire);
-  assert property (@(posedge clk) disable iff (!rst_n) load_fire |=> ##1 load_rsp_valid);
-  assert property (@(posedge clk) disable iff (!rst_n) chunk_fire |=> ##1 chunk_rsp_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) load_fire |-> ##POOL_LATENCY load_rsp_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) chunk_fire |-> ##POOL_LATENCY chunk_rsp_valid);
   assert property (@(posedge clk) disable iff (!rst_n) !(load_rsp_valid && chunk_rsp_valid));
   assert property (@(posedge clk) disable iff (!rst_n) $fell(sweeping) |-> sweep_addr == '0);
   assert property (@(posedge clk) disable iff (!rst_n) !sweeping |=> !sweeping);

@@ -46,7 +46,7 @@ module rbd_ldpc_loader
   localparam int CB_POSITION_W = NCB_W + 1;
   localparam int PUNCTURED = 2;
   localparam int INFO_COLUMNS = 10;
-  localparam int RESPONSE_LATENCY = 2;
+  localparam int RESPONSE_LATENCY = 3;  // the LLR pool's POOL_LATENCY
   localparam int BEAT_SHIFT = $clog2(BEAT);
   localparam int LANE_SHIFT = $clog2(APP_W);
   localparam logic [ZC_W:0] BEAT_LANES = (ZC_W + 1)'(unsigned'(BEAT));

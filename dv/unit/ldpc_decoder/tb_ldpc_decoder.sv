@@ -9,7 +9,7 @@ module tb_ldpc_decoder;
   localparam int MAX_JOBS = 96;
   localparam int NCB_MAX = 8000;
   localparam int K_MAX = 1552;
-  localparam int POOL_LATENCY = 2;
+  localparam int POOL_LATENCY = 3;
   localparam int WATCHDOG = 150000;
   localparam int PHASES = 14;
   localparam int APP_WORDS = 10;

@@ -12,6 +12,8 @@ module tb_llr_pool;
   localparam int CHUNKS = 1024;
   localparam int ROWS_PER_REGION = 256;
   localparam int CODE_W = 55;
+  // The wrapper read, then the response register after the decode
+  localparam int LATENCY = ram_read_latency(CODE_W, REGIONS * ROWS_PER_REGION) + 1;
   localparam int SWEEP_CLOCKS = 8192;
   localparam int SWEEP_SLACK = 8;
   localparam int SCRUB_TIMEOUT = 120000;
@@ -197,7 +199,7 @@ module tb_llr_pool;
       @(negedge clk);
       #1;
     end
-    item.due   = cycle + 2;
+    item.due   = cycle + LATENCY;
     item.load  = 1'b0;
     item.write = write;
     item.tag   = tag;
@@ -218,7 +220,7 @@ module tb_llr_pool;
     load_req.row    = LLR_ROW_W'(row);
     #1;
     if (!load_req_ready) fail("load not accepted after the sweep");
-    item.due   = cycle + 2;
+    item.due   = cycle + LATENCY;
     item.load  = 1'b1;
     item.write = 1'b0;
     item.tag   = tag;
@@ -560,10 +562,10 @@ module tb_llr_pool;
     chunk_access(region, chunk, 1'b0, '0, tag);
     repeat (4) @(negedge clk);
 
-    // A write that lands after the scrub read cancels the write-back: in the
-    // clock after the read, in the clock after that, and in the clock after
-    // the corrected word has been queued for writing back
-    for (int delay = 0; delay < 3; delay++) begin
+    // A write that lands after the scrub read cancels the write-back: in
+    // each clock of the read, and in the clock after the corrected word has
+    // been queued for writing back
+    for (int delay = 0; delay < LATENCY + 1; delay++) begin
       int address;
       region  = 6 + delay;
       chunk   = 4 * (10 + delay) + 1;
@@ -573,7 +575,7 @@ module tb_llr_pool;
       repeat (3) @(negedge clk);
       flip_bits(region, chunk, 1);
       limit = cycle + SCRUB_TIMEOUT;
-      while (!(u_pool.stage1_kind[1] == SCRUB_READ && int'(u_pool.stage1_addr[1]) == address) &&
+      while (!(u_pool.read_kind[1][0] == SCRUB_READ && int'(u_pool.read_addr[1][0]) == address) &&
              cycle < limit) begin
         @(negedge clk);
       end
@@ -638,7 +640,7 @@ module tb_llr_pool;
       if (!load_req_ready) fail("loader stalled");
       begin
         expected_t item;
-        item.due   = cycle + 2;
+        item.due   = cycle + LATENCY;
         item.load  = 1'b1;
         item.write = 1'b0;
         item.tag   = tag;
