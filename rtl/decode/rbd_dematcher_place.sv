@@ -117,9 +117,17 @@ module rbd_dematcher_place
   // Descriptor and stream state RAMs
   // ==========================================================================
 
+  logic                                  stage0_valid;
+  llr_beat_t                             stage0_beat;
+  logic                                  stage0_advance;
+  logic                                  stage0_forward;
+  rbd_dematcher_state_t                  stage0_forward_state;
   logic                                  stage1_valid;
   llr_beat_t                             stage1_beat;
   logic                                  stage1_advance;
+  logic                                  stage1_entered;
+  logic                                  stage1_forward;
+  rbd_dematcher_state_t                  stage1_forward_state;
   logic                                  stage2_valid;
   logic                                  stage2_fresh;
   logic                                  stage2_advance;
@@ -145,53 +153,105 @@ module rbd_dematcher_place
   rbd_dematcher_desc_t                   desc_rd;
   rbd_dematcher_state_t                  state_rd;
   state_bits_t                           state_rd_bits;
+  rbd_dematcher_desc_t                   desc_held;
+  rbd_dematcher_state_t                  state_held;
+  rbd_dematcher_desc_t                   stage1_desc;
+  rbd_dematcher_state_t                  stage1_stored;
   logic                                  hazard;
   logic                                  llr_fire;
-  ctx_t                                  read_ctx;
 
-  // A beat waits while its own context is in the pipeline or its
-  // descriptor is still being set up
-  assign hazard    = (stage1_valid && stage1_beat.tag.ctx == llr.tag.ctx) ||
-      (stage2_valid && stage2_tag.ctx == llr.tag.ctx) ||
+  // A beat waits while its own context is in the first two stages or its
+  // descriptor is still being set up. A beat of the context in stage 2 may
+  // enter, and the state written in that clock is forwarded to it, so one
+  // context takes a beat every three clocks.
+  assign hazard    = (stage0_valid && stage0_beat.tag.ctx == llr.tag.ctx) ||
+      (stage1_valid && stage1_beat.tag.ctx == llr.tag.ctx) ||
       (setup1_valid && setup1_ctx == llr.tag.ctx) ||
       (setup2_valid && setup2_ctx == llr.tag.ctx) ||
       (setup3_valid && setup3_ctx == llr.tag.ctx);
-  assign llr_ready = (!stage1_valid || stage1_advance) && !hazard;
+  assign llr_ready = (!stage0_valid || stage0_advance) && !hazard;
   assign llr_fire = llr_valid && llr_ready;
 
-  // A stalled first stage reads its own context again, because the RAM
-  // output is valid for one clock only.
-  assign read_ctx = (stage1_valid && !stage1_advance) ? stage1_beat.tag.ctx : llr.tag.ctx;
-
+  // The RAMs are read once, when a beat is taken, and their outputs hold
+  // until the next beat's read, which comes no earlier than the clock this
+  // beat leaves stage 0. Stage 1 takes the words in its first clock and
+  // keeps them while it stalls.
   rbd_ram_2p #(
-      .WIDTH($bits(rbd_dematcher_desc_t)),
-      .DEPTH(CONTEXTS)
+      .WIDTH       ($bits(rbd_dematcher_desc_t)),
+      .DEPTH       (CONTEXTS),
+      .SIZE_LATENCY(1'b1)
   ) u_desc_ram (
       .clk    (clk),
       .rst_n  (rst_n),
       .wr_en  (setup3_valid),
       .wr_addr(setup3_ctx),
       .wr_data(setup3_desc),
-      .rd_en  (1'b1),
-      .rd_addr(read_ctx),
+      .rd_en  (llr_fire),
+      .rd_addr(llr.tag.ctx),
       .rd_data(desc_rd)
   );
 
   assign state_rd = rbd_dematcher_state_t'(state_rd_bits);
 
   rbd_ram_2p #(
-      .WIDTH($bits(rbd_dematcher_state_t)),
-      .DEPTH(CONTEXTS)
+      .WIDTH       ($bits(rbd_dematcher_state_t)),
+      .DEPTH       (CONTEXTS),
+      .SIZE_LATENCY(1'b1)
   ) u_state_ram (
       .clk    (clk),
       .rst_n  (rst_n),
       .wr_en  (state_write),
       .wr_addr(state_ctx),
       .wr_data(state_bits_t'(stage2_state)),
-      .rd_en  (1'b1),
-      .rd_addr(read_ctx),
+      .rd_en  (llr_fire),
+      .rd_addr(llr.tag.ctx),
       .rd_data(state_rd_bits)
   );
+
+  // ==========================================================================
+  // Stage 0: wait for the RAM words
+  // ==========================================================================
+
+  assign stage0_advance = stage0_valid && (!stage1_valid || stage1_advance);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stage0_valid   <= 1'b0;
+      stage1_valid   <= 1'b0;
+      stage1_entered <= 1'b0;
+    end else begin
+      if (llr_fire) stage0_valid <= 1'b1;
+      else if (stage0_advance) stage0_valid <= 1'b0;
+      if (stage0_advance) stage1_valid <= 1'b1;
+      else if (stage1_advance) stage1_valid <= 1'b0;
+      stage1_entered <= stage0_advance;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (llr_fire) begin
+      stage0_beat          <= llr;
+      stage0_forward       <= state_write && state_ctx == llr.tag.ctx;
+      stage0_forward_state <= stage2_state;
+    end
+    if (stage0_advance) begin
+      stage1_beat          <= stage0_beat;
+      stage1_forward       <= stage0_forward;
+      stage1_forward_state <= stage0_forward_state;
+    end
+    if (stage1_entered) begin
+      desc_held  <= desc_rd;
+      state_held <= state_rd;
+    end
+  end
+
+  assign stage1_desc = stage1_entered ? desc_rd : desc_held;
+
+  always_comb begin
+    if (stage1_forward) stage1_stored = stage1_forward_state;
+    else if (stage1_entered) stage1_stored = state_rd;
+    else stage1_stored = state_held;
+  end
 
   // ==========================================================================
   // Stage 1: place each stream's LLR in its chunk register
@@ -212,11 +272,11 @@ module rbd_dematcher_place
   assign stage1_first = !ctx_started[stage1_beat.tag.ctx];
 
   always_comb begin
-    stage1_state      = state_rd;
+    stage1_state      = stage1_stored;
     stage1_next_state = '0;
     if (stage1_first) begin
       for (int i = 0; i < STREAMS; i++) begin
-        stage1_state[i].index = desc_rd.start[i];
+        stage1_state[i].index = stage1_desc.start[i];
         stage1_state[i].data  = '0;
         stage1_state[i].mask  = '0;
       end
@@ -228,17 +288,17 @@ module rbd_dematcher_place
       rbd_chunk_index_t                    chunk;
       slot = stage1_state[i].index[CHUNK_SLOT_W-1:0];
       chunk = CHUNK_INDEX_W'(stage1_state[i].index >> CHUNK_SLOT_W);
-      in_use = i < int'(desc_rd.qm);
+      in_use = i < int'(stage1_desc.qm);
       stage1_data[i] = stage1_state[i].data;
       stage1_mask[i] = stage1_state[i].mask;
       stage1_data[i][slot] = stage1_beat.llr[i];
       stage1_mask[i][slot] = 1'b1;
       stage1_flush[i] = in_use && (slot == LAST_SLOT || stage1_beat.last);
       stage1_chunk[i] = chunk;
-      stage1_next[i] = (chunk + 1'b1 == desc_rd.chunks) ? '0 : chunk + 1'b1;
-      stage1_start[i] = CHUNK_INDEX_W'(desc_rd.start[i] >> CHUNK_SLOT_W);
+      stage1_next[i] = (chunk + 1'b1 == stage1_desc.chunks) ? '0 : chunk + 1'b1;
+      stage1_start[i] = CHUNK_INDEX_W'(stage1_desc.start[i] >> CHUNK_SLOT_W);
 
-      stage1_next_state[i].index = (stage1_state[i].index + 1'b1 == desc_rd.pass_length) ? '0 :
+      stage1_next_state[i].index = (stage1_state[i].index + 1'b1 == stage1_desc.pass_length) ? '0 :
           stage1_state[i].index + 1'b1;
       if (!stage1_flush[i]) begin
         stage1_next_state[i].data = stage1_data[i];
@@ -289,12 +349,9 @@ module rbd_dematcher_place
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      stage1_valid <= 1'b0;
       stage2_valid <= 1'b0;
       stage2_fresh <= 1'b0;
     end else begin
-      if (llr_fire) stage1_valid <= 1'b1;
-      else if (stage1_advance) stage1_valid <= 1'b0;
       if (stage1_advance) stage2_valid <= 1'b1;
       else if (stage2_advance) stage2_valid <= 1'b0;
       stage2_fresh <= stage1_advance;
@@ -302,12 +359,11 @@ module rbd_dematcher_place
   end
 
   always_ff @(posedge clk) begin
-    if (llr_fire) stage1_beat <= llr;
     if (stage1_advance) begin
       stage2_tag   <= stage1_beat.tag;
       stage2_last  <= stage1_beat.last;
       stage2_alive <= stage1_alive;
-      stage2_desc  <= desc_rd;
+      stage2_desc  <= stage1_desc;
       stage2_state <= stage1_next_state;
       stage2_flush <= stage1_flush;
       stage2_chunk <= stage1_chunk;
