@@ -164,8 +164,9 @@ module rbd_preamble_detector
   end
 
   rbd_ram_2p #(
-      .WIDTH(DESC_CODE_W),
-      .DEPTH(NC)
+      .WIDTH       (DESC_CODE_W),
+      .DEPTH       (NC),
+      .SIZE_LATENCY(1'b1)
   ) u_desc_table (
       .clk    (clk),
       .rst_n  (rst_n),
@@ -237,23 +238,19 @@ module rbd_preamble_detector
   count_t                       load_early;
   assign load_early = load_start - count_t'(WINDOW_EARLY_SAMPLES + 1);
 
-  // The macro read is registered as it stands and checked a clock later
-  logic [            DESC_CODE_W-1:0] desc_code;
+  // The table answers in the check state, two clocks after the dispatch,
+  // and holds its word until the next dispatch
   logic [DESC_SEGMENTS*SEGMENT_W-1:0] desc_fixed;
   logic [        SEGMENT_CHECK_W-1:0] desc_syndrome[DESC_SEGMENTS];
   logic [          DESC_SEGMENTS-1:0] desc_single;
   logic [          DESC_SEGMENTS-1:0] desc_double;
   logic                               desc_refused;
 
-  always_ff @(posedge clk) begin
-    if (load_state == LD_DESC) desc_code <= desc_rd_data;
-  end
-
   for (genvar s = 0; s < DESC_SEGMENTS; s++) begin : g_desc_dec
     rbd_secded_dec #(
         .DATA_W(SEGMENT_W)
     ) u_dec (
-        .code        (desc_code[s*SEGMENT_CODE_W+:SEGMENT_CODE_W]),
+        .code        (desc_rd_data[s*SEGMENT_CODE_W+:SEGMENT_CODE_W]),
         .data        (desc_fixed[s*SEGMENT_W+:SEGMENT_W]),
         .syndrome    (desc_syndrome[s]),
         .single_error(desc_single[s]),
@@ -370,8 +367,9 @@ module rbd_preamble_detector
   end
 
   rbd_ram_2p #(
-      .WIDTH(STORE_CODE_W),
-      .DEPTH(STORE_DEPTH)
+      .WIDTH       (STORE_CODE_W),
+      .DEPTH       (STORE_DEPTH),
+      .SIZE_LATENCY(1'b1)
   ) u_store (
       .clk    (clk),
       .rst_n  (rst_n),
@@ -383,41 +381,50 @@ module rbd_preamble_detector
       .rd_data(store_rd_code)
   );
 
-  // The macro read is registered before its decode, so read data reaches
-  // the estimator two clocks after the address
-  logic                    store_fetched;
-  logic                    store_checked;
-  logic [STORE_CODE_W-1:0] store_code;
-  logic [STORE_ADDR_W-1:0] store_fetched_addr;
-  logic [STORE_ADDR_W-1:0] store_checked_addr;
+  // The word is decoded as it leaves the wrapper, and the estimator takes it
+  // from the response register, one clock after the wrapper's read latency
+  localparam int STORE_LATENCY = ram_read_latency(STORE_CODE_W, STORE_DEPTH);
+
+  logic [STORE_LATENCY-1:0]                   store_stage;
+  logic [STORE_LATENCY-1:0][STORE_ADDR_W-1:0] store_stage_addr;
+  logic                                       store_checked;
+  logic [ STORE_ADDR_W-1:0]                   store_checked_addr;
+  logic [  RING_WORD_W-1:0]                   store_fixed;
+  logic                                       store_double;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      store_fetched <= 1'b0;
-      store_checked <= 1'b0;
+      store_stage <= '0;
     end else begin
-      store_fetched <= store_rd_en;
-      store_checked <= store_fetched;
+      store_stage[0] <= store_rd_en;
+      for (int stage = 1; stage < STORE_LATENCY; stage++) store_stage[stage] <= store_stage[stage-1];
     end
   end
 
   always_ff @(posedge clk) begin
-    if (store_rd_en) store_fetched_addr <= store_rd_addr;
-    if (store_fetched) begin
-      store_code         <= store_rd_code;
-      store_checked_addr <= store_fetched_addr;
+    store_stage_addr[0] <= store_rd_addr;
+    for (int stage = 1; stage < STORE_LATENCY; stage++) begin
+      store_stage_addr[stage] <= store_stage_addr[stage-1];
     end
   end
+
+  assign store_checked      = store_stage[STORE_LATENCY-1];
+  assign store_checked_addr = store_stage_addr[STORE_LATENCY-1];
 
   rbd_secded_dec #(
       .DATA_W(RING_WORD_W)
   ) u_store_dec (
-      .code        (store_code),
-      .data        (store_rd_data),
+      .code        (store_rd_code),
+      .data        (store_fixed),
       .syndrome    (store_syndrome),
       .single_error(store_single),
-      .double_error(store_rd_error)
+      .double_error(store_double)
   );
+
+  always_ff @(posedge clk) begin
+    store_rd_data  <= store_fixed;
+    store_rd_error <= store_double;
+  end
 
   // ==========================================================================
   // Correlator
@@ -729,7 +736,7 @@ module rbd_preamble_detector
       .rst_n          (rst_n),
       .store_checked  (store_checked),
       .store_single   (store_single),
-      .store_double   (store_rd_error),
+      .store_double   (store_double),
       .store_addr     (store_checked_addr),
       .store_syndrome (store_syndrome),
       .bank_tag       (bank_tag),

@@ -190,6 +190,8 @@ module rbd_preamble_est
   logic                           fetch_issue;
   logic                           fetch_wait;
   logic        [WORD_INDEX_W-1:0] fetch_wait_word;
+  logic                           fetch_hold;
+  logic        [WORD_INDEX_W-1:0] fetch_hold_word;
   logic                           fetch_data;
   logic                           fetch_done;
   logic                           fetch_ecc;
@@ -201,13 +203,16 @@ module rbd_preamble_est
   assign fetch_done = fetch_data && fetch_data_word == fetch_last;
   assign release_bank = fetch_job.bank;
 
+  // The window store answers three clocks after the address
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fetch_wait <= 1'b0;
+      fetch_hold <= 1'b0;
       fetch_data <= 1'b0;
     end else begin
       fetch_wait <= fetch_issue;
-      fetch_data <= fetch_wait;
+      fetch_hold <= fetch_wait;
+      fetch_data <= fetch_hold;
     end
   end
 
@@ -251,7 +256,8 @@ module rbd_preamble_est
       end
     end
     if (fetch_issue) fetch_wait_word <= fetch_word;
-    if (fetch_wait) fetch_data_word <= fetch_wait_word;
+    if (fetch_wait) fetch_hold_word <= fetch_wait_word;
+    if (fetch_hold) fetch_data_word <= fetch_hold_word;
     if (fetch_state == FETCH_CLAIM && !claim_valid) begin
       claim         <= '0;
       claim.tag     <= fetch_job.tag;
@@ -288,7 +294,7 @@ module rbd_preamble_est
           if (fetch_killed || fetch_kill_now) fetch_state <= FETCH_IDLE;
           else if (fetch_ecc || store_rd_error) fetch_state <= FETCH_CLAIM;
           else fetch_state <= FETCH_FULL;
-        end else if (fetch_killed && !fetch_wait && !fetch_data) begin
+        end else if (fetch_killed && !fetch_wait && !fetch_hold && !fetch_data) begin
           release_valid <= 1'b1;
           fetch_state   <= FETCH_IDLE;
         end

@@ -268,8 +268,8 @@ module tb_preamble_detector;
   // Window store reads of the estimator model
   int              read_word;
   int              bad_word;
-  logic            read_pending     [           3];
-  int              read_pending_word[           3];
+  logic            read_pending     [           4];
+  int              read_pending_word[           4];
 
   // Ring pipeline
   logic            ring_valid       [RING_LATENCY];
@@ -498,7 +498,7 @@ module tb_preamble_detector;
     end
     est_busy = 1'b0;
     for (int s = 0; s < RING_LATENCY; s++) ring_valid[s] = 1'b0;
-    for (int s = 0; s < 3; s++) read_pending[s] = 1'b0;
+    for (int s = 0; s < 4; s++) read_pending[s] = 1'b0;
     expected_events.delete();
   endtask
 
@@ -573,8 +573,10 @@ module tb_preamble_detector;
       hit_ready   <= !est_busy && ($urandom_range(0, 99) < 60);
       claim_ready <= $urandom_range(0, 99) < 50;
 
-      // Window store reads, data two clocks after the address
-      if (read_pending[2]) check_store_word(read_pending_word[2]);
+      // Window store reads, data three clocks after the address
+      if (read_pending[3]) check_store_word(read_pending_word[3]);
+      read_pending[3]      = read_pending[2];
+      read_pending_word[3] = read_pending_word[2];
       read_pending[2]      = read_pending[1];
       read_pending_word[2] = read_pending_word[1];
       read_pending[1]      = read_pending[0];
@@ -767,7 +769,7 @@ module tb_preamble_detector;
     store_rd_en = 1'b0;
     store_rd_addr = '0;
     mem_event_ready = 1'b0;
-    for (int s = 0; s < 3; s++) read_pending[s] = 1'b0;
+    for (int s = 0; s < 4; s++) read_pending[s] = 1'b0;
     read_word = 0;
     bad_word = -1;
     refused = 0;

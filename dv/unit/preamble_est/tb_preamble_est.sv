@@ -651,6 +651,7 @@ module tb_preamble_est;
   logic         [STORE_ADDR_W-1:0] burst_rd_addr;
   logic         [ RING_WORD_W-1:0] burst_rd_data;
   logic         [ RING_WORD_W-1:0] burst_rd_wait;
+  logic         [ RING_WORD_W-1:0] burst_rd_hold;
   logic                            burst_release_valid;
   logic                            burst_release_bank;
   logic                            burst_est_valid;
@@ -693,8 +694,9 @@ module tb_preamble_est;
     if (!rst_n || !burst_run) begin
       burst_hit_valid <= 1'b0;
     end else begin
-      // Window store model, data two clocks after the read
-      burst_rd_data <= burst_rd_wait;
+      // Window store model, data three clocks after the read
+      burst_rd_data <= burst_rd_hold;
+      burst_rd_hold <= burst_rd_wait;
       if (burst_rd_en)
         for (int n = 0; n < RING_WORD_SAMPLES; n++)
         burst_rd_wait[n*IQ_W+:IQ_W] <= samples[burst_job[burst_fetch]*WINDOW_SAMPLES
