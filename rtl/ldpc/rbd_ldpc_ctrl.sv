@@ -34,10 +34,10 @@ module rbd_ldpc_ctrl
     output logic             [       ITER_W-1:0] done_iterations
 );
 
-  localparam int HANDOFF_DELAY = 3;
+  localparam int HANDOFF_DELAY = 4;
   localparam int TABLE_SLOTS = 3;
   localparam int TABLE_SLOT_W = $clog2(TABLE_SLOTS);
-  localparam int RELEASE_LEAD = 4;
+  localparam int RELEASE_LEAD = 5;
   localparam logic [ITER_W-1:0] FIRST_ITERATION = ITER_W'(unsigned'(1));
   localparam logic [ROWS_W-1:0] MIN_ROWS = ROWS_W'(unsigned'(4));
   localparam logic [ROWS_W-1:0] MAX_ROWS = ROWS_W'(unsigned'(BG_ROWS));
@@ -73,6 +73,7 @@ module rbd_ldpc_ctrl
   logic [      SHIFT_W-1:0] read_shift;
   logic [   POSITION_W-1:0] read_degree;
   logic                     read_last;
+  logic                     column_free;
   logic                     issue;
 
   assign read_column = ENTRY_COLUMN[read_entry];
@@ -81,8 +82,10 @@ module rbd_ldpc_ctrl
   assign read_last = read_position == read_degree - 1'b1;
 
   // A read waits while an earlier layer still has a write pending on its
-  // column, so every layer sees the updates of the layers before it
-  assign issue = reading && !pending[read_column] && (read_position != '0 || !bank_busy[read_bank]);
+  // column, so every layer sees the updates of the layers before it. It may
+  // go in the clock of that write step, which the group forwards.
+  assign column_free = !pending[read_column] || (write_issue && bundle.write.column == read_column);
+  assign issue = reading && column_free && (read_position != '0 || !bank_busy[read_bank]);
 
   // Column and shift of every read, kept for the write steps of that layer.
   // A bank is read again before its last writes, so three layers are kept.
@@ -96,7 +99,7 @@ module rbd_ldpc_ctrl
     end
   end
 
-  // The write side starts three clocks after the last read of a layer is
+  // The write side starts four clocks after the last read of a layer is
   // issued, in the clock the group registers that layer's minimum, and the
   // group bypasses the minimum and the last q value into the write side
   logic [HANDOFF_DELAY-1:0] handoff_valid;
@@ -133,8 +136,8 @@ module rbd_ldpc_ctrl
   // stop decision, because a finished job must keep its last hard decisions
   assign write_issue    = running && bank_ready[write_bank] && !deciding;
 
-  // The next layer on a bank may start reading four clocks before this
-  // layer's last write, because its first q value lands in the bank four
+  // The next layer on a bank may start reading five clocks before this
+  // layer's last write, because its first q value lands in the bank five
   // clocks after its read and this layer reads the bank no later than that
   assign write_release  = (write_degree > POSITION_W'(unsigned'(RELEASE_LEAD))) ?
       write_step == write_degree - POSITION_W'(unsigned'(RELEASE_LEAD + 1)) : write_step == '0;
@@ -219,8 +222,7 @@ module rbd_ldpc_ctrl
 
       // Read issue
       if (issue) begin
-        pending[read_column] <= 1'b1;
-        read_entry           <= read_entry + 1'b1;
+        read_entry <= read_entry + 1'b1;
         if (read_position == '0) bank_busy[read_bank] <= 1'b1;
         if (read_last) begin
           read_position <= '0;
@@ -244,8 +246,7 @@ module rbd_ldpc_ctrl
       handoff_bank  <= {handoff_bank[HANDOFF_DELAY-2:0], read_bank};
       if (handoff_valid[HANDOFF_DELAY-1]) bank_ready[handoff_bank[HANDOFF_DELAY-1]] <= 1'b1;
 
-      // Write issue. A column is released for reading three clocks before its
-      // RAM write, which the group covers by forwarding.
+      // Write issue. A read of the column in this clock sets it pending again.
       if (write_issue) begin
         pending[bundle.write.column] <= 1'b0;
         write_entry                  <= write_entry + 1'b1;
@@ -266,6 +267,8 @@ module rbd_ldpc_ctrl
           write_step <= write_step + 1'b1;
         end
       end
+
+      if (issue) pending[read_column] <= 1'b1;
 
       // Early stop after the last layer of every iteration
       if (running && layer_valid) begin

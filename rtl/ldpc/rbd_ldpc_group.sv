@@ -17,7 +17,7 @@ module rbd_ldpc_group
     input  logic                                          load_slot,
     input  logic             [   COLUMN_W-1:0]            load_column,
     input  logic             [GROUP_LANES-1:0][APP_W-1:0] load_data,
-    // hard decision reads, data two clocks after the request
+    // hard decision reads, data three clocks after the request
     input  logic                                          out_read_valid,
     input  logic                                          out_read_slot,
     input  logic             [   COLUMN_W-1:0]            out_read_column,
@@ -137,6 +137,9 @@ module rbd_ldpc_group
   logic                                              w4_valid;
   logic            [   COLUMN_W-1:0]                 w4_column;
   logic            [GROUP_LANES-1:0][     APP_W-1:0] w4_data;
+  logic                                              w5_valid;
+  logic            [   COLUMN_W-1:0]                 w5_column;
+  logic            [GROUP_LANES-1:0][     APP_W-1:0] w5_data;
   logic            [ APP_CODE_W-1:0]                 load_code;
   logic            [      SLOTS-1:0]                 app_wr_en;
   logic            [      SLOTS-1:0][  COLUMN_W-1:0] app_wr_addr;
@@ -181,8 +184,9 @@ module rbd_ldpc_group
 
   for (genvar slot = 0; slot < SLOTS; slot++) begin : g_app
     rbd_ram_2p #(
-        .WIDTH(APP_CODE_W),
-        .DEPTH(COLUMNS)
+        .WIDTH       (APP_CODE_W),
+        .DEPTH       (COLUMNS),
+        .SIZE_LATENCY(1'b1)
     ) u_ram (
         .clk    (clk),
         .rst_n  (rst_n),
@@ -208,8 +212,9 @@ module rbd_ldpc_group
   assign check_rd_data = message_codes_t'(check_rd_flat);
 
   rbd_ram_2p #(
-      .WIDTH(GROUP_LANES * MSG_CODE_W),
-      .DEPTH(ROWS)
+      .WIDTH       (GROUP_LANES * MSG_CODE_W),
+      .DEPTH       (ROWS),
+      .SIZE_LATENCY(1'b1)
   ) u_check_ram (
       .clk    (clk),
       .rst_n  (rst_n),
@@ -225,11 +230,14 @@ module rbd_ldpc_group
   // Read side, stage 1: error correction
   // ==========================================================================
 
+  // The RAMs answer two clocks after the read, so the read waits in stage 0
+  // and is corrected in stage 1
+  rbd_ldpc_read_t                                      s0;
   rbd_ldpc_read_t                                      s1;
   rbd_ldpc_read_t                                      s2;
   rbd_ldpc_read_t                                      s3;
   rbd_ldpc_read_t                                      s4;
-  logic                                                out_pending;
+  logic            [                1:0]               out_pending;
   logic                                                out_slot_held;
 
   words_t                                              decode_words;
@@ -290,44 +298,52 @@ module rbd_ldpc_group
   message_t        [GROUP_LANES-1:0] old3;
   app_lanes_t                        q4;
   logic            [GROUP_LANES-1:0] old_sign4;
+  logic                              check_read0;
   logic                              check_read1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      s0            <= '0;
       s1            <= '0;
       s2            <= '0;
       s3            <= '0;
       s4            <= '0;
+      check_read0   <= 1'b0;
       check_read1   <= 1'b0;
-      out_pending   <= 1'b0;
+      out_pending   <= '0;
       out_slot_held <= 1'b0;
     end else begin
-      s1            <= bundle.flush ? '0 : bundle.read;
+      s0            <= bundle.flush ? '0 : bundle.read;
+      s1            <= bundle.flush ? '0 : s0;
       s2            <= bundle.flush ? '0 : s1;
       s3            <= bundle.flush ? '0 : s2;
       s4            <= bundle.flush ? '0 : s3;
-      check_read1   <= bundle.read.valid && bundle.read.first && !bundle.read.fresh;
-      out_pending   <= out_read_valid;
+      check_read0   <= bundle.read.valid && bundle.read.first && !bundle.read.fresh;
+      check_read1   <= check_read0;
+      out_pending   <= {out_pending[0], out_read_valid};
       out_slot_held <= out_read_valid ? out_read_slot : out_slot_held;
     end
   end
 
-  // A column is released for reading three clocks before its RAM write, so a
-  // read in those clocks takes the data of the write in flight or of the
-  // write in the clock of the read
+  // A column is released for reading in the clock of its write step, three
+  // clocks before its RAM write, so a read takes the data of a write still
+  // in flight or written from the clock of the read on, the youngest first
   logic   forward_w2;
   logic   forward_w3;
   logic   forward_w4;
+  logic   forward_w5;
   lanes_t read_word;
 
   assign forward_w2 = w2.valid && w2.column == s1.column;
   assign forward_w3 = w3.valid && w3.column == s1.column;
   assign forward_w4 = w4_valid && w4_column == s1.column;
+  assign forward_w5 = w5_valid && w5_column == s1.column;
 
   always_comb begin
     if (forward_w2) read_word = back_shifted;
     else if (forward_w3) read_word = w3_data;
     else if (forward_w4) read_word = w4_data;
+    else if (forward_w5) read_word = w5_data;
     else read_word = decode_word;
   end
 
@@ -337,7 +353,7 @@ module rbd_ldpc_group
       if (s1.fresh) old_word <= '0;
       else old_word <= check_word;
     end
-    if (out_pending) out_data <= output_word;
+    if (out_pending[1]) out_data <= output_word;
   end
 
   // ==========================================================================
@@ -554,6 +570,7 @@ module rbd_ldpc_group
       w2                <= '0;
       w3                <= '0;
       w4_valid          <= 1'b0;
+      w5_valid          <= 1'b0;
       layer_valid       <= 1'b0;
       layer_parity_fail <= 1'b0;
       layer_change      <= 1'b0;
@@ -563,6 +580,7 @@ module rbd_ldpc_group
       w2                <= bundle.flush ? '0 : w1;
       w3                <= bundle.flush ? '0 : w2;
       w4_valid          <= w3.valid;
+      w5_valid          <= w4_valid;
       layer_valid       <= w2.valid && w2.last && !bundle.flush;
       layer_parity_fail <= |(parity_next & lane_active);
       layer_change      <= |(change_next & lane_active);
@@ -579,6 +597,8 @@ module rbd_ldpc_group
     w3_data       <= back_shifted;
     w4_column     <= w3.column;
     w4_data       <= w3_data;
+    w5_column     <= w4_column;
+    w5_data       <= w4_data;
     check_wr_data <= message_flat_t'(message_code);
     check_wr_addr <= w2.row;
   end
@@ -593,8 +613,8 @@ module rbd_ldpc_group
   logic check_bad;
   logic output_bad;
 
-  assign decode_check = s1.valid && !forward_w2 && !forward_w3 && !forward_w4;
-  assign output_check = out_pending;
+  assign decode_check = s1.valid && !forward_w2 && !forward_w3 && !forward_w4 && !forward_w5;
+  assign output_check = out_pending[1];
   assign app_bad      = decode_check && |decode_double;
   assign check_bad    = check_read1 && |check_double;
   assign output_bad   = output_check && |output_double;

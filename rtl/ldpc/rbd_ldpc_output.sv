@@ -51,7 +51,7 @@ module rbd_ldpc_output
   localparam int LANES = GROUPS * GROUP_LANES;
   localparam int BUFFER_W = 256;
   localparam int FILL_W = $clog2(BUFFER_W + 1);
-  localparam int READ_LATENCY = 2;
+  localparam int READ_LATENCY = 3;
   localparam int BEAT_SHIFT = $clog2(OUT_W);
   localparam logic [FILL_W-1:0] BEAT_BITS = FILL_W'(unsigned'(OUT_W));
   localparam logic [KBITS_W:0] BEAT_BITS_WIDE = (KBITS_W + 1)'(unsigned'(OUT_W));

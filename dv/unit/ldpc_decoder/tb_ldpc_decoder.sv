@@ -588,6 +588,7 @@ module tb_ldpc_decoder;
     int column;
     column = int'(dut.g_group[1].u_group.bundle.read.column);
     return dut.g_group[1].u_group.bundle.read.valid &&
+        !(dut.g_group[1].u_group.w0.valid && int'(dut.g_group[1].u_group.w0.column) == column) &&
         !(dut.g_group[1].u_group.w1.valid && int'(dut.g_group[1].u_group.w1.column) == column) &&
         !(dut.g_group[1].u_group.w2.valid && int'(dut.g_group[1].u_group.w2.column) == column) &&
         !(dut.g_group[1].u_group.w3.valid && int'(dut.g_group[1].u_group.w3.column) == column);
@@ -628,6 +629,8 @@ module tb_ldpc_decoder;
     while (!(dut.g_group[0].u_group.bundle.read.valid &&
              (!with_check || dut.g_group[0].u_group.bundle.read.first &&
               !dut.g_group[0].u_group.bundle.read.fresh)) ||
+           dut.g_group[0].u_group.w0.valid &&
+               dut.g_group[0].u_group.w0.column == dut.g_group[0].u_group.bundle.read.column ||
            dut.g_group[0].u_group.w1.valid &&
                dut.g_group[0].u_group.w1.column == dut.g_group[0].u_group.bundle.read.column ||
            dut.g_group[0].u_group.w2.valid &&
@@ -734,6 +737,7 @@ module tb_ldpc_decoder;
     int column;
     column = int'(dut.g_group[2].u_group.bundle.read.column);
     return dut.g_group[2].u_group.bundle.read.valid &&
+        !(dut.g_group[2].u_group.w0.valid && int'(dut.g_group[2].u_group.w0.column) == column) &&
         !(dut.g_group[2].u_group.w1.valid && int'(dut.g_group[2].u_group.w1.column) == column) &&
         !(dut.g_group[2].u_group.w2.valid && int'(dut.g_group[2].u_group.w2.column) == column) &&
         !(dut.g_group[2].u_group.w3.valid && int'(dut.g_group[2].u_group.w3.column) == column);
@@ -800,6 +804,7 @@ module tb_ldpc_decoder;
       int column;
       column = int'(dut.g_group[g].u_group.bundle.read.column);
       return dut.g_group[g].u_group.bundle.read.valid &&
+          !(dut.g_group[g].u_group.w0.valid && int'(dut.g_group[g].u_group.w0.column) == column) &&
           !(dut.g_group[g].u_group.w1.valid && int'(dut.g_group[g].u_group.w1.column) == column) &&
           !(dut.g_group[g].u_group.w2.valid && int'(dut.g_group[g].u_group.w2.column) == column) &&
           !(dut.g_group[g].u_group.w3.valid && int'(dut.g_group[g].u_group.w3.column) == column);
