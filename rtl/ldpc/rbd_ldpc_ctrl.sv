@@ -75,6 +75,7 @@ module rbd_ldpc_ctrl
   logic                     read_last;
   logic                     column_free;
   logic                     issue;
+  logic                     write_issue;
 
   assign read_column = ENTRY_COLUMN[read_entry];
   assign read_shift = ENTRY_SHIFT[zc_index][read_entry];
@@ -122,7 +123,6 @@ module rbd_ldpc_ctrl
   logic [   POSITION_W-1:0] write_degree;
   logic [      SHIFT_W-1:0] forward_shift;
   logic [      SHIFT_W-1:0] reverse_shift;
-  logic                     write_issue;
   logic                     write_last;
   logic                     write_release;
 
