@@ -5,10 +5,11 @@
 module rbd_ram_2p #(
     parameter int WIDTH = 32,
     parameter int DEPTH = 256,
-    parameter int ACCESS_LIMIT_PS = 9800,
     // Read latency of rbd_pkg::ram_read_latency. Callers not yet moved to it
-    // keep one clock.
+    // keep one clock and the access limit of a macro read that feeds logic
+    // in the same clock.
     parameter bit SIZE_LATENCY = 1'b0,
+    parameter int ACCESS_LIMIT_PS = SIZE_LATENCY ? 9800 : 6600,
 `ifdef RBD_SG13G2_MACROS
     parameter bit USE_MACROS = 1'b1
 `else
@@ -50,9 +51,10 @@ module rbd_ram_2p #(
   };
 
   // Clock to read data at the slow corner, in picoseconds, from the macro
-  // Liberty files. A macro's read data goes straight into a register placed
-  // beside it, so a shape only has to reach that register within the clock
-  // less its uncertainty and setup. The default limit admits every shape.
+  // Liberty files. With the size-based latency a macro's read data goes
+  // straight into a register placed beside it, so a shape only has to reach
+  // that register within the clock less its uncertainty and setup, and the
+  // default limit admits every shape.
   localparam int SHAPE_ACCESS_PS[NUM_SHAPES] = '{
         5103,   5228,   5000,   5090,   5270,   6275,   6373,   6571,   7221,   7424
   };
