@@ -76,6 +76,7 @@ module rbd_ldpc_ctrl
   logic                     column_free;
   logic                     issue;
   logic                     write_issue;
+  logic [     COLUMN_W-1:0] write_column;
 
   assign read_column = ENTRY_COLUMN[read_entry];
   assign read_shift = ENTRY_SHIFT[zc_index][read_entry];
@@ -85,7 +86,7 @@ module rbd_ldpc_ctrl
   // A read waits while an earlier layer still has a write pending on its
   // column, so every layer sees the updates of the layers before it. It may
   // go in the clock of that write step, which the group forwards.
-  assign column_free = !pending[read_column] || (write_issue && bundle.write.column == read_column);
+  assign column_free = !pending[read_column] || (write_issue && write_column == read_column);
   assign issue = reading && column_free && (read_position != '0 || !bank_busy[read_bank]);
 
   // Column and shift of every read, kept for the write steps of that layer.
@@ -127,6 +128,7 @@ module rbd_ldpc_ctrl
   logic                     write_release;
 
   assign write_position = ENTRY_WRITE_POSITION[write_entry];
+  assign write_column   = layer_column[write_slot][write_position];
   assign write_degree   = ROW_DEGREE[write_row];
   assign write_last     = write_step == write_degree - 1'b1;
   assign forward_shift  = layer_shift[write_slot][write_position];
@@ -158,7 +160,7 @@ module rbd_ldpc_ctrl
     bundle.read.last      = read_last;
     bundle.read.fresh     = read_iteration == FIRST_ITERATION;
     bundle.write.valid    = write_issue;
-    bundle.write.column   = layer_column[write_slot][write_position];
+    bundle.write.column   = write_column;
     bundle.write.position = write_position;
     bundle.write.row      = write_row;
     bundle.write.shift    = reverse_shift;
@@ -248,8 +250,8 @@ module rbd_ldpc_ctrl
 
       // Write issue. A read of the column in this clock sets it pending again.
       if (write_issue) begin
-        pending[bundle.write.column] <= 1'b0;
-        write_entry                  <= write_entry + 1'b1;
+        pending[write_column] <= 1'b0;
+        write_entry           <= write_entry + 1'b1;
         if (write_release) bank_busy[write_bank] <= 1'b0;
         if (write_last) begin
           write_step             <= '0;
