@@ -43,6 +43,13 @@ module tb_demapper;
   logic           metric_valid;
   logic           metric_ready;
   rbd_metric_t    metric;
+  logic           claim_valid;
+  logic           claim_ready;
+  rbd_claim_t     claim;
+  logic           mem_event_valid;
+  logic           mem_event_ready;
+  rbd_mem_event_t mem_event;
+  logic           mem_event_lost;
 
   rbd_demapper dut (
       .clk            (clk),
@@ -59,7 +66,14 @@ module tb_demapper;
       .llr            (llr),
       .metric_valid   (metric_valid),
       .metric_ready   (metric_ready),
-      .metric         (metric)
+      .metric         (metric),
+      .claim_valid    (claim_valid),
+      .claim_ready    (claim_ready),
+      .claim          (claim),
+      .mem_event_valid(mem_event_valid),
+      .mem_event_ready(mem_event_ready),
+      .mem_event      (mem_event),
+      .mem_event_lost (mem_event_lost)
   );
 
   // ==========================================================================
@@ -317,6 +331,7 @@ module tb_demapper;
   always @(negedge clk) begin
     llr_ready    <= ($urandom % 5) != 0;
     metric_ready <= ($urandom % 3) != 0;
+    claim_ready  <= ($urandom % 2) != 0;
   end
 
   task automatic send_starts(input bit first_clock);
