@@ -190,6 +190,248 @@ while True:
                                 + " ".join(f"{v:.4f}" for v in row) + f" {last}")
         cursor[n] += 1
 
+
+# ============================================================================
+# Phases with symbols in consecutive clocks, kills and state RAM errors
+# ============================================================================
+
+# Each phase line is one of: A ctx gen mod ratio amp (allocate), S ctx gen
+# kind i q last (symbol), K ctx gen (kill), M gaps (0 none, 1 random), R mode
+# (LLR ready 0 always, 1 random, 2 never), W clocks (wait), T on (stall
+# check), F ctx count bit... (flip stored bits of a context's state word),
+# C ctx gen (uncorrectable word expected), L ready (memory event port) and
+# E (end of phase).
+phase_bursts = []
+
+
+def new_burst(ctx, gen, mod, ratio, esn0_db, offset_db, data):
+    amplitude = int(rng.integers(200, 4000))
+    points = constellation(mod, ratio)
+    gain = SYMBOL_RMS * 10 ** (offset_db / 20)
+    sigma = gain * 10 ** (-esn0_db / 20)
+    labels = list(rng.integers(0, 1 << QM[mod], data))
+    blocks = -(-data // SEGMENT)
+    pilot = np.exp(1j * np.pi / 4)
+    refs = [("pre", preamble_symbol(k)) for k in range(PREAMBLE)]
+    refs += [("pil", pilot)] * (2 * min(blocks, ESTIMATE_BLOCKS))
+    symbols = [(kind, value, None) for kind, value in refs]
+    for segment in range(blocks):
+        for label in labels[SEGMENT * segment:SEGMENT * (segment + 1)]:
+            symbols.append(("dat", points[label], label))
+        if segment + ESTIMATE_BLOCKS < blocks:
+            symbols += [("pil", pilot, None)] * 2
+    rx = []
+    for kind, value, label in symbols:
+        noise = sigma / np.sqrt(2) * (rng.standard_normal() + 1j * rng.standard_normal())
+        y = gain * value + noise
+        rx.append((kind, quantize(y.real), quantize(y.imag), label))
+    burst = dict(ctx=ctx, gen=gen, mod=mod, ratio=ratio, amplitude=amplitude, esn0=esn0_db,
+                 rx=rx, points=points, refs=refs, sent=0, rows=True)
+    phase_bursts.append(burst)
+    return burst
+
+
+phase_lines = []
+phase_llr = []
+phase_metric = []
+
+
+def allocate(burst):
+    phase_lines.append(f"A {burst['ctx']} {burst['gen']} {burst['mod']} {burst['ratio']} "
+                       f"{burst['amplitude']}")
+
+
+def send(burst):
+    """Queues the burst's next symbol; returns False when none is left."""
+    if burst["sent"] >= len(burst["rx"]):
+        return False
+    kind, i, q, _ = burst["rx"][burst["sent"]]
+    last = int(burst["sent"] == len(burst["rx"]) - 1)
+    code = {"pre": 0, "pil": 1, "dat": 2}[kind]
+    phase_lines.append(f"S {burst['ctx']} {burst['gen']} {code} {i} {q} {last}")
+    burst["sent"] += 1
+    return True
+
+
+def first_data(burst):
+    return next(n for n, (kind, _, _, _) in enumerate(burst["rx"]) if kind == "dat")
+
+
+def in_turn(bursts, until=None):
+    """Sends the bursts' symbols in turn, one each, until every burst is
+    done or until() holds."""
+    while True:
+        if until is not None and until():
+            return
+        progress = False
+        for burst in bursts:
+            progress = send(burst) or progress
+        if not progress:
+            return
+
+
+def started(bursts, extra):
+    return lambda: all(b["sent"] >= first_data(b) + extra for b in bursts)
+
+
+def phase_end():
+    phase_lines.append("T 0")
+    phase_lines.append("E")
+
+
+# One context back to back, with the LLR output always ready, then with
+# random back-pressure
+solo = new_burst(1, 3, 2, 88, 12.0, 0.0, 150)
+allocate(solo)
+phase_lines += ["M 0", "R 0"]
+in_turn([solo], started([solo], 8))
+phase_lines.append("T 1")
+in_turn([solo])
+phase_end()
+
+solo = new_burst(4, 5, 0, 0, 3.0, 0.0, 120)
+allocate(solo)
+phase_lines += ["M 0", "R 1"]
+in_turn([solo])
+phase_end()
+
+# Two and three contexts in turn
+pair = [new_burst(5, 1, 1, 0, 9.0, 0.0, 100), new_burst(6, 2, 2, 80, 14.0, 0.5, 90)]
+for burst in pair:
+    allocate(burst)
+phase_lines += ["M 0", "R 0"]
+in_turn(pair, started(pair, 8))
+phase_lines.append("T 1")
+in_turn(pair)
+phase_end()
+
+trio = [new_burst(7, 9, 0, 0, 1.0, 0.0, 130), new_burst(8, 4, 1, 0, 7.0, -0.5, 70),
+        new_burst(11, 6, 2, 96, 16.0, 0.0, 110)]
+for burst in trio:
+    allocate(burst)
+phase_lines += ["M 0", "R 0"]
+in_turn(trio, started(trio, 8))
+phase_lines.append("T 1")
+in_turn(trio)
+phase_end()
+
+trio = [new_burst(12, 2, 2, 72, 11.0, 0.0, 80), new_burst(13, 7, 0, 0, 4.0, 0.0, 100),
+        new_burst(14, 1, 1, 0, 10.0, 0.0, 60)]
+phase_lines += ["M 0", "R 1"]
+allocate(trio[0])
+allocate(trio[1])
+# The third context is allocated while the first two stream
+in_turn(trio[:2], lambda: trio[0]["sent"] >= 20)
+allocate(trio[2])
+in_turn(trio, lambda: trio[1]["sent"] >= first_data(trio[1]) + 30)
+# A kill while the output holds the pipeline, with reads in flight
+send(trio[1])
+phase_lines += ["R 2", "K 13 7", "W 4", "R 1"]
+trio[1]["rows"] = False
+trio[1]["sent"] = len(trio[1]["rx"])
+in_turn(trio)
+phase_end()
+
+# Kills while symbols of the context are between their read and their
+# write: one at its first data symbol, while its estimate is formed, one in
+# its data, and the second one's context allocated again at once
+trio = [new_burst(15, 3, 0, 0, 6.0, 0.0, 90), new_burst(18, 8, 2, 88, 13.0, 0.0, 120),
+        new_burst(19, 11, 1, 0, 8.0, 0.0, 100)]
+for burst in trio:
+    allocate(burst)
+    burst["rows"] = burst["ctx"] == 19
+phase_lines += ["M 0", "R 0"]
+in_turn(trio, lambda: trio[0]["sent"] > first_data(trio[0]))
+phase_lines.append("K 15 3")
+trio[0]["sent"] = len(trio[0]["rx"])
+in_turn(trio[1:], lambda: trio[1]["sent"] >= first_data(trio[1]) + 40)
+phase_lines.append("K 18 8")
+trio[1]["sent"] = len(trio[1]["rx"])
+again = new_burst(18, 9, 1, 0, 12.0, 0.0, 50)
+send(trio[2])
+allocate(again)
+in_turn([trio[2], again])
+phase_end()
+
+# Correctable errors, one in the known-symbol sums and one in the gains
+STORED_BITS = 104
+pair = [new_burst(20, 5, 2, 90, 15.0, 0.0, 100), new_burst(21, 12, 0, 0, 5.0, 0.0, 110)]
+for burst in pair:
+    allocate(burst)
+phase_lines += ["M 0", "R 0"]
+in_turn(pair, lambda: pair[0]["sent"] >= 30)
+for _ in range(12):
+    send(pair[1])
+phase_lines.append(f"F 20 1 {int(rng.integers(0, STORED_BITS))}")
+in_turn(pair, lambda: pair[1]["sent"] >= first_data(pair[1]) + 30)
+for _ in range(12):
+    send(pair[0])
+# Its report finds the event port not ready and is counted as lost
+phase_lines.append("L 0")
+phase_lines.append(f"F 21 1 {int(rng.integers(0, STORED_BITS))}")
+for _ in range(10):
+    send(pair[0])
+    send(pair[1])
+phase_lines.append("L 1")
+in_turn(pair)
+phase_end()
+
+# Uncorrectable errors, one in the data and one in the preamble, each ending
+# its context alone. The kill follows after more of the context's symbols.
+# Both flipped bits lie in one SECDED segment (72 stored bits, then 32).
+SEGMENT_BITS = [(0, 72), (72, 104)]
+
+
+def double_flip():
+    low, high = SEGMENT_BITS[int(rng.integers(0, 2))]
+    return rng.choice(np.arange(low, high), 2, replace=False)
+
+
+quad = [new_burst(22, 4, 1, 0, 9.0, 0.0, 120), new_burst(25, 6, 2, 84, 14.0, 0.0, 120),
+        new_burst(26, 2, 0, 0, 4.0, 0.0, 100), new_burst(27, 10, 0, 0, 7.0, 0.0, 90)]
+for burst in quad:
+    allocate(burst)
+    burst["rows"] = burst["ctx"] == 22
+phase_lines += ["M 0", "R 0"]
+in_turn(quad, lambda: quad[2]["sent"] >= 20)
+for _ in range(12):
+    for burst in (quad[0], quad[1], quad[3]):
+        send(burst)
+pick = double_flip()
+phase_lines.append(f"F 26 2 {pick[0]} {pick[1]}")
+phase_lines.append("C 26 2")
+in_turn(quad, lambda: quad[3]["sent"] >= first_data(quad[3]) + 20)
+# Two contexts broken at once, so that the second word waits for the
+# first claim
+for _ in range(12):
+    send(quad[0])
+    send(quad[2])
+for ctx, gen in ((25, 6), (27, 10)):
+    pick = double_flip()
+    phase_lines.append(f"F {ctx} 2 {pick[0]} {pick[1]}")
+    phase_lines.append(f"C {ctx} {gen}")
+in_turn(quad, lambda: quad[1]["sent"] >= first_data(quad[1]) + 60)
+for ctx, gen in ((25, 6), (26, 2), (27, 10)):
+    phase_lines.append(f"K {ctx} {gen}")
+for burst in quad[1:]:
+    burst["sent"] = len(burst["rx"])
+in_turn(quad)
+phase_end()
+
+for burst in phase_bursts:
+    if not burst["rows"]:
+        continue
+    llrs, esn0, power_db, noise_in = model(burst)
+    expected_metric.append(f"{burst['ctx']} {burst['gen']} {esn0:.4f} {power_db:.4f} "
+                           f"{noise_in:.4f} {burst['esn0']:.4f} {len(burst['refs'])}")
+    for n, row in enumerate(llrs):
+        last = int(n == len(llrs) - 1)
+        expected_llr.append(f"{burst['ctx']} {burst['gen']} {QM[burst['mod']]} "
+                            + " ".join(f"{v:.4f}" for v in row) + f" {last}")
+
+with open(f"{out}/phases.txt", "w") as f:
+    f.write("\n".join(phase_lines) + "\n")
+
 with open(f"{out}/bursts.txt", "w") as f:
     for b in bursts:
         f.write(f"{b['ctx']} {b['gen']} {b['mod']} {b['ratio']} {b['amplitude']}\n")
@@ -197,12 +439,10 @@ with open(f"{out}/stream.txt", "w") as f:
     f.write("\n".join(stream) + "\nE\n")
 with open(f"{out}/expected_llr.txt", "w") as f:
     f.write("\n".join(expected_llr) + "\n")
-with open(f"{out}/killed.txt", "w") as f:
-    f.write(f"{bursts[KILLED]['ctx']} {bursts[KILLED]['gen']}\n")
 with open(f"{out}/expected_metric.txt", "w") as f:
     f.write("\n".join(expected_metric) + "\n")
 with open(f"{out}/model_in.txt", "w") as f:
-    for b in bursts:
+    for b in bursts + phase_bursts:
         codes = [{"pre": 0, "pil": 1, "dat": 2}[kind] for kind, _, _, _ in b["rx"]]
         data = codes.count(2)
         f.write(f"{b['ctx']} {b['gen']} {b['mod']} {b['ratio']} {b['amplitude']} {data} "

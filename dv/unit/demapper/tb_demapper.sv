@@ -21,6 +21,7 @@ module tb_demapper;
   localparam int QUIET_CLOCKS = 60;
   localparam int MODEL_SYMBOLS = 4096;
   localparam int MODEL_DATA = 3794;
+  localparam int PHASES = 8;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -154,17 +155,34 @@ module tb_demapper;
     int  known;
   } metric_row_t;
 
-  llr_row_t    llr_rows         [$];
-  metric_row_t metric_rows      [$];
-  string       case_dir;
-  int          errors = 0;
-  int          cycles = 0;
-  int          llr_seen = 0;
-  int          metric_seen = 0;
-  bit          checking = 1'b0;
-  bit          kill_sent = 1'b0;
-  rbd_tag_t    killed_tag;
-  rbd_tag_t    last_llr_tag;
+  // Per burst: rows of the reference, the clock of its cut (a kill or an
+  // uncorrectable word) and what it produced
+  llr_row_t       llr_rows        [int][$];
+  metric_row_t    metric_rows     [int];
+  rbd_metric_t    metric_beats    [int][$];
+  bit             killed_burst    [int];
+  bit             broken_burst    [int];
+  int             data_sent       [int];
+  int             beats_seen      [int];
+  int             beats_allowed   [int];
+  int             claims_seen     [int];
+  int             events_seen     [int];
+  int             corrected_seen  [int];
+  string          case_dir;
+  int             errors = 0;
+  int             cycles = 0;
+  int             llr_seen = 0;
+  int             metric_seen = 0;
+  int             checked_clocks = 0;
+  int             events_lost = 0;
+  int             flips_reported = 0;
+  int             flips_unreported = 0;
+  bit             checking = 1'b0;
+  bit             stall_check = 1'b0;
+  int             ready_mode = 1;
+  bit             gaps = 1'b1;
+  rbd_tag_t       last_llr_tag;
+  rbd_tag_t       kill_requests   [$];
 
   task automatic check(input bit condition, input string message);
     if (!condition) begin
@@ -181,6 +199,13 @@ module tb_demapper;
     if (value > LLR_MAX) return LLR_MAX;
     if (value < -LLR_MAX) return -LLR_MAX;
     return value;
+  endfunction
+
+  function automatic int key_of(int ctx, int gen);
+    rbd_tag_t tag;
+    tag.ctx = CTX_W'(ctx);
+    tag.gen = GEN_W'(gen);
+    return burst_key(tag);
   endfunction
 
   task automatic load_expected();
@@ -201,7 +226,7 @@ module tb_demapper;
         row.value[3],
         row.last
     ) == 8) begin
-      llr_rows.push_back(row);
+      llr_rows[key_of(row.ctx, row.gen)].push_back(row);
     end
     $fclose(file);
     file = $fopen({case_dir, "/expected_metric.txt"}, "r");
@@ -217,13 +242,8 @@ module tb_demapper;
         entry.truth,
         entry.known
     ) == 7) begin
-      metric_rows.push_back(entry);
+      metric_rows[key_of(entry.ctx, entry.gen)] = entry;
     end
-    $fclose(file);
-    file = $fopen({case_dir, "/killed.txt"}, "r");
-    if (file == 0 || $fscanf(file, "%d %d", entry.ctx, entry.gen) != 2) $fatal(1, "no killed.txt");
-    killed_tag.ctx = CTX_W'(entry.ctx);
-    killed_tag.gen = GEN_W'(entry.gen);
     $fclose(file);
   endtask
 
@@ -231,84 +251,162 @@ module tb_demapper;
   // Output checking
   // ==========================================================================
 
-  rbd_metric_t metric_beats[$];
+  function automatic bit cut(int key);
+    return (killed_burst.exists(key) && killed_burst[key]) ||
+        (broken_burst.exists(key) && broken_burst[key]);
+  endfunction
+
+  task automatic check_llr();
+    int  key;
+    int  exact;
+    key = burst_key(llr.tag);
+    check(!(killed_burst.exists(key) && killed_burst[key]), $sformatf(
+          "LLR of killed burst ctx %0d", llr.tag.ctx));
+    if (!beats_seen.exists(key)) beats_seen[key] = 0;
+    beats_seen[key]++;
+    if (broken_burst.exists(key) && broken_burst[key]) begin
+      check(beats_seen[key] <= beats_allowed[key], $sformatf(
+            "LLR of ctx %0d after its uncorrectable word", llr.tag.ctx));
+    end
+    if (exact_llr.exists(key) && exact_llr[key].size() > 0) begin
+      exact = exact_llr[key].pop_front();
+      for (int b = 0; b < QM_MAX; b++) begin
+        logic signed [CH_LLR_W-1:0] got;
+        logic signed [CH_LLR_W-1:0] want;
+        got  = llr.llr[b];
+        want = CH_LLR_W'(exact >> (CH_LLR_W * b));
+        check(got == want, $sformatf("ctx %0d beat %0d LLR %0d got %0d, model %0d", llr.tag.ctx,
+                                     beats_seen[key], b, int'(got), int'(want)));
+      end
+    end else begin
+      check(1'b0, $sformatf("ctx %0d LLR beat beyond the model's", llr.tag.ctx));
+    end
+    if (llr_rows.exists(key) && llr_rows[key].size() > 0) begin
+      llr_row_t row;
+      row = llr_rows[key].pop_front();
+      check(int'(llr.last) == row.last, "LLR last");
+      for (int b = 0; b < QM_MAX; b++) begin
+        int  got;
+        real want;
+        got  = int'($signed(llr.llr[b]));
+        want = clamp_llr(row.value[b]);
+        if (b >= row.qm) begin
+          check(got == 0, "LLR above qm not zero");
+        end else begin
+          check(absolute(real'(got) - want) <= LLR_TOLERANCE + LLR_RELATIVE * absolute(want),
+                $sformatf("ctx %0d LLR %0d got %0d want %.2f", row.ctx, b, got, want));
+        end
+      end
+    end else if (llr_rows.exists(key) && !cut(key)) begin
+      check(1'b0, $sformatf("ctx %0d unexpected LLR beat", llr.tag.ctx));
+    end
+    llr_seen++;
+    last_llr_tag = llr.tag;
+  endtask
 
   always @(posedge clk) begin
     cycles++;
     if (cycles > WATCHDOG) $fatal(1, "watchdog expired");
-    if (rst_n && checking && llr_valid && llr_ready) begin
-      if (kill_sent && llr.tag == killed_tag) begin
-        check(1'b0, "LLR of a killed burst");
-      end else if (llr.tag != killed_tag) begin
-        llr_row_t row;
-        check(llr_rows.size() > 0, "unexpected LLR beat");
-        if (llr_rows.size() > 0) begin
-          row = llr_rows.pop_front();
-          check(int'(llr.tag.ctx) == row.ctx && int'(llr.tag.gen) == row.gen, "LLR tag");
-          check(int'(llr.last) == row.last, "LLR last");
-          if (exact_llr.exists(burst_key(llr.tag)) && exact_llr[burst_key(llr.tag)].size() > 0) begin
-            int exact;
-            exact = exact_llr[burst_key(llr.tag)].pop_front();
-            for (int b = 0; b < QM_MAX; b++) begin
-              logic signed [CH_LLR_W-1:0] got;
-              logic signed [CH_LLR_W-1:0] want;
-              got  = llr.llr[b];
-              want = b < row.qm ? CH_LLR_W'(exact >> (CH_LLR_W * b)) : '0;
-              check(got == want, $sformatf("ctx %0d beat %0d LLR %0d got %0d, model %0d", row.ctx,
-                                           llr_seen, b, int'(got), int'(want)));
-            end
-          end else begin
-            check(1'b0, "LLR beat beyond the model's");
-          end
-          for (int b = 0; b < QM_MAX; b++) begin
-            int  got;
-            real want;
-            got  = int'($signed(llr.llr[b]));
-            want = clamp_llr(row.value[b]);
-            if (b >= row.qm) begin
-              check(got == 0, "LLR above qm not zero");
-            end else begin
-              check(absolute(real'(got) - want) <= LLR_TOLERANCE + LLR_RELATIVE * absolute(want),
-                    $sformatf("ctx %0d LLR %0d got %0d want %.2f", row.ctx, b, got, want));
-            end
-          end
-          llr_seen++;
-          last_llr_tag = llr.tag;
-        end
+    if (rst_n && checking && llr_valid && llr_ready) check_llr();
+    if (rst_n && checking && metric_valid && metric_ready) begin
+      int key;
+      key = burst_key(metric.tag);
+      check(!(killed_burst.exists(key) && killed_burst[key]), $sformatf(
+            "metric of killed burst ctx %0d", metric.tag.ctx));
+      metric_beats[key].push_back(metric);
+      metric_seen++;
+    end
+    if (rst_n && checking && claim_valid && claim_ready) begin
+      int key;
+      key = burst_key(claim.tag);
+      check(claim.outcome == OUT_MEM_ERROR && claim.reason == RSN_STATE_ECC, "claim outcome");
+      check(broken_burst.exists(key) && broken_burst[key], $sformatf(
+            "claim for ctx %0d without an uncorrectable word", claim.tag.ctx));
+      if (!claims_seen.exists(key)) claims_seen[key] = 0;
+      claims_seen[key]++;
+    end
+    if (rst_n && checking && mem_event_valid) begin
+      int key;
+      key = burst_key(mem_event.tag);
+      check(mem_event.mem == MEM_STATE, "event memory");
+      check(mem_event.address == (16'(mem_event.tag.ctx) | (16'(STATE_DEMAPPER) << STATE_UNIT_LSB)),
+            $sformatf("event address 0x%04h", mem_event.address));
+      check(mem_event.syndrome != '0, "event syndrome");
+      check(mem_event_lost == !mem_event_ready, "event lost flag");
+      if (!mem_event_ready) begin
+        events_lost++;
+      end else if (mem_event.uncorrectable) begin
+        check(broken_burst.exists(key) && broken_burst[key], $sformatf(
+              "uncorrectable event for ctx %0d", mem_event.tag.ctx));
+        if (!events_seen.exists(key)) events_seen[key] = 0;
+        events_seen[key]++;
+      end else begin
+        if (!corrected_seen.exists(key)) corrected_seen[key] = 0;
+        corrected_seen[key]++;
       end
     end
-    if (rst_n && checking && metric_valid && metric_ready) begin
-      check(!(kill_sent && metric.tag == killed_tag), "metric of a killed burst");
-      if (metric.tag != killed_tag) metric_beats.push_back(metric);
+    if (rst_n && !mem_event_valid) check(!mem_event_lost, "event lost without an event");
+    if (rst_n && stall_check && sym_valid) checked_clocks++;
+    if (rst_n && stall_check && sym_valid && !sym_ready) begin
+      check(1'b0, $sformatf("input stalled with ctx %0d symbols in turn", sym.tag.ctx));
     end
   end
 
+  // Every burst that was not cut produced exactly the model's output
+  task automatic check_bursts();
+    foreach (exact_llr[key]) begin
+      if (!cut(key) && data_sent.exists(key)) begin
+        check(exact_llr[key].size() == 0, $sformatf(
+              "burst %0d: %0d LLR beats missing", key, exact_llr[key].size()));
+        if (llr_rows.exists(key)) check(llr_rows[key].size() == 0, "LLR rows left");
+        check(!claims_seen.exists(key), $sformatf("burst %0d claimed", key));
+      end
+    end
+    foreach (broken_burst[key]) begin
+      check(claims_seen.exists(key) && claims_seen[key] == 1, $sformatf(
+            "burst %0d: %0d claims", key, claims_seen.exists(key) ? claims_seen[key] : 0));
+      check(events_seen.exists(key) && events_seen[key] == 1, $sformatf(
+            "burst %0d: %0d uncorrectable events", key,
+            events_seen.exists(key) ? events_seen[key] : 0));
+      check((beats_seen.exists(key) ? beats_seen[key] : 0) == beats_allowed[key], $sformatf(
+            "burst %0d: %0d LLR beats, %0d before its error", key,
+            beats_seen.exists(key) ? beats_seen[key] : 0, beats_allowed[key]));
+    end
+  endtask
+
   task automatic check_metrics();
-    check(metric_beats.size() == 3 * metric_rows.size(), $sformatf(
-          "metric beats %0d", metric_beats.size()));
-    foreach (metric_rows[n]) begin
+    foreach (exact_metric[key]) begin
       metric_row_t row;
       real         esn0;
       real         power;
       real         noise;
       real         spread;
-      row = metric_rows[n];
-      if (metric_beats.size() < 3 * n + 3) break;
+      if (!data_sent.exists(key)) continue;
+      if (!metric_beats.exists(key)) metric_beats[key] = {};
+      if (cut(key)) begin
+        check(metric_beats[key].size() == 0 || metric_beats[key].size() == 3, $sformatf(
+              "burst %0d: %0d metric beats", key, metric_beats[key].size()));
+      end else begin
+        check(metric_beats[key].size() == 3, $sformatf(
+              "burst %0d: %0d metric beats", key, metric_beats[key].size()));
+      end
+      if (metric_beats[key].size() != 3) continue;
       check(
-          metric_beats[3*n].kind == MET_ESN0 && metric_beats[3*n+1].kind == MET_POWER &&
-            metric_beats[3*n+2].kind == MET_NOISE,
+          metric_beats[key][0].kind == MET_ESN0 && metric_beats[key][1].kind == MET_POWER &&
+            metric_beats[key][2].kind == MET_NOISE,
           "metric kinds");
-      check(int'(metric_beats[3*n].tag.ctx) == row.ctx, "metric tag");
       for (int m = 0; m < 3; m++) begin
         logic [METRIC_W-1:0] want;
-        want = METRIC_W'(exact_metric[burst_key(metric_beats[3*n].tag)][m]);
-        check(metric_beats[3*n+m].value == want, $sformatf(
-              "ctx %0d metric %0d got 0x%04h, model 0x%04h", row.ctx, m,
-              metric_beats[3*n+m].value, want));
+        want = METRIC_W'(exact_metric[key][m]);
+        check(metric_beats[key][m].value == want, $sformatf(
+              "burst %0d metric %0d got 0x%04h, model 0x%04h", key, m,
+              metric_beats[key][m].value, want));
       end
-      esn0  = real'($signed(metric_beats[3*n].value)) / 256.0;
-      power = real'($signed(metric_beats[3*n+1].value)) / 256.0;
-      noise = real'(metric_beats[3*n+2].value);
+      if (!metric_rows.exists(key)) continue;
+      row   = metric_rows[key];
+      esn0  = real'($signed(metric_beats[key][0].value)) / 256.0;
+      power = real'($signed(metric_beats[key][1].value)) / 256.0;
+      noise = real'(metric_beats[key][2].value);
       check(absolute(esn0 - row.esn0) <= DB_TOLERANCE, $sformatf(
             "Es/N0 %.3f model %.3f", esn0, row.esn0));
       // Standard deviation of the data-aided estimate in dB over the known symbols
@@ -329,10 +427,41 @@ module tb_demapper;
   // ==========================================================================
 
   always @(negedge clk) begin
-    llr_ready    <= ($urandom % 5) != 0;
+    case (ready_mode)
+      0: llr_ready <= 1'b1;
+      1: llr_ready <= ($urandom % 5) != 0;
+      default: llr_ready <= 1'b0;
+    endcase
     metric_ready <= ($urandom % 3) != 0;
     claim_ready  <= ($urandom % 2) != 0;
   end
+
+  // A kill is driven for one clock beside the symbol stream, and the burst
+  // counts as killed from the clock after it
+  always @(negedge clk) begin
+    if (kill_valid) begin
+      killed_burst[burst_key(kill.tag)] = 1'b1;
+      kill_valid = 1'b0;
+    end
+    if (kill_requests.size() > 0) begin
+      kill       = '0;
+      kill.tag   = kill_requests.pop_front();
+      kill_valid = 1'b1;
+    end
+  end
+
+  task automatic start_context(input int ctx, input int gen, input int modulation,
+                               input int ratio, input int amplitude);
+    ctx_start                 = '0;
+    ctx_start.tag.ctx         = CTX_W'(ctx);
+    ctx_start.tag.gen         = GEN_W'(gen);
+    ctx_start.desc.modulation = rbd_mod_e'(modulation);
+    ctx_start.desc.ring_ratio = RATIO_W'(ratio);
+    ctx_start.desc.amplitude  = AMP_W'(amplitude);
+    ctx_start_valid           = 1'b1;
+    @(negedge clk);
+    ctx_start_valid = 1'b0;
+  endtask
 
   task automatic send_starts(input bit first_clock);
     int file;
@@ -347,64 +476,130 @@ module tb_demapper;
     while ($fscanf(
         file, "%d %d %d %d %d", ctx, gen, modulation, ratio, amplitude
     ) == 5) begin
-      ctx_start                 = '0;
-      ctx_start.tag.ctx         = CTX_W'(ctx);
-      ctx_start.tag.gen         = GEN_W'(gen);
-      ctx_start.desc.modulation = rbd_mod_e'(modulation);
-      ctx_start.desc.ring_ratio = RATIO_W'(ratio);
-      ctx_start.desc.amplitude  = AMP_W'(amplitude);
-      ctx_start_valid           = 1'b1;
-      @(negedge clk);
+      start_context(ctx, gen, modulation, ratio, amplitude);
     end
-    ctx_start_valid = 1'b0;
     $fclose(file);
   endtask
 
-  // Sends the stream; stops after line_limit lines when it is not zero
-  task automatic send_stream(input int line_limit);
-    int    file;
-    int    lines;
-    string kind;
-    int    ctx;
-    int    gen;
-    int    sym_kind;
-    int    i;
-    int    q;
-    int    last;
-    file  = $fopen({case_dir, "/stream.txt"}, "r");
+  task automatic send_symbol(input int ctx, input int gen, input int sym_kind, input int i,
+                             input int q, input int last);
+    if (gaps) while (($urandom % 4) == 0) @(negedge clk);
+    sym_valid   = 1'b1;
+    sym.tag.ctx = CTX_W'(ctx);
+    sym.tag.gen = GEN_W'(gen);
+    sym.kind    = rbd_sym_kind_e'(sym_kind);
+    sym.i       = SAMPLE_W'(i);
+    sym.q       = SAMPLE_W'(q);
+    sym.last    = last[0];
+    do @(posedge clk); while (!sym_ready);
+    @(negedge clk);
+    sym_valid = 1'b0;
+    if (sym_kind == int'(SYM_DATA)) begin
+      if (!data_sent.exists(key_of(ctx, gen))) data_sent[key_of(ctx, gen)] = 0;
+      data_sent[key_of(ctx, gen)]++;
+    end
+  endtask
+
+  // Flips stored bits of a context's word in the state RAM's array
+  task automatic flip(input int ctx, input int bits[$]);
+    foreach (bits[n]) dut.u_state.u_ram.g_flops.memory[ctx][bits[n]] ^= 1'b1;
+  endtask
+
+  // Sends the lines of an open stream file up to its next end line; stops
+  // after line_limit lines when that is not zero. Returns 0 at the end of
+  // the file.
+  function automatic int open_stream(input string name);
+    int file;
+    file = $fopen({case_dir, "/", name}, "r");
+    if (file == 0) $fatal(1, "no %s", name);
+    return file;
+  endfunction
+
+  task automatic send_stream(input int file, input int line_limit, output bit more);
+    int       lines;
+    string    kind;
+    int       ctx;
+    int       gen;
+    int       sym_kind;
+    int       i;
+    int       q;
+    int       last;
+    int       value;
+    int       modulation;
+    int       ratio;
+    int       amplitude;
+    int       bits      [$];
+    rbd_tag_t tag;
     lines = 0;
+    more = 1'b0;
     while ($fscanf(
         file, "%s", kind
-    ) == 1 && kind != "E") begin
+    ) == 1) begin
+      if (kind == "E") begin
+        more = 1'b1;
+        break;
+      end
       if (line_limit != 0 && lines >= line_limit) break;
       lines++;
-      if (kind == "K") begin
-        void'($fscanf(file, "%d %d", ctx, gen));
-        kill_valid   = 1'b1;
-        kill.tag.ctx = CTX_W'(ctx);
-        kill.tag.gen = GEN_W'(gen);
-        @(negedge clk);
-        kill_sent  = 1'b1;
-        kill_valid = 1'b0;
-        continue;
-      end
-      void'($fscanf(file, "%d %d %d %d %d %d", ctx, gen, sym_kind, i, q, last));
-      while (($urandom % 4) == 0) @(negedge clk);
-      sym_valid   = 1'b1;
-      sym.tag.ctx = CTX_W'(ctx);
-      sym.tag.gen = GEN_W'(gen);
-      sym.kind    = rbd_sym_kind_e'(sym_kind);
-      sym.i       = SAMPLE_W'(i);
-      sym.q       = SAMPLE_W'(q);
-      sym.last    = last[0];
-      do @(posedge clk); while (!sym_ready);
-      @(negedge clk);
-      sym_valid = 1'b0;
+      case (kind)
+        "K": begin
+          void'($fscanf(file, "%d %d", ctx, gen));
+          tag.ctx = CTX_W'(ctx);
+          tag.gen = GEN_W'(gen);
+          kill_requests.push_back(tag);
+        end
+        "A": begin
+          void'($fscanf(file, "%d %d %d %d %d", ctx, gen, modulation, ratio, amplitude));
+          start_context(ctx, gen, modulation, ratio, amplitude);
+        end
+        "M": begin
+          void'($fscanf(file, "%d", value));
+          gaps = value != 0;
+        end
+        "R": void'($fscanf(file, "%d", ready_mode));
+        "W": begin
+          void'($fscanf(file, "%d", value));
+          repeat (value) @(negedge clk);
+        end
+        "T": begin
+          void'($fscanf(file, "%d", value));
+          stall_check = value != 0;
+        end
+        "L": begin
+          void'($fscanf(file, "%d", value));
+          mem_event_ready = value != 0;
+        end
+        "F": begin
+          void'($fscanf(file, "%d %d", ctx, value));
+          bits = {};
+          repeat (value) begin
+            void'($fscanf(file, "%d", i));
+            bits.push_back(i);
+          end
+          flip(ctx, bits);
+          if (value == 1 && mem_event_ready) flips_reported++;
+          if (value == 1 && !mem_event_ready) flips_unreported++;
+        end
+        "C": begin
+          void'($fscanf(file, "%d %d", ctx, gen));
+          broken_burst[key_of(ctx, gen)]  = 1'b1;
+          beats_allowed[key_of(ctx, gen)] =
+              data_sent.exists(key_of(ctx, gen)) ? data_sent[key_of(ctx, gen)] : 0;
+        end
+        default: begin
+          void'($fscanf(file, "%d %d %d %d %d %d", ctx, gen, sym_kind, i, q, last));
+          send_symbol(ctx, gen, sym_kind, i, q, last);
+        end
+      endcase
     end
-    $fclose(file);
+    stall_check = 1'b0;
   endtask
 
   initial begin
+    int stream;
+    bit more;
+    int phases;
+    phases = 0;
     void'($urandom(SEED));
     if (!$value$plusargs("CASE_DIR=%s", case_dir)) $fatal(1, "no CASE_DIR");
     load_expected();
@@ -415,41 +610,70 @@ module tb_demapper;
     ctx_start       = '0;
     kill            = '0;
     sym             = '0;
+    mem_event_ready = 1'b1;
 
     // First pass cut short by a reset under traffic
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
     send_starts(1'b0);
+    stream = open_stream("stream.txt");
     fork
-      send_stream(RESET_LINES);
+      send_stream(stream, RESET_LINES, more);
       begin
         repeat (RESET_LINES) @(negedge clk);
         rst_n = 1'b0;
       end
     join_any
     disable fork;
+    $fclose(stream);
     wait (!rst_n);
     sym_valid       = 1'b0;
-    kill_valid      = 1'b0;
     ctx_start_valid = 1'b0;
-    kill_sent       = 1'b0;
+    kill_requests   = {};
+    killed_burst.delete();
+    data_sent.delete();
     repeat (2) @(negedge clk);
+    kill_valid = 1'b0;
 
     // Full pass, starting in the first clock after reset
     rst_n    = 1'b1;
     checking = 1'b1;
     send_starts(1'b1);
-    send_stream(0);
+    stream = open_stream("stream.txt");
+    send_stream(stream, 0, more);
+    $fclose(stream);
     repeat (200) @(negedge clk);
 
-    check(llr_rows.size() == 0, $sformatf("%0d LLR beats missing", llr_rows.size()));
+    // One context back to back, then two and three in turn, kills and
+    // state RAM errors, each phase drained before the next
+    stream = open_stream("phases.txt");
+    forever begin
+      send_stream(stream, 0, more);
+      if (!more) break;
+      repeat (200) @(negedge clk);
+      phases++;
+    end
+    $fclose(stream);
+    check(phases == PHASES, $sformatf("%0d phases", phases));
+
+    check_bursts();
     check_metrics();
+    check(events_lost == flips_unreported, $sformatf(
+          "%0d events lost, %0d expected", events_lost, flips_unreported));
+    begin
+      int corrected;
+      corrected = 0;
+      foreach (corrected_seen[key]) corrected += corrected_seen[key];
+      check(corrected == flips_reported, $sformatf(
+            "%0d corrected events, %0d expected", corrected, flips_reported));
+    end
 
     // Reset with a data symbol of a context whose estimate is ready held in
     // the input stage. Nothing may come out after the reset.
-    sym      = '0;
-    sym.tag  = last_llr_tag;
-    sym.kind = SYM_DATA;
+    ready_mode   = 1;
+    sym          = '0;
+    sym.tag      = last_llr_tag;
+    sym.kind     = SYM_DATA;
     repeat (4) @(negedge clk);
     rst_n = 1'b0;
     repeat (2) @(negedge clk);
@@ -458,7 +682,10 @@ module tb_demapper;
       @(negedge clk);
       check(!llr_valid && !metric_valid, "output after reset without input");
     end
-    $display("%0d LLR beats and %0d metrics checked", llr_seen, metric_beats.size());
+    $display("%0d LLR beats, %0d metrics, %0d claims and %0d memory events checked", llr_seen,
+             metric_seen, claims_seen.size(), events_seen.size() + corrected_seen.size());
+    $display("%0d clocks of symbols in turn without a stall, %0d events lost", checked_clocks,
+             events_lost);
     if (errors == 0) $display("TEST PASSED");
     else $fatal(1, "TEST FAILED with %0d errors", errors);
     $finish;
