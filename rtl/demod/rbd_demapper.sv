@@ -358,7 +358,7 @@ module rbd_demapper
 
   // A word that cannot be used leaves the symbol to be dropped
   assign b_usable  = !b_uncorrectable && !b_read.failed;
-  assign b_waits   = b_valid && b_data && b_usable && !b_state.ready;
+  assign b_waits   = b_valid && b_data && b_usable && !b_read.ready;
   assign fin_start = b_waits && !fin_busy && !killed(1'b1, b_sym.tag);
 
   // An allocation takes the write port for a clock, and a second
@@ -433,215 +433,35 @@ module rbd_demapper
   assign mem_event_lost = mem_event_valid && !mem_event_ready;
 
   // ==========================================================================
-  // Estimate finalization at the first data symbol
+  // Estimate finalization at the first data symbol, and its reports
   // ==========================================================================
 
-  localparam int WIDE_W = 48;
-  localparam int RECIP_SHIFT_W = $clog2(MANT_W);
-  localparam logic [WIDE_W-1:0] SQRT2_Q14 = 23170;  // sqrt(2) in Q2.14
-  localparam logic [SHIFT_W:0] TOP_LEAD = (SHIFT_W + 1)'(MANT_W - 1);
-
-  typedef enum logic [3:0] {
-    FIN_IDLE,
-    FIN_SQUARE,
-    FIN_DIFF,
-    FIN_RECIP,
-    FIN_WAIT,
-    FIN_GAIN,
-    FIN_SCALE,
-    FIN_NORM,
-    FIN_REPORT,
-    FIN_DONE
-  } fin_state_e;
-
-  fin_state_e                     fin_step;
-  sums_t                          fin_base;
-  logic       [        AMP_W-1:0] fin_amplitude;
-  rbd_tag_t                       fin_tag;
-  logic       [       WIDE_W-1:0] signal_power;
-  logic       [       WIDE_W-1:0] count_energy;
-  logic       [       WIDE_W-1:0] noise_power;
-  logic       [       WIDE_W-1:0] corr_positive;
-  logic                           recip_in_valid;
-  logic       [       MANT_W-1:0] recip_in_value;
-  logic                           recip_out_valid;
-  logic       [       MANT_W-1:0] recip_mantissa;
-  logic       [RECIP_SHIFT_W-1:0] recip_shift;
-  logic                           recip_second;
-  logic       [       MANT_W-1:0] corr_mant;
-  logic       [RECIP_SHIFT_W-1:0] corr_shift;
-  logic       [       MANT_W-1:0] noise_mant;
-  logic       [RECIP_SHIFT_W-1:0] noise_shift;
-  logic       [       WIDE_W-1:0] gain_full;
-  logic       [       MANT_W-1:0] scale_full;
-  logic       [        SHIFT_W:0] signal_lead;
-  logic       [        SHIFT_W:0] corr_lead;
-  logic       [        SHIFT_W:0] noise_lead;
-  logic                           job_valid;
-  logic                           job_ready;
-  logic                           fin_abandon;
-
-  assign fin_busy = fin_step != FIN_IDLE;
-  assign fin_done = fin_step == FIN_DONE && !fin_abandon;
-
-  // Leading one position and the top MANT_W bits below it
-  function automatic logic [SHIFT_W:0] lead_one(logic [WIDE_W-1:0] value);
-    logic [SHIFT_W:0] lead;
-    lead = '0;
-    for (int i = 0; i < WIDE_W; i++) begin
-      if (value[i]) lead = (SHIFT_W + 1)'(unsigned'(i));
-    end
-    return lead;
-  endfunction
-
-  function automatic logic [MANT_W-1:0] top_bits(logic [WIDE_W-1:0] value, logic [SHIFT_W:0] lead);
-    if (lead >= TOP_LEAD) return MANT_W'(value >> (lead - TOP_LEAD));
-    return MANT_W'(value << (TOP_LEAD - lead));
-  endfunction
-
-  // A shift below zero means a gain beyond the mantissa range, so it saturates
-  function automatic logic [MANT_W+SHIFT_W-1:0] clamp_gain(logic [MANT_W-1:0] mant,
-                                                           int signed shift);
-    if (shift < 0) return {{MANT_W{1'b1}}, SHIFT_W'(0)};
-    if (shift >= (1 << SHIFT_W)) return {MANT_W'(0), {SHIFT_W{1'b1}}};
-    return {mant, SHIFT_W'(shift)};
-  endfunction
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fin_step     <= FIN_IDLE;
-      recip_second <= 1'b0;
-      fin_abandon  <= 1'b0;
-    end else begin
-      case (fin_step)
-        FIN_IDLE:   if (fin_start) fin_step <= FIN_SQUARE;
-        FIN_SQUARE: fin_step <= FIN_DIFF;
-        FIN_DIFF:   fin_step <= FIN_RECIP;
-        FIN_RECIP: begin
-          fin_step     <= FIN_WAIT;
-          recip_second <= 1'b0;
-        end
-        FIN_WAIT: begin
-          if (recip_out_valid) begin
-            recip_second <= 1'b1;
-            if (recip_second) fin_step <= FIN_GAIN;
-          end
-        end
-        FIN_GAIN:   fin_step <= FIN_SCALE;
-        FIN_SCALE:  fin_step <= FIN_NORM;
-        FIN_NORM:   fin_step <= FIN_REPORT;
-        FIN_REPORT: if (job_ready || fin_abandon) fin_step <= FIN_DONE;
-        FIN_DONE:   fin_step <= FIN_IDLE;
-        default:    fin_step <= FIN_IDLE;
-      endcase
-
-      // A killed burst lets its estimate run out without effect, so the
-      // reciprocal results in flight are never mistaken for the next burst's
-      if (fin_step == FIN_IDLE) fin_abandon <= 1'b0;
-      else if (kill_valid && kill.tag == fin_tag) fin_abandon <= 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    case (fin_step)
-      FIN_IDLE: begin
-        fin_base      <= b_sums;
-        fin_amplitude <= b_read.amplitude;
-        fin_tag       <= b_sym.tag;
-      end
-      FIN_SQUARE: begin
-        corr_positive <= fin_base.corr > 0 ? WIDE_W'(unsigned'(fin_base.corr)) : WIDE_W'(1);
-        signal_power  <= unsigned'(WIDE_W'(fin_base.corr) * WIDE_W'(fin_base.corr));
-        count_energy  <= (WIDE_W'(fin_base.count) * WIDE_W'(fin_base.energy)) << 1;
-      end
-      FIN_DIFF: begin
-        noise_power <= count_energy > signal_power ? count_energy - signal_power : WIDE_W'(1);
-        corr_lead   <= lead_one(corr_positive);
-      end
-      FIN_RECIP: noise_lead <= lead_one(noise_power);
-      FIN_WAIT: begin
-        if (recip_out_valid && !recip_second) begin
-          corr_mant  <= recip_mantissa;
-          corr_shift <= recip_shift;
-        end
-        if (recip_out_valid && recip_second) begin
-          noise_mant  <= recip_mantissa;
-          noise_shift <= recip_shift;
-        end
-      end
-      FIN_GAIN: begin
-        gain_full   <= WIDE_W'(fin_base.count) * WIDE_W'(corr_mant);
-        signal_lead <= lead_one(signal_power);
-      end
-      FIN_SCALE: begin
-        gain_full <= gain_full * SQRT2_Q14;
-        scale_full <= MANT_W'((32'(top_bits(
-            signal_power, signal_lead
-        )) * 32'(noise_mant)) >> MANT_W);
-      end
-      FIN_NORM: begin : norm
-        logic [SHIFT_W:0] gain_lead;
-        gain_lead = lead_one(gain_full);
-        {fin_gains.gain_mant, fin_gains.gain_shift} <= clamp_gain(
-            top_bits(
-                gain_full, gain_lead
-            ),
-            32 + int'(corr_shift) + int'(corr_lead) - (MANT_W - 1) - int'(gain_lead)
-        );
-        // One shift more than the unit gain gives two LSB per nat. At four,
-        // most LLRs above 10 dB saturate, and a wrong-sign channel LLR at the
-        // limit on a degree-1 parity column outweighs what its one check can
-        // return, so the codeword never converges
-        {fin_gains.scale_mant, fin_gains.scale_shift} <= clamp_gain(
-            scale_full, 25 + int'(noise_shift) + int'(noise_lead) - (MANT_W - 1) - int'(signal_lead)
-        );
-      end
-      FIN_REPORT, FIN_DONE: ;
-      default: ;
-    endcase
-  end
-
-  assign recip_in_valid = fin_step == FIN_DIFF || fin_step == FIN_RECIP;
-  // The reciprocal takes the top bits only; the leading-one position is
-  // added back to its shift
-  assign recip_in_value = fin_step == FIN_DIFF ? top_bits(
-      corr_positive, lead_one(corr_positive)
-  ) : top_bits(
-      noise_power, lead_one(noise_power)
-  );
-
-  rbd_reciprocal #(
-      .WIDTH(MANT_W)
-  ) u_reciprocal (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .in_valid    (recip_in_valid),
-      .in_value    (recip_in_value),
-      .out_valid   (recip_out_valid),
-      .out_mantissa(recip_mantissa),
-      .out_shift   (recip_shift)
-  );
-
-  assign job_valid = fin_step == FIN_REPORT && !fin_abandon;
-
   rbd_demapper_metrics #(
-      .WIDE_W(WIDE_W),
-      .NUM_W (EST_COUNT_W)
+      .CORR_W  (CORR_W),
+      .ENERGY_W(ENERGY_W),
+      .NUM_W   (EST_COUNT_W),
+      .MANT_W  (MANT_W),
+      .SHIFT_W (SHIFT_W)
   ) u_metrics (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .job_valid    (job_valid),
-      .job_ready    (job_ready),
-      .job_tag      (fin_tag),
-      .job_signal   (signal_power),
-      .job_noise    (noise_power),
-      .job_count    (fin_base.count),
-      .job_amplitude(fin_amplitude),
-      .kill_valid   (kill_valid),
-      .kill         (kill),
-      .metric_valid (metric_valid),
-      .metric_ready (metric_ready),
-      .metric       (metric)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .start          (fin_start),
+      .start_tag      (b_sym.tag),
+      .start_corr     (b_sums.corr),
+      .start_energy   (b_sums.energy),
+      .start_count    (b_sums.count),
+      .start_amplitude(b_read.amplitude),
+      .kill_valid     (kill_valid),
+      .kill           (kill),
+      .busy           (fin_busy),
+      .done           (fin_done),
+      .gain_mant      (fin_gains.gain_mant),
+      .gain_shift     (fin_gains.gain_shift),
+      .scale_mant     (fin_gains.scale_mant),
+      .scale_shift    (fin_gains.scale_shift),
+      .metric_valid   (metric_valid),
+      .metric_ready   (metric_ready),
+      .metric         (metric)
   );
 
   // ==========================================================================
@@ -684,10 +504,8 @@ module rbd_demapper
   // ==========================================================================
 
 `ifndef SYNTHESIS
-  a_finalize_held :
-  assert property (@(posedge clk) disable iff (!rst_n) fin_busy && !fin_abandon && !fin_done |-> !sym_ready);
-  a_recip_in_wait :
-  assert property (@(posedge clk) disable iff (!rst_n) recip_out_valid |-> fin_step == FIN_WAIT);
+  a_gains_held :
+  assert property (@(posedge clk) disable iff (!rst_n) fin_done |-> b_waits);
   a_response_expected :
   assert property (@(posedge clk) disable iff (!rst_n) state_rd_valid |-> |stage_wait);
   a_response_address :

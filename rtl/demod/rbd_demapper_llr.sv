@@ -39,8 +39,11 @@ module rbd_demapper_llr
   localparam int LLR_MAX = (1 << (LLR_BITS - 1)) - 1;
   localparam int Z_W = 16;  // Q3.12, unit constellation
   localparam int UNIT = 1 << 12;
-  localparam int PROD_W = 18;
-  localparam int METRIC_SUM_W = 24;
+  // With z saturated to 16 bits a projection stays below 2^16, and the
+  // metrics and their differences below 2^19 for every ring ratio (checked
+  // at elaboration below), so they take 17 and 20 bits
+  localparam int PROD_W = 17;
+  localparam int METRIC_SUM_W = 20;
   localparam int POINTS = 16;
   localparam int ANGLES = 5;
   localparam int TURN = 48;  // angle unit pi/24
@@ -152,6 +155,27 @@ module rbd_demapper_llr
   /* verilator coverage_on */
 
   localparam radii_t [255:0] RADII = radii_table();
+
+  // Largest metric difference, from the largest projection 4 cos(15 deg)
+  // and the largest radius and square: a metric lies between -2 r p and
+  // r^2 + 2 r p + 2
+  /* verilator coverage_off */  // Kept out of coverage because it runs only during elaboration
+  function automatic longint difference_bound();
+    longint radius;
+    longint square;
+    longint scaled;
+    radius = 0;
+    square = 0;
+    for (int c = 0; c < 256; c++) begin
+      if (longint'(RADII[c].inner) > radius) radius = longint'(RADII[c].inner);
+      if (longint'(RADII[c].outer) > radius) radius = longint'(RADII[c].outer);
+      if (longint'(RADII[c].inner_square) > square) square = longint'(RADII[c].inner_square);
+      if (longint'(RADII[c].outer_square) > square) square = longint'(RADII[c].outer_square);
+    end
+    scaled = ((4 * longint'(COS_Q14[0]) * radius) >>> 14) + 1;
+    return square + 4 * scaled + 2;
+  endfunction
+  /* verilator coverage_on */
 
   logic out_valid;
 
@@ -287,8 +311,15 @@ module rbd_demapper_llr
   end
 
   // ==========================================================================
-  // Stage F: projections on every point direction
+  // Stage F: projections on the point directions
   // ==========================================================================
+
+  // Every point direction lies on or opposite one of these angles below half
+  // a turn, and the projection on the opposite direction is the negative
+  localparam int BASES = 10;
+  localparam logic [BASES-1:0][5:0] BASE_ANGLE = {
+    6'd22, 6'd21, 6'd18, 6'd15, 6'd14, 6'd10, 6'd9, 6'd6, 6'd3, 6'd2
+  };
 
   function automatic prod_t projection(int angle, prod_t prod_i[ANGLES], prod_t prod_q[ANGLES]);
     logic  [3:0] cos_part;
@@ -302,12 +333,23 @@ module rbd_demapper_llr
     return (cos_part[3] ? -term_i : term_i) + (sin_part[3] ? -term_q : term_q);
   endfunction
 
+  function automatic int base_of(int angle);
+    int index;
+    index = 0;
+    for (int n = 0; n < BASES; n++) begin
+      if (int'(BASE_ANGLE[n]) == angle % (TURN / 2)) index = n;
+    end
+    return index;
+  endfunction
+
+  function automatic bit opposite(int angle);
+    return angle >= TURN / 2;
+  endfunction
+
   logic   f_valid;
   side_t  f_side;
   radii_t f_radii;
-  prod_t  f_qpsk  [     4];
-  prod_t  f_psk8  [     8];
-  prod_t  f_apsk  [POINTS];
+  prod_t  f_base [BASES];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -323,10 +365,8 @@ module rbd_demapper_llr
     if (advance) begin
       f_side  <= e_side;
       f_radii <= e_radii;
-      for (int k = 0; k < 4; k++) f_qpsk[k] <= projection(int'(QPSK_ANGLE[k]), e_prod_i, e_prod_q);
-      for (int k = 0; k < 8; k++) f_psk8[k] <= projection(int'(PSK8_ANGLE[k]), e_prod_i, e_prod_q);
-      for (int k = 0; k < POINTS; k++) begin
-        f_apsk[k] <= projection(int'(APSK_ANGLE[k]), e_prod_i, e_prod_q);
+      for (int n = 0; n < BASES; n++) begin
+        f_base[n] <= projection(int'(BASE_ANGLE[n]), e_prod_i, e_prod_q);
       end
     end
   end
@@ -339,6 +379,7 @@ module rbd_demapper_llr
   // of every modulation sits in index bit 3 - b. Indices that carry no point
   // hold the largest metric and never win a minimum.
   localparam msum_t NO_POINT = {1'b0, {(METRIC_SUM_W - 1) {1'b1}}};
+  localparam int RINGS = 2;
 
   logic     g_valid;
   tail_t    g_side;
@@ -355,6 +396,24 @@ module rbd_demapper_llr
     end
   end
 
+  // Radius products of the projections, outer ring first. Only the eight
+  // that a 16APSK point uses are kept by synthesis. The product on the
+  // opposite direction is floored from the other side, so it is the
+  // negative less one where low bits were dropped.
+  msum_t apsk_scaled [RINGS][BASES];
+  logic  apsk_inexact[RINGS][BASES];
+
+  always_comb begin
+    for (int ring = 0; ring < RINGS; ring++) begin
+      for (int n = 0; n < BASES; n++) begin
+        logic signed [39:0] product;
+        product = 40'(f_base[n]) * $signed({24'd0, ring == 0 ? f_radii.outer : f_radii.inner});
+        apsk_scaled[ring][n]  = msum_t'(product >>> 14);
+        apsk_inexact[ring][n] = |product[13:0];
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (advance) begin
       g_side.tag         <= f_side.tag;
@@ -363,20 +422,37 @@ module rbd_demapper_llr
       g_side.scale_shift <= f_side.scale_shift;
       g_modulation       <= f_side.modulation;
       for (int k = 0; k < POINTS; k++) begin
-        logic  [15:0] radius;
-        logic  [15:0] square;
-        msum_t        scaled;
-        radius = k >= APSK_INNER_FIRST ? f_radii.inner : f_radii.outer;
-        square = k >= APSK_INNER_FIRST ? f_radii.inner_square : f_radii.outer_square;
-        scaled = msum_t'((40'(f_apsk[k]) * $signed({24'd0, radius})) >>> 14);
+        int    angle;
+        int    ring;
+        msum_t       point;
+        logic [15:0] square;
         case (f_side.modulation)
           MOD_QPSK: begin
-            g_metric[k] <= k % 4 == 0 ? UNIT_METRIC - (msum_t'(f_qpsk[k/4]) <<< 1) : NO_POINT;
+            angle = int'(QPSK_ANGLE[k/4]);
+            point = msum_t'(f_base[base_of(angle)]) <<< 1;
+            if (k % 4 != 0) g_metric[k] <= NO_POINT;
+            else if (opposite(angle)) g_metric[k] <= UNIT_METRIC + point;
+            else g_metric[k] <= UNIT_METRIC - point;
           end
           MOD_8PSK: begin
-            g_metric[k] <= k % 2 == 0 ? UNIT_METRIC - (msum_t'(f_psk8[k/2]) <<< 1) : NO_POINT;
+            angle = int'(PSK8_ANGLE[k/2]);
+            point = msum_t'(f_base[base_of(angle)]) <<< 1;
+            if (k % 2 != 0) g_metric[k] <= NO_POINT;
+            else if (opposite(angle)) g_metric[k] <= UNIT_METRIC + point;
+            else g_metric[k] <= UNIT_METRIC - point;
           end
-          MOD_16APSK: g_metric[k] <= msum_t'(square) - (scaled <<< 1);
+          MOD_16APSK: begin
+            angle  = int'(APSK_ANGLE[k]);
+            ring   = k >= APSK_INNER_FIRST ? 1 : 0;
+            point  = apsk_scaled[ring][base_of(angle)] <<< 1;
+            square = ring == 1 ? f_radii.inner_square : f_radii.outer_square;
+            if (opposite(angle)) begin
+              g_metric[k] <= msum_t'(square) + point +
+                  (msum_t'(apsk_inexact[ring][base_of(angle)]) <<< 1);
+            end else begin
+              g_metric[k] <= msum_t'(square) - point;
+            end
+          end
           default: g_metric[k] <= NO_POINT;
         endcase
       end
@@ -387,29 +463,20 @@ module rbd_demapper_llr
   // Stage H: per-bit minima, first two levels
   // ==========================================================================
 
-  // Each bit compares eight metrics with the bit clear and eight with it
-  // set, as trees of three levels over stages H and I
-  localparam int SETS = 2 * QM_MAX;
-  localparam int SET_POINTS = POINTS / 2;
-  localparam int SET_PAIRS = SET_POINTS / 4;
-
+  // The minimum over the points with label bit b at v is taken as a tree
+  // that shares its levels between the bits. Pairs that differ in index bit
+  // 0 serve the bits above it, and so on up; index bit 0 has trees of its
+  // own over the even and the odd indices.
   function automatic msum_t lower(msum_t a, msum_t b);
     return a < b ? a : b;
-  endfunction
-
-  // Metric index of point n of the set for label bit b with value v
-  function automatic int set_member(int b, int v, int n);
-    int position;
-    int low;
-    position = 3 - b;
-    low      = n & ((1 << position) - 1);
-    return ((n >>> position) << (position + 1)) | (v << position) | low;
   endfunction
 
   logic     h_valid;
   tail_t    h_side;
   rbd_mod_e h_modulation;
-  msum_t    h_partial    [SETS][SET_PAIRS];
+  msum_t    h_upper      [4];  // indices 4k to 4k + 3
+  msum_t    h_middle     [2][2];  // index bit 1 at v, index bit 3 at each value
+  msum_t    h_lower      [2][2];  // index bit 0 at v, index bit 3 at each value
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -423,19 +490,19 @@ module rbd_demapper_llr
 
   always_ff @(posedge clk) begin
     if (advance) begin
+      msum_t pair[8];
+      msum_t half[2][4];
       h_side       <= g_side;
       h_modulation <= g_modulation;
-      for (int b = 0; b < QM_MAX; b++) begin
-        for (int v = 0; v < 2; v++) begin
-          for (int p = 0; p < SET_PAIRS; p++) begin
-            h_partial[2*b+v][p] <= lower(
-                lower(
-                    g_metric[set_member(b, v, 4*p)], g_metric[set_member(b, v, 4*p+1)]
-                ),
-                lower(
-                    g_metric[set_member(b, v, 4*p+2)], g_metric[set_member(b, v, 4*p+3)])
-            );
-          end
+      for (int j = 0; j < 8; j++) pair[j] = lower(g_metric[2*j], g_metric[2*j+1]);
+      for (int v = 0; v < 2; v++) begin
+        for (int j = 0; j < 4; j++) half[v][j] = lower(g_metric[4*j+v], g_metric[4*j+v+2]);
+      end
+      for (int k = 0; k < 4; k++) h_upper[k] <= lower(pair[2*k], pair[2*k+1]);
+      for (int v = 0; v < 2; v++) begin
+        for (int u = 0; u < 2; u++) begin
+          h_middle[v][u] <= lower(pair[4*u+v], pair[4*u+v+2]);
+          h_lower[v][u]  <= lower(half[v][2*u], half[v][2*u+1]);
         end
       end
     end
@@ -473,14 +540,18 @@ module rbd_demapper_llr
 
   always_ff @(posedge clk) begin
     if (advance) begin
+      msum_t best[QM_MAX][2];
+      // Label bit b sits in index bit 3 - b
+      for (int v = 0; v < 2; v++) begin
+        best[0][v] = lower(h_upper[2*v], h_upper[2*v+1]);
+        best[1][v] = lower(h_upper[v], h_upper[v+2]);
+        best[2][v] = lower(h_middle[v][0], h_middle[v][1]);
+        best[3][v] = lower(h_lower[v][0], h_lower[v][1]);
+      end
       i_side <= h_side;
       for (int b = 0; b < QM_MAX; b++) begin
-        if (b < bits_of(h_modulation)) begin
-          i_delta[b] <= lower(h_partial[2*b+1][0], h_partial[2*b+1][1]) -
-              lower(h_partial[2*b][0], h_partial[2*b][1]);
-        end else begin
-          i_delta[b] <= '0;
-        end
+        if (b < bits_of(h_modulation)) i_delta[b] <= best[b][1] - best[b][0];
+        else i_delta[b] <= '0;
       end
     end
   end
@@ -566,6 +637,7 @@ module rbd_demapper_llr
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  initial assert (difference_bound() < (longint'(1) <<< (METRIC_SUM_W - 1)));
   a_llr_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
       llr_valid && !llr_ready && !kill_valid |=> llr_valid && $stable(
