@@ -9,53 +9,105 @@ module rbd_est_lag_corr
     input  logic     clk,
     input  logic     rst_n,
     input  logic     clear,
-    input  logic     run,
-    input  sample_t  even_re   [EVEN_SAMPLES],
-    input  sample_t  even_im   [EVEN_SAMPLES],
+    input  sample_t  load_re    [EVEN_SAMPLES],
+    input  sample_t  load_im    [EVEN_SAMPLES],
     output logic     issue_last,
     output logic     done,
     output logic     busy,
-    output est_acc_t lag_re    [        LAGS],
-    output est_acc_t lag_im    [        LAGS]
+    output logic     turning,
+    output sample_t  even_re    [EVEN_SAMPLES],
+    output sample_t  even_im    [EVEN_SAMPLES],
+    output est_acc_t lag_re     [        LAGS],
+    output est_acc_t lag_im     [        LAGS]
 );
 
   localparam int L = PREAMBLE_SYMBOLS;
-  localparam int LANES = 4;
+  localparam int LANES = 3;
   localparam int MULT_W = 2 * ROT_W;
+  localparam int TURN_W = $clog2(EVEN_SAMPLES);
 
   typedef logic signed [MULT_W-1:0] product_t;
 
-  // Lags 4, 16 and 32 symbols over the preamble with the unique word removed,
-  // four products per clock
-  localparam logic [5:0] LAG_FIRST[LAGS] = '{6'd4, 6'd16, 6'd32};
-  localparam logic [5:0] GROUP_LAST = 6'(unsigned'(L - LANES));
-  localparam logic [5:0] LANE_STEP = 6'(unsigned'(LANES));
-  localparam logic [1:0] LAST_LAG = 2'(unsigned'(LAGS - 1));
+  // ==========================================================================
+  // Lane schedule
+  // ==========================================================================
 
-  logic     [1:0] freq_lag;
-  logic     [5:0] freq_k;
-  logic           freq_issue;
+  // The window turns by one even sample a clock, so that sample k + turn
+  // sits at position k. Each lane reads its two samples at fixed positions
+  // and forms one product a clock, lag 4 from symbol 4, then the rest of
+  // lag 4 and lag 16 from 16, then the rest of lag 16 and lag 32. Lane n
+  // covers symbols FIRST_K[n][s] onwards in segment s, and its second
+  // segment begins at turn SPLIT[n]. The 140 products take 47 clocks.
+  localparam logic [5:0] LAG_SYMBOLS[LAGS] = '{6'd4, 6'd16, 6'd32};
+  localparam int FIRST_K[LANES][2] = '{'{4, 4}, '{51, 3}, '{50, 18}};
+  localparam int LAG_OF[LANES][2] = '{'{0, 0}, '{0, 1}, '{1, 2}};
+  localparam int SPLIT[LANES] = '{47, 13, 14};
+  localparam int LAST_TURN[LANES] = '{46, 46, 45};
+  localparam logic [TURN_W-1:0] ISSUE_LAST = TURN_W'(46);
+  localparam logic [TURN_W-1:0] TURNS_LAST = TURN_W'(EVEN_SAMPLES - 1);
 
-  logic           f1_valid;
-  logic           f1_last;
-  logic     [1:0] f1_lag;
-  cplx_t          f1_a       [LANES];
-  cplx_t          f1_b       [LANES];
-  logic           f2_valid;
-  logic           f2_last;
-  logic     [1:0] f2_lag;
-  product_t       f2_rr      [LANES];
-  product_t       f2_ii      [LANES];
-  product_t       f2_ir      [LANES];
-  product_t       f2_ri      [LANES];
-  logic           f3_valid;
-  logic           f3_last;
-  logic     [1:0] f3_lag;
-  est_acc_t       f3_re;
-  est_acc_t       f3_im;
+  // Positions of the samples k + 1 and k + 1 - lag at the first symbol k of
+  // each segment
+  localparam int A_POSITION[LANES][2] = '{'{5, 5}, '{52, 4}, '{51, 19}};
+  localparam int B_POSITION[LANES][2] = '{'{1, 1}, '{48, 54}, '{35, 53}};
 
-  assign freq_issue = run;
-  assign issue_last = freq_lag == LAST_LAG && freq_k == GROUP_LAST;
+  // ==========================================================================
+  // Turning window
+  // ==========================================================================
+
+  logic [TURN_W-1:0] turn;
+  logic              issuing;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      turning <= 1'b0;
+    end else if (clear) begin
+      turning <= 1'b1;
+    end else if (turning && turn == TURNS_LAST) begin
+      turning <= 1'b0;
+    end
+  end
+
+  // After a full turn the window is back in order for the taps stage
+  always_ff @(posedge clk) begin
+    if (clear) begin
+      turn    <= '0;
+      even_re <= load_re;
+      even_im <= load_im;
+    end else if (turning) begin
+      turn <= turn + 1'b1;
+      for (int k = 0; k < EVEN_SAMPLES; k++) begin
+        even_re[k] <= even_re[(k+1)%EVEN_SAMPLES];
+        even_im[k] <= even_im[(k+1)%EVEN_SAMPLES];
+      end
+    end
+  end
+
+  assign issuing    = turning && turn <= ISSUE_LAST;
+  assign issue_last = turning && turn == ISSUE_LAST;
+
+  // ==========================================================================
+  // Products
+  // ==========================================================================
+
+  logic            f1_valid;
+  logic            f1_last;
+  logic [LANES-1:0] f1_lane;
+  logic [LANES-1:0] f1_second;
+  cplx_t           f1_a     [LANES];
+  cplx_t           f1_b     [LANES];
+  logic            f2_valid;
+  logic            f2_last;
+  logic [LANES-1:0] f2_lane;
+  logic [LANES-1:0] f2_second;
+  product_t        f2_rr    [LANES];
+  product_t        f2_ii    [LANES];
+  product_t        f2_ir    [LANES];
+  product_t        f2_ri    [LANES];
+  logic            f3_valid;
+  logic            f3_last;
+  est_acc_t        f3_re    [LAGS];
+  est_acc_t        f3_im    [LAGS];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -64,7 +116,7 @@ module rbd_est_lag_corr
       f3_valid <= 1'b0;
       done     <= 1'b0;
     end else begin
-      f1_valid <= freq_issue;
+      f1_valid <= issuing;
       f2_valid <= f1_valid;
       f3_valid <= f2_valid;
       done     <= f3_valid && f3_last;
@@ -72,55 +124,55 @@ module rbd_est_lag_corr
   end
 
   always_ff @(posedge clk) begin
-    if (!run) begin
-      freq_lag <= '0;
-      freq_k   <= LAG_FIRST[0];
-    end else if (freq_issue) begin
-      if (freq_k == GROUP_LAST) begin
-        freq_lag <= freq_lag + 1'b1;
-        freq_k   <= LAG_FIRST[freq_lag+1'b1];
-      end else begin
-        freq_k <= freq_k + LANE_STEP;
-      end
-    end
-
     // Stage 1: pick and derotate
-    f1_lag  <= freq_lag;
     f1_last <= issue_last;
-    for (int i = 0; i < LANES; i++) begin
+    for (int n = 0; n < LANES; n++) begin
+      logic       second;
       logic [5:0] k;
       logic [5:0] back;
-      k    = freq_k + 6'(unsigned'(i));
-      back = k - LAG_FIRST[freq_lag];
-      f1_a[i] <= derotate(
-          even_re[sample_index_t'(k)+1'b1], even_im[sample_index_t'(k)+1'b1], uw_at(k)
-      );
-      f1_b[i] <= derotate(
-          even_re[sample_index_t'(back)+1'b1], even_im[sample_index_t'(back)+1'b1], uw_at(back)
-      );
+      second = int'(turn) >= SPLIT[n];
+      if (second) begin
+        k       = 6'(unsigned'(FIRST_K[n][1])) + 6'(turn);
+        back    = k - LAG_SYMBOLS[LAG_OF[n][1]];
+        f1_a[n] <= derotate(even_re[A_POSITION[n][1]], even_im[A_POSITION[n][1]], uw_at(k));
+        f1_b[n] <= derotate(even_re[B_POSITION[n][1]], even_im[B_POSITION[n][1]], uw_at(back));
+      end else begin
+        k       = 6'(unsigned'(FIRST_K[n][0])) + 6'(turn);
+        back    = k - LAG_SYMBOLS[LAG_OF[n][0]];
+        f1_a[n] <= derotate(even_re[A_POSITION[n][0]], even_im[A_POSITION[n][0]], uw_at(k));
+        f1_b[n] <= derotate(even_re[B_POSITION[n][0]], even_im[B_POSITION[n][0]], uw_at(back));
+      end
+      f1_lane[n]   <= int'(turn) <= LAST_TURN[n];
+      f1_second[n] <= second;
     end
 
     // Stage 2: a * conj(b)
-    f2_lag  <= f1_lag;
-    f2_last <= f1_last;
-    for (int i = 0; i < LANES; i++) begin
-      f2_rr[i] <= f1_a[i].re * f1_b[i].re;
-      f2_ii[i] <= f1_a[i].im * f1_b[i].im;
-      f2_ir[i] <= f1_a[i].im * f1_b[i].re;
-      f2_ri[i] <= f1_a[i].re * f1_b[i].im;
+    f2_last   <= f1_last;
+    f2_lane   <= f1_lane;
+    f2_second <= f1_second;
+    for (int n = 0; n < LANES; n++) begin
+      f2_rr[n] <= f1_a[n].re * f1_b[n].re;
+      f2_ii[n] <= f1_a[n].im * f1_b[n].im;
+      f2_ir[n] <= f1_a[n].im * f1_b[n].re;
+      f2_ri[n] <= f1_a[n].re * f1_b[n].im;
     end
 
-    // Stage 3: lane sums
-    f3_lag  <= f2_lag;
+    // Stage 3: lane sums by lag
     f3_last <= f2_last;
     begin
-      est_acc_t sum_re;
-      est_acc_t sum_im;
-      sum_re = '0;
-      sum_im = '0;
-      for (int i = 0; i < LANES; i++) begin
-        sum_re = sum_re + est_acc_t'(f2_rr[i]) + est_acc_t'(f2_ii[i]);
-        sum_im = sum_im + est_acc_t'(f2_ir[i]) - est_acc_t'(f2_ri[i]);
+      est_acc_t sum_re[LAGS];
+      est_acc_t sum_im[LAGS];
+      for (int l = 0; l < LAGS; l++) begin
+        sum_re[l] = '0;
+        sum_im[l] = '0;
+      end
+      for (int n = 0; n < LANES; n++) begin
+        for (int l = 0; l < LAGS; l++) begin
+          if (f2_lane[n] && l == LAG_OF[n][f2_second[n]]) begin
+            sum_re[l] = sum_re[l] + est_acc_t'(f2_rr[n]) + est_acc_t'(f2_ii[n]);
+            sum_im[l] = sum_im[l] + est_acc_t'(f2_ir[n]) - est_acc_t'(f2_ri[n]);
+          end
+        end
       end
       f3_re <= sum_re;
       f3_im <= sum_im;
@@ -133,12 +185,36 @@ module rbd_est_lag_corr
         lag_im[l] <= '0;
       end
     end else if (f3_valid) begin
-      lag_re[f3_lag] <= lag_re[f3_lag] + f3_re;
-      lag_im[f3_lag] <= lag_im[f3_lag] + f3_im;
+      for (int l = 0; l < LAGS; l++) begin
+        lag_re[l] <= lag_re[l] + f3_re[l];
+        lag_im[l] <= lag_im[l] + f3_im[l];
+      end
     end
   end
 
-
   assign busy = f1_valid || f2_valid || f3_valid;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  // Every product once: the lanes cover the symbols from each lag to the
+  // end, and the positions follow from the first symbols
+  initial begin
+    int products;
+    products = 0;
+    for (int n = 0; n < LANES; n++) begin
+      products += LAST_TURN[n] + 1;
+      for (int s = 0; s < 2; s++) begin
+        assert (A_POSITION[n][s] == (FIRST_K[n][s] + 1) % EVEN_SAMPLES);
+        assert (B_POSITION[n][s] == (FIRST_K[n][s] + 1 - int'(LAG_SYMBOLS[LAG_OF[n][s]])
+            + EVEN_SAMPLES) % EVEN_SAMPLES);
+      end
+    end
+    assert (products == (L - 4) + (L - 16) + (L - 32));
+  end
+  assert property (@(posedge clk) disable iff (!rst_n) clear |-> !turning && !busy);
+`endif
 
 endmodule

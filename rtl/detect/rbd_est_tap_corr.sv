@@ -8,13 +8,14 @@ module rbd_est_tap_corr
 (
     input  logic      clk,
     input  logic      rst_n,
+    input  logic      load,
     input  logic      setup,
     input  logic      run,
     input  est_freq_t freq,
-    input  sample_t   even_re      [EVEN_SAMPLES],
-    input  sample_t   even_im      [EVEN_SAMPLES],
-    input  sample_t   odd_re       [ ODD_SAMPLES],
-    input  sample_t   odd_im       [ ODD_SAMPLES],
+    input  sample_t   load_even_re [EVEN_SAMPLES],
+    input  sample_t   load_even_im [EVEN_SAMPLES],
+    input  sample_t   load_odd_re  [ ODD_SAMPLES],
+    input  sample_t   load_odd_im  [ ODD_SAMPLES],
     output logic      rot_in_valid,
     output logic      rot_out_valid,
     output logic      done,
@@ -95,8 +96,32 @@ module rbd_est_tap_corr
   // ==========================================================================
 
   // Tap t correlates the unique word with the samples starting t - 2 samples
-  // from the detected hypothesis
+  // from the detected hypothesis. The window turns by one symbol with each
+  // phasor, so that the five samples of symbol k sit at the first positions.
   typedef logic signed [PHASOR_OUT_W-1:0] phasor_t;
+
+  sample_t even_re[EVEN_SAMPLES];
+  sample_t even_im[EVEN_SAMPLES];
+  sample_t odd_re [ ODD_SAMPLES];
+  sample_t odd_im [ ODD_SAMPLES];
+
+  always_ff @(posedge clk) begin
+    if (load) begin
+      even_re <= load_even_re;
+      even_im <= load_even_im;
+      odd_re  <= load_odd_re;
+      odd_im  <= load_odd_im;
+    end else if (rot_out_valid) begin
+      for (int k = 0; k < EVEN_SAMPLES; k++) begin
+        even_re[k] <= even_re[(k+1)%EVEN_SAMPLES];
+        even_im[k] <= even_im[(k+1)%EVEN_SAMPLES];
+      end
+      for (int k = 0; k < ODD_SAMPLES; k++) begin
+        odd_re[k] <= odd_re[(k+1)%ODD_SAMPLES];
+        odd_im[k] <= odd_im[(k+1)%ODD_SAMPLES];
+      end
+    end
+  end
 
   logic          t1_valid;
   logic          t1_last;
@@ -107,9 +132,6 @@ module rbd_est_tap_corr
   logic          t2_last;
   term_t         t2_re    [TAPS];
   term_t         t2_im    [TAPS];
-  sample_index_t symbol;
-
-  assign symbol = sample_index_t'(rot_received);
 
   function automatic phasor_t round_phasor(input logic signed [CORDIC_W-1:0] value);
     logic signed [CORDIC_W:0] rounded;
@@ -136,11 +158,11 @@ module rbd_est_tap_corr
     t1_last      <= rot_received == LAST_SYMBOL;
     t1_re        <= round_phasor(rot_out_x);
     t1_im        <= round_phasor(rot_out_y);
-    t1_sample[0] <= derotate(even_re[symbol], even_im[symbol], uw_at(rot_received));
-    t1_sample[1] <= derotate(odd_re[symbol], odd_im[symbol], uw_at(rot_received));
-    t1_sample[2] <= derotate(even_re[symbol+1'b1], even_im[symbol+1'b1], uw_at(rot_received));
-    t1_sample[3] <= derotate(odd_re[symbol+1'b1], odd_im[symbol+1'b1], uw_at(rot_received));
-    t1_sample[4] <= derotate(even_re[symbol+7'd2], even_im[symbol+7'd2], uw_at(rot_received));
+    t1_sample[0] <= derotate(even_re[0], even_im[0], uw_at(rot_received));
+    t1_sample[1] <= derotate(odd_re[0], odd_im[0], uw_at(rot_received));
+    t1_sample[2] <= derotate(even_re[1], even_im[1], uw_at(rot_received));
+    t1_sample[3] <= derotate(odd_re[1], odd_im[1], uw_at(rot_received));
+    t1_sample[4] <= derotate(even_re[2], even_im[2], uw_at(rot_received));
 
     // Stage 2: sample times phasor
     t2_last      <= t1_last;

@@ -148,32 +148,25 @@ module rbd_preamble_est
   // ==========================================================================
 
   // Even entries hold x(s - 2 + 2k), odd entries x(s - 1 + 2k), where s is
-  // the detected hypothesis. Samples outside the window stay zero.
+  // the detected hypothesis. Samples outside the store are zero. The fetch
+  // shifts four samples in a clock, the frequency stage keeps the odd
+  // samples while its correlator turns the even ones, and the timing stage
+  // takes both.
+  localparam int FETCH_ODD = ODD_SAMPLES + 1;
+
   sample_t fetch_even_re[EVEN_SAMPLES];
   sample_t fetch_even_im[EVEN_SAMPLES];
-  sample_t fetch_odd_re [ ODD_SAMPLES];
-  sample_t fetch_odd_im [ ODD_SAMPLES];
-  sample_t freq_even_re [EVEN_SAMPLES];
-  sample_t freq_even_im [EVEN_SAMPLES];
+  sample_t fetch_odd_re [   FETCH_ODD];
+  sample_t fetch_odd_im [   FETCH_ODD];
   sample_t freq_odd_re  [ ODD_SAMPLES];
   sample_t freq_odd_im  [ ODD_SAMPLES];
-  sample_t taps_even_re [EVEN_SAMPLES];
-  sample_t taps_even_im [EVEN_SAMPLES];
-  sample_t taps_odd_re  [ ODD_SAMPLES];
-  sample_t taps_odd_im  [ ODD_SAMPLES];
 
   always_ff @(posedge clk) begin
     if (freq_take) begin
-      freq_even_re <= fetch_even_re;
-      freq_even_im <= fetch_even_im;
-      freq_odd_re  <= fetch_odd_re;
-      freq_odd_im  <= fetch_odd_im;
-    end
-    if (taps_take) begin
-      taps_even_re <= freq_even_re;
-      taps_even_im <= freq_even_im;
-      taps_odd_re  <= freq_odd_re;
-      taps_odd_im  <= freq_odd_im;
+      for (int k = 0; k < ODD_SAMPLES; k++) begin
+        freq_odd_re[k] <= fetch_odd_re[k];
+        freq_odd_im[k] <= fetch_odd_im[k];
+      end
     end
   end
 
@@ -181,25 +174,47 @@ module rbd_preamble_est
   // Window fetch
   // ==========================================================================
 
-  localparam logic signed [SAMPLE_INDEX_W:0] SPAN_LIMIT = (SAMPLE_INDEX_W + 1)'(SPAN_SAMPLES);
+  // The window starts at sample offset align within ring word first, and 33
+  // groups of four samples follow from the 34 words from there on. Words
+  // outside the store or past the window read as zero.
+  localparam int GROUPS = (EVEN_SAMPLES + 1) / 2;
+  localparam int FETCH_WORDS = GROUPS + 1;
+  localparam int VIRTUAL_W = WORD_INDEX_W + 2;
+  localparam int LEFT_W = $clog2(FETCH_WORDS + 1);
 
-  logic signed [SAMPLE_INDEX_W:0] fetch_base;
-  logic        [WORD_INDEX_W-1:0] fetch_word;
-  logic        [WORD_INDEX_W-1:0] fetch_last;
-  logic        [WORD_INDEX_W-1:0] fetch_data_word;
-  logic                           fetch_issue;
-  logic                           fetch_wait;
-  logic        [WORD_INDEX_W-1:0] fetch_wait_word;
-  logic                           fetch_data;
-  logic                           fetch_done;
-  logic                           fetch_ecc;
+  typedef logic signed [VIRTUAL_W-1:0] virtual_t;
 
-  assign fetch_issue = fetch_state == FETCH_READ && fetch_word != fetch_last + 1'b1
-      && !fetch_killed;
-  assign store_rd_en = fetch_issue;
-  assign store_rd_addr = {fetch_job.bank, fetch_word};
-  assign fetch_done = fetch_data && fetch_data_word == fetch_last;
+  virtual_t                       fetch_word;
+  virtual_t                       fetch_last;
+  logic        [        LEFT_W-1:0] fetch_left;
+  logic        [        LEFT_W-1:0] fetch_received;
+  logic        [               1:0] fetch_align;
+  logic                             fetch_issue;
+  logic                             fetch_read;
+  logic                             fetch_wait;
+  logic                             fetch_wait_read;
+  logic                             fetch_data;
+  logic                             fetch_data_read;
+  logic                             fetch_done;
+  logic                             fetch_ecc;
+  logic        [   RING_WORD_W-1:0] fetch_word_data;
+  logic        [   RING_WORD_W-1:0] fetch_previous;
+  logic        [   RING_WORD_W-1:0] fetch_group;
+
+  assign fetch_issue = fetch_state == FETCH_READ && fetch_left != '0 && !fetch_killed;
+  assign fetch_read = fetch_issue && fetch_word >= 0 && fetch_word <= fetch_last;
+  assign store_rd_en = fetch_read;
+  assign store_rd_addr = {fetch_job.bank, WORD_INDEX_W'(unsigned'(fetch_word))};
+  assign fetch_done = fetch_data && fetch_received == LEFT_W'(unsigned'(FETCH_WORDS - 1));
   assign release_bank = fetch_job.bank;
+  assign fetch_word_data = fetch_data_read ? store_rd_data : '0;
+
+  // Samples align to 3 of the previous word and the first ones of this word
+  always_comb begin
+    logic [2*RING_WORD_W-1:0] pair;
+    pair        = {fetch_word_data, fetch_previous};
+    fetch_group = RING_WORD_W'(pair >> (int'(fetch_align) * IQ_W));
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -217,41 +232,43 @@ module rbd_preamble_est
       logic signed [SAMPLE_INDEX_W:0] top;
       base = $signed({1'b0, SAMPLE_INDEX_W'(hit.hypothesis)}) + $signed({1'b0, 8'(hit.align)}) - 1;
       top  = base + (SAMPLE_INDEX_W + 1)'(SPAN_SAMPLES - 1);
-      fetch_job  <= hit;
-      fetch_base <= base;
-      fetch_word <= base < 0 ? '0 : WORD_INDEX_W'(unsigned'(base >>> 2));
-      fetch_last <= top > (SAMPLE_INDEX_W + 1)'(LAST_STORE_WORD * RING_WORD_SAMPLES + 3) ?
-          WORD_INDEX_W'(unsigned'(LAST_STORE_WORD)) : WORD_INDEX_W'(unsigned'(top >>> 2));
-      for (int k = 0; k < EVEN_SAMPLES; k++) begin
-        fetch_even_re[k] <= '0;
-        fetch_even_im[k] <= '0;
-      end
-      for (int k = 0; k < ODD_SAMPLES; k++) begin
-        fetch_odd_re[k] <= '0;
-        fetch_odd_im[k] <= '0;
-      end
+      fetch_job      <= hit;
+      fetch_align    <= base[1:0];
+      fetch_word     <= VIRTUAL_W'(base >>> 2);
+      fetch_last     <= top > (SAMPLE_INDEX_W + 1)'(LAST_STORE_WORD * RING_WORD_SAMPLES + 3) ?
+          VIRTUAL_W'(LAST_STORE_WORD) : VIRTUAL_W'(top >>> 2);
+      fetch_left     <= LEFT_W'(unsigned'(FETCH_WORDS));
+      fetch_received <= '0;
     end else begin
-      if (fetch_issue) fetch_word <= fetch_word + 1'b1;
+      if (fetch_issue) begin
+        fetch_word <= fetch_word + virtual_t'(1);
+        fetch_left <= fetch_left - 1'b1;
+      end
       if (fetch_data) begin
-        for (int n = 0; n < RING_WORD_SAMPLES; n++) begin
-          logic signed [SAMPLE_INDEX_W:0] m;
-          m = $signed({1'b0, fetch_data_word, 2'(n)}) - fetch_base;
-          if (m >= 0 && m < SPAN_LIMIT) begin
-            if (m[0]) begin
-              fetch_odd_re[sample_index_t'(m>>>1)] <= signed'(store_rd_data[n*IQ_W+:SAMPLE_W]);
-              fetch_odd_im[sample_index_t'(m>>>1)] <=
-                  signed'(store_rd_data[n*IQ_W+SAMPLE_W+:SAMPLE_W]);
-            end else begin
-              fetch_even_re[sample_index_t'(m>>>1)] <= signed'(store_rd_data[n*IQ_W+:SAMPLE_W]);
-              fetch_even_im[sample_index_t'(m>>>1)] <=
-                  signed'(store_rd_data[n*IQ_W+SAMPLE_W+:SAMPLE_W]);
-            end
-          end
-        end
+        fetch_received <= fetch_received + 1'b1;
+        fetch_previous <= fetch_word_data;
       end
     end
-    if (fetch_issue) fetch_wait_word <= fetch_word;
-    if (fetch_wait) fetch_data_word <= fetch_wait_word;
+
+    // Each word after the first completes a group, shifted in from the top
+    if (fetch_data && fetch_received != '0) begin
+      for (int k = 0; k < EVEN_SAMPLES - 2; k++) begin
+        fetch_even_re[k] <= fetch_even_re[k+2];
+        fetch_even_im[k] <= fetch_even_im[k+2];
+      end
+      for (int k = 0; k < FETCH_ODD - 2; k++) begin
+        fetch_odd_re[k] <= fetch_odd_re[k+2];
+        fetch_odd_im[k] <= fetch_odd_im[k+2];
+      end
+      for (int n = 0; n < 2; n++) begin
+        fetch_even_re[EVEN_SAMPLES-2+n] <= signed'(fetch_group[2*n*IQ_W+:SAMPLE_W]);
+        fetch_even_im[EVEN_SAMPLES-2+n] <= signed'(fetch_group[2*n*IQ_W+SAMPLE_W+:SAMPLE_W]);
+        fetch_odd_re[FETCH_ODD-2+n]     <= signed'(fetch_group[(2*n+1)*IQ_W+:SAMPLE_W]);
+        fetch_odd_im[FETCH_ODD-2+n]     <= signed'(fetch_group[(2*n+1)*IQ_W+SAMPLE_W+:SAMPLE_W]);
+      end
+    end
+    if (fetch_issue) fetch_wait_read <= fetch_read;
+    if (fetch_wait) fetch_data_read <= fetch_wait_read;
     if (fetch_state == FETCH_CLAIM && !claim_valid) begin
       claim         <= '0;
       claim.tag     <= fetch_job.tag;
@@ -273,7 +290,7 @@ module rbd_preamble_est
       release_valid <= 1'b0;
       if (claim_valid && claim_ready) claim_valid <= 1'b0;
       if (fetch_kill_now) fetch_killed <= 1'b1;
-      if (fetch_data && store_rd_error) fetch_ecc <= 1'b1;
+      if (fetch_data && fetch_data_read && store_rd_error) fetch_ecc <= 1'b1;
 
       unique case (fetch_state)
         FETCH_IDLE:
@@ -286,7 +303,7 @@ module rbd_preamble_est
         if (fetch_done) begin
           release_valid <= 1'b1;
           if (fetch_killed || fetch_kill_now) fetch_state <= FETCH_IDLE;
-          else if (fetch_ecc || store_rd_error) fetch_state <= FETCH_CLAIM;
+          else if (fetch_ecc || (fetch_data_read && store_rd_error)) fetch_state <= FETCH_CLAIM;
           else fetch_state <= FETCH_FULL;
         end else if (fetch_killed && !fetch_wait && !fetch_data) begin
           release_valid <= 1'b1;
@@ -312,6 +329,9 @@ module rbd_preamble_est
   logic                     lag_issue_last;
   logic                     lag_done;
   logic                     lag_busy;
+  logic                     lag_turning;
+  sample_t                  freq_even_re   [EVEN_SAMPLES];
+  sample_t                  freq_even_im   [EVEN_SAMPLES];
   est_acc_t                 lag_re         [        LAGS];
   est_acc_t                 lag_im         [        LAGS];
 
@@ -328,12 +348,14 @@ module rbd_preamble_est
       .clk       (clk),
       .rst_n     (rst_n),
       .clear     (freq_take),
-      .run       (freq_state == FREQ_CORR),
-      .even_re   (freq_even_re),
-      .even_im   (freq_even_im),
+      .load_re   (fetch_even_re),
+      .load_im   (fetch_even_im),
       .issue_last(lag_issue_last),
       .done      (lag_done),
       .busy      (lag_busy),
+      .turning   (lag_turning),
+      .even_re   (freq_even_re),
+      .even_im   (freq_even_im),
       .lag_re    (lag_re),
       .lag_im    (lag_im)
   );
@@ -417,7 +439,8 @@ module rbd_preamble_est
         end else if (freq_vec_results == VEC_INDEX_W'(unsigned'(FREQ_VECTORS))) begin
           freq_state <= FREQ_CASCADE;
         end
-        FREQ_CASCADE: if (cascade_step == LAST_LAG) freq_state <= FREQ_FULL;
+        // The window must be back in order before the timing stage copies it
+        FREQ_CASCADE: if (cascade_step == LAST_LAG && !lag_turning) freq_state <= FREQ_FULL;
         FREQ_FULL:
         if (freq_killed || freq_kill_now || taps_take) freq_state <= FREQ_IDLE;
       endcase
@@ -439,13 +462,14 @@ module rbd_preamble_est
   rbd_est_tap_corr u_tap_corr (
       .clk          (clk),
       .rst_n        (rst_n),
+      .load         (taps_take),
       .setup        (taps_state == TAPS_SETUP),
       .run          (taps_state == TAPS_RUN),
       .freq         (taps_freq),
-      .even_re      (taps_even_re),
-      .even_im      (taps_even_im),
-      .odd_re       (taps_odd_re),
-      .odd_im       (taps_odd_im),
+      .load_even_re (freq_even_re),
+      .load_even_im (freq_even_im),
+      .load_odd_re  (freq_odd_re),
+      .load_odd_im  (freq_odd_im),
       .rot_in_valid (rot_in_valid),
       .rot_out_valid(rot_out_valid),
       .done         (taps_done),
