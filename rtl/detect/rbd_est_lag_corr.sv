@@ -23,10 +23,11 @@ module rbd_est_lag_corr
 
   localparam int L = PREAMBLE_SYMBOLS;
   localparam int LANES = 3;
-  localparam int MULT_W = 2 * ROT_W;
+  localparam int TERM_W = 2 * SAMPLE_W + 2;
   localparam int TURN_W = $clog2(EVEN_SAMPLES);
 
-  typedef logic signed [MULT_W-1:0] product_t;
+  typedef logic signed [TERM_W-1:0] product_t;
+  typedef logic signed [SAMPLE_W:0] pair_t;
 
   // ==========================================================================
   // Lane schedule
@@ -90,24 +91,28 @@ module rbd_est_lag_corr
   // Products
   // ==========================================================================
 
-  logic            f1_valid;
-  logic            f1_last;
+  // With a and b the samples with the unique word removed, a conj(b) is
+  // j^(q_b - q_a) times the product of the samples as they are. That
+  // product takes three multiplications.
+  logic             f1_valid;
+  logic             f1_last;
   logic [LANES-1:0] f1_lane;
   logic [LANES-1:0] f1_second;
-  cplx_t           f1_a     [LANES];
-  cplx_t           f1_b     [LANES];
-  logic            f2_valid;
-  logic            f2_last;
+  logic [      1:0] f1_turn  [LANES];
+  sample_t          f1_a_re  [LANES];
+  sample_t          f1_a_im  [LANES];
+  sample_t          f1_b_re  [LANES];
+  sample_t          f1_b_im  [LANES];
+  logic             f2_valid;
+  logic             f2_last;
   logic [LANES-1:0] f2_lane;
   logic [LANES-1:0] f2_second;
-  product_t        f2_rr    [LANES];
-  product_t        f2_ii    [LANES];
-  product_t        f2_ir    [LANES];
-  product_t        f2_ri    [LANES];
-  logic            f3_valid;
-  logic            f3_last;
-  est_acc_t        f3_re    [LAGS];
-  est_acc_t        f3_im    [LAGS];
+  product_t         f2_re    [LANES];
+  product_t         f2_im    [LANES];
+  logic             f3_valid;
+  logic             f3_last;
+  est_acc_t         f3_re    [ LAGS];
+  est_acc_t         f3_im    [ LAGS];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -124,7 +129,7 @@ module rbd_est_lag_corr
   end
 
   always_ff @(posedge clk) begin
-    // Stage 1: pick and derotate
+    // Stage 1: pick the samples and the quarter turn
     f1_last <= issue_last;
     for (int n = 0; n < LANES; n++) begin
       logic       second;
@@ -132,29 +137,54 @@ module rbd_est_lag_corr
       logic [5:0] back;
       second = int'(turn) >= SPLIT[n];
       if (second) begin
-        k       = 6'(unsigned'(FIRST_K[n][1])) + 6'(turn);
-        back    = k - LAG_SYMBOLS[LAG_OF[n][1]];
-        f1_a[n] <= derotate(even_re[A_POSITION[n][1]], even_im[A_POSITION[n][1]], uw_at(k));
-        f1_b[n] <= derotate(even_re[B_POSITION[n][1]], even_im[B_POSITION[n][1]], uw_at(back));
+        k          = 6'(unsigned'(FIRST_K[n][1])) + 6'(turn);
+        back       = k - LAG_SYMBOLS[LAG_OF[n][1]];
+        f1_a_re[n] <= even_re[A_POSITION[n][1]];
+        f1_a_im[n] <= even_im[A_POSITION[n][1]];
+        f1_b_re[n] <= even_re[B_POSITION[n][1]];
+        f1_b_im[n] <= even_im[B_POSITION[n][1]];
       end else begin
-        k       = 6'(unsigned'(FIRST_K[n][0])) + 6'(turn);
-        back    = k - LAG_SYMBOLS[LAG_OF[n][0]];
-        f1_a[n] <= derotate(even_re[A_POSITION[n][0]], even_im[A_POSITION[n][0]], uw_at(k));
-        f1_b[n] <= derotate(even_re[B_POSITION[n][0]], even_im[B_POSITION[n][0]], uw_at(back));
+        k          = 6'(unsigned'(FIRST_K[n][0])) + 6'(turn);
+        back       = k - LAG_SYMBOLS[LAG_OF[n][0]];
+        f1_a_re[n] <= even_re[A_POSITION[n][0]];
+        f1_a_im[n] <= even_im[A_POSITION[n][0]];
+        f1_b_re[n] <= even_re[B_POSITION[n][0]];
+        f1_b_im[n] <= even_im[B_POSITION[n][0]];
       end
+      f1_turn[n]   <= uw_at(back) - uw_at(k);
       f1_lane[n]   <= int'(turn) <= LAST_TURN[n];
       f1_second[n] <= second;
     end
 
-    // Stage 2: a * conj(b)
+    // Stage 2: a conj(b)
     f2_last   <= f1_last;
     f2_lane   <= f1_lane;
     f2_second <= f1_second;
     for (int n = 0; n < LANES; n++) begin
-      f2_rr[n] <= f1_a[n].re * f1_b[n].re;
-      f2_ii[n] <= f1_a[n].im * f1_b[n].im;
-      f2_ir[n] <= f1_a[n].im * f1_b[n].re;
-      f2_ri[n] <= f1_a[n].re * f1_b[n].im;
+      product_t common;
+      product_t re;
+      product_t im;
+      common = TERM_W'(f1_b_re[n]) * TERM_W'(pair_t'(f1_a_re[n]) + pair_t'(f1_a_im[n]));
+      re = common - TERM_W'(f1_a_im[n]) * TERM_W'(pair_t'(f1_b_re[n]) - pair_t'(f1_b_im[n]));
+      im = common - TERM_W'(f1_a_re[n]) * TERM_W'(pair_t'(f1_b_im[n]) + pair_t'(f1_b_re[n]));
+      unique case (f1_turn[n])
+        2'd0: begin
+          f2_re[n] <= re;
+          f2_im[n] <= im;
+        end
+        2'd1: begin
+          f2_re[n] <= -im;
+          f2_im[n] <= re;
+        end
+        2'd2: begin
+          f2_re[n] <= -re;
+          f2_im[n] <= -im;
+        end
+        2'd3: begin
+          f2_re[n] <= im;
+          f2_im[n] <= -re;
+        end
+      endcase
     end
 
     // Stage 3: lane sums by lag
@@ -169,8 +199,8 @@ module rbd_est_lag_corr
       for (int n = 0; n < LANES; n++) begin
         for (int l = 0; l < LAGS; l++) begin
           if (f2_lane[n] && l == LAG_OF[n][f2_second[n]]) begin
-            sum_re[l] = sum_re[l] + est_acc_t'(f2_rr[n]) + est_acc_t'(f2_ii[n]);
-            sum_im[l] = sum_im[l] + est_acc_t'(f2_ir[n]) - est_acc_t'(f2_ri[n]);
+            sum_re[l] = sum_re[l] + est_acc_t'(f2_re[n]);
+            sum_im[l] = sum_im[l] + est_acc_t'(f2_im[n]);
           end
         end
       end

@@ -29,11 +29,15 @@ module rbd_est_tap_corr
   localparam int CORDIC_W = 16;
   localparam int PHASOR_AMPLITUDE = 16000;
   localparam int PHASOR_SHIFT = 3;
-  localparam int PHASOR_OUT_W = CORDIC_W - PHASOR_SHIFT;
-  localparam int TERM_W = ROT_W + PHASOR_OUT_W;
+  // The rotated phasors of every angle stay within +-2000, so a phasor with
+  // the unique word removed fits the sample width
+  localparam int WEIGHT_W = SAMPLE_W;
+  localparam int TERM_W = SAMPLE_W + WEIGHT_W + 1;
   localparam logic [5:0] LAST_SYMBOL = 6'(unsigned'(L - 1));
 
   typedef logic signed [TERM_W-1:0] term_t;
+  typedef logic signed [WEIGHT_W-1:0] weight_t;
+  typedef logic signed [WEIGHT_W:0] pair_t;
 
   // ==========================================================================
   // Derotation phasors
@@ -98,7 +102,6 @@ module rbd_est_tap_corr
   // Tap t correlates the unique word with the samples starting t - 2 samples
   // from the detected hypothesis. The window turns by one symbol with each
   // phasor, so that the five samples of symbol k sit at the first positions.
-  typedef logic signed [PHASOR_OUT_W-1:0] phasor_t;
 
   sample_t even_re[EVEN_SAMPLES];
   sample_t even_im[EVEN_SAMPLES];
@@ -125,19 +128,55 @@ module rbd_est_tap_corr
 
   logic          t1_valid;
   logic          t1_last;
-  cplx_t         t1_sample[TAPS];
-  phasor_t       t1_re;
-  phasor_t       t1_im;
+  sample_t       t1_sample_re[TAPS];
+  sample_t       t1_sample_im[TAPS];
+  weight_t       t1_re;
+  pair_t         t1_sum;
+  pair_t         t1_difference;
   logic          t2_valid;
   logic          t2_last;
   term_t         t2_re    [TAPS];
   term_t         t2_im    [TAPS];
 
-  function automatic phasor_t round_phasor(input logic signed [CORDIC_W-1:0] value);
+  function automatic weight_t round_phasor(input logic signed [CORDIC_W-1:0] value);
     logic signed [CORDIC_W:0] rounded;
     rounded = (CORDIC_W + 1)'(value) + (CORDIC_W + 1)'(1 << (PHASOR_SHIFT - 1));
-    return phasor_t'(rounded >>> PHASOR_SHIFT);
+    return weight_t'(rounded >>> PHASOR_SHIFT);
   endfunction
+
+  // The sample times the phasor with the unique word removed equals the
+  // sample with it removed times the phasor, so the five samples go in as
+  // they are and the phasor turns by j^(-q) instead
+  logic    [1:0] uw_code;
+  weight_t       phasor_re;
+  weight_t       phasor_im;
+  weight_t       weight_re;
+  weight_t       weight_im;
+
+  assign uw_code   = uw_at(rot_received);
+  assign phasor_re = round_phasor(rot_out_x);
+  assign phasor_im = round_phasor(rot_out_y);
+
+  always_comb begin
+    unique case (uw_code)
+      2'd0: begin
+        weight_re = phasor_re;
+        weight_im = phasor_im;
+      end
+      2'd1: begin
+        weight_re = phasor_im;
+        weight_im = -phasor_re;
+      end
+      2'd2: begin
+        weight_re = -phasor_re;
+        weight_im = -phasor_im;
+      end
+      2'd3: begin
+        weight_re = -phasor_im;
+        weight_im = phasor_re;
+      end
+    endcase
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -155,20 +194,29 @@ module rbd_est_tap_corr
     // Stage 1: samples of symbol k for every tap
     if (setup) rot_received <= '0;
     else if (rot_out_valid) rot_received <= rot_received + 1'b1;
-    t1_last      <= rot_received == LAST_SYMBOL;
-    t1_re        <= round_phasor(rot_out_x);
-    t1_im        <= round_phasor(rot_out_y);
-    t1_sample[0] <= derotate(even_re[0], even_im[0], uw_at(rot_received));
-    t1_sample[1] <= derotate(odd_re[0], odd_im[0], uw_at(rot_received));
-    t1_sample[2] <= derotate(even_re[1], even_im[1], uw_at(rot_received));
-    t1_sample[3] <= derotate(odd_re[1], odd_im[1], uw_at(rot_received));
-    t1_sample[4] <= derotate(even_re[2], even_im[2], uw_at(rot_received));
+    t1_last         <= rot_received == LAST_SYMBOL;
+    t1_re           <= weight_re;
+    t1_sum          <= pair_t'(weight_re) + pair_t'(weight_im);
+    t1_difference   <= pair_t'(weight_im) - pair_t'(weight_re);
+    t1_sample_re[0] <= even_re[0];
+    t1_sample_im[0] <= even_im[0];
+    t1_sample_re[1] <= odd_re[0];
+    t1_sample_im[1] <= odd_im[0];
+    t1_sample_re[2] <= even_re[1];
+    t1_sample_im[2] <= even_im[1];
+    t1_sample_re[3] <= odd_re[1];
+    t1_sample_im[3] <= odd_im[1];
+    t1_sample_re[4] <= even_re[2];
+    t1_sample_im[4] <= even_im[2];
 
-    // Stage 2: sample times phasor
-    t2_last      <= t1_last;
+    // Stage 2: sample times phasor, three products each. The phasor sums
+    // serve all five taps.
+    t2_last <= t1_last;
     for (int t = 0; t < TAPS; t++) begin
-      t2_re[t] <= t1_sample[t].re * t1_re - t1_sample[t].im * t1_im;
-      t2_im[t] <= t1_sample[t].re * t1_im + t1_sample[t].im * t1_re;
+      term_t common;
+      common = TERM_W'(t1_re) * TERM_W'(pair_t'(t1_sample_re[t]) + pair_t'(t1_sample_im[t]));
+      t2_re[t] <= common - TERM_W'(t1_sample_im[t]) * TERM_W'(t1_sum);
+      t2_im[t] <= common + TERM_W'(t1_sample_re[t]) * TERM_W'(t1_difference);
     end
 
     // Stage 3: accumulate
@@ -187,5 +235,17 @@ module rbd_est_tap_corr
 
 
   assign busy = t1_valid || t2_valid;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  localparam logic signed [CORDIC_W-1:0] PHASOR_LIMIT = CORDIC_W'(16380);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rot_out_valid |-> rot_out_x < PHASOR_LIMIT && rot_out_x > -PHASOR_LIMIT &&
+      rot_out_y < PHASOR_LIMIT && rot_out_y > -PHASOR_LIMIT);
+`endif
 
 endmodule
