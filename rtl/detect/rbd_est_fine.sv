@@ -13,7 +13,17 @@ module rbd_est_fine
     input  est_acc_t                  tap_im [TAPS],
     output logic                      done,
     output est_offset_t               offset,
-    output logic        [PHASE_W-1:0] phase
+    output logic        [PHASE_W-1:0] phase,
+    // Shared CORDIC
+    output logic                      cordic_idle,
+    output logic                      cordic_request,
+    input  logic                      cordic_grant,
+    output logic                      cordic_in_valid,
+    output logic signed [EST_CORDIC_W-1:0] cordic_in_x,
+    output logic signed [EST_CORDIC_W-1:0] cordic_in_y,
+    input  logic                      cordic_out_valid,
+    input  logic        [EST_CORDIC_W:0] cordic_out_magnitude,
+    input  logic        [PHASE_W-1:0] cordic_out_angle
 );
 
   localparam int Q_FRAC = EST_TIME_FRAC;
@@ -90,6 +100,8 @@ module rbd_est_fine
     end
   end
 
+  assign cordic_idle = vec_idle;
+
   rbd_est_vector #(
       .COUNT  (TAPS),
       .INDEX_W(VEC_INDEX_W)
@@ -101,10 +113,18 @@ module rbd_est_fine
       .length   (VEC_INDEX_W'(unsigned'(TAPS))),
       .in_re    (held_re),
       .in_im    (held_im),
-      .idle     (vec_idle),
+      .idle         (vec_idle),
       .results  (vec_results),
-      .magnitude(magnitude),
-      .angle    (angle)
+      .magnitude    (magnitude),
+      .angle        (angle),
+      .request      (cordic_request),
+      .grant        (cordic_grant),
+      .in_valid     (cordic_in_valid),
+      .in_x         (cordic_in_x),
+      .in_y         (cordic_in_y),
+      .out_valid    (cordic_out_valid),
+      .out_magnitude(cordic_out_magnitude),
+      .out_angle    (cordic_out_angle)
   );
 
   // ==========================================================================

@@ -1,5 +1,5 @@
 // ============================================================================
-// rbd_est_vector.sv : shared-shift vectoring of estimator phasor groups
+// rbd_est_vector.sv : shared-shift feed of estimator phasor groups
 // ============================================================================
 
 module rbd_est_vector
@@ -19,7 +19,16 @@ module rbd_est_vector
     output logic                     idle,
     output logic       [INDEX_W-1:0] results,
     output est_mag_t                 magnitude[COUNT],
-    output logic       [PHASE_W-1:0] angle    [COUNT]
+    output logic       [PHASE_W-1:0] angle    [COUNT],
+    // Shared CORDIC
+    output logic                     request,
+    input  logic                     grant,
+    output logic                     in_valid,
+    output logic signed [EST_CORDIC_W-1:0] in_x,
+    output logic signed [EST_CORDIC_W-1:0] in_y,
+    input  logic                     out_valid,
+    input  logic       [EST_CORDIC_W:0] out_magnitude,
+    input  logic       [PHASE_W-1:0] out_angle
 );
 
   localparam int NORM_LIMIT = EST_CORDIC_W - 3;
@@ -31,7 +40,7 @@ module rbd_est_vector
   // ==========================================================================
 
   // A group of phasors shares one shift so that their magnitudes stay
-  // comparable, then enters the CORDIC one per clock
+  // comparable, then enters the CORDIC one per clock once it is granted
   typedef enum logic [1:0] {
     FEED_IDLE,
     FEED_MASK,
@@ -45,18 +54,13 @@ module rbd_est_vector
   logic               [EST_ACC_W-1:0] mask;
   logic               [          5:0] shift;
 
-  logic                               in_valid;
-  logic signed        [EST_CORDIC_W-1:0] in_x;
-  logic signed        [EST_CORDIC_W-1:0] in_y;
-  logic                               out_valid;
-  logic               [ EST_CORDIC_W:0] out_magnitude;
-  logic               [    PHASE_W-1:0] out_angle;
 
   function automatic logic [EST_ACC_W-1:0] absolute(input est_acc_t value);
     return unsigned'(value[EST_ACC_W-1] ? -value : value);
   endfunction
 
-  assign idle = state == FEED_IDLE;
+  assign idle    = state == FEED_IDLE;
+  assign request = state == FEED_SHIFT;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -67,7 +71,7 @@ module rbd_est_vector
       unique case (state)
         FEED_IDLE:  if (start) state <= FEED_MASK;
         FEED_MASK:  state <= FEED_SHIFT;
-        FEED_SHIFT: state <= FEED_SEND;
+        FEED_SHIFT: if (grant) state <= FEED_SEND;
         FEED_SEND: begin
           in_valid <= 1'b1;
           if (index == count - 1'b1) state <= FEED_IDLE;
@@ -105,22 +109,8 @@ module rbd_est_vector
   end
 
   // ==========================================================================
-  // CORDIC and results
+  // Results
   // ==========================================================================
-
-  rbd_cordic_vector #(
-      .WIDTH  (EST_CORDIC_W),
-      .ANGLE_W(PHASE_W)
-  ) u_cordic (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .in_valid     (in_valid),
-      .in_x         (in_x),
-      .in_y         (in_y),
-      .out_valid    (out_valid),
-      .out_magnitude(out_magnitude),
-      .out_angle    (out_angle)
-  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) results <= '0;

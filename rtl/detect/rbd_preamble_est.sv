@@ -343,6 +343,21 @@ module rbd_preamble_est
   logic     [VEC_INDEX_W-1:0] freq_vec_results;
   est_mag_t                 freq_vec_mag   [FREQ_VECTORS];
   logic     [    PHASE_W-1:0] freq_vec_ang [FREQ_VECTORS];
+  logic                     freq_cordic_request;
+  logic                     freq_cordic_grant;
+  logic                     freq_cordic_in_valid;
+  logic signed [EST_CORDIC_W-1:0] freq_cordic_in_x;
+  logic signed [EST_CORDIC_W-1:0] freq_cordic_in_y;
+  logic                     freq_cordic_out_valid;
+  logic                     fine_cordic_request;
+  logic                     fine_cordic_grant;
+  logic                     fine_cordic_in_valid;
+  logic signed [EST_CORDIC_W-1:0] fine_cordic_in_x;
+  logic signed [EST_CORDIC_W-1:0] fine_cordic_in_y;
+  logic                     fine_cordic_out_valid;
+  logic                     fine_vec_idle;
+  logic     [EST_CORDIC_W:0] cordic_out_magnitude;
+  logic     [    PHASE_W-1:0] cordic_out_angle;
 
   rbd_est_lag_corr u_lag_corr (
       .clk       (clk),
@@ -384,9 +399,17 @@ module rbd_preamble_est
       .in_re    (freq_vec_re),
       .in_im    (freq_vec_im),
       .idle     (freq_vec_idle),
-      .results  (freq_vec_results),
-      .magnitude(freq_vec_mag),
-      .angle    (freq_vec_ang)
+      .results      (freq_vec_results),
+      .magnitude    (freq_vec_mag),
+      .angle        (freq_vec_ang),
+      .request      (freq_cordic_request),
+      .grant        (freq_cordic_grant),
+      .in_valid     (freq_cordic_in_valid),
+      .in_x         (freq_cordic_in_x),
+      .in_y         (freq_cordic_in_y),
+      .out_valid    (freq_cordic_out_valid),
+      .out_magnitude(cordic_out_magnitude),
+      .out_angle    (cordic_out_angle)
   );
 
   // Each lag resolves its phase ambiguity with the estimate of the lag before,
@@ -522,14 +545,81 @@ module rbd_preamble_est
   end
 
   rbd_est_fine u_fine (
-      .clk   (clk),
-      .rst_n (rst_n),
-      .start (fine_take),
-      .tap_re(tap_re),
-      .tap_im(tap_im),
-      .done  (fine_done),
-      .offset(offset_q10),
-      .phase (centre_phase)
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .start               (fine_take),
+      .tap_re              (tap_re),
+      .tap_im              (tap_im),
+      .done                (fine_done),
+      .offset              (offset_q10),
+      .phase               (centre_phase),
+      .cordic_idle         (fine_vec_idle),
+      .cordic_request      (fine_cordic_request),
+      .cordic_grant        (fine_cordic_grant),
+      .cordic_in_valid     (fine_cordic_in_valid),
+      .cordic_in_x         (fine_cordic_in_x),
+      .cordic_in_y         (fine_cordic_in_y),
+      .cordic_out_valid    (fine_cordic_out_valid),
+      .cordic_out_magnitude(cordic_out_magnitude),
+      .cordic_out_angle    (cordic_out_angle)
+  );
+
+  // ==========================================================================
+  // Shared vectoring CORDIC
+  // ==========================================================================
+
+  // The frequency cascade and the fine timing take turns, each holding the
+  // CORDIC from its grant until its last result is back, the cascade first
+  localparam int OUTSTANDING_W = 4;
+
+  logic                            cordic_owner;
+  logic                            cordic_held;
+  logic        [OUTSTANDING_W-1:0] cordic_outstanding;
+  logic                            cordic_in_valid;
+  logic signed [ EST_CORDIC_W-1:0] cordic_in_x;
+  logic signed [ EST_CORDIC_W-1:0] cordic_in_y;
+  logic                            cordic_out_valid;
+  logic                            cordic_owner_idle;
+
+  assign freq_cordic_grant = freq_cordic_request && !cordic_held;
+  assign fine_cordic_grant = fine_cordic_request && !cordic_held && !freq_cordic_request;
+  assign cordic_in_valid   = cordic_owner ? fine_cordic_in_valid : freq_cordic_in_valid;
+  assign cordic_in_x       = cordic_owner ? fine_cordic_in_x : freq_cordic_in_x;
+  assign cordic_in_y       = cordic_owner ? fine_cordic_in_y : freq_cordic_in_y;
+  assign freq_cordic_out_valid = cordic_out_valid && !cordic_owner;
+  assign fine_cordic_out_valid = cordic_out_valid && cordic_owner;
+  assign cordic_owner_idle = cordic_owner ? fine_vec_idle : freq_vec_idle;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cordic_owner       <= 1'b0;
+      cordic_held        <= 1'b0;
+      cordic_outstanding <= '0;
+    end else begin
+      cordic_outstanding <= cordic_outstanding + OUTSTANDING_W'(cordic_in_valid)
+          - OUTSTANDING_W'(cordic_out_valid);
+      if (freq_cordic_grant || fine_cordic_grant) begin
+        cordic_held  <= 1'b1;
+        cordic_owner <= fine_cordic_grant;
+      end else if (cordic_held && cordic_owner_idle && !cordic_in_valid
+          && cordic_outstanding == OUTSTANDING_W'(cordic_out_valid)) begin
+        cordic_held <= 1'b0;
+      end
+    end
+  end
+
+  rbd_cordic_vector #(
+      .WIDTH  (EST_CORDIC_W),
+      .ANGLE_W(PHASE_W)
+  ) u_cordic (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .in_valid     (cordic_in_valid),
+      .in_x         (cordic_in_x),
+      .in_y         (cordic_in_y),
+      .out_valid    (cordic_out_valid),
+      .out_magnitude(cordic_out_magnitude),
+      .out_angle    (cordic_out_angle)
   );
 
   // ==========================================================================
