@@ -6,6 +6,7 @@ rtl/detect/rbd_det_events.sv
 rtl/detect/rbd_preamble_detector.sv
 rtl/detect/rbd_est_lag_corr.sv
 rtl/detect/rbd_est_tap_corr.sv
+rtl/detect/rbd_est_cordic.sv
 rtl/detect/rbd_est_vector.sv
 rtl/detect/rbd_est_fine.sv
 rtl/detect/rbd_preamble_est.sv

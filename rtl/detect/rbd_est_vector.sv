@@ -23,6 +23,7 @@ module rbd_est_vector
     // Shared CORDIC
     output logic                     request,
     input  logic                     grant,
+    input  logic                     send_ready,
     output logic                     in_valid,
     output logic signed [EST_CORDIC_W-1:0] in_x,
     output logic signed [EST_CORDIC_W-1:0] in_y,
@@ -40,7 +41,8 @@ module rbd_est_vector
   // ==========================================================================
 
   // A group of phasors shares one shift so that their magnitudes stay
-  // comparable, then enters the CORDIC one per clock once it is granted
+  // comparable, then enters the CORDIC once it is granted, each phasor when
+  // the CORDIC can take it
   typedef enum logic [1:0] {
     FEED_IDLE,
     FEED_MASK,
@@ -73,8 +75,10 @@ module rbd_est_vector
         FEED_MASK:  state <= FEED_SHIFT;
         FEED_SHIFT: if (grant) state <= FEED_SEND;
         FEED_SEND: begin
-          in_valid <= 1'b1;
-          if (index == count - 1'b1) state <= FEED_IDLE;
+          if (send_ready) begin
+            in_valid <= 1'b1;
+            if (index == count - 1'b1) state <= FEED_IDLE;
+          end
         end
       endcase
     end
@@ -101,9 +105,11 @@ module rbd_est_vector
         end
       end
       FEED_SEND: begin
-        in_x  <= EST_CORDIC_W'(in_re[index[POSITION_W-1:0]] >>> shift);
-        in_y  <= EST_CORDIC_W'(in_im[index[POSITION_W-1:0]] >>> shift);
-        index <= index + 1'b1;
+        if (send_ready) begin
+          in_x  <= EST_CORDIC_W'(in_re[index[POSITION_W-1:0]] >>> shift);
+          in_y  <= EST_CORDIC_W'(in_im[index[POSITION_W-1:0]] >>> shift);
+          index <= index + 1'b1;
+        end
       end
     endcase
   end

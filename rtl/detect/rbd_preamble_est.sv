@@ -330,6 +330,7 @@ module rbd_preamble_est
   logic                     lag_done;
   logic                     lag_busy;
   logic                     lag_turning;
+  logic                     lag_ready;
   sample_t                  freq_even_re   [EVEN_SAMPLES];
   sample_t                  freq_even_im   [EVEN_SAMPLES];
   est_acc_t                 lag_re         [        LAGS];
@@ -356,6 +357,8 @@ module rbd_preamble_est
   logic signed [EST_CORDIC_W-1:0] fine_cordic_in_y;
   logic                     fine_cordic_out_valid;
   logic                     fine_vec_idle;
+  logic                     cordic_in_ready;
+  logic                     cordic_send_ready;
   logic     [EST_CORDIC_W:0] cordic_out_magnitude;
   logic     [    PHASE_W-1:0] cordic_out_angle;
 
@@ -404,6 +407,7 @@ module rbd_preamble_est
       .angle        (freq_vec_ang),
       .request      (freq_cordic_request),
       .grant        (freq_cordic_grant),
+      .send_ready   (cordic_send_ready),
       .in_valid     (freq_cordic_in_valid),
       .in_x         (freq_cordic_in_x),
       .in_y         (freq_cordic_in_y),
@@ -442,9 +446,12 @@ module rbd_preamble_est
       freq_killed    <= 1'b0;
       freq_vec_start <= 1'b0;
       freq_vec_lags  <= 1'b0;
+      lag_ready      <= 1'b0;
     end else begin
       freq_vec_start <= 1'b0;
       if (freq_kill_now) freq_killed <= 1'b1;
+      if (freq_take) lag_ready <= 1'b0;
+      else if (lag_done) lag_ready <= 1'b1;
 
       unique case (freq_state)
         FREQ_IDLE:
@@ -455,8 +462,10 @@ module rbd_preamble_est
           freq_vec_lags  <= 1'b0;
         end
         FREQ_CORR: if (lag_issue_last) freq_state <= FREQ_ANGLES;
+        // The lags go in once the detector's phasor has left the feed,
+        // which may wait for the CORDIC
         FREQ_ANGLES:
-        if (lag_done) begin
+        if ((lag_done || lag_ready) && freq_vec_idle && !freq_vec_lags) begin
           freq_vec_start <= 1'b1;
           freq_vec_lags  <= 1'b1;
         end else if (freq_vec_results == VEC_INDEX_W'(unsigned'(FREQ_VECTORS))) begin
@@ -556,6 +565,7 @@ module rbd_preamble_est
       .cordic_idle         (fine_vec_idle),
       .cordic_request      (fine_cordic_request),
       .cordic_grant        (fine_cordic_grant),
+      .cordic_send_ready   (cordic_send_ready),
       .cordic_in_valid     (fine_cordic_in_valid),
       .cordic_in_x         (fine_cordic_in_x),
       .cordic_in_y         (fine_cordic_in_y),
@@ -569,7 +579,10 @@ module rbd_preamble_est
   // ==========================================================================
 
   // The frequency cascade and the fine timing take turns, each holding the
-  // CORDIC from its grant until its last result is back, the cascade first
+  // CORDIC from its grant until its last result is back, the cascade first.
+  // At three micro-rotations a clock it takes a vector every seven clocks,
+  // and the nine vectors of a burst fit between its timing taps. At two the
+  // contention stretches the bursts to 96 clocks.
   localparam int OUTSTANDING_W = 4;
 
   logic                            cordic_owner;
@@ -581,8 +594,12 @@ module rbd_preamble_est
   logic                            cordic_out_valid;
   logic                            cordic_owner_idle;
 
-  assign freq_cordic_grant = freq_cordic_request && !cordic_held;
-  assign fine_cordic_grant = fine_cordic_request && !cordic_held && !freq_cordic_request;
+  assign cordic_send_ready = cordic_in_ready && !cordic_in_valid;
+
+  // The holder may start its next group at once
+  assign freq_cordic_grant = freq_cordic_request && (!cordic_held || !cordic_owner);
+  assign fine_cordic_grant = fine_cordic_request &&
+      (cordic_held ? cordic_owner : !freq_cordic_request);
   assign cordic_in_valid   = cordic_owner ? fine_cordic_in_valid : freq_cordic_in_valid;
   assign cordic_in_x       = cordic_owner ? fine_cordic_in_x : freq_cordic_in_x;
   assign cordic_in_y       = cordic_owner ? fine_cordic_in_y : freq_cordic_in_y;
@@ -608,12 +625,14 @@ module rbd_preamble_est
     end
   end
 
-  rbd_cordic_vector #(
-      .WIDTH  (EST_CORDIC_W),
-      .ANGLE_W(PHASE_W)
+  rbd_est_cordic #(
+      .WIDTH               (EST_CORDIC_W),
+      .ANGLE_W             (PHASE_W),
+      .ITERATIONS_PER_CLOCK(3)
   ) u_cordic (
       .clk          (clk),
       .rst_n        (rst_n),
+      .in_ready     (cordic_in_ready),
       .in_valid     (cordic_in_valid),
       .in_x         (cordic_in_x),
       .in_y         (cordic_in_y),
