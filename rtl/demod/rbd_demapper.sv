@@ -129,17 +129,17 @@ module rbd_demapper
   // State RAM
   // ==========================================================================
 
-  logic                state_rd_en;
-  logic [CTX_BITS-1:0] state_rd_addr;
-  logic                state_rd_valid;
-  logic [CTX_BITS-1:0] state_rd_valid_addr;
-  logic [ STATE_W-1:0] state_rd_data;
-  logic                state_rd_corrected;
-  logic                state_rd_uncorrectable;
-  logic [         7:0] state_rd_syndrome;
-  logic                state_wr_en;
-  logic [CTX_BITS-1:0] state_wr_addr;
-  state_t              state_wr_data;
+  logic                  state_rd_en;
+  logic   [CTX_BITS-1:0] state_rd_addr;
+  logic                  state_rd_valid;
+  logic   [CTX_BITS-1:0] state_rd_valid_addr;
+  logic   [ STATE_W-1:0] state_rd_data;
+  logic                  state_rd_corrected;
+  logic                  state_rd_uncorrectable;
+  logic   [         7:0] state_rd_syndrome;
+  logic                  state_wr_en;
+  logic   [CTX_BITS-1:0] state_wr_addr;
+  state_t                state_wr_data;
 
   assign state_rd_en   = sym_ready && a_valid && !killed(1'b1, a_sym.tag);
   assign state_rd_addr = a_sym.tag.ctx;
@@ -172,23 +172,23 @@ module rbd_demapper
   // so that the next one is not taken for it. Once a stage holds its word,
   // every write to its context replaces the word, which forwards the writes
   // issued from the clock of the response on.
-  logic   [  STAGES-1:0]      stage_valid;
-  logic   [  STAGES-1:0]      stage_wait;
-  sym_t                       stage_sym          [STAGES];
-  state_t                     stage_state        [STAGES];
-  logic   [  STAGES-1:0]      stage_corrected;
-  logic   [  STAGES-1:0]      stage_uncorrectable;
-  logic   [         7:0]      stage_syndrome     [STAGES];
-  logic   [ENERGY_W-1:0]      hold_power;
-  logic   [ENERGY_W-1:0]      b_power;
+  logic   [  STAGES-1:0] stage_valid;
+  logic   [  STAGES-1:0] stage_wait;
+  sym_t                  stage_sym           [STAGES];
+  state_t                stage_state         [STAGES];
+  logic   [  STAGES-1:0] stage_corrected;
+  logic   [  STAGES-1:0] stage_uncorrectable;
+  logic   [         7:0] stage_syndrome      [STAGES];
+  logic   [ENERGY_W-1:0] hold_power;
+  logic   [ENERGY_W-1:0] b_power;
 
-  logic   [  STAGES-1:0]      land;
-  logic   [CTX_BITS-1:0]      land_ctx;
-  logic   [  STAGES-1:0]      view_wait;
-  state_t                     view_state         [STAGES];
-  logic   [  STAGES-1:0]      view_corrected;
-  logic   [  STAGES-1:0]      view_uncorrectable;
-  logic   [         7:0]      view_syndrome      [STAGES];
+  logic   [  STAGES-1:0] land;
+  logic   [CTX_BITS-1:0] land_ctx;
+  logic   [  STAGES-1:0] view_wait;
+  state_t                view_state          [STAGES];
+  logic   [  STAGES-1:0] view_corrected;
+  logic   [  STAGES-1:0] view_uncorrectable;
+  logic   [         7:0] view_syndrome       [STAGES];
 
   always_comb begin
     logic waiting_ahead;
@@ -274,29 +274,29 @@ module rbd_demapper
   // Stage B: state update
   // ==========================================================================
 
-  logic                b_valid;
-  sym_t                b_sym;
-  logic [CTX_BITS-1:0] b_ctx;
-  logic                b_data;
-  logic                b_live;
-  state_t              b_read;
-  logic                b_corrected;
-  logic                b_uncorrectable;
-  logic [         7:0] b_syndrome;
-  state_t              b_state;
-  state_t              b_next;
-  sums_t               b_sums;
-  logic                b_commit;
-  logic                b_write;
-  logic                b_usable;
-  logic                b_waits;
-  logic                alloc_pending;
-  logic [CTX_BITS-1:0] alloc_ctx;
-  state_t              alloc_word;
-  logic                fin_start;
-  logic                fin_busy;
-  logic                fin_done;
-  gains_t              fin_gains;
+  logic                  b_valid;
+  sym_t                  b_sym;
+  logic   [CTX_BITS-1:0] b_ctx;
+  logic                  b_data;
+  logic                  b_live;
+  state_t                b_read;
+  logic                  b_corrected;
+  logic                  b_uncorrectable;
+  logic   [         7:0] b_syndrome;
+  state_t                b_state;
+  state_t                b_next;
+  sums_t                 b_sums;
+  logic                  b_commit;
+  logic                  b_write;
+  logic                  b_usable;
+  logic                  b_waits;
+  logic                  alloc_pending;
+  logic   [CTX_BITS-1:0] alloc_ctx;
+  state_t                alloc_word;
+  logic                  fin_start;
+  logic                  fin_busy;
+  logic                  fin_done;
+  gains_t                fin_gains;
 
   assign b_valid = stage_valid[B];
   assign b_sym   = stage_sym[B];
@@ -357,8 +357,8 @@ module rbd_demapper
   end
 
   // A word that cannot be used leaves the symbol to be dropped
-  assign b_usable  = !b_uncorrectable && !b_read.failed;
-  assign b_waits   = b_valid && b_data && b_usable && !b_read.ready;
+  assign b_usable = !b_uncorrectable && !b_read.failed;
+  assign b_waits = b_valid && b_data && b_usable && !b_read.ready;
   assign fin_start = b_waits && !fin_busy && !killed(1'b1, b_sym.tag);
 
   // An allocation takes the write port for a clock, and a second

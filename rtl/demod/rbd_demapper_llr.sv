@@ -349,7 +349,7 @@ module rbd_demapper_llr
   logic   f_valid;
   side_t  f_side;
   radii_t f_radii;
-  prod_t  f_base [BASES];
+  prod_t  f_base  [BASES];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -408,7 +408,7 @@ module rbd_demapper_llr
       for (int n = 0; n < BASES; n++) begin
         logic signed [39:0] product;
         product = 40'(f_base[n]) * $signed({24'd0, ring == 0 ? f_radii.outer : f_radii.inner});
-        apsk_scaled[ring][n]  = msum_t'(product >>> 14);
+        apsk_scaled[ring][n] = msum_t'(product >>> 14);
         apsk_inexact[ring][n] = |product[13:0];
       end
     end
@@ -422,10 +422,10 @@ module rbd_demapper_llr
       g_side.scale_shift <= f_side.scale_shift;
       g_modulation       <= f_side.modulation;
       for (int k = 0; k < POINTS; k++) begin
-        int    angle;
-        int    ring;
-        msum_t       point;
-        logic [15:0] square;
+        int           angle;
+        int           ring;
+        msum_t        point;
+        logic  [15:0] square;
         case (f_side.modulation)
           MOD_QPSK: begin
             angle = int'(QPSK_ANGLE[k/4]);
@@ -471,12 +471,12 @@ module rbd_demapper_llr
     return a < b ? a : b;
   endfunction
 
-  logic     h_valid;
-  tail_t    h_side;
+  logic h_valid;
+  tail_t h_side;
   rbd_mod_e h_modulation;
-  msum_t    h_upper      [4];  // indices 4k to 4k + 3
-  msum_t    h_middle     [2][2];  // index bit 1 at v, index bit 3 at each value
-  msum_t    h_lower      [2][2];  // index bit 0 at v, index bit 3 at each value
+  msum_t h_upper[4];  // indices 4k to 4k + 3
+  msum_t h_middle[2][2];  // index bit 1 at v, index bit 3 at each value
+  msum_t h_lower[2][2];  // index bit 0 at v, index bit 3 at each value
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -491,7 +491,7 @@ module rbd_demapper_llr
   always_ff @(posedge clk) begin
     if (advance) begin
       msum_t pair[8];
-      msum_t half[2][4];
+      msum_t half[2] [4];
       h_side       <= g_side;
       h_modulation <= g_modulation;
       for (int j = 0; j < 8; j++) pair[j] = lower(g_metric[2*j], g_metric[2*j+1]);

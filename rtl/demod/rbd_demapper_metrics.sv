@@ -131,37 +131,37 @@ module rbd_demapper_metrics
     STEP_HAND
   } step_e;
 
-  step_e                            step;
-  logic                             abandon;
-  rbd_tag_t                         tag;
-  corr_t                            corr;
-  logic        [    ENERGY_W-1:0]   energy;
-  logic        [     NUM_W-1:0]   count;
-  logic        [       AMP_W-1:0]   amplitude;
-  logic        [      WIDE_W-1:0]   signal_power;
-  logic        [      WIDE_W-1:0]   noise_power;
-  logic        [      LEAD_W-1:0]   corr_lead;
-  logic        [      LEAD_W-1:0]   signal_lead;
-  logic        [      MANT_W-1:0]   signal_top;
-  logic        [      LEAD_W-1:0]   noise_lead;
-  logic        [   2*NUM_W-1:0]   count_square;
-  logic        [     2*AMP_W-1:0]   amplitude_square;
-  logic        [             1:0]   recip_results;
-  logic        [      MANT_W-1:0]   corr_mant;
-  logic        [RECIP_SHIFT_W-1:0]  corr_shift;
-  logic        [      MANT_W-1:0]   noise_mant;
-  logic        [RECIP_SHIFT_W-1:0]  noise_shift;
-  log_t                             log_signal;
-  log_t                             log_noise;
-  log_t                             log_count;
-  log_t                             log_amplitude;
-  log_t                             ratio_esn0;
-  log_t                             ratio_power;
-  log_t                             ratio_noise;
-  logic        [    METRIC_W-1:0]   esn0_value;
-  logic        [    METRIC_W-1:0]   power_value;
-  logic        [    METRIC_W-1:0]   noise_value;
-  logic                             sender_busy;
+  step_e                        step;
+  logic                         abandon;
+  rbd_tag_t                     tag;
+  corr_t                        corr;
+  logic     [     ENERGY_W-1:0] energy;
+  logic     [        NUM_W-1:0] count;
+  logic     [        AMP_W-1:0] amplitude;
+  logic     [       WIDE_W-1:0] signal_power;
+  logic     [       WIDE_W-1:0] noise_power;
+  logic     [       LEAD_W-1:0] corr_lead;
+  logic     [       LEAD_W-1:0] signal_lead;
+  logic     [       MANT_W-1:0] signal_top;
+  logic     [       LEAD_W-1:0] noise_lead;
+  logic     [      2*NUM_W-1:0] count_square;
+  logic     [      2*AMP_W-1:0] amplitude_square;
+  logic     [              1:0] recip_results;
+  logic     [       MANT_W-1:0] corr_mant;
+  logic     [RECIP_SHIFT_W-1:0] corr_shift;
+  logic     [       MANT_W-1:0] noise_mant;
+  logic     [RECIP_SHIFT_W-1:0] noise_shift;
+  log_t                         log_signal;
+  log_t                         log_noise;
+  log_t                         log_count;
+  log_t                         log_amplitude;
+  log_t                         ratio_esn0;
+  log_t                         ratio_power;
+  log_t                         ratio_noise;
+  logic     [     METRIC_W-1:0] esn0_value;
+  logic     [     METRIC_W-1:0] power_value;
+  logic     [     METRIC_W-1:0] noise_value;
+  logic                         sender_busy;
 
   assign busy = step != STEP_IDLE;
   assign done = step == STEP_DONE && !abandon;
@@ -215,7 +215,7 @@ module rbd_demapper_metrics
   logic [   MANT_W-1:0] norm_top;
   log_t                 norm_log;
   logic [   WIDE_W-1:0] count_energy;
-  logic [   MUL_B_W-1:0] corr_magnitude;
+  logic [  MUL_B_W-1:0] corr_magnitude;
   logic [   WIDE_W-1:0] corr_positive;
 
   function automatic logic [MUL_A_W-1:0] magnitude(log_t value);
@@ -251,7 +251,7 @@ module rbd_demapper_metrics
         norm_in = noise_power;
       end
       STEP_NOISE_RECIP: norm_in = WIDE_W'(count_square);
-      STEP_COUNT_LOG:   norm_in = WIDE_W'(amplitude_square);
+      STEP_COUNT_LOG: norm_in = WIDE_W'(amplitude_square);
       STEP_GAIN: begin
         mul_a = MUL_A_W'(corr_mant);
         mul_b = MUL_B_W'(count);
@@ -274,13 +274,7 @@ module rbd_demapper_metrics
         mul_a = magnitude(ratio_power);
         mul_b = DB_PER_OCTAVE;
       end
-      STEP_IDLE,
-      STEP_AMP_LOG,
-      STEP_WAIT,
-      STEP_CLAMP,
-      STEP_DONE,
-      STEP_REPORT,
-      STEP_HAND: ;
+      STEP_IDLE, STEP_AMP_LOG, STEP_WAIT, STEP_CLAMP, STEP_DONE, STEP_REPORT, STEP_HAND: ;
       default: ;
     endcase
   end
@@ -302,16 +296,14 @@ module rbd_demapper_metrics
 
   always_ff @(posedge clk) begin
     logic [LEAD_W-1:0] lead;
-    lead      = lead_one(norm_in);
+    lead = lead_one(norm_in);
     product   <= PRODUCT_W'(mul_a) * PRODUCT_W'(mul_b);
     norm_lead <= lead;
     norm_top  <= top_bits(norm_in, lead);
   end
 
   // log2 in Q.12, the leading one and the table entry of the next seven bits
-  assign norm_log = log_t'({
-    norm_lead[INT_BITS-1:0], LOG_TABLE[norm_top[MANT_W-2-:TABLE_BITS]]
-  });
+  assign norm_log = log_t'({norm_lead[INT_BITS-1:0], LOG_TABLE[norm_top[MANT_W-2-:TABLE_BITS]]});
 
   // ==========================================================================
   // Reciprocals
@@ -385,7 +377,7 @@ module rbd_demapper_metrics
         amplitude_square <= (2 * AMP_W)'(product);
       end
       STEP_COUNT_LOG: log_count <= norm_log;
-      STEP_AMP_LOG:   log_amplitude <= norm_log;
+      STEP_AMP_LOG: log_amplitude <= norm_log;
       STEP_CLAMP: begin
         {gain_mant, gain_shift} <= clamp_gain(
             norm_top, 32 + int'(corr_shift) + int'(corr_lead) - (MANT_W - 1) - int'(norm_lead)
@@ -409,7 +401,8 @@ module rbd_demapper_metrics
       STEP_ESN0,
       STEP_POWER,
       STEP_REPORT,
-      STEP_HAND: ;
+      STEP_HAND:
+      ;
       default: ;
     endcase
   end
@@ -456,7 +449,7 @@ module rbd_demapper_metrics
         ratio_noise <= log_noise + log_amplitude - log_count -
             log_t'((SYMBOL_POWER_LOG2 + 2 * AMP_FRAC + NOISE_REPORT_SHIFT + 1) << FRAC_BITS);
       end
-      STEP_POWER:  esn0_value <= to_q8_8(product, ratio_esn0 < 0);
+      STEP_POWER: esn0_value <= to_q8_8(product, ratio_esn0 < 0);
       STEP_REPORT: begin
         power_value <= to_q8_8(product, ratio_power < 0);
         noise_value <= noise_of(ratio_noise);
@@ -476,7 +469,8 @@ module rbd_demapper_metrics
       STEP_CLAMP,
       STEP_DONE,
       STEP_ESN0,
-      STEP_HAND: ;
+      STEP_HAND:
+      ;
       default: ;
     endcase
   end

@@ -61,14 +61,14 @@ module rbd_est_cordic #(
   // Sequence
   // ==========================================================================
 
-  logic                busy;
-  logic                rounding;
-  logic [STEP_W-1:0]   step;
-  word_t               x;
-  word_t               y;
-  logic [TURN_W-1:0]   z;
-  word_t               x_extended;
-  word_t               y_extended;
+  logic               busy;
+  logic               rounding;
+  logic  [STEP_W-1:0] step;
+  word_t              x;
+  word_t              y;
+  logic  [TURN_W-1:0] z;
+  word_t              x_extended;
+  word_t              y_extended;
 
   assign in_ready   = !busy;
   assign x_extended = WORD_W'(in_x) <<< GUARD;
@@ -105,17 +105,17 @@ module rbd_est_cordic #(
         z <= '0;
       end
     end else if (busy) begin
-      word_t             x_next;
-      word_t             y_next;
-      logic [TURN_W-1:0] z_next;
+      word_t              x_next;
+      word_t              y_next;
+      logic  [TURN_W-1:0] z_next;
       x_next = x;
       y_next = y;
       z_next = z;
       for (int k = 0; k < ITERATIONS_PER_CLOCK; k++) begin
-        int          iteration;
-        logic [SHIFT_W-1:0] amount;
-        word_t       x_shifted;
-        word_t       y_shifted;
+        int                  iteration;
+        logic  [SHIFT_W-1:0] amount;
+        word_t               x_shifted;
+        word_t               y_shifted;
         iteration = int'(step) * ITERATIONS_PER_CLOCK + k;
         amount    = SHIFT_W'(unsigned'(iteration));
         if (iteration < ITERATIONS) begin

@@ -6,25 +6,25 @@ module rbd_est_fine
   import rbd_pkg::*;
   import rbd_detect_pkg::*;
 (
-    input  logic                      clk,
-    input  logic                      rst_n,
-    input  logic                      start,
-    input  est_acc_t                  tap_re [TAPS],
-    input  est_acc_t                  tap_im [TAPS],
-    output logic                      done,
-    output est_offset_t               offset,
-    output logic        [PHASE_W-1:0] phase,
+    input  logic                           clk,
+    input  logic                           rst_n,
+    input  logic                           start,
+    input  est_acc_t                       tap_re              [TAPS],
+    input  est_acc_t                       tap_im              [TAPS],
+    output logic                           done,
+    output est_offset_t                    offset,
+    output logic        [     PHASE_W-1:0] phase,
     // Shared CORDIC
-    output logic                      cordic_idle,
-    output logic                      cordic_request,
-    input  logic                      cordic_grant,
-    input  logic                      cordic_send_ready,
-    output logic                      cordic_in_valid,
+    output logic                           cordic_idle,
+    output logic                           cordic_request,
+    input  logic                           cordic_grant,
+    input  logic                           cordic_send_ready,
+    output logic                           cordic_in_valid,
     output logic signed [EST_CORDIC_W-1:0] cordic_in_x,
     output logic signed [EST_CORDIC_W-1:0] cordic_in_y,
-    input  logic                      cordic_out_valid,
-    input  logic        [EST_CORDIC_W:0] cordic_out_magnitude,
-    input  logic        [PHASE_W-1:0] cordic_out_angle
+    input  logic                           cordic_out_valid,
+    input  logic        [  EST_CORDIC_W:0] cordic_out_magnitude,
+    input  logic        [     PHASE_W-1:0] cordic_out_angle
 );
 
   localparam int Q_FRAC = EST_TIME_FRAC;
@@ -54,11 +54,11 @@ module rbd_est_fine
     FINE_CORRECT
   } fine_state_e;
 
-  fine_state_e state;
-  logic        vec_start;
-  logic [3:0]  div_step;
-  logic [1:0]  correct_step;
-  logic [VEC_INDEX_W-1:0] vec_results;
+  fine_state_e                   state;
+  logic                          vec_start;
+  logic        [            3:0] div_step;
+  logic        [            1:0] correct_step;
+  logic        [VEC_INDEX_W-1:0] vec_results;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -70,8 +70,7 @@ module rbd_est_fine
       done      <= 1'b0;
       unique case (state)
         FINE_IDLE: if (start) state <= FINE_VECTORS;
-        FINE_VECTORS:
-        if (vec_results == VEC_INDEX_W'(unsigned'(TAPS))) state <= FINE_DIVIDE;
+        FINE_VECTORS: if (vec_results == VEC_INDEX_W'(unsigned'(TAPS))) state <= FINE_DIVIDE;
         FINE_DIVIDE: if (div_step == DIVIDE_LAST) state <= FINE_CORRECT;
         FINE_CORRECT:
         if (correct_step == 2'd2) begin
@@ -88,11 +87,11 @@ module rbd_est_fine
 
   // The taps are copied in so that the next burst's rotation can start while
   // these are vectored
-  est_acc_t               held_re   [TAPS];
-  est_acc_t               held_im   [TAPS];
+  est_acc_t               held_re  [TAPS];
+  est_acc_t               held_im  [TAPS];
   logic                   vec_idle;
-  est_mag_t               magnitude [TAPS];
-  logic     [PHASE_W-1:0] angle     [TAPS];
+  est_mag_t               magnitude[TAPS];
+  logic     [PHASE_W-1:0] angle    [TAPS];
 
   always_ff @(posedge clk) begin
     if (start) begin
@@ -107,15 +106,15 @@ module rbd_est_fine
       .COUNT  (TAPS),
       .INDEX_W(VEC_INDEX_W)
   ) u_vector (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .clear    (start),
-      .start    (vec_start),
-      .length   (VEC_INDEX_W'(unsigned'(TAPS))),
-      .in_re    (held_re),
-      .in_im    (held_im),
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .clear        (start),
+      .start        (vec_start),
+      .length       (VEC_INDEX_W'(unsigned'(TAPS))),
+      .in_re        (held_re),
+      .in_im        (held_im),
       .idle         (vec_idle),
-      .results  (vec_results),
+      .results      (vec_results),
       .magnitude    (magnitude),
       .angle        (angle),
       .request      (cordic_request),
@@ -135,18 +134,18 @@ module rbd_est_fine
 
   // The strongest of the three inner taps is the centre, and a parabola
   // through it and its neighbours gives the fraction
-  logic        [       1:0] centre;
-  logic                     delta_negative;
-  logic                     delta_clamp;
-  logic        [ REM_W-1:0] div_remainder;
-  logic        [ REM_W-1:0] div_divisor;
-  logic        [Q_FRAC-1:0] div_quotient;
-  logic        [  Q_FRAC:0] raw_square;
-  logic        [Q_FRAC+1:0] slope;
+  logic [       1:0] centre;
+  logic              delta_negative;
+  logic              delta_clamp;
+  logic [ REM_W-1:0] div_remainder;
+  logic [ REM_W-1:0] div_divisor;
+  logic [Q_FRAC-1:0] div_quotient;
+  logic [  Q_FRAC:0] raw_square;
+  logic [Q_FRAC+1:0] slope;
 
-  logic        [ MAG_W-1:0] mag_left;
-  logic        [ MAG_W-1:0] mag_mid;
-  logic        [ MAG_W-1:0] mag_right;
+  logic [ MAG_W-1:0] mag_left;
+  logic [ MAG_W-1:0] mag_mid;
+  logic [ MAG_W-1:0] mag_right;
 
   assign mag_left  = magnitude[VEC_INDEX_W'(centre)-1'b1];
   assign mag_mid   = magnitude[VEC_INDEX_W'(centre)];

@@ -9,16 +9,16 @@ module rbd_est_lag_corr
     input  logic     clk,
     input  logic     rst_n,
     input  logic     clear,
-    input  sample_t  load_re    [EVEN_SAMPLES],
-    input  sample_t  load_im    [EVEN_SAMPLES],
+    input  sample_t  load_re   [EVEN_SAMPLES],
+    input  sample_t  load_im   [EVEN_SAMPLES],
     output logic     issue_last,
     output logic     done,
     output logic     busy,
     output logic     turning,
-    output sample_t  even_re    [EVEN_SAMPLES],
-    output sample_t  even_im    [EVEN_SAMPLES],
-    output est_acc_t lag_re     [        LAGS],
-    output est_acc_t lag_im     [        LAGS]
+    output sample_t  even_re   [EVEN_SAMPLES],
+    output sample_t  even_im   [EVEN_SAMPLES],
+    output est_acc_t lag_re    [        LAGS],
+    output est_acc_t lag_im    [        LAGS]
 );
 
   localparam int L = PREAMBLE_SYMBOLS;
@@ -94,25 +94,25 @@ module rbd_est_lag_corr
   // With a and b the samples with the unique word removed, a conj(b) is
   // j^(q_b - q_a) times the product of the samples as they are. That
   // product takes three multiplications.
-  logic             f1_valid;
-  logic             f1_last;
-  logic [LANES-1:0] f1_lane;
-  logic [LANES-1:0] f1_second;
-  logic [      1:0] f1_turn  [LANES];
-  sample_t          f1_a_re  [LANES];
-  sample_t          f1_a_im  [LANES];
-  sample_t          f1_b_re  [LANES];
-  sample_t          f1_b_im  [LANES];
-  logic             f2_valid;
-  logic             f2_last;
-  logic [LANES-1:0] f2_lane;
-  logic [LANES-1:0] f2_second;
-  product_t         f2_re    [LANES];
-  product_t         f2_im    [LANES];
-  logic             f3_valid;
-  logic             f3_last;
-  est_acc_t         f3_re    [ LAGS];
-  est_acc_t         f3_im    [ LAGS];
+  logic                 f1_valid;
+  logic                 f1_last;
+  logic     [LANES-1:0] f1_lane;
+  logic     [LANES-1:0] f1_second;
+  logic     [      1:0] f1_turn   [LANES];
+  sample_t              f1_a_re   [LANES];
+  sample_t              f1_a_im   [LANES];
+  sample_t              f1_b_re   [LANES];
+  sample_t              f1_b_im   [LANES];
+  logic                 f2_valid;
+  logic                 f2_last;
+  logic     [LANES-1:0] f2_lane;
+  logic     [LANES-1:0] f2_second;
+  product_t             f2_re     [LANES];
+  product_t             f2_im     [LANES];
+  logic                 f3_valid;
+  logic                 f3_last;
+  est_acc_t             f3_re     [ LAGS];
+  est_acc_t             f3_im     [ LAGS];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -137,15 +137,15 @@ module rbd_est_lag_corr
       logic [5:0] back;
       second = int'(turn) >= SPLIT[n];
       if (second) begin
-        k          = 6'(unsigned'(FIRST_K[n][1])) + 6'(turn);
-        back       = k - LAG_SYMBOLS[LAG_OF[n][1]];
+        k    = 6'(unsigned'(FIRST_K[n][1])) + 6'(turn);
+        back = k - LAG_SYMBOLS[LAG_OF[n][1]];
         f1_a_re[n] <= even_re[A_POSITION[n][1]];
         f1_a_im[n] <= even_im[A_POSITION[n][1]];
         f1_b_re[n] <= even_re[B_POSITION[n][1]];
         f1_b_im[n] <= even_im[B_POSITION[n][1]];
       end else begin
-        k          = 6'(unsigned'(FIRST_K[n][0])) + 6'(turn);
-        back       = k - LAG_SYMBOLS[LAG_OF[n][0]];
+        k    = 6'(unsigned'(FIRST_K[n][0])) + 6'(turn);
+        back = k - LAG_SYMBOLS[LAG_OF[n][0]];
         f1_a_re[n] <= even_re[A_POSITION[n][0]];
         f1_a_im[n] <= even_im[A_POSITION[n][0]];
         f1_b_re[n] <= even_re[B_POSITION[n][0]];

@@ -126,17 +126,17 @@ module rbd_est_tap_corr
     end
   end
 
-  logic          t1_valid;
-  logic          t1_last;
-  sample_t       t1_sample_re[TAPS];
-  sample_t       t1_sample_im[TAPS];
-  weight_t       t1_re;
-  pair_t         t1_sum;
-  pair_t         t1_difference;
-  logic          t2_valid;
-  logic          t2_last;
-  term_t         t2_re    [TAPS];
-  term_t         t2_im    [TAPS];
+  logic    t1_valid;
+  logic    t1_last;
+  sample_t t1_sample_re  [TAPS];
+  sample_t t1_sample_im  [TAPS];
+  weight_t t1_re;
+  pair_t   t1_sum;
+  pair_t   t1_difference;
+  logic    t2_valid;
+  logic    t2_last;
+  term_t   t2_re         [TAPS];
+  term_t   t2_im         [TAPS];
 
   function automatic weight_t round_phasor(input logic signed [CORDIC_W-1:0] value);
     logic signed [CORDIC_W:0] rounded;
@@ -211,7 +211,7 @@ module rbd_est_tap_corr
 
     // Stage 2: sample times phasor, three products each. The phasor sums
     // serve all five taps.
-    t2_last <= t1_last;
+    t2_last         <= t1_last;
     for (int t = 0; t < TAPS; t++) begin
       term_t common;
       common = TERM_W'(t1_re) * TERM_W'(pair_t'(t1_sample_re[t]) + pair_t'(t1_sample_im[t]));

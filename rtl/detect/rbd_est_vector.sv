@@ -9,27 +9,27 @@ module rbd_est_vector
     parameter int COUNT   = 4,
     parameter int INDEX_W = $clog2(COUNT + 1)
 ) (
-    input  logic                     clk,
-    input  logic                     rst_n,
-    input  logic                     clear,
-    input  logic                     start,
-    input  logic       [INDEX_W-1:0] length,
-    input  est_acc_t                 in_re    [COUNT],
-    input  est_acc_t                 in_im    [COUNT],
-    output logic                     idle,
-    output logic       [INDEX_W-1:0] results,
-    output est_mag_t                 magnitude[COUNT],
-    output logic       [PHASE_W-1:0] angle    [COUNT],
+    input  logic                           clk,
+    input  logic                           rst_n,
+    input  logic                           clear,
+    input  logic                           start,
+    input  logic        [     INDEX_W-1:0] length,
+    input  est_acc_t                       in_re        [COUNT],
+    input  est_acc_t                       in_im        [COUNT],
+    output logic                           idle,
+    output logic        [     INDEX_W-1:0] results,
+    output est_mag_t                       magnitude    [COUNT],
+    output logic        [     PHASE_W-1:0] angle        [COUNT],
     // Shared CORDIC
-    output logic                     request,
-    input  logic                     grant,
-    input  logic                     send_ready,
-    output logic                     in_valid,
+    output logic                           request,
+    input  logic                           grant,
+    input  logic                           send_ready,
+    output logic                           in_valid,
     output logic signed [EST_CORDIC_W-1:0] in_x,
     output logic signed [EST_CORDIC_W-1:0] in_y,
-    input  logic                     out_valid,
-    input  logic       [EST_CORDIC_W:0] out_magnitude,
-    input  logic       [PHASE_W-1:0] out_angle
+    input  logic                           out_valid,
+    input  logic        [  EST_CORDIC_W:0] out_magnitude,
+    input  logic        [     PHASE_W-1:0] out_angle
 );
 
   localparam int NORM_LIMIT = EST_CORDIC_W - 3;
@@ -50,11 +50,11 @@ module rbd_est_vector
     FEED_SEND
   } feed_state_e;
 
-  feed_state_e                        state;
-  logic               [  INDEX_W-1:0] index;
-  logic               [  INDEX_W-1:0] count;
-  logic               [EST_ACC_W-1:0] mask;
-  logic               [          5:0] shift;
+  feed_state_e                 state;
+  logic        [  INDEX_W-1:0] index;
+  logic        [  INDEX_W-1:0] count;
+  logic        [EST_ACC_W-1:0] mask;
+  logic        [          5:0] shift;
 
 
   function automatic logic [EST_ACC_W-1:0] absolute(input est_acc_t value);

@@ -133,12 +133,12 @@ module rbd_preamble_est
   logic         fine_take;
 
   assign fetch_kill_now = kill_valid && same_tag(kill.tag, fetch_job.tag);
-  assign freq_kill_now  = kill_valid && same_tag(kill.tag, freq_job.tag);
-  assign taps_kill_now  = kill_valid && same_tag(kill.tag, taps_job.tag);
-  assign fine_kill_now  = kill_valid && same_tag(kill.tag, fine_job.tag);
+  assign freq_kill_now = kill_valid && same_tag(kill.tag, freq_job.tag);
+  assign taps_kill_now = kill_valid && same_tag(kill.tag, taps_job.tag);
+  assign fine_kill_now = kill_valid && same_tag(kill.tag, fine_job.tag);
 
   assign hit_ready = fetch_state == FETCH_IDLE;
-  assign hit_take  = hit_valid && hit_ready;
+  assign hit_take = hit_valid && hit_ready;
   assign freq_take = fetch_state == FETCH_FULL && freq_state == FREQ_IDLE;
   assign taps_take = freq_state == FREQ_FULL && taps_state == TAPS_IDLE;
   assign fine_take = taps_state == TAPS_FULL && fine_state == FINE_IDLE;
@@ -184,22 +184,22 @@ module rbd_preamble_est
 
   typedef logic signed [VIRTUAL_W-1:0] virtual_t;
 
-  virtual_t                       fetch_word;
-  virtual_t                       fetch_last;
-  logic        [        LEFT_W-1:0] fetch_left;
-  logic        [        LEFT_W-1:0] fetch_received;
-  logic        [               1:0] fetch_align;
-  logic                             fetch_issue;
-  logic                             fetch_read;
-  logic                             fetch_wait;
-  logic                             fetch_wait_read;
-  logic                             fetch_data;
-  logic                             fetch_data_read;
-  logic                             fetch_done;
-  logic                             fetch_ecc;
-  logic        [   RING_WORD_W-1:0] fetch_word_data;
-  logic        [   RING_WORD_W-1:0] fetch_previous;
-  logic        [   RING_WORD_W-1:0] fetch_group;
+  virtual_t                   fetch_word;
+  virtual_t                   fetch_last;
+  logic     [     LEFT_W-1:0] fetch_left;
+  logic     [     LEFT_W-1:0] fetch_received;
+  logic     [            1:0] fetch_align;
+  logic                       fetch_issue;
+  logic                       fetch_read;
+  logic                       fetch_wait;
+  logic                       fetch_wait_read;
+  logic                       fetch_data;
+  logic                       fetch_data_read;
+  logic                       fetch_done;
+  logic                       fetch_ecc;
+  logic     [RING_WORD_W-1:0] fetch_word_data;
+  logic     [RING_WORD_W-1:0] fetch_previous;
+  logic     [RING_WORD_W-1:0] fetch_group;
 
   assign fetch_issue = fetch_state == FETCH_READ && fetch_left != '0 && !fetch_killed;
   assign fetch_read = fetch_issue && fetch_word >= 0 && fetch_word <= fetch_last;
@@ -232,12 +232,12 @@ module rbd_preamble_est
       logic signed [SAMPLE_INDEX_W:0] top;
       base = $signed({1'b0, SAMPLE_INDEX_W'(hit.hypothesis)}) + $signed({1'b0, 8'(hit.align)}) - 1;
       top  = base + (SAMPLE_INDEX_W + 1)'(SPAN_SAMPLES - 1);
-      fetch_job      <= hit;
-      fetch_align    <= base[1:0];
-      fetch_word     <= VIRTUAL_W'(base >>> 2);
+      fetch_job <= hit;
+      fetch_align <= base[1:0];
+      fetch_word <= VIRTUAL_W'(base >>> 2);
       fetch_last     <= top > (SAMPLE_INDEX_W + 1)'(LAST_STORE_WORD * RING_WORD_SAMPLES + 3) ?
           VIRTUAL_W'(LAST_STORE_WORD) : VIRTUAL_W'(top >>> 2);
-      fetch_left     <= LEFT_W'(unsigned'(FETCH_WORDS));
+      fetch_left <= LEFT_W'(unsigned'(FETCH_WORDS));
       fetch_received <= '0;
     end else begin
       if (fetch_issue) begin
@@ -316,8 +316,7 @@ module rbd_preamble_est
           claim_valid <= 1'b1;
           fetch_state <= FETCH_IDLE;
         end
-        FETCH_FULL:
-        if (fetch_killed || fetch_kill_now || freq_take) fetch_state <= FETCH_IDLE;
+        FETCH_FULL: if (fetch_killed || fetch_kill_now || freq_take) fetch_state <= FETCH_IDLE;
       endcase
     end
   end
@@ -326,41 +325,41 @@ module rbd_preamble_est
   // Frequency cascade
   // ==========================================================================
 
-  logic                     lag_issue_last;
-  logic                     lag_done;
-  logic                     lag_busy;
-  logic                     lag_turning;
-  logic                     lag_ready;
-  sample_t                  freq_even_re   [EVEN_SAMPLES];
-  sample_t                  freq_even_im   [EVEN_SAMPLES];
-  est_acc_t                 lag_re         [        LAGS];
-  est_acc_t                 lag_im         [        LAGS];
+  logic                           lag_issue_last;
+  logic                           lag_done;
+  logic                           lag_busy;
+  logic                           lag_turning;
+  logic                           lag_ready;
+  sample_t                        freq_even_re          [EVEN_SAMPLES];
+  sample_t                        freq_even_im          [EVEN_SAMPLES];
+  est_acc_t                       lag_re                [        LAGS];
+  est_acc_t                       lag_im                [        LAGS];
 
-  logic                     freq_vec_start;
-  logic                     freq_vec_lags;
-  logic                     freq_vec_idle;
-  est_acc_t                 freq_vec_re    [FREQ_VECTORS];
-  est_acc_t                 freq_vec_im    [FREQ_VECTORS];
-  logic     [VEC_INDEX_W-1:0] freq_vec_results;
-  est_mag_t                 freq_vec_mag   [FREQ_VECTORS];
-  logic     [    PHASE_W-1:0] freq_vec_ang [FREQ_VECTORS];
-  logic                     freq_cordic_request;
-  logic                     freq_cordic_grant;
-  logic                     freq_cordic_in_valid;
+  logic                           freq_vec_start;
+  logic                           freq_vec_lags;
+  logic                           freq_vec_idle;
+  est_acc_t                       freq_vec_re           [FREQ_VECTORS];
+  est_acc_t                       freq_vec_im           [FREQ_VECTORS];
+  logic        [ VEC_INDEX_W-1:0] freq_vec_results;
+  est_mag_t                       freq_vec_mag          [FREQ_VECTORS];
+  logic        [     PHASE_W-1:0] freq_vec_ang          [FREQ_VECTORS];
+  logic                           freq_cordic_request;
+  logic                           freq_cordic_grant;
+  logic                           freq_cordic_in_valid;
   logic signed [EST_CORDIC_W-1:0] freq_cordic_in_x;
   logic signed [EST_CORDIC_W-1:0] freq_cordic_in_y;
-  logic                     freq_cordic_out_valid;
-  logic                     fine_cordic_request;
-  logic                     fine_cordic_grant;
-  logic                     fine_cordic_in_valid;
+  logic                           freq_cordic_out_valid;
+  logic                           fine_cordic_request;
+  logic                           fine_cordic_grant;
+  logic                           fine_cordic_in_valid;
   logic signed [EST_CORDIC_W-1:0] fine_cordic_in_x;
   logic signed [EST_CORDIC_W-1:0] fine_cordic_in_y;
-  logic                     fine_cordic_out_valid;
-  logic                     fine_vec_idle;
-  logic                     cordic_in_ready;
-  logic                     cordic_send_ready;
-  logic     [EST_CORDIC_W:0] cordic_out_magnitude;
-  logic     [    PHASE_W-1:0] cordic_out_angle;
+  logic                           fine_cordic_out_valid;
+  logic                           fine_vec_idle;
+  logic                           cordic_in_ready;
+  logic                           cordic_send_ready;
+  logic        [  EST_CORDIC_W:0] cordic_out_magnitude;
+  logic        [     PHASE_W-1:0] cordic_out_angle;
 
   rbd_est_lag_corr u_lag_corr (
       .clk       (clk),
@@ -394,14 +393,14 @@ module rbd_preamble_est
       .COUNT  (FREQ_VECTORS),
       .INDEX_W(VEC_INDEX_W)
   ) u_freq_vector (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .clear    (freq_take),
-      .start    (freq_vec_start),
-      .length   (freq_vec_lags ? VEC_INDEX_W'(unsigned'(LAGS)) : VEC_INDEX_W'(1)),
-      .in_re    (freq_vec_re),
-      .in_im    (freq_vec_im),
-      .idle     (freq_vec_idle),
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .clear        (freq_take),
+      .start        (freq_vec_start),
+      .length       (freq_vec_lags ? VEC_INDEX_W'(unsigned'(LAGS)) : VEC_INDEX_W'(1)),
+      .in_re        (freq_vec_re),
+      .in_im        (freq_vec_im),
+      .idle         (freq_vec_idle),
       .results      (freq_vec_results),
       .magnitude    (freq_vec_mag),
       .angle        (freq_vec_ang),
@@ -473,8 +472,7 @@ module rbd_preamble_est
         end
         // The window must be back in order before the timing stage copies it
         FREQ_CASCADE: if (cascade_step == LAST_LAG && !lag_turning) freq_state <= FREQ_FULL;
-        FREQ_FULL:
-        if (freq_killed || freq_kill_now || taps_take) freq_state <= FREQ_IDLE;
+        FREQ_FULL: if (freq_killed || freq_kill_now || taps_take) freq_state <= FREQ_IDLE;
       endcase
     end
   end
@@ -488,8 +486,8 @@ module rbd_preamble_est
   logic     rot_out_valid;
   logic     taps_done;
   logic     taps_busy;
-  est_acc_t tap_re       [TAPS];
-  est_acc_t tap_im       [TAPS];
+  est_acc_t tap_re        [TAPS];
+  est_acc_t tap_im        [TAPS];
 
   rbd_est_tap_corr u_tap_corr (
       .clk          (clk),
@@ -541,10 +539,10 @@ module rbd_preamble_est
   // Fine timing
   // ==========================================================================
 
-  freq_t       fine_freq;
-  logic        fine_done;
-  est_offset_t offset_q10;
-  logic [PHASE_W-1:0] centre_phase;
+  freq_t                     fine_freq;
+  logic                      fine_done;
+  est_offset_t               offset_q10;
+  logic        [PHASE_W-1:0] centre_phase;
 
   always_ff @(posedge clk) begin
     if (fine_take) begin
@@ -600,9 +598,9 @@ module rbd_preamble_est
   assign freq_cordic_grant = freq_cordic_request && (!cordic_held || !cordic_owner);
   assign fine_cordic_grant = fine_cordic_request &&
       (cordic_held ? cordic_owner : !freq_cordic_request);
-  assign cordic_in_valid   = cordic_owner ? fine_cordic_in_valid : freq_cordic_in_valid;
-  assign cordic_in_x       = cordic_owner ? fine_cordic_in_x : freq_cordic_in_x;
-  assign cordic_in_y       = cordic_owner ? fine_cordic_in_y : freq_cordic_in_y;
+  assign cordic_in_valid = cordic_owner ? fine_cordic_in_valid : freq_cordic_in_valid;
+  assign cordic_in_x = cordic_owner ? fine_cordic_in_x : freq_cordic_in_x;
+  assign cordic_in_y = cordic_owner ? fine_cordic_in_y : freq_cordic_in_y;
   assign freq_cordic_out_valid = cordic_out_valid && !cordic_owner;
   assign fine_cordic_out_valid = cordic_out_valid && cordic_owner;
   assign cordic_owner_idle = cordic_owner ? fine_vec_idle : freq_vec_idle;
@@ -791,16 +789,11 @@ module rbd_preamble_est
       claim
   ));
   assert property (@(posedge clk) disable iff (!rst_n) release_valid |=> !release_valid);
-  assert property (@(posedge clk) disable iff (!rst_n)
-      store_rd_en |-> fetch_state == FETCH_READ);
-  assert property (@(posedge clk) disable iff (!rst_n)
-      lag_done |-> freq_state == FREQ_ANGLES);
-  assert property (@(posedge clk) disable iff (!rst_n)
-      freq_take |-> freq_vec_idle && !lag_busy);
-  assert property (@(posedge clk) disable iff (!rst_n)
-      taps_done |-> taps_state == TAPS_RUN);
-  assert property (@(posedge clk) disable iff (!rst_n)
-      taps_take |-> !taps_busy);
+  assert property (@(posedge clk) disable iff (!rst_n) store_rd_en |-> fetch_state == FETCH_READ);
+  assert property (@(posedge clk) disable iff (!rst_n) lag_done |-> freq_state == FREQ_ANGLES);
+  assert property (@(posedge clk) disable iff (!rst_n) freq_take |-> freq_vec_idle && !lag_busy);
+  assert property (@(posedge clk) disable iff (!rst_n) taps_done |-> taps_state == TAPS_RUN);
+  assert property (@(posedge clk) disable iff (!rst_n) taps_take |-> !taps_busy);
   assert property (@(posedge clk) disable iff (!rst_n)
       hit_valid |-> 32'(hit.desc.carrier) < CFG.NUM_CARRIERS);
 `endif

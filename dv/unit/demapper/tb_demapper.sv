@@ -110,10 +110,10 @@ module tb_demapper;
     int       amplitude;
     int       data;
     int       count;
-    int       kind     [MODEL_SYMBOLS];
-    int       word     [MODEL_SYMBOLS];
-    int       llr      [MODEL_DATA];
-    int       metrics  [3];
+    int       kind       [MODEL_SYMBOLS];
+    int       word       [MODEL_SYMBOLS];
+    int       llr        [   MODEL_DATA];
+    int       metrics    [            3];
     int       beats;
     rbd_tag_t tag;
     file = $fopen({case_dir, "/model_in.txt"}, "r");
@@ -157,32 +157,32 @@ module tb_demapper;
 
   // Per burst: rows of the reference, the clock of its cut (a kill or an
   // uncorrectable word) and what it produced
-  llr_row_t       llr_rows        [int][$];
-  metric_row_t    metric_rows     [int];
-  rbd_metric_t    metric_beats    [int][$];
-  bit             killed_burst    [int];
-  bit             broken_burst    [int];
-  int             data_sent       [int];
-  int             beats_seen      [int];
-  int             beats_allowed   [int];
-  int             claims_seen     [int];
-  int             events_seen     [int];
-  int             corrected_seen  [int];
-  string          case_dir;
-  int             errors = 0;
-  int             cycles = 0;
-  int             llr_seen = 0;
-  int             metric_seen = 0;
-  int             checked_clocks = 0;
-  int             events_lost = 0;
-  int             flips_reported = 0;
-  int             flips_unreported = 0;
-  bit             checking = 1'b0;
-  bit             stall_check = 1'b0;
-  int             ready_mode = 1;
-  bit             gaps = 1'b1;
-  rbd_tag_t       last_llr_tag;
-  rbd_tag_t       kill_requests   [$];
+  llr_row_t    llr_rows             [int] [$];
+  metric_row_t metric_rows          [int];
+  rbd_metric_t metric_beats         [int] [$];
+  bit          killed_burst         [int];
+  bit          broken_burst         [int];
+  int          data_sent            [int];
+  int          beats_seen           [int];
+  int          beats_allowed        [int];
+  int          claims_seen          [int];
+  int          events_seen          [int];
+  int          corrected_seen       [int];
+  string       case_dir;
+  int          errors = 0;
+  int          cycles = 0;
+  int          llr_seen = 0;
+  int          metric_seen = 0;
+  int          checked_clocks = 0;
+  int          events_lost = 0;
+  int          flips_reported = 0;
+  int          flips_unreported = 0;
+  bit          checking = 1'b0;
+  bit          stall_check = 1'b0;
+  int          ready_mode = 1;
+  bit          gaps = 1'b1;
+  rbd_tag_t    last_llr_tag;
+  rbd_tag_t    kill_requests        [$];
 
   task automatic check(input bit condition, input string message);
     if (!condition) begin
@@ -257,8 +257,8 @@ module tb_demapper;
   endfunction
 
   task automatic check_llr();
-    int  key;
-    int  exact;
+    int key;
+    int exact;
     key = burst_key(llr.tag);
     check(!(killed_burst.exists(key) && killed_burst[key]), $sformatf(
           "LLR of killed burst ctx %0d", llr.tag.ctx));
@@ -275,8 +275,14 @@ module tb_demapper;
         logic signed [CH_LLR_W-1:0] want;
         got  = llr.llr[b];
         want = CH_LLR_W'(exact >> (CH_LLR_W * b));
-        check(got == want, $sformatf("ctx %0d beat %0d LLR %0d got %0d, model %0d", llr.tag.ctx,
-                                     beats_seen[key], b, int'(got), int'(want)));
+        check(got == want, $sformatf(
+              "ctx %0d beat %0d LLR %0d got %0d, model %0d",
+              llr.tag.ctx,
+              beats_seen[key],
+              b,
+              int'(got),
+              int'(want)
+              ));
       end
     end else begin
       check(1'b0, $sformatf("ctx %0d LLR beat beyond the model's", llr.tag.ctx));
@@ -365,12 +371,18 @@ module tb_demapper;
     foreach (broken_burst[key]) begin
       check(claims_seen.exists(key) && claims_seen[key] == 1, $sformatf(
             "burst %0d: %0d claims", key, claims_seen.exists(key) ? claims_seen[key] : 0));
-      check(events_seen.exists(key) && events_seen[key] == 1, $sformatf(
-            "burst %0d: %0d uncorrectable events", key,
-            events_seen.exists(key) ? events_seen[key] : 0));
+      check(
+          events_seen.exists(key) && events_seen[key] == 1, $sformatf(
+          "burst %0d: %0d uncorrectable events", key, events_seen.exists(key) ? events_seen[key] : 0
+          ));
       check((beats_seen.exists(key) ? beats_seen[key] : 0) == beats_allowed[key], $sformatf(
-            "burst %0d: %0d LLR beats, %0d before its error", key,
-            beats_seen.exists(key) ? beats_seen[key] : 0, beats_allowed[key]));
+            "burst %0d: %0d LLR beats, %0d before its error",
+            key,
+            beats_seen.exists(
+                key
+            ) ? beats_seen[key] : 0,
+            beats_allowed[key]
+            ));
     end
   endtask
 
@@ -399,8 +411,12 @@ module tb_demapper;
         logic [METRIC_W-1:0] want;
         want = METRIC_W'(exact_metric[key][m]);
         check(metric_beats[key][m].value == want, $sformatf(
-              "burst %0d metric %0d got 0x%04h, model 0x%04h", key, m,
-              metric_beats[key][m].value, want));
+              "burst %0d metric %0d got 0x%04h, model 0x%04h",
+              key,
+              m,
+              metric_beats[key][m].value,
+              want
+              ));
       end
       if (!metric_rows.exists(key)) continue;
       row   = metric_rows[key];
@@ -450,8 +466,8 @@ module tb_demapper;
     end
   end
 
-  task automatic start_context(input int ctx, input int gen, input int modulation,
-                               input int ratio, input int amplitude);
+  task automatic start_context(input int ctx, input int gen, input int modulation, input int ratio,
+                               input int amplitude);
     ctx_start                 = '0;
     ctx_start.tag.ctx         = CTX_W'(ctx);
     ctx_start.tag.gen         = GEN_W'(gen);
@@ -528,10 +544,10 @@ module tb_demapper;
     int       modulation;
     int       ratio;
     int       amplitude;
-    int       bits      [$];
+    int       bits       [$];
     rbd_tag_t tag;
     lines = 0;
-    more = 1'b0;
+    more  = 1'b0;
     while ($fscanf(
         file, "%s", kind
     ) == 1) begin
@@ -582,9 +598,9 @@ module tb_demapper;
         end
         "C": begin
           void'($fscanf(file, "%d %d", ctx, gen));
-          broken_burst[key_of(ctx, gen)]  = 1'b1;
-          beats_allowed[key_of(ctx, gen)] =
-              data_sent.exists(key_of(ctx, gen)) ? data_sent[key_of(ctx, gen)] : 0;
+          broken_burst[key_of(ctx, gen)] = 1'b1;
+          beats_allowed[key_of(ctx, gen)] = data_sent.exists(key_of(ctx, gen)) ?
+              data_sent[key_of(ctx, gen)] : 0;
         end
         default: begin
           void'($fscanf(file, "%d %d %d %d %d %d", ctx, gen, sym_kind, i, q, last));
@@ -670,10 +686,10 @@ module tb_demapper;
 
     // Reset with a data symbol of a context whose estimate is ready held in
     // the input stage. Nothing may come out after the reset.
-    ready_mode   = 1;
-    sym          = '0;
-    sym.tag      = last_llr_tag;
-    sym.kind     = SYM_DATA;
+    ready_mode = 1;
+    sym        = '0;
+    sym.tag    = last_llr_tag;
+    sym.kind   = SYM_DATA;
     repeat (4) @(negedge clk);
     rst_n = 1'b0;
     repeat (2) @(negedge clk);
