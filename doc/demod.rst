@@ -42,7 +42,7 @@ tracker's state words and burst geometry, and rbd_timing_pkg the timing engine's
    * - rbd_demapper_llr
      - Normalization, distance metrics, per-bit minima and LLR scaling
    * - rbd_demapper_metrics
-     - Es/N0, power and noise reports through log and power-of-two tables
+     - Gains from the known-symbol sums, and Es/N0, power and noise reports
    * - rbd_phase_tracker_measure
      - Preamble and pilot phasors, angles, Es/N0 class and drift prior from the writes
    * - rbd_phase_tracker_drift
@@ -1010,14 +1010,27 @@ The metrics are sent in the order listed in the following table.
 6.9 Pipeline
 ------------
 
-The estimator state of each context sits in a RAM, which is read a clock before the update.
-The read is registered before the accumulation, and writes to the same context that land after
-the read are forwarded into that register. The LLRs then leave a pipeline of nine stages that
-takes one symbol per clock. The symbol and its gains are registered, normalized, multiplied by the
-point cosines, projected on every point and turned into distance metrics. Each metric is placed at
-its label shifted up to four bits, so the minima for label bit b are always taken over the eight
-indices with bit 3 - b clear and the eight with it set, in trees of two levels and one level. The
-last two stages multiply the difference by the scale and then round and saturate it.
+The state of each context sits in a state RAM with SECDED: the modulation, ring ratio and
+expected amplitude, the sums C, E and N, and after the first data symbol the gains in their
+place. The allocation writes the whole word. A symbol reads its context's word as it leaves the
+input stage and updates it three clocks later, when the word returns. Every write to the context
+issued after the read is forwarded to it, by the RAM up to the clock before the word returns and
+by the two hold stages and the update stage from then on, so one context's symbols can follow in
+consecutive clocks. Every update is written back, which also returns a corrected word. An
+uncorrectable word ends its context with outcome memory error and reason state ECC and is
+replaced by a word marked failed, so the context's later symbols are dropped without another
+report. Each corrected or uncorrectable word is logged once on the demapper's memory event port.
+
+The gains and the three reports are formed by one sequence with one multiplier and one
+normalizer, the gains first while the first data symbol waits. The LLRs then leave a pipeline of
+nine stages that takes one symbol per clock. The symbol and its gains are registered, normalized,
+multiplied by the point cosines and projected on ten directions below half a turn, the
+projection on the opposite direction being the negative. Each metric is placed at its label
+shifted up to four bits, so the minima for label bit b are always taken over the eight indices
+with bit 3 - b clear and the eight with it set. The minima share one tree: pairs that differ in
+index bit 0 serve the bits above it, and so on up. The metrics and their differences stay below
+2^19 for every ring ratio and are held in 20 bits. The last two stages multiply the difference by
+the scale and then round and saturate it.
 
 7. Verification
 ===============
@@ -1042,11 +1055,17 @@ following table.
        kill of a read in flight, sweep after reset
      - pass
    * - demapper
-     - Every label of the three constellations at 40 dB, 1,855 LLR beats and the three reports of
-       13 bursts from -2 to 40 dB equal bit for bit to the fixed-point model over DPI, symbols in
+     - Every label of the three constellations at 40 dB, 3,393 LLR beats and the three reports of
+       32 bursts from -2 to 40 dB equal bit for bit to the fixed-point model over DPI, symbols in
        the tracker's order with the later pilots among the data, Es/N0 within four standard
-       deviations of the true value, kill, no output after a reset that leaves a data symbol of
-       a ready context in the input stage
+       deviations of the true value. One context in consecutive clocks, two and three in turn
+       and allocations under traffic, with no input stall in 594 clocks of symbols in turn
+       behind ready output. Kills at a first data symbol, in the data, with the output holding
+       reads in flight, and a context allocated again at once. Single bit errors in the state
+       RAM with the LLRs unchanged and one event each (one lost with the port not ready), double
+       bit errors in three contexts, two at once, each ending only its context with one claim
+       and one event. No output after a reset that leaves a data symbol of a ready context in
+       the input stage
      - pass
    * - phase_tracker
      - Frequency and phase residuals removed, slips of pi/2 (QPSK) and pi/4 (8PSK) at early,

@@ -552,12 +552,20 @@ The detector loads one window in about 90 clocks and evaluates it while the next
 estimator is a pipeline of four stages that each hold one burst: the window fetch, the frequency
 cascade, the timing taps and the fine timing with the results. A stage passes its burst on when
 the next stage is idle, and the sample window travels with it, so three windows of 131 samples
-are held in flops. The frequency and fine timing stages each have their own vectoring CORDIC.
+are held in flops. No window is indexed. The fetch shifts in four samples a clock, aligned to the
+window start. The frequency stage keeps the odd samples and turns the even ones by one position a
+clock, and each of its three lag lanes reads two fixed positions, which takes the 140 lag
+products in 47 clocks. After a full turn of 66 clocks the window is in order again for the timing
+stage, which turns its own copy by one symbol with each phasor and reads its five samples at the
+first positions. The rotation by the unique word is applied to the phasor and to the lag products
+instead of the samples, so the multipliers take the 12-bit samples, and each complex product
+takes three multiplications. One iterative vectoring CORDIC, at three micro-rotations a clock,
+serves the frequency and fine timing stages in turn.
 
 The timing taps stage is the longest, with 64 phasor rotations and the CORDIC latency, so the
-estimator accepts a new burst every 84 clocks and keeps up with the detector. One burst takes
-about 217 clocks from its hit to its estimate, so when all 16 windows complete together the last
-estimate follows the last detection by about 217 clocks.
+estimator accepts a new burst every 86 clocks and keeps up with the detector. One burst takes
+about 270 clocks from its hit to its estimate, so when all 16 windows complete together the last
+estimate follows the last detection by about 270 clocks.
 
 A kill marks the burst in whichever stage holds it. The fetch stops reading and releases the bank
 once the reads in flight have returned. In the later stages the burst finishes the stage's work
@@ -609,7 +617,7 @@ table.
      - none
    * - Estimator rate, 16 hits offered at once to a second estimator, estimates equal to the
        main run
-     - 84.0 clocks per burst, last estimate 1,478 clocks after the first hit
+     - 86.0 clocks per burst, last estimate 1,558 clocks after the first hit
      - 90 clocks per burst
 
 The detector test also checks every decision against the floating-point model outside a band of

@@ -181,7 +181,7 @@ table.
      - Make target
    * - Preamble estimator rate, 16 hits back to back
      - 90 clocks per burst
-     - 84.0 clocks per burst
+     - 86.0 clocks per burst
      - ``make test TESTS=preamble_est``
    * - Timing engine interval for one context
      - 8 clocks per symbol
@@ -228,8 +228,8 @@ following table.
      - Make target
    * - Front end against the fixed-point model, bit for bit
      - every record equal
-     - Estimator unit test 1,595 of 1,595 estimates, timing unit test every write, demapper unit
-       test 1,855 LLR beats and 39 reports. Top level: every stage (detector hit, estimate,
+     - Estimator unit test 1,594 of 1,594 estimates, timing unit test every write, demapper unit
+       test 3,393 LLR beats and 96 reports. Top level: every stage (detector hit, estimate,
        timing engine writes, tracker output, LLRs, slip counts) of every burst enforced in 34 of
        the 42 top-level tests, which pass but top_cycle_slip (its missed slips, every stage
        equal): the 29 newly enforced ones run on the tree of 5c9ba47, the other five in the CI

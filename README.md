@@ -132,8 +132,8 @@ are those of the requirements.
 | False detection on empty windows, detector unit, including the 57 windows after refused bursts | under 0.1% | 4 of 5,989 (0.067%) | `make test TESTS=preamble_detector` |
 | Missed detection at Es/N0 −0.15 dB, ±8 symbols, ±5%, detector unit | under 1% | 6 of 3,196 (0.19%) | `make test TESTS=preamble_detector` |
 | Timing and phase error variance at −0.5 dB, estimator unit | under 2 × MCRB | 1.28 and 1.58 × MCRB | `make test TESTS=preamble_est` |
-| Preamble estimator rate, 16 hits back to back | 90 clocks per burst | 84.0 clocks per burst | `make test TESTS=preamble_est` |
-| Front end against the fixed-point model, bit for bit | every record equal | Estimator unit test 1,595 of 1,595 estimates, timing unit test every write, demapper unit test 1,855 LLR beats and 39 reports. Top level: every stage (detector hit, estimate, timing engine writes, tracker output, LLRs, slip counts) of every burst enforced in 34 of the 42 top-level tests, which pass but top_cycle_slip (its missed slips, every stage equal): the 29 newly enforced ones run on the tree of 5c9ba47, the other five in the CI run of 89c3b73, and in load_full. The other eight report the stages, equal up to the bursts they cut on purpose (known issue 1). All 16,384 bursts of the accuracy runs on 51f6499 equal in every stage | `make test` |
+| Preamble estimator rate, 16 hits back to back | 90 clocks per burst | 86.0 clocks per burst | `make test TESTS=preamble_est` |
+| Front end against the fixed-point model, bit for bit | every record equal | Estimator unit test 1,594 of 1,594 estimates, timing unit test every write, demapper unit test 3,393 LLR beats and 96 reports. Top level: every stage (detector hit, estimate, timing engine writes, tracker output, LLRs, slip counts) of every burst enforced in 34 of the 42 top-level tests, which pass but top_cycle_slip (its missed slips, every stage equal): the 29 newly enforced ones run on the tree of 5c9ba47, the other five in the CI run of 89c3b73, and in load_full. The other eight report the stages, equal up to the bursts they cut on purpose (known issue 1). All 16,384 bursts of the accuracy runs on 51f6499 equal in every stage | `make test` |
 | Timing engine interval for one context | 8 clocks per symbol | 8.00 clocks, 0.976 symbols per clock over 8 contexts, 0.965 with the detector reading the ring (0.747 before the read-ahead) | `make test TESTS=timing` |
 | Symbol rate offset of 0, ±20 and ±100 ppm, 2,538-symbol QPSK and 8PSK bursts at 6 dB and short 16APSK 4/5 bursts at 30 dB | every burst within ±20 ppm decodes | 30 of 30 decoded (6 at each offset), timing error at the end of a long burst up to 0.10 samples at ±20 ppm and 0.32 samples at ±100 ppm, on 9230f93 | `make test TESTS=top_rate_offset` |
 | Phase tracker rate over all contexts | 1 symbol per clock | 1.0 symbols per clock while eight bursts drain (1,087 in 1,087 clocks). No region-full stall of the writes with 25 bursts at one write a clock (phase_tracker_crowd). On 19d773b | `make test TESTS="phase_tracker phase_tracker_crowd"` |
