@@ -1,5 +1,5 @@
 // ============================================================================
-// rbd_est_vector.sv : shared-shift vectoring of estimator phasor groups
+// rbd_est_vector.sv : shared-shift feed of estimator phasor groups
 // ============================================================================
 
 module rbd_est_vector
@@ -9,17 +9,27 @@ module rbd_est_vector
     parameter int COUNT   = 4,
     parameter int INDEX_W = $clog2(COUNT + 1)
 ) (
-    input  logic                     clk,
-    input  logic                     rst_n,
-    input  logic                     clear,
-    input  logic                     start,
-    input  logic       [INDEX_W-1:0] length,
-    input  est_acc_t                 in_re    [COUNT],
-    input  est_acc_t                 in_im    [COUNT],
-    output logic                     idle,
-    output logic       [INDEX_W-1:0] results,
-    output est_mag_t                 magnitude[COUNT],
-    output logic       [PHASE_W-1:0] angle    [COUNT]
+    input  logic                           clk,
+    input  logic                           rst_n,
+    input  logic                           clear,
+    input  logic                           start,
+    input  logic        [     INDEX_W-1:0] length,
+    input  est_acc_t                       in_re        [COUNT],
+    input  est_acc_t                       in_im        [COUNT],
+    output logic                           idle,
+    output logic        [     INDEX_W-1:0] results,
+    output est_mag_t                       magnitude    [COUNT],
+    output logic        [     PHASE_W-1:0] angle        [COUNT],
+    // Shared CORDIC
+    output logic                           request,
+    input  logic                           grant,
+    input  logic                           send_ready,
+    output logic                           in_valid,
+    output logic signed [EST_CORDIC_W-1:0] in_x,
+    output logic signed [EST_CORDIC_W-1:0] in_y,
+    input  logic                           out_valid,
+    input  logic        [  EST_CORDIC_W:0] out_magnitude,
+    input  logic        [     PHASE_W-1:0] out_angle
 );
 
   localparam int NORM_LIMIT = EST_CORDIC_W - 3;
@@ -31,7 +41,8 @@ module rbd_est_vector
   // ==========================================================================
 
   // A group of phasors shares one shift so that their magnitudes stay
-  // comparable, then enters the CORDIC one per clock
+  // comparable, then enters the CORDIC once it is granted, each phasor when
+  // the CORDIC can take it
   typedef enum logic [1:0] {
     FEED_IDLE,
     FEED_MASK,
@@ -39,24 +50,19 @@ module rbd_est_vector
     FEED_SEND
   } feed_state_e;
 
-  feed_state_e                        state;
-  logic               [  INDEX_W-1:0] index;
-  logic               [  INDEX_W-1:0] count;
-  logic               [EST_ACC_W-1:0] mask;
-  logic               [          5:0] shift;
+  feed_state_e                 state;
+  logic        [  INDEX_W-1:0] index;
+  logic        [  INDEX_W-1:0] count;
+  logic        [EST_ACC_W-1:0] mask;
+  logic        [          5:0] shift;
 
-  logic                               in_valid;
-  logic signed        [EST_CORDIC_W-1:0] in_x;
-  logic signed        [EST_CORDIC_W-1:0] in_y;
-  logic                               out_valid;
-  logic               [ EST_CORDIC_W:0] out_magnitude;
-  logic               [    PHASE_W-1:0] out_angle;
 
   function automatic logic [EST_ACC_W-1:0] absolute(input est_acc_t value);
     return unsigned'(value[EST_ACC_W-1] ? -value : value);
   endfunction
 
-  assign idle = state == FEED_IDLE;
+  assign idle    = state == FEED_IDLE;
+  assign request = state == FEED_SHIFT;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -67,10 +73,12 @@ module rbd_est_vector
       unique case (state)
         FEED_IDLE:  if (start) state <= FEED_MASK;
         FEED_MASK:  state <= FEED_SHIFT;
-        FEED_SHIFT: state <= FEED_SEND;
+        FEED_SHIFT: if (grant) state <= FEED_SEND;
         FEED_SEND: begin
-          in_valid <= 1'b1;
-          if (index == count - 1'b1) state <= FEED_IDLE;
+          if (send_ready) begin
+            in_valid <= 1'b1;
+            if (index == count - 1'b1) state <= FEED_IDLE;
+          end
         end
       endcase
     end
@@ -97,30 +105,18 @@ module rbd_est_vector
         end
       end
       FEED_SEND: begin
-        in_x  <= EST_CORDIC_W'(in_re[index[POSITION_W-1:0]] >>> shift);
-        in_y  <= EST_CORDIC_W'(in_im[index[POSITION_W-1:0]] >>> shift);
-        index <= index + 1'b1;
+        if (send_ready) begin
+          in_x  <= EST_CORDIC_W'(in_re[index[POSITION_W-1:0]] >>> shift);
+          in_y  <= EST_CORDIC_W'(in_im[index[POSITION_W-1:0]] >>> shift);
+          index <= index + 1'b1;
+        end
       end
     endcase
   end
 
   // ==========================================================================
-  // CORDIC and results
+  // Results
   // ==========================================================================
-
-  rbd_cordic_vector #(
-      .WIDTH  (EST_CORDIC_W),
-      .ANGLE_W(PHASE_W)
-  ) u_cordic (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .in_valid     (in_valid),
-      .in_x         (in_x),
-      .in_y         (in_y),
-      .out_valid    (out_valid),
-      .out_magnitude(out_magnitude),
-      .out_angle    (out_angle)
-  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) results <= '0;

@@ -133,12 +133,12 @@ module rbd_preamble_est
   logic         fine_take;
 
   assign fetch_kill_now = kill_valid && same_tag(kill.tag, fetch_job.tag);
-  assign freq_kill_now  = kill_valid && same_tag(kill.tag, freq_job.tag);
-  assign taps_kill_now  = kill_valid && same_tag(kill.tag, taps_job.tag);
-  assign fine_kill_now  = kill_valid && same_tag(kill.tag, fine_job.tag);
+  assign freq_kill_now = kill_valid && same_tag(kill.tag, freq_job.tag);
+  assign taps_kill_now = kill_valid && same_tag(kill.tag, taps_job.tag);
+  assign fine_kill_now = kill_valid && same_tag(kill.tag, fine_job.tag);
 
   assign hit_ready = fetch_state == FETCH_IDLE;
-  assign hit_take  = hit_valid && hit_ready;
+  assign hit_take = hit_valid && hit_ready;
   assign freq_take = fetch_state == FETCH_FULL && freq_state == FREQ_IDLE;
   assign taps_take = freq_state == FREQ_FULL && taps_state == TAPS_IDLE;
   assign fine_take = taps_state == TAPS_FULL && fine_state == FINE_IDLE;
@@ -148,32 +148,25 @@ module rbd_preamble_est
   // ==========================================================================
 
   // Even entries hold x(s - 2 + 2k), odd entries x(s - 1 + 2k), where s is
-  // the detected hypothesis. Samples outside the window stay zero.
+  // the detected hypothesis. Samples outside the store are zero. The fetch
+  // shifts four samples in a clock, the frequency stage keeps the odd
+  // samples while its correlator turns the even ones, and the timing stage
+  // takes both.
+  localparam int FETCH_ODD = ODD_SAMPLES + 1;
+
   sample_t fetch_even_re[EVEN_SAMPLES];
   sample_t fetch_even_im[EVEN_SAMPLES];
-  sample_t fetch_odd_re [ ODD_SAMPLES];
-  sample_t fetch_odd_im [ ODD_SAMPLES];
-  sample_t freq_even_re [EVEN_SAMPLES];
-  sample_t freq_even_im [EVEN_SAMPLES];
+  sample_t fetch_odd_re [   FETCH_ODD];
+  sample_t fetch_odd_im [   FETCH_ODD];
   sample_t freq_odd_re  [ ODD_SAMPLES];
   sample_t freq_odd_im  [ ODD_SAMPLES];
-  sample_t taps_even_re [EVEN_SAMPLES];
-  sample_t taps_even_im [EVEN_SAMPLES];
-  sample_t taps_odd_re  [ ODD_SAMPLES];
-  sample_t taps_odd_im  [ ODD_SAMPLES];
 
   always_ff @(posedge clk) begin
     if (freq_take) begin
-      freq_even_re <= fetch_even_re;
-      freq_even_im <= fetch_even_im;
-      freq_odd_re  <= fetch_odd_re;
-      freq_odd_im  <= fetch_odd_im;
-    end
-    if (taps_take) begin
-      taps_even_re <= freq_even_re;
-      taps_even_im <= freq_even_im;
-      taps_odd_re  <= freq_odd_re;
-      taps_odd_im  <= freq_odd_im;
+      for (int k = 0; k < ODD_SAMPLES; k++) begin
+        freq_odd_re[k] <= fetch_odd_re[k];
+        freq_odd_im[k] <= fetch_odd_im[k];
+      end
     end
   end
 
@@ -181,29 +174,50 @@ module rbd_preamble_est
   // Window fetch
   // ==========================================================================
 
-  localparam logic signed [SAMPLE_INDEX_W:0] SPAN_LIMIT = (SAMPLE_INDEX_W + 1)'(SPAN_SAMPLES);
+  // The window starts at sample offset align within ring word first, and 33
+  // groups of four samples follow from the 34 words from there on. Words
+  // outside the store or past the window read as zero.
+  localparam int GROUPS = (EVEN_SAMPLES + 1) / 2;
+  localparam int FETCH_WORDS = GROUPS + 1;
+  localparam int VIRTUAL_W = WORD_INDEX_W + 2;
+  localparam int LEFT_W = $clog2(FETCH_WORDS + 1);
 
-  logic signed [SAMPLE_INDEX_W:0] fetch_base;
-  logic        [WORD_INDEX_W-1:0] fetch_word;
-  logic        [WORD_INDEX_W-1:0] fetch_last;
-  logic        [WORD_INDEX_W-1:0] fetch_data_word;
-  logic                           fetch_issue;
-  logic                           fetch_wait;
-  logic        [WORD_INDEX_W-1:0] fetch_wait_word;
-  logic                           fetch_hold;
-  logic        [WORD_INDEX_W-1:0] fetch_hold_word;
-  logic                           fetch_data;
-  logic                           fetch_done;
-  logic                           fetch_ecc;
+  typedef logic signed [VIRTUAL_W-1:0] virtual_t;
 
-  assign fetch_issue = fetch_state == FETCH_READ && fetch_word != fetch_last + 1'b1
-      && !fetch_killed;
-  assign store_rd_en = fetch_issue;
-  assign store_rd_addr = {fetch_job.bank, fetch_word};
-  assign fetch_done = fetch_data && fetch_data_word == fetch_last;
+  virtual_t                   fetch_word;
+  virtual_t                   fetch_last;
+  logic     [     LEFT_W-1:0] fetch_left;
+  logic     [     LEFT_W-1:0] fetch_received;
+  logic     [            1:0] fetch_align;
+  logic                       fetch_issue;
+  logic                       fetch_read;
+  logic                       fetch_wait;
+  logic                       fetch_wait_read;
+  logic                       fetch_hold;
+  logic                       fetch_hold_read;
+  logic                       fetch_data;
+  logic                       fetch_data_read;
+  logic                       fetch_done;
+  logic                       fetch_ecc;
+  logic     [RING_WORD_W-1:0] fetch_word_data;
+  logic     [RING_WORD_W-1:0] fetch_previous;
+  logic     [RING_WORD_W-1:0] fetch_group;
+
+  assign fetch_issue = fetch_state == FETCH_READ && fetch_left != '0 && !fetch_killed;
+  assign fetch_read = fetch_issue && fetch_word >= 0 && fetch_word <= fetch_last;
+  assign store_rd_en = fetch_read;
+  assign store_rd_addr = {fetch_job.bank, WORD_INDEX_W'(unsigned'(fetch_word))};
+  assign fetch_done = fetch_data && fetch_received == LEFT_W'(unsigned'(FETCH_WORDS - 1));
   assign release_bank = fetch_job.bank;
+  assign fetch_word_data = fetch_data_read ? store_rd_data : '0;
 
-  // The window store answers three clocks after the address
+  // Samples align to 3 of the previous word and the first ones of this word
+  always_comb begin
+    logic [2*RING_WORD_W-1:0] pair;
+    pair        = {fetch_word_data, fetch_previous};
+    fetch_group = RING_WORD_W'(pair >> (int'(fetch_align) * IQ_W));
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fetch_wait <= 1'b0;
@@ -222,42 +236,44 @@ module rbd_preamble_est
       logic signed [SAMPLE_INDEX_W:0] top;
       base = $signed({1'b0, SAMPLE_INDEX_W'(hit.hypothesis)}) + $signed({1'b0, 8'(hit.align)}) - 1;
       top  = base + (SAMPLE_INDEX_W + 1)'(SPAN_SAMPLES - 1);
-      fetch_job  <= hit;
-      fetch_base <= base;
-      fetch_word <= base < 0 ? '0 : WORD_INDEX_W'(unsigned'(base >>> 2));
-      fetch_last <= top > (SAMPLE_INDEX_W + 1)'(LAST_STORE_WORD * RING_WORD_SAMPLES + 3) ?
-          WORD_INDEX_W'(unsigned'(LAST_STORE_WORD)) : WORD_INDEX_W'(unsigned'(top >>> 2));
-      for (int k = 0; k < EVEN_SAMPLES; k++) begin
-        fetch_even_re[k] <= '0;
-        fetch_even_im[k] <= '0;
-      end
-      for (int k = 0; k < ODD_SAMPLES; k++) begin
-        fetch_odd_re[k] <= '0;
-        fetch_odd_im[k] <= '0;
-      end
+      fetch_job <= hit;
+      fetch_align <= base[1:0];
+      fetch_word <= VIRTUAL_W'(base >>> 2);
+      fetch_last     <= top > (SAMPLE_INDEX_W + 1)'(LAST_STORE_WORD * RING_WORD_SAMPLES + 3) ?
+          VIRTUAL_W'(LAST_STORE_WORD) : VIRTUAL_W'(top >>> 2);
+      fetch_left <= LEFT_W'(unsigned'(FETCH_WORDS));
+      fetch_received <= '0;
     end else begin
-      if (fetch_issue) fetch_word <= fetch_word + 1'b1;
+      if (fetch_issue) begin
+        fetch_word <= fetch_word + virtual_t'(1);
+        fetch_left <= fetch_left - 1'b1;
+      end
       if (fetch_data) begin
-        for (int n = 0; n < RING_WORD_SAMPLES; n++) begin
-          logic signed [SAMPLE_INDEX_W:0] m;
-          m = $signed({1'b0, fetch_data_word, 2'(n)}) - fetch_base;
-          if (m >= 0 && m < SPAN_LIMIT) begin
-            if (m[0]) begin
-              fetch_odd_re[sample_index_t'(m>>>1)] <= signed'(store_rd_data[n*IQ_W+:SAMPLE_W]);
-              fetch_odd_im[sample_index_t'(m>>>1)] <=
-                  signed'(store_rd_data[n*IQ_W+SAMPLE_W+:SAMPLE_W]);
-            end else begin
-              fetch_even_re[sample_index_t'(m>>>1)] <= signed'(store_rd_data[n*IQ_W+:SAMPLE_W]);
-              fetch_even_im[sample_index_t'(m>>>1)] <=
-                  signed'(store_rd_data[n*IQ_W+SAMPLE_W+:SAMPLE_W]);
-            end
-          end
-        end
+        fetch_received <= fetch_received + 1'b1;
+        fetch_previous <= fetch_word_data;
       end
     end
-    if (fetch_issue) fetch_wait_word <= fetch_word;
-    if (fetch_wait) fetch_hold_word <= fetch_wait_word;
-    if (fetch_hold) fetch_data_word <= fetch_hold_word;
+
+    // Each word after the first completes a group, shifted in from the top
+    if (fetch_data && fetch_received != '0) begin
+      for (int k = 0; k < EVEN_SAMPLES - 2; k++) begin
+        fetch_even_re[k] <= fetch_even_re[k+2];
+        fetch_even_im[k] <= fetch_even_im[k+2];
+      end
+      for (int k = 0; k < FETCH_ODD - 2; k++) begin
+        fetch_odd_re[k] <= fetch_odd_re[k+2];
+        fetch_odd_im[k] <= fetch_odd_im[k+2];
+      end
+      for (int n = 0; n < 2; n++) begin
+        fetch_even_re[EVEN_SAMPLES-2+n] <= signed'(fetch_group[2*n*IQ_W+:SAMPLE_W]);
+        fetch_even_im[EVEN_SAMPLES-2+n] <= signed'(fetch_group[2*n*IQ_W+SAMPLE_W+:SAMPLE_W]);
+        fetch_odd_re[FETCH_ODD-2+n]     <= signed'(fetch_group[(2*n+1)*IQ_W+:SAMPLE_W]);
+        fetch_odd_im[FETCH_ODD-2+n]     <= signed'(fetch_group[(2*n+1)*IQ_W+SAMPLE_W+:SAMPLE_W]);
+      end
+    end
+    if (fetch_issue) fetch_wait_read <= fetch_read;
+    if (fetch_wait) fetch_hold_read <= fetch_wait_read;
+    if (fetch_hold) fetch_data_read <= fetch_hold_read;
     if (fetch_state == FETCH_CLAIM && !claim_valid) begin
       claim         <= '0;
       claim.tag     <= fetch_job.tag;
@@ -279,7 +295,7 @@ module rbd_preamble_est
       release_valid <= 1'b0;
       if (claim_valid && claim_ready) claim_valid <= 1'b0;
       if (fetch_kill_now) fetch_killed <= 1'b1;
-      if (fetch_data && store_rd_error) fetch_ecc <= 1'b1;
+      if (fetch_data && fetch_data_read && store_rd_error) fetch_ecc <= 1'b1;
 
       unique case (fetch_state)
         FETCH_IDLE:
@@ -292,7 +308,7 @@ module rbd_preamble_est
         if (fetch_done) begin
           release_valid <= 1'b1;
           if (fetch_killed || fetch_kill_now) fetch_state <= FETCH_IDLE;
-          else if (fetch_ecc || store_rd_error) fetch_state <= FETCH_CLAIM;
+          else if (fetch_ecc || (fetch_data_read && store_rd_error)) fetch_state <= FETCH_CLAIM;
           else fetch_state <= FETCH_FULL;
         end else if (fetch_killed && !fetch_wait && !fetch_hold && !fetch_data) begin
           release_valid <= 1'b1;
@@ -305,8 +321,7 @@ module rbd_preamble_est
           claim_valid <= 1'b1;
           fetch_state <= FETCH_IDLE;
         end
-        FETCH_FULL:
-        if (fetch_killed || fetch_kill_now || freq_take) fetch_state <= FETCH_IDLE;
+        FETCH_FULL: if (fetch_killed || fetch_kill_now || freq_take) fetch_state <= FETCH_IDLE;
       endcase
     end
   end
@@ -315,31 +330,54 @@ module rbd_preamble_est
   // Frequency cascade
   // ==========================================================================
 
-  logic                     lag_issue_last;
-  logic                     lag_done;
-  logic                     lag_busy;
-  est_acc_t                 lag_re         [        LAGS];
-  est_acc_t                 lag_im         [        LAGS];
+  logic                           lag_issue_last;
+  logic                           lag_done;
+  logic                           lag_busy;
+  logic                           lag_turning;
+  logic                           lag_ready;
+  sample_t                        freq_even_re          [EVEN_SAMPLES];
+  sample_t                        freq_even_im          [EVEN_SAMPLES];
+  est_acc_t                       lag_re                [        LAGS];
+  est_acc_t                       lag_im                [        LAGS];
 
-  logic                     freq_vec_start;
-  logic                     freq_vec_lags;
-  logic                     freq_vec_idle;
-  est_acc_t                 freq_vec_re    [FREQ_VECTORS];
-  est_acc_t                 freq_vec_im    [FREQ_VECTORS];
-  logic     [VEC_INDEX_W-1:0] freq_vec_results;
-  est_mag_t                 freq_vec_mag   [FREQ_VECTORS];
-  logic     [    PHASE_W-1:0] freq_vec_ang [FREQ_VECTORS];
+  logic                           freq_vec_start;
+  logic                           freq_vec_lags;
+  logic                           freq_vec_idle;
+  est_acc_t                       freq_vec_re           [FREQ_VECTORS];
+  est_acc_t                       freq_vec_im           [FREQ_VECTORS];
+  logic        [ VEC_INDEX_W-1:0] freq_vec_results;
+  est_mag_t                       freq_vec_mag          [FREQ_VECTORS];
+  logic        [     PHASE_W-1:0] freq_vec_ang          [FREQ_VECTORS];
+  logic                           freq_cordic_request;
+  logic                           freq_cordic_grant;
+  logic                           freq_cordic_in_valid;
+  logic signed [EST_CORDIC_W-1:0] freq_cordic_in_x;
+  logic signed [EST_CORDIC_W-1:0] freq_cordic_in_y;
+  logic                           freq_cordic_out_valid;
+  logic                           fine_cordic_request;
+  logic                           fine_cordic_grant;
+  logic                           fine_cordic_in_valid;
+  logic signed [EST_CORDIC_W-1:0] fine_cordic_in_x;
+  logic signed [EST_CORDIC_W-1:0] fine_cordic_in_y;
+  logic                           fine_cordic_out_valid;
+  logic                           fine_vec_idle;
+  logic                           cordic_in_ready;
+  logic                           cordic_send_ready;
+  logic        [  EST_CORDIC_W:0] cordic_out_magnitude;
+  logic        [     PHASE_W-1:0] cordic_out_angle;
 
   rbd_est_lag_corr u_lag_corr (
       .clk       (clk),
       .rst_n     (rst_n),
       .clear     (freq_take),
-      .run       (freq_state == FREQ_CORR),
-      .even_re   (freq_even_re),
-      .even_im   (freq_even_im),
+      .load_re   (fetch_even_re),
+      .load_im   (fetch_even_im),
       .issue_last(lag_issue_last),
       .done      (lag_done),
       .busy      (lag_busy),
+      .turning   (lag_turning),
+      .even_re   (freq_even_re),
+      .even_im   (freq_even_im),
       .lag_re    (lag_re),
       .lag_im    (lag_im)
   );
@@ -360,17 +398,26 @@ module rbd_preamble_est
       .COUNT  (FREQ_VECTORS),
       .INDEX_W(VEC_INDEX_W)
   ) u_freq_vector (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .clear    (freq_take),
-      .start    (freq_vec_start),
-      .length   (freq_vec_lags ? VEC_INDEX_W'(unsigned'(LAGS)) : VEC_INDEX_W'(1)),
-      .in_re    (freq_vec_re),
-      .in_im    (freq_vec_im),
-      .idle     (freq_vec_idle),
-      .results  (freq_vec_results),
-      .magnitude(freq_vec_mag),
-      .angle    (freq_vec_ang)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .clear        (freq_take),
+      .start        (freq_vec_start),
+      .length       (freq_vec_lags ? VEC_INDEX_W'(unsigned'(LAGS)) : VEC_INDEX_W'(1)),
+      .in_re        (freq_vec_re),
+      .in_im        (freq_vec_im),
+      .idle         (freq_vec_idle),
+      .results      (freq_vec_results),
+      .magnitude    (freq_vec_mag),
+      .angle        (freq_vec_ang),
+      .request      (freq_cordic_request),
+      .grant        (freq_cordic_grant),
+      .send_ready   (cordic_send_ready),
+      .in_valid     (freq_cordic_in_valid),
+      .in_x         (freq_cordic_in_x),
+      .in_y         (freq_cordic_in_y),
+      .out_valid    (freq_cordic_out_valid),
+      .out_magnitude(cordic_out_magnitude),
+      .out_angle    (cordic_out_angle)
   );
 
   // Each lag resolves its phase ambiguity with the estimate of the lag before,
@@ -403,9 +450,12 @@ module rbd_preamble_est
       freq_killed    <= 1'b0;
       freq_vec_start <= 1'b0;
       freq_vec_lags  <= 1'b0;
+      lag_ready      <= 1'b0;
     end else begin
       freq_vec_start <= 1'b0;
       if (freq_kill_now) freq_killed <= 1'b1;
+      if (freq_take) lag_ready <= 1'b0;
+      else if (lag_done) lag_ready <= 1'b1;
 
       unique case (freq_state)
         FREQ_IDLE:
@@ -416,16 +466,18 @@ module rbd_preamble_est
           freq_vec_lags  <= 1'b0;
         end
         FREQ_CORR: if (lag_issue_last) freq_state <= FREQ_ANGLES;
+        // The lags go in once the detector's phasor has left the feed,
+        // which may wait for the CORDIC
         FREQ_ANGLES:
-        if (lag_done) begin
+        if ((lag_done || lag_ready) && freq_vec_idle && !freq_vec_lags) begin
           freq_vec_start <= 1'b1;
           freq_vec_lags  <= 1'b1;
         end else if (freq_vec_results == VEC_INDEX_W'(unsigned'(FREQ_VECTORS))) begin
           freq_state <= FREQ_CASCADE;
         end
-        FREQ_CASCADE: if (cascade_step == LAST_LAG) freq_state <= FREQ_FULL;
-        FREQ_FULL:
-        if (freq_killed || freq_kill_now || taps_take) freq_state <= FREQ_IDLE;
+        // The window must be back in order before the timing stage copies it
+        FREQ_CASCADE: if (cascade_step == LAST_LAG && !lag_turning) freq_state <= FREQ_FULL;
+        FREQ_FULL: if (freq_killed || freq_kill_now || taps_take) freq_state <= FREQ_IDLE;
       endcase
     end
   end
@@ -439,19 +491,20 @@ module rbd_preamble_est
   logic     rot_out_valid;
   logic     taps_done;
   logic     taps_busy;
-  est_acc_t tap_re       [TAPS];
-  est_acc_t tap_im       [TAPS];
+  est_acc_t tap_re        [TAPS];
+  est_acc_t tap_im        [TAPS];
 
   rbd_est_tap_corr u_tap_corr (
       .clk          (clk),
       .rst_n        (rst_n),
+      .load         (taps_take),
       .setup        (taps_state == TAPS_SETUP),
       .run          (taps_state == TAPS_RUN),
       .freq         (taps_freq),
-      .even_re      (taps_even_re),
-      .even_im      (taps_even_im),
-      .odd_re       (taps_odd_re),
-      .odd_im       (taps_odd_im),
+      .load_even_re (freq_even_re),
+      .load_even_im (freq_even_im),
+      .load_odd_re  (freq_odd_re),
+      .load_odd_im  (freq_odd_im),
       .rot_in_valid (rot_in_valid),
       .rot_out_valid(rot_out_valid),
       .done         (taps_done),
@@ -491,10 +544,10 @@ module rbd_preamble_est
   // Fine timing
   // ==========================================================================
 
-  freq_t       fine_freq;
-  logic        fine_done;
-  est_offset_t offset_q10;
-  logic [PHASE_W-1:0] centre_phase;
+  freq_t                     fine_freq;
+  logic                      fine_done;
+  est_offset_t               offset_q10;
+  logic        [PHASE_W-1:0] centre_phase;
 
   always_ff @(posedge clk) begin
     if (fine_take) begin
@@ -504,14 +557,91 @@ module rbd_preamble_est
   end
 
   rbd_est_fine u_fine (
-      .clk   (clk),
-      .rst_n (rst_n),
-      .start (fine_take),
-      .tap_re(tap_re),
-      .tap_im(tap_im),
-      .done  (fine_done),
-      .offset(offset_q10),
-      .phase (centre_phase)
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .start               (fine_take),
+      .tap_re              (tap_re),
+      .tap_im              (tap_im),
+      .done                (fine_done),
+      .offset              (offset_q10),
+      .phase               (centre_phase),
+      .cordic_idle         (fine_vec_idle),
+      .cordic_request      (fine_cordic_request),
+      .cordic_grant        (fine_cordic_grant),
+      .cordic_send_ready   (cordic_send_ready),
+      .cordic_in_valid     (fine_cordic_in_valid),
+      .cordic_in_x         (fine_cordic_in_x),
+      .cordic_in_y         (fine_cordic_in_y),
+      .cordic_out_valid    (fine_cordic_out_valid),
+      .cordic_out_magnitude(cordic_out_magnitude),
+      .cordic_out_angle    (cordic_out_angle)
+  );
+
+  // ==========================================================================
+  // Shared vectoring CORDIC
+  // ==========================================================================
+
+  // The frequency cascade and the fine timing take turns, each holding the
+  // CORDIC from its grant until its last result is back, the cascade first.
+  // At three micro-rotations a clock it takes a vector every seven clocks,
+  // and the nine vectors of a burst fit between its timing taps. At two the
+  // contention stretches the bursts to 96 clocks.
+  localparam int OUTSTANDING_W = 4;
+
+  logic                            cordic_owner;
+  logic                            cordic_held;
+  logic        [OUTSTANDING_W-1:0] cordic_outstanding;
+  logic                            cordic_in_valid;
+  logic signed [ EST_CORDIC_W-1:0] cordic_in_x;
+  logic signed [ EST_CORDIC_W-1:0] cordic_in_y;
+  logic                            cordic_out_valid;
+  logic                            cordic_owner_idle;
+
+  assign cordic_send_ready = cordic_in_ready && !cordic_in_valid;
+
+  // The holder may start its next group at once
+  assign freq_cordic_grant = freq_cordic_request && (!cordic_held || !cordic_owner);
+  assign fine_cordic_grant = fine_cordic_request &&
+      (cordic_held ? cordic_owner : !freq_cordic_request);
+  assign cordic_in_valid = cordic_owner ? fine_cordic_in_valid : freq_cordic_in_valid;
+  assign cordic_in_x = cordic_owner ? fine_cordic_in_x : freq_cordic_in_x;
+  assign cordic_in_y = cordic_owner ? fine_cordic_in_y : freq_cordic_in_y;
+  assign freq_cordic_out_valid = cordic_out_valid && !cordic_owner;
+  assign fine_cordic_out_valid = cordic_out_valid && cordic_owner;
+  assign cordic_owner_idle = cordic_owner ? fine_vec_idle : freq_vec_idle;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cordic_owner       <= 1'b0;
+      cordic_held        <= 1'b0;
+      cordic_outstanding <= '0;
+    end else begin
+      cordic_outstanding <= cordic_outstanding + OUTSTANDING_W'(cordic_in_valid)
+          - OUTSTANDING_W'(cordic_out_valid);
+      if (freq_cordic_grant || fine_cordic_grant) begin
+        cordic_held  <= 1'b1;
+        cordic_owner <= fine_cordic_grant;
+      end else if (cordic_held && cordic_owner_idle && !cordic_in_valid
+          && cordic_outstanding == OUTSTANDING_W'(cordic_out_valid)) begin
+        cordic_held <= 1'b0;
+      end
+    end
+  end
+
+  rbd_est_cordic #(
+      .WIDTH               (EST_CORDIC_W),
+      .ANGLE_W             (PHASE_W),
+      .ITERATIONS_PER_CLOCK(3)
+  ) u_cordic (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .in_ready     (cordic_in_ready),
+      .in_valid     (cordic_in_valid),
+      .in_x         (cordic_in_x),
+      .in_y         (cordic_in_y),
+      .out_valid    (cordic_out_valid),
+      .out_magnitude(cordic_out_magnitude),
+      .out_angle    (cordic_out_angle)
   );
 
   // ==========================================================================
@@ -664,16 +794,11 @@ module rbd_preamble_est
       claim
   ));
   assert property (@(posedge clk) disable iff (!rst_n) release_valid |=> !release_valid);
-  assert property (@(posedge clk) disable iff (!rst_n)
-      store_rd_en |-> fetch_state == FETCH_READ);
-  assert property (@(posedge clk) disable iff (!rst_n)
-      lag_done |-> freq_state == FREQ_ANGLES);
-  assert property (@(posedge clk) disable iff (!rst_n)
-      freq_take |-> freq_vec_idle && !lag_busy);
-  assert property (@(posedge clk) disable iff (!rst_n)
-      taps_done |-> taps_state == TAPS_RUN);
-  assert property (@(posedge clk) disable iff (!rst_n)
-      taps_take |-> !taps_busy);
+  assert property (@(posedge clk) disable iff (!rst_n) store_rd_en |-> fetch_state == FETCH_READ);
+  assert property (@(posedge clk) disable iff (!rst_n) lag_done |-> freq_state == FREQ_ANGLES);
+  assert property (@(posedge clk) disable iff (!rst_n) freq_take |-> freq_vec_idle && !lag_busy);
+  assert property (@(posedge clk) disable iff (!rst_n) taps_done |-> taps_state == TAPS_RUN);
+  assert property (@(posedge clk) disable iff (!rst_n) taps_take |-> !taps_busy);
   assert property (@(posedge clk) disable iff (!rst_n)
       hit_valid |-> 32'(hit.desc.carrier) < CFG.NUM_CARRIERS);
 `endif
