@@ -17,9 +17,8 @@ module rbd_timing_loop
     input  sample_t        in_mid_i,
     input  sample_t        in_mid_q,
     output logic           out_valid,
-    output rbd_tag_t       out_tag,
-    output logic     [1:0] out_previous,
-    output loop_t          out_loop
+    output side_t          out_side,
+    output logic     [1:0] out_previous
 );
 
   // ==========================================================================
@@ -84,8 +83,8 @@ module rbd_timing_loop
     d_side    <= in_side;
     d_on_i    <= in_on_i;
     d_on_q    <= in_on_q;
-    d_round_p <= round_half(error, in_side.kp_shift);
-    d_round_i <= round_half(error, in_side.ki_shift);
+    d_round_p <= round_half(error, in_side.burst.kp_shift);
+    d_round_i <= round_half(error, in_side.burst.ki_shift);
     d_strobe  <= {in_side.loop.position, in_side.loop.fraction} + SYMBOL_STEP;
   end
 
@@ -100,10 +99,10 @@ module rbd_timing_loop
 
   // The largest shift turns its path off, which leaves the strobes on the
   // feedforward estimate
-  assign proportional = d_side.kp_shift == SHIFT_OFF ? LOOP_ZERO :
-      LOOP_W'(d_round_p >>> d_side.kp_shift);
-  assign integral = d_side.ki_shift == SHIFT_OFF ? d_side.loop.integrator :
-      d_side.loop.integrator + LOOP_W'(d_round_i >>> d_side.ki_shift);
+  assign proportional = d_side.burst.kp_shift == SHIFT_OFF ? LOOP_ZERO :
+      LOOP_W'(d_round_p >>> d_side.burst.kp_shift);
+  assign integral = d_side.burst.ki_shift == SHIFT_OFF ? d_side.loop.integrator :
+      d_side.loop.integrator + LOOP_W'(d_round_i >>> d_side.burst.ki_shift);
 
   always_comb begin
     logic signed [LOOP_W-1:0] raw;
@@ -116,19 +115,21 @@ module rbd_timing_loop
   assign strobe_next  = d_strobe - unsigned'(STROBE_W'(step));
 
   assign out_valid    = d_valid;
-  assign out_tag      = d_side.tag;
 
   // Two bits of the strobe just used tell the write-back whether the first
   // tap moved to the next ring word
   assign out_previous = d_side.loop.position[2:1];
 
+  // An allocation's first word goes back as it came
   always_comb begin
-    out_loop                               = d_side.loop;
-    {out_loop.position, out_loop.fraction} = strobe_next;
-    out_loop.integrator                    = integral;
-    out_loop.prev_i                        = d_on_i;
-    out_loop.prev_q                        = d_on_q;
-    out_loop.count                         = d_side.loop.count + 1'b1;
+    out_side = d_side;
+    if (!d_side.first) begin
+      {out_side.loop.position, out_side.loop.fraction} = strobe_next;
+      out_side.loop.integrator                         = integral;
+      out_side.loop.prev_i                             = d_on_i;
+      out_side.loop.prev_q                             = d_on_q;
+      out_side.loop.count                              = d_side.loop.count + 1'b1;
+    end
   end
 
   // ==========================================================================

@@ -25,9 +25,21 @@ module rbd_timing_output
     input  logic                            error_valid,
     input  rbd_tag_t                        error_tag,
     input  rbd_ring_status_e                error_status,
+    input  logic                            loop_event_valid,
+    input  logic                            loop_event_uncorrectable,
+    input  logic             [         7:0] loop_event_syndrome,
+    input  rbd_tag_t                        loop_event_tag,
+    input  logic                            fetch_event_valid,
+    input  logic                            fetch_event_uncorrectable,
+    input  logic             [         7:0] fetch_event_syndrome,
+    input  rbd_tag_t                        fetch_event_tag,
     output logic                            claim_valid,
     input  logic                            claim_ready,
-    output rbd_claim_t                      claim
+    output rbd_claim_t                      claim,
+    output logic                            mem_event_valid,
+    input  logic                            mem_event_ready,
+    output rbd_mem_event_t                  mem_event,
+    output logic             [         1:0] mem_event_lost
 );
 
   // ==========================================================================
@@ -111,18 +123,70 @@ module rbd_timing_output
   end
 
   // ==========================================================================
-  // Ring errors end the burst
+  // Ring and state errors end the burst
   // ==========================================================================
 
-  rbd_claim_t       claim_in;
-  logic             claim_in_ready;
-  logic       [2:0] unused_claim_level;
+  // Each source holds one claim until the queue takes it, the ring first.
+  // Every claim also ends its context, so a source sees its next error only
+  // in another burst.
+  localparam int SOURCES = 3;
+  localparam int SOURCE_RING = 0;
+  localparam int SOURCE_LOOP = 1;
+  localparam int SOURCE_FETCH = 2;
+
+  logic       [SOURCES-1:0] found;
+  rbd_claim_t               found_claim  [SOURCES];
+  logic       [SOURCES-1:0] held_valid;
+  rbd_claim_t               held_claim   [SOURCES];
+  logic       [SOURCES-1:0] held_take;
+  logic                     claim_in_valid;
+  logic                     claim_in_ready;
+  rbd_claim_t               claim_in;
+  logic       [        2:0] unused_claim_level;
+
+  assign found[SOURCE_RING]  = error_valid;
+  assign found[SOURCE_LOOP]  = loop_event_valid && loop_event_uncorrectable;
+  assign found[SOURCE_FETCH] = fetch_event_valid && fetch_event_uncorrectable;
 
   always_comb begin
-    claim_in         = '0;
-    claim_in.tag     = error_tag;
-    claim_in.outcome = error_status == RING_OVERRUN ? OUT_LATE : OUT_MEM_ERROR;
-    claim_in.reason  = error_status == RING_OVERRUN ? RSN_RING_OVERRUN : RSN_RING_ECC;
+    found_claim[SOURCE_RING]          = '0;
+    found_claim[SOURCE_RING].tag      = error_tag;
+    found_claim[SOURCE_RING].outcome  = error_status == RING_OVERRUN ? OUT_LATE : OUT_MEM_ERROR;
+    found_claim[SOURCE_RING].reason   = error_status == RING_OVERRUN ? RSN_RING_OVERRUN : RSN_RING_ECC;
+    found_claim[SOURCE_LOOP]          = '0;
+    found_claim[SOURCE_LOOP].tag      = loop_event_tag;
+    found_claim[SOURCE_LOOP].outcome  = OUT_MEM_ERROR;
+    found_claim[SOURCE_LOOP].reason   = RSN_STATE_ECC;
+    found_claim[SOURCE_FETCH]         = '0;
+    found_claim[SOURCE_FETCH].tag     = fetch_event_tag;
+    found_claim[SOURCE_FETCH].outcome = OUT_MEM_ERROR;
+    found_claim[SOURCE_FETCH].reason  = RSN_STATE_ECC;
+  end
+
+  always_comb begin
+    held_take = '0;
+    claim_in  = held_claim[0];
+    for (int s = SOURCES - 1; s >= 0; s--) begin
+      if (held_valid[s]) begin
+        held_take    = '0;
+        held_take[s] = 1'b1;
+        claim_in  = held_claim[s];
+      end
+    end
+    if (!claim_in_ready) held_take = '0;
+  end
+
+  assign claim_in_valid = held_take != '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) held_valid <= '0;
+    else held_valid <= (held_valid & ~held_take) | found;
+  end
+
+  always_ff @(posedge clk) begin
+    for (int s = 0; s < SOURCES; s++) begin
+      if (found[s]) held_claim[s] <= found_claim[s];
+    end
   end
 
   rbd_fifo #(
@@ -131,13 +195,99 @@ module rbd_timing_output
   ) u_claims (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (error_valid && claim_in_ready),
+      .in_valid (claim_in_valid),
       .in_ready (claim_in_ready),
       .in_data  (claim_in),
       .out_valid(claim_valid),
       .out_ready(claim_ready),
       .out_data (claim),
       .level    (unused_claim_level)
+  );
+
+  // ==========================================================================
+  // State memory events
+  // ==========================================================================
+
+  // Each RAM holds one event until the queue takes it, the loop first. An
+  // event that replaces one still held is counted as lost.
+  localparam int EVENT_SOURCES = 2;
+  localparam int EVENT_LOOP = 0;
+  localparam int EVENT_FETCH = 1;
+  localparam int EVENT_DEPTH = 4;
+
+  logic           [EVENT_SOURCES-1:0] event_found;
+  rbd_mem_event_t                     found_event     [EVENT_SOURCES];
+  logic           [EVENT_SOURCES-1:0] event_held;
+  rbd_mem_event_t                     held_event      [EVENT_SOURCES];
+  logic           [EVENT_SOURCES-1:0] event_take;
+  logic           [EVENT_SOURCES-1:0] event_replaced;
+  logic                               event_in_ready;
+  rbd_mem_event_t                     event_in;
+  logic           [              2:0] unused_event_level;
+
+  function automatic rbd_mem_event_t state_event(logic uncorrectable, logic [7:0] syndrome,
+                                                 rbd_tag_t tag);
+    rbd_mem_event_t value;
+    value               = '0;
+    value.mem           = MEM_STATE;
+    value.uncorrectable = uncorrectable;
+    value.address       = (16'(STATE_TIMING) << STATE_UNIT_LSB) | 16'(tag.ctx);
+    value.syndrome      = syndrome;
+    value.tag           = tag;
+    return value;
+  endfunction
+
+  assign event_found[EVENT_LOOP]   = loop_event_valid;
+  assign event_found[EVENT_FETCH] = fetch_event_valid;
+  assign found_event[EVENT_LOOP] = state_event(loop_event_uncorrectable, loop_event_syndrome,
+                                                  loop_event_tag);
+  assign found_event[EVENT_FETCH] = state_event(fetch_event_uncorrectable,
+                                                   fetch_event_syndrome, fetch_event_tag);
+
+  always_comb begin
+    event_take = '0;
+    event_in   = held_event[0];
+    for (int s = EVENT_SOURCES - 1; s >= 0; s--) begin
+      if (event_held[s]) begin
+        event_take    = '0;
+        event_take[s] = 1'b1;
+        event_in   = held_event[s];
+      end
+    end
+    if (!event_in_ready) event_take = '0;
+  end
+
+  assign event_replaced = event_found & event_held & ~event_take;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      event_held     <= '0;
+      mem_event_lost <= '0;
+    end else begin
+      event_held     <= (event_held & ~event_take) | event_found;
+      mem_event_lost <= 2'(event_replaced[EVENT_LOOP]) + 2'(event_replaced[EVENT_FETCH]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int s = 0; s < EVENT_SOURCES; s++) begin
+      if (event_found[s]) held_event[s] <= found_event[s];
+    end
+  end
+
+  rbd_fifo #(
+      .T    (rbd_mem_event_t),
+      .DEPTH(EVENT_DEPTH)
+  ) u_events (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (event_take != '0),
+      .in_ready (event_in_ready),
+      .in_data  (event_in),
+      .out_valid(mem_event_valid),
+      .out_ready(mem_event_ready),
+      .out_data (mem_event),
+      .level    (unused_event_level)
   );
 
   // ==========================================================================

@@ -24,10 +24,19 @@ package rbd_timing_pkg;
   localparam int CHAINS = 4;  // on-time I and Q, mid-point I and Q
   localparam int SLOTS = 4;  // ring words held per context
   localparam int STORE_INDEX_W = $clog2(SLOTS);
+  localparam int STORE_SAMPLE_W = STORE_INDEX_W + 2;
   localparam int AHEAD_W = $clog2(SLOTS + 1);
 
   // The first tap sits this far before the on-time base sample
   localparam logic [SCOUNT_W-1:0] BASE_BACK = 2;
+
+  // Clocks from a job's issue to its state read, and from the read to the
+  // write-back of its update
+  localparam int STATE_READ_LATENCY = 3;
+  localparam int STATE_WRITE_STAGE = 10;
+
+  // A context issues at most once in this many clocks
+  localparam int CONTEXT_SPACING = 8;
 
   typedef logic signed [SAMPLE_W-1:0] sample_t;
   typedef logic signed [COEF_W-1:0] coef_t;
@@ -53,10 +62,10 @@ package rbd_timing_pkg;
   endfunction
 
   // ==========================================================================
-  // Per-context state
+  // Loop state word
   // ==========================================================================
 
-  // Written back when the symbol's timing error is known
+  // Moved by every symbol
   typedef struct packed {
     logic [SCOUNT_W-1:0]      position;
     logic [POS_FRAC-1:0]      fraction;
@@ -67,12 +76,37 @@ package rbd_timing_pkg;
     power_t                   square;
   } loop_t;
 
-  // Job fields that travel down the pipeline
+  // Fixed when the context is allocated
   typedef struct packed {
-    rbd_tag_t   tag;
-    logic [3:0] kp_shift;
-    logic [3:0] ki_shift;
-    loop_t      loop;
+    count_t                  length;
+    logic [3:0]              kp_shift;
+    logic [3:0]              ki_shift;
+    logic [GAIN_W-1:0]       gain;
+    logic [GAIN_SHIFT_W-1:0] shift;
+  } burst_t;
+
+  typedef struct packed {
+    burst_t burst;
+    loop_t  loop;
+  } state_t;
+
+  // A job's state travels down the pipeline and is written back whole. The
+  // allocation's first word travels the same way, marked first.
+  typedef struct packed {
+    rbd_tag_t tag;
+    logic     first;
+    burst_t   burst;
+    loop_t    loop;
   } side_t;
+
+  // ==========================================================================
+  // Fetch state word
+  // ==========================================================================
+
+  // Next ring word to request, and the bound on the last tap of the burst
+  typedef struct packed {
+    word_t               word;
+    logic [SCOUNT_W-1:0] reach;
+  } fetch_t;
 
 endpackage
