@@ -77,7 +77,8 @@ module rbd_top
   localparam int MEMPORT_LLR = 3;
   localparam int MEMPORT_DECODER = 4;
   localparam int MEMPORT_DETECT = 5;
-  localparam int MEM_PORTS = 6;
+  localparam int MEMPORT_TIMING = 6;
+  localparam int MEM_PORTS = 7;
 
   // ==========================================================================
   // Reset
@@ -230,6 +231,7 @@ module rbd_top
   logic [MEM_LOST_W-1:0] mem_event_lost[MEM_PORTS];
   logic detect_lost;
   logic [1:0] symbuf_lost;
+  logic [1:0] timing_lost;
   logic [rbd_decode_pkg::LLR_LOST_W-1:0] llr_lost;
 
   // Detection
@@ -639,8 +641,14 @@ module rbd_top
       .sym_written       (sym_written),
       .claim_valid       (claim_valid[CLAIM_TIMING]),
       .claim_ready       (claim_ready[CLAIM_TIMING]),
-      .claim             (claim[CLAIM_TIMING])
+      .claim             (claim[CLAIM_TIMING]),
+      .mem_event_valid   (mem_event_valid[MEMPORT_TIMING]),
+      .mem_event_ready   (mem_event_ready[MEMPORT_TIMING]),
+      .mem_event         (mem_event[MEMPORT_TIMING]),
+      .mem_event_lost    (timing_lost)
   );
+
+  assign mem_event_lost[MEMPORT_TIMING] = MEM_LOST_W'(timing_lost);
 
   rbd_symbuf #(
       .CFG(CFG)
