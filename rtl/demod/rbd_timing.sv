@@ -41,7 +41,7 @@ module rbd_timing
     output logic                                                 mem_event_valid,
     input  logic                                                 mem_event_ready,
     output rbd_mem_event_t                                       mem_event,
-    output logic            [                         1:0]       mem_event_lost
+    output logic            [                 1:0]               mem_event_lost
 );
 
   // ==========================================================================
@@ -68,18 +68,19 @@ module rbd_timing
   // ==========================================================================
 
   // The loop, burst and fetch state live in state RAMs. The flags below are
-  // read for every context in every clock, and the tag and freed count are
-  // compared with every event that names a context.
-  logic     [ CONTEXTS-1:0] active;
-  logic     [ CONTEXTS-1:0] killed;
-  logic     [ CONTEXTS-1:0] busy;
-  logic     [ CONTEXTS-1:0] unwritten;
-  logic     [ CONTEXTS-1:0] region_valid;
-  logic     [ CONTEXTS-1:0] last;
-  logic     [ CONTEXTS-1:0] full;
-  rbd_tag_t                 ctx_tag     [CONTEXTS];
-  logic     [SREGION_W-1:0] ctx_region  [CONTEXTS];
-  logic     [  FREED_W-1:0] ctx_freed   [CONTEXTS];
+  // read for every context in every clock, and the generation and freed
+  // count are compared with every event that names a context. A context's
+  // tag is its index and its generation.
+  logic            [ CONTEXTS-1:0] active;
+  logic            [ CONTEXTS-1:0] killed;
+  logic            [ CONTEXTS-1:0] busy;
+  logic            [ CONTEXTS-1:0] unwritten;
+  logic            [ CONTEXTS-1:0] region_valid;
+  logic            [ CONTEXTS-1:0] last;
+  logic            [ CONTEXTS-1:0] full;
+  logic            [    GEN_W-1:0] ctx_gen             [CONTEXTS];
+  logic            [SREGION_W-1:0] ctx_region          [CONTEXTS];
+  logic            [  FREED_W-1:0] ctx_freed           [CONTEXTS];
 
   // ==========================================================================
   // Estimate acceptance
@@ -88,20 +89,19 @@ module rbd_timing
   // An estimate takes the issue slot of its clock for the context's first
   // state word, and the fetch's first operation with it. Its gain joins the
   // word on the way, when the reciprocal is done.
-  logic                           est_fire;
-  logic                           region_queue_ready;
-  rbd_region_req_t                region_in;
-  logic            [       2:0]   unused_region_level;
-  logic                           fetch_start_ready;
-  logic                           first_busy;
-  logic            [SCOUNT_W-1:0] first_start;
-  logic            [  FRAC_W-1:0] first_frac;
-  burst_t                         first_burst;
+  logic                            est_fire;
+  logic                            region_queue_ready;
+  rbd_region_req_t                 region_in;
+  logic            [          2:0] unused_region_level;
+  logic                            fetch_start_ready;
+  logic                            first_busy;
+  logic            [ SCOUNT_W-1:0] first_start;
+  logic            [   FRAC_W-1:0] first_frac;
+  burst_t                          first_burst;
 
   // The first word's fields wait here for stage S, and a context's previous
   // burst must have no job left before the issue
-  assign est_ready = region_queue_ready && fetch_start_ready && !first_busy &&
-      !busy[est.tag.ctx];
+  assign est_ready = region_queue_ready && fetch_start_ready && !first_busy && !busy[est.tag.ctx];
   assign est_fire  = est_valid && est_ready;
   assign region_in = '{tag: est.tag, pool: POOL_SYMBOL};
 
@@ -136,61 +136,61 @@ module rbd_timing
   // Ring word prefetch
   // ==========================================================================
 
-  logic                                            store_read;
-  logic             [CTX_BITS-1:0]                 store_ctx;
-  logic             [CONTEXTS-1:0]                 words_near;
-  logic             [CONTEXTS-1:0]                 words_far;
+  logic                                             store_read;
+  logic             [CTX_BITS-1:0]                  store_ctx;
+  logic             [CONTEXTS-1:0]                  words_near;
+  logic             [CONTEXTS-1:0]                  words_far;
   logic             [   SLOTS-1:0][RING_WORD_W-1:0] store_words;
-  logic                                            advance_valid;
-  logic             [CTX_BITS-1:0]                 advance_ctx;
-  logic                                            advance_word;
-  logic                                            reach_valid;
-  rbd_tag_t                                        reach_tag;
-  logic             [SCOUNT_W-1:0]                 reach_value;
-  logic                                            error_valid;
-  rbd_tag_t                                        error_tag;
-  rbd_ring_status_e                                error_status;
-  logic                                            fetch_event_valid;
-  logic                                            fetch_event_uncorrectable;
-  logic             [         7:0]                 fetch_event_syndrome;
-  rbd_tag_t                                        fetch_event_tag;
+  logic                                             advance_valid;
+  logic             [CTX_BITS-1:0]                  advance_ctx;
+  logic                                             advance_word;
+  logic                                             reach_valid;
+  rbd_tag_t                                         reach_tag;
+  logic             [SCOUNT_W-1:0]                  reach_value;
+  logic                                             error_valid;
+  rbd_tag_t                                         error_tag;
+  rbd_ring_status_e                                 error_status;
+  logic                                             fetch_event_valid;
+  logic                                             fetch_event_uncorrectable;
+  logic             [         7:0]                  fetch_event_syndrome;
+  rbd_tag_t                                         fetch_event_tag;
 
   rbd_timing_fetch #(
       .CFG(CFG)
   ) u_fetch (
-      .clk                      (clk),
-      .rst_n                    (rst_n),
-      .active                   (active),
-      .ctx_tag                  (ctx_tag),
-      .sample_count             (sample_count),
-      .start_valid              (est_fire),
-      .start_tag                (est.tag),
-      .start_carrier            (est.desc.carrier),
-      .start_position           (est.start_sample),
-      .start_ready              (fetch_start_ready),
-      .advance_valid            (advance_valid),
-      .advance_ctx              (advance_ctx),
-      .advance_word             (advance_word),
-      .reach_valid              (reach_valid),
-      .reach_tag                (reach_tag),
-      .reach_value              (reach_value),
-      .tim_ring_req_valid       (tim_ring_req_valid),
-      .tim_ring_req_ready       (tim_ring_req_ready),
-      .tim_ring_req             (tim_ring_req),
-      .tim_ring_rsp_valid       (tim_ring_rsp_valid),
-      .tim_ring_rsp             (tim_ring_rsp),
-      .words_near               (words_near),
-      .words_far                (words_far),
-      .read_valid               (store_read),
-      .read_ctx                 (store_ctx),
-      .read_words               (store_words),
-      .error_valid              (error_valid),
-      .error_tag                (error_tag),
-      .error_status             (error_status),
-      .state_event_valid        (fetch_event_valid),
-      .state_event_uncorrectable(fetch_event_uncorrectable),
-      .state_event_syndrome     (fetch_event_syndrome),
-      .state_event_tag          (fetch_event_tag)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .active             (active),
+      .ctx_gen            (ctx_gen),
+      .sample_count       (sample_count),
+      .start_valid        (est_fire),
+      .start_tag          (est.tag),
+      .start_carrier      (est.desc.carrier),
+      .start_position     (est.start_sample),
+      .start_ready        (fetch_start_ready),
+      .advance_valid      (advance_valid),
+      .advance_ctx        (advance_ctx),
+      .advance_word       (advance_word),
+      .reach_valid        (reach_valid),
+      .reach_tag          (reach_tag),
+      .reach_value        (reach_value),
+      .tim_ring_req_valid (tim_ring_req_valid),
+      .tim_ring_req_ready (tim_ring_req_ready),
+      .tim_ring_req       (tim_ring_req),
+      .tim_ring_rsp_valid (tim_ring_rsp_valid),
+      .tim_ring_rsp       (tim_ring_rsp),
+      .words_near         (words_near),
+      .words_far          (words_far),
+      .read_valid         (store_read),
+      .read_ctx           (store_ctx),
+      .read_words         (store_words),
+      .error_valid        (error_valid),
+      .error_tag          (error_tag),
+      .error_status       (error_status),
+      .event_valid        (fetch_event_valid),
+      .event_uncorrectable(fetch_event_uncorrectable),
+      .event_syndrome     (fetch_event_syndrome),
+      .event_tag          (fetch_event_tag)
   );
 
   // ==========================================================================
@@ -202,16 +202,16 @@ module rbd_timing
   // forwards that write to the read. A first word takes the issue slot of a
   // job, so that its write-back has the write port to itself, and keeps the
   // context busy like a job.
-  logic [CONTEXTS-1:0] request;
-  logic [CONTEXTS-1:0] words_ready;
-  logic [CONTEXTS-1:0] issue_grant;
-  logic [CTX_BITS-1:0] issue_ctx;
-  logic                issue_valid;
-  logic                credit_ok;
-  logic                op_valid;
-  logic                op_first;
-  logic [CTX_BITS-1:0] op_ctx;
-  rbd_tag_t            op_tag;
+  logic     [CONTEXTS-1:0] request;
+  logic     [CONTEXTS-1:0] words_ready;
+  logic     [CONTEXTS-1:0] issue_grant;
+  logic     [CTX_BITS-1:0] issue_ctx;
+  logic                    issue_valid;
+  logic                    credit_ok;
+  logic                    op_valid;
+  logic                    op_first;
+  logic     [CTX_BITS-1:0] op_ctx;
+  rbd_tag_t                op_tag;
 
   for (genvar c = 0; c < CONTEXTS; c++) begin : g_request
     assign words_ready[c] = unwritten[c] ? words_far[c] : words_near[c];
@@ -234,7 +234,7 @@ module rbd_timing
   assign op_valid    = issue_valid || est_fire;
   assign op_first    = est_fire;
   assign op_ctx      = est_fire ? est.tag.ctx : issue_ctx;
-  assign op_tag      = est_fire ? est.tag : ctx_tag[issue_ctx];
+  assign op_tag      = est_fire ? est.tag : '{ctx: issue_ctx, gen: ctx_gen[issue_ctx]};
 
   // ==========================================================================
   // Loop state RAM
@@ -276,7 +276,7 @@ module rbd_timing
   logic     [STATE_READ_LATENCY-1:0]               lane_valid;
   logic     [STATE_READ_LATENCY-1:0]               lane_first;
   logic     [STATE_READ_LATENCY-1:0][CTX_BITS-1:0] lane_ctx;
-  rbd_tag_t                                        lane_tag  [STATE_READ_LATENCY];
+  rbd_tag_t                                        lane_tag   [STATE_READ_LATENCY];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -331,13 +331,13 @@ module rbd_timing
   sample_t                 s_tap_i     [TAPS];
   sample_t                 s_tap_q     [TAPS];
 
-  assign s_valid      = lane_valid[STATE_READ_LATENCY-1];
-  assign s_first      = lane_first[STATE_READ_LATENCY-1];
-  assign s_ctx        = lane_ctx[STATE_READ_LATENCY-1];
-  assign s_tag        = lane_tag[STATE_READ_LATENCY-1];
-  assign s_live       = s_valid && active[s_ctx] && ctx_tag[s_ctx] == s_tag;
-  assign s_read       = s_live && !s_first;
-  assign s_bad        = s_read && loop_uncorrectable;
+  assign s_valid = lane_valid[STATE_READ_LATENCY-1];
+  assign s_first = lane_first[STATE_READ_LATENCY-1];
+  assign s_ctx   = lane_ctx[STATE_READ_LATENCY-1];
+  assign s_tag   = lane_tag[STATE_READ_LATENCY-1];
+  assign s_live  = s_valid && active[s_ctx] && ctx_gen[s_ctx] == s_tag.gen;
+  assign s_read  = s_live && !s_first;
+  assign s_bad   = s_read && loop_uncorrectable;
 
   // The first word starts the strobe at the estimated preamble start. Its
   // square is formed at the write-back like every other.
@@ -358,7 +358,7 @@ module rbd_timing
       logic [          IQ_W-1:0] iq;
       index = s_state.loop.position[STORE_SAMPLE_W-1:0] - BASE_BACK[STORE_SAMPLE_W-1:0] +
           STORE_SAMPLE_W'(unsigned'(k));
-      iq         = store_words[index[STORE_SAMPLE_W-1:2]][IQ_W*int'(index[1:0])+:IQ_W];
+      iq = store_words[index[STORE_SAMPLE_W-1:2]][IQ_W*int'(index[1:0])+:IQ_W];
       s_tap_i[k] = sample_t'(iq[SAMPLE_W-1:0]);
       s_tap_q[k] = sample_t'(iq[IQ_W-1:SAMPLE_W]);
     end
@@ -368,14 +368,14 @@ module rbd_timing
   // symbol. A full region holds exactly its size, so any symbol freed after
   // that makes room again.
   logic                 freed_hit;
-  logic [  FREED_W-1:0] s_freed;
-  logic [  FREED_W-1:0] s_backlog;
+  logic   [FREED_W-1:0] s_freed;
+  logic   [FREED_W-1:0] s_backlog;
   count_t               s_next;
 
-  assign freed_hit = sym_freed_valid && ctx_tag[sym_freed.tag.ctx] == sym_freed.tag;
+  assign freed_hit = sym_freed_valid && ctx_gen[sym_freed.tag.ctx] == sym_freed.tag.gen;
   assign s_freed   = freed_hit && sym_freed.tag.ctx == s_ctx ? FREED_W'(sym_freed.count) :
       ctx_freed[s_ctx];
-  assign s_next    = s_state.loop.count + 1'b1;
+  assign s_next = s_state.loop.count + 1'b1;
   assign s_backlog = FREED_W'(s_next) - s_freed;
 
   // ==========================================================================
@@ -475,7 +475,7 @@ module rbd_timing
       .push_valid               (z_valid && !z_side.first),
       .push_data                (push_data),
       .killed                   (killed),
-      .ctx_tag                  (ctx_tag),
+      .ctx_gen                  (ctx_gen),
       .kill_valid               (kill_valid),
       .kill                     (kill),
       .symbuf_wr_valid          (symbuf_wr_valid),
@@ -507,14 +507,14 @@ module rbd_timing
   // Timing loop and state write-back
   // ==========================================================================
 
-  logic           e_valid;
-  side_t          e_side;
-  logic     [1:0] e_previous;
-  logic           g_valid;
-  side_t          g_side;
-  logic     [1:0] g_previous;
-  logic           g_job;
-  logic           g_end;
+  logic        e_valid;
+  side_t       e_side;
+  logic  [1:0] e_previous;
+  logic        g_valid;
+  side_t       g_side;
+  logic  [1:0] g_previous;
+  logic        g_job;
+  logic        g_end;
 
   rbd_timing_loop #(
       .side_t(side_t)
@@ -551,7 +551,7 @@ module rbd_timing
   end
 
   assign g_ctx   = g_side.tag.ctx;
-  assign g_write = g_valid && active[g_ctx] && ctx_tag[g_ctx] == g_side.tag;
+  assign g_write = g_valid && active[g_ctx] && ctx_gen[g_ctx] == g_side.tag.gen;
   assign g_job   = g_write && !g_side.first;
   assign g_end   = g_job && g_side.loop.count == g_side.burst.length;
 
@@ -560,11 +560,11 @@ module rbd_timing
   // last tap of the remaining symbols at three samples a symbol.
   always_comb begin
     count_t remaining;
-    remaining     = g_side.burst.length - g_side.loop.count;
+    remaining = g_side.burst.length - g_side.loop.count;
     advance_word  = (g_side.loop.position[2] ^ g_side.loop.position[1]) !=
         (g_previous[1] ^ g_previous[0]);
-    reach_value   = g_side.loop.position + SCOUNT_W'(remaining) + SCOUNT_W'({remaining, 1'b0});
-    reach_valid   = g_job && remaining <= REACH_SYMBOLS && remaining[0];
+    reach_value = g_side.loop.position + SCOUNT_W'(remaining) + SCOUNT_W'({remaining, 1'b0});
+    reach_valid = g_job && remaining <= REACH_SYMBOLS && remaining[0];
   end
 
   assign advance_valid = g_job;
@@ -621,7 +621,7 @@ module rbd_timing
       end
 
       if (region_grant_valid && region_grant.pool == POOL_SYMBOL &&
-          ctx_tag[region_grant.tag.ctx] == region_grant.tag) begin
+          ctx_gen[region_grant.tag.ctx] == region_grant.tag.gen) begin
         region_valid[region_grant.tag.ctx] <= 1'b1;
       end
 
@@ -633,7 +633,7 @@ module rbd_timing
         full[est.tag.ctx]         <= 1'b0;
       end
 
-      if (kill_valid && ctx_tag[kill.tag.ctx] == kill.tag) begin
+      if (kill_valid && ctx_gen[kill.tag.ctx] == kill.tag.gen) begin
         active[kill.tag.ctx] <= 1'b0;
         killed[kill.tag.ctx] <= 1'b1;
       end
@@ -642,7 +642,7 @@ module rbd_timing
 
   always_ff @(posedge clk) begin
     if (est_fire) begin
-      ctx_tag[est.tag.ctx]   <= est.tag;
+      ctx_gen[est.tag.ctx]   <= est.tag.gen;
       ctx_freed[est.tag.ctx] <= '0;
     end
 
@@ -689,8 +689,7 @@ module rbd_timing
   a_issue_free :
   assert property (@(posedge clk) disable iff (!rst_n) issue_valid |-> !busy[issue_ctx]);
   a_read_in_step :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      loop_rd_valid == (s_valid && !s_first));
+  assert property (@(posedge clk) disable iff (!rst_n) loop_rd_valid == (s_valid && !s_first));
   a_read_address :
   assert property (@(posedge clk) disable iff (!rst_n) loop_rd_valid |-> loop_rd_addr == s_ctx);
   a_write_in_step :

@@ -13,7 +13,7 @@ module rbd_timing_fetch
     input  logic                                                     clk,
     input  logic                                                     rst_n,
     input  logic             [        CONTEXTS-1:0]                  active,
-    input  rbd_tag_t                                                 ctx_tag           [CONTEXTS],
+    input  logic             [           GEN_W-1:0]                  ctx_gen            [CONTEXTS],
     input  logic             [CFG.NUM_CARRIERS-1:0][   SCOUNT_W-1:0] sample_count,
     input  logic                                                     start_valid,
     input  rbd_tag_t                                                 start_tag,
@@ -39,10 +39,10 @@ module rbd_timing_fetch
     output logic                                                     error_valid,
     output rbd_tag_t                                                 error_tag,
     output rbd_ring_status_e                                         error_status,
-    output logic                                                     state_event_valid,
-    output logic                                                     state_event_uncorrectable,
-    output logic             [                 7:0]                  state_event_syndrome,
-    output rbd_tag_t                                                 state_event_tag
+    output logic                                                     event_valid,
+    output logic                                                     event_uncorrectable,
+    output logic             [                 7:0]                  event_syndrome,
+    output rbd_tag_t                                                 event_tag
 );
 
   // ==========================================================================
@@ -78,9 +78,9 @@ module rbd_timing_fetch
   // counts as requested from its issue and is taken back if it finds no
   // word to request. A waiting context found its next word not yet in the
   // ring and sleeps until its carrier moves.
-  logic   [CARRIER_W-1:0] ctx_carrier[CONTEXTS];
-  ahead_t                 ahead      [CONTEXTS];
-  ahead_t                 have       [CONTEXTS];
+  logic   [CARRIER_W-1:0] ctx_carrier   [CONTEXTS];
+  ahead_t                 ahead         [CONTEXTS];
+  ahead_t                 have          [CONTEXTS];
   logic   [ CONTEXTS-1:0] done;
   logic   [ CONTEXTS-1:0] waiting;
   logic   [ CONTEXTS-1:0] want;
@@ -100,8 +100,8 @@ module rbd_timing_fetch
 
   // The ingress moves a count by at most one ring word a clock, so the low
   // bits are enough to see that it moved
-  logic [WAKE_W-1:0] last_count [CARRIERS];
-  logic [CARRIERS-1:0] carrier_moved;
+  logic   [   WAKE_W-1:0] last_count    [CARRIERS];
+  logic   [ CARRIERS-1:0] carrier_moved;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -130,19 +130,19 @@ module rbd_timing_fetch
   // then a context's first word in the clock of its estimate, then a request
   // chosen in turn. The request queue has room for every request operation
   // in flight.
-  logic                       reach_pending;
-  rbd_tag_t                   reach_pending_tag;
-  logic     [ SCOUNT_W-1:0]   reach_pending_value;
-  logic                       request_room;
-  logic     [ CONTEXTS-1:0]   grant;
-  logic     [ CTX_BITS-1:0]   grant_ctx;
-  logic                       take;
-  logic                       op_valid;
-  op_e                        op_kind;
-  logic     [ CTX_BITS-1:0]   op_ctx;
-  rbd_tag_t                   op_tag;
-  logic     [ SCOUNT_W-1:0]   op_value;
-  logic                       op_read;
+  logic                    reach_pending;
+  rbd_tag_t                reach_pending_tag;
+  logic     [SCOUNT_W-1:0] reach_pending_value;
+  logic                    request_room;
+  logic     [CONTEXTS-1:0] grant;
+  logic     [CTX_BITS-1:0] grant_ctx;
+  logic                    take;
+  logic                    op_valid;
+  op_e                     op_kind;
+  logic     [CTX_BITS-1:0] op_ctx;
+  rbd_tag_t                op_tag;
+  logic     [SCOUNT_W-1:0] op_value;
+  logic                    op_read;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) reach_pending <= 1'b0;
@@ -174,7 +174,7 @@ module rbd_timing_fetch
   always_comb begin
     op_kind  = OP_REQUEST;
     op_ctx   = grant_ctx;
-    op_tag   = ctx_tag[grant_ctx];
+    op_tag   = '{ctx: grant_ctx, gen: ctx_gen[grant_ctx]};
     op_value = '0;
     if (reach_pending) begin
       op_kind  = OP_REACH;
@@ -196,9 +196,9 @@ module rbd_timing_fetch
   localparam int OP_STAGES = STATE_READ_LATENCY;
 
   logic     [OP_STAGES-1:0]               stage_valid;
-  op_e                                    stage_kind [OP_STAGES];
+  op_e                                    stage_kind  [OP_STAGES];
   logic     [OP_STAGES-1:0][CTX_BITS-1:0] stage_ctx;
-  rbd_tag_t                               stage_tag  [OP_STAGES];
+  rbd_tag_t                               stage_tag   [OP_STAGES];
   logic     [OP_STAGES-1:0][SCOUNT_W-1:0] stage_value;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -229,14 +229,14 @@ module rbd_timing_fetch
 
   // Every operation reads, updates and writes in the clock of its read data,
   // so the RAM itself forwards each write to every later read of the context
-  logic                    state_rd_valid;
-  logic     [CTX_BITS-1:0] state_rd_addr;
-  fetch_t                  state_rd_data;
-  logic                    state_corrected;
-  logic                    state_uncorrectable;
-  logic     [       7:0]   state_syndrome;
-  logic                    state_write;
-  fetch_t                  state_wr_data;
+  logic                  state_rd_valid;
+  logic   [CTX_BITS-1:0] state_rd_addr;
+  fetch_t                state_rd_data;
+  logic                  state_corrected;
+  logic                  state_uncorrectable;
+  logic   [         7:0] state_syndrome;
+  logic                  state_write;
+  fetch_t                state_wr_data;
 
   rbd_state_ram #(
       .WIDTH($bits(fetch_t)),
@@ -261,30 +261,30 @@ module rbd_timing_fetch
   // Stage C: bounds, decision and write-back
   // ==========================================================================
 
-  logic                          c_valid;
-  op_e                           c_kind;
-  logic     [  CTX_BITS-1:0]     c_ctx;
-  rbd_tag_t                      c_tag;
-  logic                          c_read;
-  logic                          c_current;
-  logic                          c_live;
-  logic                          c_bad;
-  word_t                         c_word;
-  logic     [  SCOUNT_W-1:0]     c_reach;
-  logic     [  SCOUNT_W-1:0]     c_count;
-  logic                          c_past;
-  logic                          c_ready;
-  logic                          c_fire;
-  logic                          c_sleep;
+  logic                    c_valid;
+  op_e                     c_kind;
+  logic     [CTX_BITS-1:0] c_ctx;
+  rbd_tag_t                c_tag;
+  logic                    c_read;
+  logic                    c_current;
+  logic                    c_live;
+  logic                    c_bad;
+  word_t                   c_word;
+  logic     [SCOUNT_W-1:0] c_reach;
+  logic     [SCOUNT_W-1:0] c_count;
+  logic                    c_past;
+  logic                    c_ready;
+  logic                    c_fire;
+  logic                    c_sleep;
 
   assign c_valid = stage_valid[OP_STAGES-1];
-  assign c_kind  = stage_kind[OP_STAGES-1];
-  assign c_ctx   = stage_ctx[OP_STAGES-1];
-  assign c_tag   = stage_tag[OP_STAGES-1];
-  assign c_read  = c_kind != OP_START;
-  assign c_current = c_valid && ctx_tag[c_ctx] == c_tag;
-  assign c_live  = c_current && active[c_ctx];
-  assign c_bad   = c_live && c_read && state_uncorrectable;
+  assign c_kind = stage_kind[OP_STAGES-1];
+  assign c_ctx = stage_ctx[OP_STAGES-1];
+  assign c_tag = stage_tag[OP_STAGES-1];
+  assign c_read = c_kind != OP_START;
+  assign c_current = c_valid && ctx_gen[c_ctx] == c_tag.gen;
+  assign c_live = c_current && active[c_ctx];
+  assign c_bad = c_live && c_read && state_uncorrectable;
   assign c_count = sample_count[ctx_carrier[c_ctx]];
 
   // A start reads nothing. Its reach starts open and is set by the loop near
@@ -316,12 +316,11 @@ module rbd_timing_fetch
     c_ready      = !whole_margin[SCOUNT_W-1] || !reach_margin[SCOUNT_W-1];
   end
 
-  assign c_fire  = c_live && !c_bad && c_kind == OP_REQUEST && !c_past && c_ready;
+  assign c_fire = c_live && !c_bad && c_kind == OP_REQUEST && !c_past && c_ready;
   assign c_sleep = c_live && !c_bad && c_kind == OP_REQUEST && !c_past && !c_ready;
 
   // A corrected word goes back even when nothing else changed
-  assign state_write = c_live && !c_bad &&
-      (c_fire || c_kind != OP_REQUEST || state_corrected);
+  assign state_write = c_live && !c_bad && (c_fire || c_kind != OP_REQUEST || state_corrected);
 
   always_comb begin
     state_wr_data.word  = c_fire ? c_word + 1'b1 : c_word;
@@ -392,14 +391,14 @@ module rbd_timing_fetch
   // Request queue
   // ==========================================================================
 
-  logic                           queue_ready;
-  logic                           queue_valid;
-  rbd_ring_req_t                  queue_in;
-  rbd_ring_req_t                  queue_out;
-  logic     [REQUEST_LEVEL_W-1:0] queue_level;
-  logic     [REQUEST_LEVEL_W-1:0] requests_in_flight;
-  logic                           outstanding_room;
-  logic                           accept;
+  logic                                queue_ready;
+  logic                                queue_valid;
+  rbd_ring_req_t                       queue_in;
+  rbd_ring_req_t                       queue_out;
+  logic          [REQUEST_LEVEL_W-1:0] queue_level;
+  logic          [REQUEST_LEVEL_W-1:0] requests_in_flight;
+  logic                                outstanding_room;
+  logic                                accept;
 
   always_comb begin
     requests_in_flight = '0;
@@ -445,16 +444,16 @@ module rbd_timing_fetch
 
   // The ring answers in order after any number of clocks, so the store slot
   // of each request waits in a queue for its response
-  logic                                     slot_valid;
-  logic             [    STORE_INDEX_W-1:0] slot_head;
+  logic                                       slot_valid;
+  logic             [      STORE_INDEX_W-1:0] slot_head;
   logic             [OUTSTANDING_LEVEL_W-1:0] unused_slot_level;
-  logic                                     r_valid;
-  logic             [    STORE_INDEX_W-1:0] r_slot;
-  rbd_tag_t                                 r_tag;
-  logic             [      RING_WORD_W-1:0] r_data;
-  rbd_ring_status_e                         r_status;
-  logic                                     r_live;
-  logic                                     r_write;
+  logic                                       r_valid;
+  logic             [      STORE_INDEX_W-1:0] r_slot;
+  rbd_tag_t                                   r_tag;
+  logic             [        RING_WORD_W-1:0] r_data;
+  rbd_ring_status_e                           r_status;
+  logic                                       r_live;
+  logic                                       r_write;
 
   rbd_fifo #(
       .T    (logic [STORE_INDEX_W-1:0]),
@@ -483,25 +482,25 @@ module rbd_timing_fetch
     r_status <= tim_ring_rsp.status;
   end
 
-  assign r_live  = r_valid && active[r_tag.ctx] && ctx_tag[r_tag.ctx] == r_tag;
+  assign r_live  = r_valid && active[r_tag.ctx] && ctx_gen[r_tag.ctx] == r_tag.gen;
   assign r_write = r_live && r_status == RING_OK;
 
   for (genvar c = 0; c < CONTEXTS; c++) begin : g_written
     assign written[c] = r_write && r_tag.ctx == CTX_BITS'(unsigned'(c));
   end
 
-  assign error_valid  = r_live && r_status != RING_OK;
-  assign error_tag    = r_tag;
-  assign error_status = r_status;
+  assign error_valid         = r_live && r_status != RING_OK;
+  assign error_tag           = r_tag;
+  assign error_status        = r_status;
 
   // ==========================================================================
   // State errors
   // ==========================================================================
 
-  assign state_event_valid         = c_live && c_read && (state_corrected || state_uncorrectable);
-  assign state_event_uncorrectable = state_uncorrectable;
-  assign state_event_syndrome      = state_syndrome;
-  assign state_event_tag           = c_tag;
+  assign event_valid         = c_live && c_read && (state_corrected || state_uncorrectable);
+  assign event_uncorrectable = state_uncorrectable;
+  assign event_syndrome      = state_syndrome;
+  assign event_tag           = c_tag;
 
   // ==========================================================================
   // Word store, one RAM per slot
@@ -546,8 +545,9 @@ module rbd_timing_fetch
   assert property (@(posedge clk) disable iff (!rst_n) state_rd_valid |-> state_rd_addr == c_ctx);
   for (genvar x = 0; x < CARRIERS; x++) begin : g_assert_carrier
     a_count_moves_slowly :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        sample_count[x] - $past(sample_count[x]) < WAKE_SPAN);
+    assert property (@(posedge clk) disable iff (!rst_n) sample_count[x] - $past(
+        sample_count[x]
+    ) < WAKE_SPAN);
   end
   a_store_not_empty :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -8,16 +8,16 @@ module rbd_timing_gain
 #(
     parameter type side_t = rbd_timing_pkg::side_t
 ) (
-    input  logic                        clk,
-    input  logic                        rst_n,
-    input  logic                        start_valid,
-    input  logic    [        AMP_W-1:0] start_amplitude,
-    input  logic                        in_valid,
-    input  side_t                       in_side,
-    input  y6_t                         in_six         [CHAINS],
-    output logic                        out_valid,
-    output side_t                       out_side,
-    output sample_t                     out_value      [CHAINS]
+    input  logic                clk,
+    input  logic                rst_n,
+    input  logic                start_valid,
+    input  logic    [AMP_W-1:0] start_amplitude,
+    input  logic                in_valid,
+    input  side_t               in_side,
+    input  y6_t                 in_six         [CHAINS],
+    output logic                out_valid,
+    output side_t               out_side,
+    output sample_t             out_value      [CHAINS]
 );
 
   // ==========================================================================
@@ -69,9 +69,9 @@ module rbd_timing_gain
   // Stage Y: product
   // ==========================================================================
 
-  logic                           y_valid;
-  side_t                          y_side;
-  logic signed [   PRODUCT_W-1:0] y_product[CHAINS];
+  logic                        y_valid;
+  side_t                       y_side;
+  logic signed [PRODUCT_W-1:0] y_product[CHAINS];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) y_valid <= 1'b0;

@@ -8,17 +8,17 @@ module rbd_timing_loop
 #(
     parameter type side_t = rbd_timing_pkg::side_t
 ) (
-    input  logic           clk,
-    input  logic           rst_n,
-    input  logic           in_valid,
-    input  side_t          in_side,
-    input  sample_t        in_on_i,
-    input  sample_t        in_on_q,
-    input  sample_t        in_mid_i,
-    input  sample_t        in_mid_q,
-    output logic           out_valid,
-    output side_t          out_side,
-    output logic     [1:0] out_previous
+    input  logic          clk,
+    input  logic          rst_n,
+    input  logic          in_valid,
+    input  side_t         in_side,
+    input  sample_t       in_on_i,
+    input  sample_t       in_on_q,
+    input  sample_t       in_mid_i,
+    input  sample_t       in_mid_q,
+    output logic          out_valid,
+    output side_t         out_side,
+    output logic    [1:0] out_previous
 );
 
   // ==========================================================================

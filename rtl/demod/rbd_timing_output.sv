@@ -14,7 +14,7 @@ module rbd_timing_output
     input  logic                            push_valid,
     input  rbd_symbuf_wr_t                  push_data,
     input  logic             [CONTEXTS-1:0] killed,
-    input  rbd_tag_t                        ctx_tag          [CONTEXTS],
+    input  logic             [   GEN_W-1:0] ctx_gen                  [CONTEXTS],
     input  logic                            kill_valid,
     input  rbd_kill_t                       kill,
     output logic                            symbuf_wr_valid,
@@ -106,7 +106,7 @@ module rbd_timing_output
   // Symbols of a killed burst are dropped at the head. The last symbols of a
   // finished burst can still be queued after its context went inactive, so
   // the test is on the kill, not on the active flag.
-  assign head_live = !killed[head.tag.ctx] && ctx_tag[head.tag.ctx] == head.tag &&
+  assign head_live = !killed[head.tag.ctx] && ctx_gen[head.tag.ctx] == head.tag.gen &&
       !(kill_valid && kill.tag == head.tag);
   assign symbuf_wr_valid = head_valid && head_live;
   assign symbuf_wr = head;
@@ -135,9 +135,9 @@ module rbd_timing_output
   localparam int SOURCE_FETCH = 2;
 
   logic       [SOURCES-1:0] found;
-  rbd_claim_t               found_claim  [SOURCES];
+  rbd_claim_t               found_claim        [SOURCES];
   logic       [SOURCES-1:0] held_valid;
-  rbd_claim_t               held_claim   [SOURCES];
+  rbd_claim_t               held_claim         [SOURCES];
   logic       [SOURCES-1:0] held_take;
   logic                     claim_in_valid;
   logic                     claim_in_ready;
@@ -149,18 +149,18 @@ module rbd_timing_output
   assign found[SOURCE_FETCH] = fetch_event_valid && fetch_event_uncorrectable;
 
   always_comb begin
-    found_claim[SOURCE_RING]          = '0;
-    found_claim[SOURCE_RING].tag      = error_tag;
-    found_claim[SOURCE_RING].outcome  = error_status == RING_OVERRUN ? OUT_LATE : OUT_MEM_ERROR;
+    found_claim[SOURCE_RING] = '0;
+    found_claim[SOURCE_RING].tag = error_tag;
+    found_claim[SOURCE_RING].outcome = error_status == RING_OVERRUN ? OUT_LATE : OUT_MEM_ERROR;
     found_claim[SOURCE_RING].reason   = error_status == RING_OVERRUN ? RSN_RING_OVERRUN : RSN_RING_ECC;
-    found_claim[SOURCE_LOOP]          = '0;
-    found_claim[SOURCE_LOOP].tag      = loop_event_tag;
-    found_claim[SOURCE_LOOP].outcome  = OUT_MEM_ERROR;
-    found_claim[SOURCE_LOOP].reason   = RSN_STATE_ECC;
-    found_claim[SOURCE_FETCH]         = '0;
-    found_claim[SOURCE_FETCH].tag     = fetch_event_tag;
+    found_claim[SOURCE_LOOP] = '0;
+    found_claim[SOURCE_LOOP].tag = loop_event_tag;
+    found_claim[SOURCE_LOOP].outcome = OUT_MEM_ERROR;
+    found_claim[SOURCE_LOOP].reason = RSN_STATE_ECC;
+    found_claim[SOURCE_FETCH] = '0;
+    found_claim[SOURCE_FETCH].tag = fetch_event_tag;
     found_claim[SOURCE_FETCH].outcome = OUT_MEM_ERROR;
-    found_claim[SOURCE_FETCH].reason  = RSN_STATE_ECC;
+    found_claim[SOURCE_FETCH].reason = RSN_STATE_ECC;
   end
 
   always_comb begin
@@ -216,9 +216,9 @@ module rbd_timing_output
   localparam int EVENT_DEPTH = 4;
 
   logic           [EVENT_SOURCES-1:0] event_found;
-  rbd_mem_event_t                     found_event     [EVENT_SOURCES];
+  rbd_mem_event_t                     found_event        [EVENT_SOURCES];
   logic           [EVENT_SOURCES-1:0] event_held;
-  rbd_mem_event_t                     held_event      [EVENT_SOURCES];
+  rbd_mem_event_t                     held_event         [EVENT_SOURCES];
   logic           [EVENT_SOURCES-1:0] event_take;
   logic           [EVENT_SOURCES-1:0] event_replaced;
   logic                               event_in_ready;
@@ -237,12 +237,14 @@ module rbd_timing_output
     return value;
   endfunction
 
-  assign event_found[EVENT_LOOP]   = loop_event_valid;
+  assign event_found[EVENT_LOOP] = loop_event_valid;
   assign event_found[EVENT_FETCH] = fetch_event_valid;
-  assign found_event[EVENT_LOOP] = state_event(loop_event_uncorrectable, loop_event_syndrome,
-                                                  loop_event_tag);
-  assign found_event[EVENT_FETCH] = state_event(fetch_event_uncorrectable,
-                                                   fetch_event_syndrome, fetch_event_tag);
+  assign found_event[EVENT_LOOP] = state_event(
+      loop_event_uncorrectable, loop_event_syndrome, loop_event_tag
+  );
+  assign found_event[EVENT_FETCH] = state_event(
+      fetch_event_uncorrectable, fetch_event_syndrome, fetch_event_tag
+  );
 
   always_comb begin
     event_take = '0;

@@ -68,7 +68,7 @@ module tb_timing;
   logic                                         mem_event_valid;
   logic                                         mem_event_ready;
   rbd_mem_event_t                               mem_event;
-  logic            [                       1:0] mem_event_lost;
+  logic            [         1:0]               mem_event_lost;
 
   rbd_timing dut (
       .clk               (clk),
@@ -110,54 +110,54 @@ module tb_timing;
   // Case data
   // ==========================================================================
 
-  string      case_dir;
-  string      case_name;
-  int         symbols;
-  int         samples;
-  int         start_sample;
-  int         start_frac;
-  int         amplitude;
-  int         kp_shift;
-  int         ki_shift;
-  int         ring_i               [MAX_SAMPLES];
-  int         ring_q               [MAX_SAMPLES];
-  real        want_i               [MAX_SYMBOLS];
-  real        want_q               [MAX_SYMBOLS];
-  int         errors = 0;
-  int         cycles = 0;
-  int         received = 0;
-  int         freed_count = 0;
-  bit         hold_freed = 1'b1;
-  bit         checking = 1'b0;
-  bit         farrow_case = 1'b0;
-  real        worst = 0.0;
-  rbd_tag_t   case_tag;
-  rbd_tag_t   stopped_tag;
-  bit         stop_armed = 1'b0;
-  bit         overrun_mode = 1'b0;
-  int         other_writes = 0;
-  rbd_claim_t claims               [          $];
-  bit         full_speed = 1'b0;
-  bit         granting = 1'b0;
-  int         tag_written          [   CONTEXTS];
-  int         tag_skip_clock       [   CONTEXTS];
-  int         tag_last_clock       [   CONTEXTS];
-  bit         filled               [   CARRIERS];
-  bit         stop_at_end = 1'b0;
-  bit         detector_busy = 1'b0;
-  bit         ring_turn = 1'b0;
-  int         tail_samples;
+  string          case_dir;
+  string          case_name;
+  int             symbols;
+  int             samples;
+  int             start_sample;
+  int             start_frac;
+  int             amplitude;
+  int             kp_shift;
+  int             ki_shift;
+  int             ring_i                 [MAX_SAMPLES];
+  int             ring_q                 [MAX_SAMPLES];
+  real            want_i                 [MAX_SYMBOLS];
+  real            want_q                 [MAX_SYMBOLS];
+  int             errors = 0;
+  int             cycles = 0;
+  int             received = 0;
+  int             freed_count = 0;
+  bit             hold_freed = 1'b1;
+  bit             checking = 1'b0;
+  bit             farrow_case = 1'b0;
+  real            worst = 0.0;
+  rbd_tag_t       case_tag;
+  rbd_tag_t       stopped_tag;
+  bit             stop_armed = 1'b0;
+  bit             overrun_mode = 1'b0;
+  int             other_writes = 0;
+  rbd_claim_t     claims                 [          $];
+  bit             full_speed = 1'b0;
+  bit             granting = 1'b0;
+  int             tag_written            [   CONTEXTS];
+  int             tag_skip_clock         [   CONTEXTS];
+  int             tag_last_clock         [   CONTEXTS];
+  bit             filled                 [   CARRIERS];
+  bit             stop_at_end = 1'b0;
+  bit             detector_busy = 1'b0;
+  bit             ring_turn = 1'b0;
+  int             tail_samples;
 
   // Contexts outside the single-burst cases, each compared with the model
   int             gen_offset = 0;
   bit             model_all = 1'b0;
   bit             claims_expected = 1'b0;
-  bit             tracked        [CONTEXTS];
-  rbd_tag_t       tracked_tag    [CONTEXTS];
-  bit             hold_ctx       [CONTEXTS];
-  int             tag_freed      [CONTEXTS];
-  bit             ended          [CONTEXTS];
-  rbd_mem_event_t events         [$];
+  bit             tracked                [   CONTEXTS];
+  rbd_tag_t       tracked_tag            [   CONTEXTS];
+  bit             hold_ctx               [   CONTEXTS];
+  int             tag_freed              [   CONTEXTS];
+  bit             ended                  [   CONTEXTS];
+  rbd_mem_event_t events                 [          $];
   int             events_lost = 0;
 
   task automatic check(input bit condition, input string message);
@@ -230,8 +230,8 @@ module tb_timing;
 
   int            carrier;
   int            ring_latency = 2;
-  logic          rsp_valid_pipe [MAX_RING_LATENCY];
-  rbd_ring_rsp_t rsp_pipe       [MAX_RING_LATENCY];
+  logic          rsp_valid_pipe   [MAX_RING_LATENCY];
+  rbd_ring_rsp_t rsp_pipe         [MAX_RING_LATENCY];
 
   always @(posedge clk) begin
     rbd_ring_rsp_t response;
@@ -579,11 +579,10 @@ module tb_timing;
       detector_busy = 1'b1;
       run_parallel(30, aggregate);
       detector_busy = 1'b0;
-      $display("rate: %.3f symbols per clock with the detector busy, ring latency %0d",
-               aggregate, latency);
+      $display("rate: %.3f symbols per clock with the detector busy, ring latency %0d", aggregate,
+               latency);
       check(aggregate >= BUSY_RATE, $sformatf(
-            "%.3f symbols per clock with the detector busy, ring latency %0d", aggregate,
-            latency));
+            "%.3f symbols per clock with the detector busy, ring latency %0d", aggregate, latency));
     end
     ring_latency = 2;
     gen_offset   = 0;
@@ -604,7 +603,7 @@ module tb_timing;
   localparam int FETCH_SECOND_BIT = 11;
   localparam int ERROR_WAIT = 3000;
 
-  int       write_clocks[$];
+  int       write_clocks    [$];
   int       kill_clock;
   rbd_tag_t kill_tag;
   int       late_writes = 0;
@@ -614,10 +613,9 @@ module tb_timing;
   always @(posedge clk) begin
     if (rst_n) begin
       for (int c = 0; c < CONTEXTS; c++) begin
-        if (tracked[c] && dut.killed[c] && dut.ctx_tag[c] == tracked_tag[c]) ended[c] = 1'b1;
+        if (tracked[c] && dut.killed[c] && dut.ctx_gen[c] == tracked_tag[c].gen) ended[c] = 1'b1;
       end
-      if (model_all && symbuf_wr_valid && symbuf_wr_ready &&
-          tracked[int'(symbuf_wr.tag.ctx)]) begin
+      if (model_all && symbuf_wr_valid && symbuf_wr_ready && tracked[int'(symbuf_wr.tag.ctx)]) begin
         write_clocks.push_back(cycles);
       end
     end
@@ -708,7 +706,7 @@ module tb_timing;
       for (int k = 0; k < n; k++) begin
         int  ctx;
         real interval;
-        ctx      = FIRST_TRACKED + k;
+        ctx = FIRST_TRACKED + k;
         interval = real'(tag_last_clock[ctx] - tag_skip_clock[ctx]) /
             real'(TRACK_SYMBOLS - 1 - RATE_SKIP);
         check(interval <= CONTEXT_INTERVAL, $sformatf(
@@ -748,8 +746,7 @@ module tb_timing;
         repeat (STATE_KILL_DELAY) @(negedge clk);
         check(dut.busy[victim], "kill after the loop's read-modify-write ended");
       end else begin
-        do @(negedge clk);
-        while (!(dut.u_fetch.op_read && int'(dut.u_fetch.op_ctx) == victim));
+        do @(negedge clk); while (!(dut.u_fetch.op_read && int'(dut.u_fetch.op_ctx) == victim));
         @(negedge clk);
         check(dut.u_fetch.stage_valid != '0, "kill after the fetch's read-modify-write ended");
       end
@@ -767,8 +764,7 @@ module tb_timing;
       repeat (20) @(negedge clk);
       tracked[victim] = 1'b0;
       tracked[other]  = 1'b0;
-      $display("kill %0d: burst cut in the middle of a read-modify-write, next burst exact",
-               round);
+      $display("kill %0d: burst cut in the middle of a read-modify-write, next burst exact", round);
     end
     check(late_writes == 0, $sformatf("%0d state writes of killed bursts", late_writes));
     kill_clock = 0;
@@ -806,11 +802,12 @@ module tb_timing;
     est.tag.ctx      = CTX_W'(first);
     est.desc.carrier = CARRIER_W'(11);
     filled[11]       = 1'b1;
-    do @(negedge clk);
-    while (!(dut.g_write && int'(dut.g_ctx) == first && int'(dut.g_side.loop.count) ==
-        TRACK_SYMBOLS));
+    do
+      @(negedge clk);
+    while (
+        !(dut.g_write && int'(dut.g_ctx) == first && int'(dut.g_side.loop.count) == TRACK_SYMBOLS));
     check(est_ready, "estimate not ready in the last write-back clock");
-    aligned = int'(est_ready);
+    aligned   = int'(est_ready);
     est_valid = 1'b1;
     @(negedge clk);
     est_valid = 1'b0;
@@ -841,8 +838,8 @@ module tb_timing;
     string          name;
     rbd_mem_event_t expected;
     victim = FIRST_TRACKED + 4;
-    other  = FIRST_TRACKED + 5;
-    name   = $sformatf("%s %s", fetch_ram ? "fetch" : "loop", double ? "double" : "single");
+    other = FIRST_TRACKED + 5;
+    name = $sformatf("%s %s", fetch_ram ? "fetch" : "loop", double ? "double" : "single");
     model_all = 1'b1;
     events.delete();
     claims.delete();
@@ -865,7 +862,7 @@ module tb_timing;
       dut.u_loop_state.u_ram.g_flops.memory[victim][LOOP_CORRECTABLE_BIT] ^= 1'b1;
       if (double) dut.u_loop_state.u_ram.g_flops.memory[victim][LOOP_SECOND_BIT] ^= 1'b1;
     end
-    claims_expected  = double;
+    claims_expected = double;
     hold_ctx[victim] = 1'b0;
 
     waited = 0;
@@ -884,9 +881,10 @@ module tb_timing;
     expected.tag           = tracked_tag[victim];
     check(events.size() == 1, $sformatf("%s: %0d state events", name, events.size()));
     if (events.size() > 0) begin
-      check({events[0].mem, events[0].uncorrectable, events[0].address, events[0].tag} ==
+      check(
+          {events[0].mem, events[0].uncorrectable, events[0].address, events[0].tag} ==
                 {expected.mem, expected.uncorrectable, expected.address, expected.tag},
-            $sformatf("%s: event %p", name, events[0]));
+          $sformatf("%s: event %p", name, events[0]));
       check(events[0].syndrome != '0, $sformatf("%s: event without a syndrome", name));
     end
     if (double) begin
@@ -894,8 +892,10 @@ module tb_timing;
       check(tag_written[victim] < HELD_SYMBOLS, $sformatf("%s: burst finished", name));
       check(claims.size() == 1, $sformatf("%s: %0d claims", name, claims.size()));
       if (claims.size() > 0) begin
-        check(claims[0].tag == tracked_tag[victim] && claims[0].outcome == OUT_MEM_ERROR &&
-                  claims[0].reason == RSN_STATE_ECC, $sformatf("%s: claim %p", name, claims[0]));
+        check(
+            claims[0].tag == tracked_tag[victim] && claims[0].outcome == OUT_MEM_ERROR &&
+                  claims[0].reason == RSN_STATE_ECC,
+            $sformatf("%s: claim %p", name, claims[0]));
       end
     end else begin
       check(!ended[victim], $sformatf("%s: context ended", name));
