@@ -14,7 +14,8 @@ package rbd_timing_pkg;
   localparam int POS_FRAC = 16;
   localparam int MU_W = 12;
   localparam int POW_FRAC = 16;
-  localparam int COEF_W = SAMPLE_W + 5;
+  // The Farrow coefficients times six reach 12 times a sample at most
+  localparam int COEF_W = SAMPLE_W + 4;
   localparam int Y6_W = SAMPLE_W + 7;
   localparam int GAIN_W = 16;
   localparam int GAIN_SHIFT_W = 5;
