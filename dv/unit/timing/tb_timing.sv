@@ -594,6 +594,7 @@ module tb_timing;
   // ==========================================================================
 
   localparam int TRACK_SYMBOLS = 200;
+  localparam int SHORT_SYMBOLS = 120;
   localparam int HELD_SYMBOLS = 300;
   localparam int FIRST_TRACKED = 48;
   localparam int MAX_TURNS = 8;
@@ -784,7 +785,7 @@ module tb_timing;
     third      = FIRST_TRACKED + 2;
     full_speed = 1'b1;
     model_all  = 1'b1;
-    start_tracked(first, 5, 8, TRACK_SYMBOLS);
+    start_tracked(first, 5, 8, SHORT_SYMBOLS);
     start_tracked(second, 5, 9, TRACK_SYMBOLS);
     while (tag_written[first] < 20) @(negedge clk);
 
@@ -796,8 +797,9 @@ module tb_timing;
     est_valid = 1'b0;
     check(aligned == 1, "estimate not taken in a write-back clock");
 
-    // The first context ends, and a new burst takes it in the clock in which
-    // its last state goes back
+    // The first context, the shortest, ends, and a new burst takes it in the
+    // clock in which its last state goes back. No other context is near its
+    // end then, so no reach update holds the estimate back.
     est.tag.gen      = GEN_W'(6);
     est.tag.ctx      = CTX_W'(first);
     est.desc.carrier = CARRIER_W'(11);
@@ -805,13 +807,13 @@ module tb_timing;
     do
       @(negedge clk);
     while (
-        !(dut.g_write && int'(dut.g_ctx) == first && int'(dut.g_side.loop.count) == TRACK_SYMBOLS));
+        !(dut.g_write && int'(dut.g_ctx) == first && int'(dut.g_side.loop.count) == SHORT_SYMBOLS));
     check(est_ready, "estimate not ready in the last write-back clock");
-    aligned   = int'(est_ready);
     est_valid = 1'b1;
+    do @(posedge clk); while (!est_ready);
     @(negedge clk);
     est_valid = 1'b0;
-    check(tag_written[first] == TRACK_SYMBOLS, "first burst incomplete at its last write-back");
+    check(tag_written[first] == SHORT_SYMBOLS, "first burst incomplete at its last write-back");
     tracked_tag[first] = '{ctx: CTX_W'(first), gen: GEN_W'(6)};
     tag_written[first] = 0;
     tag_freed[first]   = 0;
