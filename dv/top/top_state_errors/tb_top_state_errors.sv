@@ -25,7 +25,8 @@ module tb_top_state_errors;
 
   rbd_tb_top_env env ();
 
-  // Every stage must equal the fixed twin's
+  // Every stage must equal the fixed twin's, except in the bursts that a
+  // double-bit error ends
   initial env.exact_stages = STAGES_ALL;
 
   `include "rbd_recovery_tasks.svh"
@@ -34,12 +35,12 @@ module tb_top_state_errors;
   // Contexts of the target bursts
   // ==========================================================================
 
-  int       fault_ctx     [FAULTS];
-  rbd_tag_t fault_tag     [FAULTS];
-  bit       fault_armed   [FAULTS];
-  bit       fault_placed  [FAULTS];
-  int       fault_symbols [FAULTS];
-  int       state_events  [FAULTS][2];
+  int       fault_ctx        [FAULTS];
+  rbd_tag_t fault_tag        [FAULTS];
+  bit       fault_armed      [FAULTS];
+  bit       fault_placed     [FAULTS];
+  int       fault_symbols    [FAULTS];
+  int       state_events     [FAULTS] [2];
   int       stray_events = 0;
 
   initial begin
@@ -102,7 +103,8 @@ module tb_top_state_errors;
           env.dut.u_timing.active[ctx]) begin
         if (!IN_FETCH[f] && loop_idle(ctx)) begin
           env.dut.u_timing.u_loop_state.u_ram.g_flops.memory[ctx][FIRST_BIT] ^= 1'b1;
-          if (DOUBLE[f]) env.dut.u_timing.u_loop_state.u_ram.g_flops.memory[ctx][FIRST_BIT+1] ^= 1'b1;
+          if (DOUBLE[f])
+            env.dut.u_timing.u_loop_state.u_ram.g_flops.memory[ctx][FIRST_BIT+1] ^= 1'b1;
           fault_placed[f] = 1'b1;
         end else if (IN_FETCH[f] && fetch_idle(ctx)) begin
           env.dut.u_timing.u_fetch.u_state.u_ram.g_flops.memory[ctx][FIRST_BIT] ^= 1'b1;
@@ -111,8 +113,14 @@ module tb_top_state_errors;
           fault_placed[f] = 1'b1;
         end
         if (fault_placed[f])
-          $display("fault %0d placed in context %0d after %0d symbols, %s, %0d bits", f, ctx,
-                   fault_symbols[f], IN_FETCH[f] ? "fetch" : "loop", DOUBLE[f] ? 2 : 1);
+          $display(
+              "fault %0d placed in context %0d after %0d symbols, %s, %0d bits",
+              f,
+              ctx,
+              fault_symbols[f],
+              IN_FETCH[f] ? "fetch" : "loop",
+              DOUBLE[f] ? 2 : 1
+          );
       end
     end
   end
@@ -141,10 +149,10 @@ module tb_top_state_errors;
   // ==========================================================================
 
   initial begin
-    string       case_dir;
-    logic [31:0] corrected;
-    logic [31:0] uncorrected;
-    int          index;
+    string        case_dir;
+    logic  [31:0] corrected;
+    logic  [31:0] uncorrected;
+    int           index;
 
     bring_up(case_dir, CARRIERS, READY_PERCENT, SLOTS * SLOT_CLOCKS + 4 * TAIL_CLOCKS);
     start_case(case_dir);
@@ -169,8 +177,7 @@ module tb_top_state_errors;
       if (state_events[f][DOUBLE[f]] != 1 || state_events[f][!DOUBLE[f]] != 0)
         env.sb.error($sformatf("fault %0d did not give exactly one event of its kind", f));
     end
-    if (stray_events != 0)
-      env.sb.error($sformatf("%0d state events name no fault", stray_events));
+    if (stray_events != 0) env.sb.error($sformatf("%0d state events name no fault", stray_events));
 
     // Counters and log
     env.read_register(REG_CORRECTED, corrected);
@@ -182,6 +189,12 @@ module tb_top_state_errors;
     for (int f = 0; f < FAULTS; f++) begin
       if (log_matches(MEM_STATE, DOUBLE[f], fault_ctx[f], int'(fault_tag[f].gen)) != 1)
         env.sb.error($sformatf("fault %0d is not in the error log once", f));
+    end
+
+    // The fixed twin runs the ended bursts to their end, so only their
+    // stages are reported
+    for (int f = 0; f < FAULTS; f++) begin
+      if (DOUBLE[f]) env.exempt_stages(TERMINAL[f]);
     end
     close_test(CARRIERS);
   end
