@@ -68,7 +68,6 @@ module rbd_phase_tracker
   rbd_mod_e                    ctx_mod     [CONTEXTS];
   turn_t                       ctx_phase0  [CONTEXTS];
   logic signed [   FREQ_W-1:0] ctx_freq    [CONTEXTS];
-  logic        [SREGION_W-1:0] ctx_region  [CONTEXTS];
   logic                        est_fire;
   ctx_t                        est_ctx;
   logic                        done_valid;
@@ -78,6 +77,11 @@ module rbd_phase_tracker
 
   assign est_fire = est_valid && est_ready;
   assign est_ctx  = est.tag.ctx;
+
+  // Phase at symbol 0 from the phase at the preamble centre (symbol 31.5)
+  turn_t est_phase0;
+  assign est_phase0 = est.phase -
+      turn_t'(unsigned'((32'(est.freq) * (PREAMBLE_SYMBOLS - 1)) >>> 1));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -105,17 +109,12 @@ module rbd_phase_tracker
       ctx_mod[ctx_start.tag.ctx]      <= ctx_start.desc.modulation;
     end
 
-    // Phase at symbol 0 from the phase at the preamble centre (symbol 31.5)
-    if (est_fire) begin
-      ctx_freq[est_ctx] <= est.freq;
-      ctx_phase0[est_ctx] <= est.phase -
-          turn_t'(unsigned'((32'(est.freq) * (PREAMBLE_SYMBOLS - 1)) >>> 1));
-    end
-
-    if (region_grant_valid && region_grant.pool == POOL_SYMBOL) begin
-      ctx_region[region_grant.tag.ctx] <= region_grant.region;
+      if (est_fire) begin
+      ctx_freq[est_ctx]   <= est.freq;
+      ctx_phase0[est_ctx] <= est_phase0;
     end
   end
+
 
   // ==========================================================================
   // Measurement from the write stream
@@ -305,6 +304,9 @@ module rbd_phase_tracker
   logic signed   [SAMPLE_W-1:0] out_y;
   logic                         out_pop;
 
+  logic         emit_error_valid;
+  state_error_t emit_error;
+
   rbd_phase_tracker_emit #(
       .CONTEXTS (CONTEXTS),
       .OUT_DEPTH(OUT_DEPTH)
@@ -313,13 +315,15 @@ module rbd_phase_tracker
       .rst_n             (rst_n),
       .live              (active),
       .ctx_tag           (ctx_tag),
-      .ctx_data_len      (ctx_data_len),
-      .ctx_blocks        (ctx_blocks),
-      .ctx_freq          (ctx_freq),
-      .ctx_phase0        (ctx_phase0),
-      .ctx_region        (ctx_region),
-      .start_valid       (est_fire),
-      .start_ctx         (est_ctx),
+      .start_valid       (ctx_start_valid),
+      .start_tag         (ctx_start.tag),
+      .start_data_len    (ctx_start.desc.data_len),
+      .est_valid         (est_fire),
+      .est_tag           (est.tag),
+      .est_freq          (est.freq),
+      .est_phase0        (est_phase0),
+      .region_grant_valid(region_grant_valid),
+      .region_grant      (region_grant),
       .angle_valid       (angle_valid),
       .angle_tag         (angle_tag),
       .angle_preamble    (angle_preamble),
@@ -330,14 +334,13 @@ module rbd_phase_tracker
       .seg_block         (seg_block),
       .seg_phase         (seg_phase),
       .seg_slip          (seg_slip),
-      .slip_count        (slip_count),
-      .region_grant_valid(region_grant_valid),
-      .region_grant      (region_grant),
+      .seg_slips         (slip_count[seg_tag.ctx]),
       .region_req_valid  (region_req_valid),
       .region_req_ready  (region_req_ready),
       .region_req        (region_req),
       .symbuf_rd_valid   (symbuf_rd_valid),
       .symbuf_rd         (symbuf_rd),
+      .symbuf_rsp_valid  (symbuf_rsp_valid),
       .symbuf_rsp        (symbuf_rsp),
       .sym_freed_valid   (sym_freed_valid),
       .sym_freed         (sym_freed),
@@ -351,7 +354,9 @@ module rbd_phase_tracker
       .done_valid        (done_valid),
       .done_tag          (done_tag),
       .done_region       (done_region),
-      .done_slips        (done_slips)
+      .done_slips        (done_slips),
+      .error_valid       (emit_error_valid),
+      .error             (emit_error)
   );
 
   // ==========================================================================
@@ -393,32 +398,15 @@ module rbd_phase_tracker
 
   // Progress of the writes is taken from the write stream itself
   logic unused_inputs;
-  assign unused_inputs = ^{sym_written_valid, sym_written, symbuf_rsp_valid, est};
+  assign unused_inputs = ^{sym_written_valid, sym_written, est, emit_error_valid, emit_error};
 
   // ==========================================================================
   // Assertions
   // ==========================================================================
 
 `ifndef SYNTHESIS
-  logic     [1:0] read_due;
-  rbd_tag_t       read_tag [2];
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) read_due <= '0;
-    else read_due <= {read_due[0], symbuf_rd_valid};
-  end
-
-  always_ff @(posedge clk) begin
-    read_tag[0] <= symbuf_rd.tag;
-    read_tag[1] <= read_tag[0];
-  end
-
   a_read_accepted :
   assert property (@(posedge clk) disable iff (!rst_n) symbuf_rd_valid |-> symbuf_rd_ready);
-  a_response_in_step :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      read_due[1] && active[read_tag[1].ctx] && ctx_tag[read_tag[1].ctx] == read_tag[1] &&
-      !(kill_valid && kill.tag == read_tag[1]) |-> symbuf_rsp_valid);
 `endif
 
 endmodule

@@ -1,5 +1,5 @@
 // ============================================================================
-// rbd_phase_tracker_emit.sv : emission order, interpolation and derotation
+// rbd_phase_tracker_emit.sv : emission state, piece choice and LLR regions
 // ============================================================================
 
 module rbd_phase_tracker_emit
@@ -13,13 +13,16 @@ module rbd_phase_tracker_emit
     input  logic                                   rst_n,
     input  logic            [        CONTEXTS-1:0] live,
     input  rbd_tag_t                               ctx_tag           [CONTEXTS],
-    input  logic            [          DLEN_W-1:0] ctx_data_len      [CONTEXTS],
-    input  block_t                                 ctx_blocks        [CONTEXTS],
-    input  logic signed     [          FREQ_W-1:0] ctx_freq          [CONTEXTS],
-    input  turn_t                                  ctx_phase0        [CONTEXTS],
-    input  logic            [       SREGION_W-1:0] ctx_region        [CONTEXTS],
+    // Allocation
     input  logic                                   start_valid,
-    input  logic            [$clog2(CONTEXTS)-1:0] start_ctx,
+    input  rbd_tag_t                               start_tag,
+    input  logic            [          DLEN_W-1:0] start_data_len,
+    input  logic                                   est_valid,
+    input  rbd_tag_t                               est_tag,
+    input  logic signed     [          FREQ_W-1:0] est_freq,
+    input  turn_t                                  est_phase0,
+    input  logic                                   region_grant_valid,
+    input  rbd_region_t                            region_grant,
     // Measured angles and smoothed phases
     input  logic                                   angle_valid,
     input  rbd_tag_t                               angle_tag,
@@ -31,16 +34,15 @@ module rbd_phase_tracker_emit
     input  block_t                                 seg_block,
     input  turn_t                                  seg_phase,
     input  logic                                   seg_slip,
-    input  logic            [          SLIP_W-1:0] slip_count        [CONTEXTS],
+    input  logic            [          SLIP_W-1:0] seg_slips,
     // LLR region
-    input  logic                                   region_grant_valid,
-    input  rbd_region_t                            region_grant,
     output logic                                   region_req_valid,
     input  logic                                   region_req_ready,
     output rbd_region_req_t                        region_req,
     // Symbol buffer
     output logic                                   symbuf_rd_valid,
     output rbd_symbuf_rd_t                         symbuf_rd,
+    input  logic                                   symbuf_rsp_valid,
     input  rbd_symbuf_rsp_t                        symbuf_rsp,
     output logic                                   sym_freed_valid,
     output rbd_sym_count_t                         sym_freed,
@@ -56,147 +58,143 @@ module rbd_phase_tracker_emit
     output logic                                   done_valid,
     output rbd_tag_t                               done_tag,
     output logic            [       SREGION_W-1:0] done_region,
-    output logic            [          SLIP_W-1:0] done_slips
+    output logic            [          SLIP_W-1:0] done_slips,
+    // State RAM errors
+    output logic                                   error_valid,
+    output state_error_t                           error
 );
 
   localparam int CTX_BITS = $clog2(CONTEXTS);
   localparam int PREPARED = 4;
   localparam int URGENT_BLOCKS = 6;
+  localparam int QUEUE_DEPTH = 4;
+  localparam int EVENT_DEPTH = 8;
+  localparam int WORD_W = $bits(emit_word_t);
+  localparam int LATENCY = state_latency(WORD_W);
 
   typedef logic [CTX_BITS-1:0] ctx_t;
 
   // ==========================================================================
-  // Per-context emission state
+  // Flags seen for every context
   // ==========================================================================
 
-  piece_e                           piece          [CONTEXTS];
-  block_t                           piece_block    [CONTEXTS];
-  turn_t                            phase_prev     [CONTEXTS];
-  turn_t                            preamble_angle [CONTEXTS];
-  block_t                           measured       [CONTEXTS];
-  block_t                           set_up         [CONTEXTS];
-  logic   [           CONTEXTS-1:0] preamble_ready;
-  logic   [           CONTEXTS-1:0] busy;
-  logic   [           CONTEXTS-1:0] llr_wanted;
-  logic   [           CONTEXTS-1:0] llr_asked;
-  logic   [           CONTEXTS-1:0] llr_granted;
+  // Ready and urgent are set from the state word each time it is written,
+  // and a context is busy from its pick to the write of its next piece
+  logic [CONTEXTS-1:0] ready;
+  logic [CONTEXTS-1:0] urgent;
+  logic [CONTEXTS-1:0] needs_llr;
+  logic [CONTEXTS-1:0] busy;
+  logic [CONTEXTS-1:0] llr_wanted;
+  logic [CONTEXTS-1:0] llr_asked;
+  logic [CONTEXTS-1:0] llr_granted;
 
   // ==========================================================================
-  // Angle and phase rings
+  // Update queues
   // ==========================================================================
 
-  logic                             theta_rd_en;
-  logic   [  CTX_BITS+Z_RING_W-1:0] theta_rd_addr;
-  turn_t                            theta_rd_data;
-  logic                             seg_rd_en;
-  logic   [CTX_BITS+SEG_RING_W-1:0] seg_rd_addr;
-  logic   [              PHASE_W:0] seg_rd_data;
-  logic                             angle_live;
-  logic                             seg_live;
+  // A start is issued in its own clock. The others wait in order of
+  // priority, so that an estimate and a grant are written before the
+  // preamble angle that lets the context be picked.
+  emit_item_t                           start_item;
+  emit_item_t                           est_in;
+  emit_item_t                           grant_in;
+  emit_item_t                           angle_in;
+  emit_item_t                           segment_in;
+  logic                                 grant_symbol;
+  logic                                 grant_llr_live;
+  logic       [                    3:0] queue_in_valid;
+  logic       [                    3:0] queue_in_ready;
+  logic       [                    3:0] queue_valid;
+  logic       [                    3:0] queue_pop;
+  emit_item_t                           queue_head     [4];
+  logic       [$clog2(EVENT_DEPTH+1)-1:0] unused_level [4];
 
-  assign angle_live = angle_valid && live[angle_tag.ctx] && ctx_tag[angle_tag.ctx] == angle_tag;
-  assign seg_live   = seg_valid && live[seg_tag.ctx] && ctx_tag[seg_tag.ctx] == seg_tag;
+  assign grant_symbol   = region_grant_valid && region_grant.pool == POOL_SYMBOL;
+  assign grant_llr_live = region_grant_valid && region_grant.pool == POOL_LLR &&
+      ctx_tag[region_grant.tag.ctx] == region_grant.tag;
 
-  rbd_ram_2p #(
-      .WIDTH(PHASE_W),
-      .DEPTH(CONTEXTS * Z_RING)
-  ) u_theta (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .wr_en  (angle_live && !angle_preamble),
-      .wr_addr({angle_tag.ctx, angle_block[Z_RING_W-1:0]}),
-      .wr_data(angle),
-      .rd_en  (theta_rd_en),
-      .rd_addr(theta_rd_addr),
-      .rd_data(theta_rd_data)
-  );
+  always_comb begin
+    start_item       = '0;
+    start_item.kind  = ITEM_START;
+    start_item.tag   = start_tag;
+    start_item.value = 16'(start_data_len);
+    est_in           = '0;
+    est_in.kind      = ITEM_EST;
+    est_in.tag       = est_tag;
+    est_in.angle     = est_phase0;
+    est_in.value     = 16'(unsigned'(est_freq));
+    grant_in         = '0;
+    grant_in.kind    = ITEM_GRANT;
+    grant_in.tag     = region_grant.tag;
+    grant_in.value   = 16'(region_grant.region);
+    angle_in         = '0;
+    angle_in.kind    = ITEM_ANGLE;
+    angle_in.tag     = angle_tag;
+    angle_in.flag    = angle_preamble;
+    angle_in.block   = angle_block;
+    angle_in.angle   = angle;
+    segment_in       = '0;
+    segment_in.kind  = ITEM_SEGMENT;
+    segment_in.tag   = seg_tag;
+    segment_in.flag  = seg_slip;
+    segment_in.block = seg_block;
+    segment_in.angle = seg_phase;
+    segment_in.value = 16'(seg_slips);
+  end
 
-  rbd_ram_2p #(
-      .WIDTH(PHASE_W + 1),
-      .DEPTH(CONTEXTS * SEG_RING)
-  ) u_segment (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .wr_en  (seg_live),
-      .wr_addr({seg_tag.ctx, seg_block[SEG_RING_W-1:0]}),
-      .wr_data({seg_slip, seg_phase}),
-      .rd_en  (seg_rd_en),
-      .rd_addr(seg_rd_addr),
-      .rd_data(seg_rd_data)
-  );
+  assign queue_in_valid = {
+    seg_valid && live[seg_tag.ctx] && ctx_tag[seg_tag.ctx] == seg_tag,
+    angle_valid && live[angle_tag.ctx] && ctx_tag[angle_tag.ctx] == angle_tag,
+    grant_symbol,
+    est_valid
+  };
+
+  for (genvar q = 0; q < 4; q++) begin : g_queue
+    localparam int DEPTH = q < 2 ? QUEUE_DEPTH : EVENT_DEPTH;
+
+    emit_item_t queue_in;
+    logic [$clog2(DEPTH+1)-1:0] level;
+
+    assign queue_in = q == 0 ? est_in : q == 1 ? grant_in : q == 2 ? angle_in : segment_in;
+    assign unused_level[q] = $bits(unused_level[q])'(level);
+
+    rbd_fifo #(
+        .T    (emit_item_t),
+        .DEPTH(DEPTH)
+    ) u_queue (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (queue_in_valid[q]),
+        .in_ready (queue_in_ready[q]),
+        .in_data  (queue_in),
+        .out_valid(queue_valid[q]),
+        .out_ready(queue_pop[q]),
+        .out_data (queue_head[q]),
+        .level    (level)
+    );
+  end
 
   // ==========================================================================
   // Piece choice
   // ==========================================================================
 
   logic [CONTEXTS-1:0] eligible;
-  logic [CONTEXTS-1:0] urgent;
+  logic [CONTEXTS-1:0] request_urgent;
+  logic [CONTEXTS-1:0] request;
   logic [CONTEXTS-1:0] unused_grant;
   ctx_t                pick_ctx;
   logic                pick;
+  logic                queue_issue;
   logic [         2:0] outstanding;
-  logic                prepared_ready;
+  logic                run_dropped;
+  logic                prepared_pop;
 
-  // A context is urgent once its region holds about six blocks behind the
-  // piece it waits to send, which leaves it about 50 writes of room
-  always_comb begin
-    for (int c = 0; c < CONTEXTS; c++) begin
-      logic [BLOCK_W:0] seen;
-      logic [BLOCK_W:0] base;
-      logic             ready;
-      seen = {1'b0, measured[c]};
-      base = {1'b0, piece_block[c]};
-      case (piece[c])
-        PIECE_PREAMBLE: begin
-          ready     = preamble_ready[c];
-          urgent[c] = seen >= (BLOCK_W + 1)'(unsigned'(URGENT_BLOCKS - 2));
-        end
-        PIECE_FIRST: begin
-          ready     = measured[c] > piece_block[c];
-          urgent[c] = seen >= (BLOCK_W + 1)'(unsigned'(URGENT_BLOCKS));
-        end
-        PIECE_DATA: begin
-          ready     = set_up[c] > piece_block[c] && llr_granted[c];
-          urgent[c] = seen >= base + (BLOCK_W + 1)'(unsigned'(URGENT_BLOCKS));
-        end
-        PIECE_PILOT: begin
-          ready     = measured[c] > piece_block[c];
-          urgent[c] = seen >= base + (BLOCK_W + 1)'(unsigned'(URGENT_BLOCKS - LOOKAHEAD));
-        end
-        PIECE_DONE: begin
-          ready     = 1'b0;
-          urgent[c] = 1'b0;
-        end
-        default: begin
-          ready     = 1'b0;
-          urgent[c] = 1'b0;
-        end
-      endcase
-      eligible[c] = live[c] && ready;
-    end
-  end
-
-  // The pick works on the readiness of the clock before, so that the
-  // arbiter starts from flops. A context picked in that clock is already
-  // marked busy and drops out here. Urgent contexts are served first.
-  logic [CONTEXTS-1:0] eligible_held;
-  logic [CONTEXTS-1:0] urgent_held;
-  logic [CONTEXTS-1:0] request_urgent;
-  logic [CONTEXTS-1:0] request;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      eligible_held <= '0;
-      urgent_held   <= '0;
-    end else begin
-      eligible_held <= eligible;
-      urgent_held   <= eligible & urgent;
-    end
-  end
-
-  assign request_urgent = urgent_held & ~busy & live;
-  assign request = request_urgent != '0 ? request_urgent : eligible_held & ~busy & live;
-  assign pick = request != '0 && outstanding < 3'(unsigned'(PREPARED));
+  // Urgent contexts are served first
+  assign eligible       = live & ready & (~needs_llr | llr_granted) & ~busy;
+  assign request_urgent = eligible & urgent;
+  assign request        = request_urgent != '0 ? request_urgent : eligible;
+  assign queue_issue    = start_valid || queue_valid != '0;
+  assign pick           = !queue_issue && request != '0 && outstanding < 3'(unsigned'(PREPARED));
 
   rbd_rr_arbiter #(
       .N(CONTEXTS)
@@ -209,235 +207,346 @@ module rbd_phase_tracker_emit
       .grant_index(pick_ctx)
   );
 
-  // Next piece of the picked context
-  piece_e pick_next;
-  block_t pick_next_block;
+  // Runs picked and not yet taken by the lanes
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) outstanding <= '0;
+    else outstanding <= outstanding + 3'(pick) - 3'(prepared_pop) - 3'(run_dropped);
+  end
 
+  // ==========================================================================
+  // State read
+  // ==========================================================================
+
+  logic       issue;
+  emit_item_t issue_item;
+
+  always_comb begin
+    queue_pop  = '0;
+    issue_item = start_item;
+    if (!start_valid) begin
+      for (int q = 3; q >= 0; q--) begin
+        if (queue_valid[q]) begin
+          queue_pop  = 4'(1 << q);
+          issue_item = queue_head[q];
+        end
+      end
+      if (queue_valid == '0) begin
+        issue_item      = '0;
+        issue_item.kind = ITEM_PICK;
+        issue_item.tag  = ctx_tag[pick_ctx];
+      end
+    end
+  end
+
+  assign issue = queue_issue || pick;
+
+  logic                           rd_valid;
+  logic       [     CTX_BITS-1:0] rd_valid_addr;
+  emit_word_t                     rd_word;
+  logic                           rd_corrected;
+  logic                           rd_uncorrectable;
+  logic       [              7:0] rd_syndrome;
+  logic                           wr_en;
+  emit_word_t                     wr_word;
+  logic       [      LATENCY-1:0] item_valid;
+  emit_item_t [      LATENCY-1:0] item;
+
+  rbd_state_ram #(
+      .WIDTH(WORD_W),
+      .DEPTH(CONTEXTS)
+  ) u_state (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .rd_en           (issue),
+      .rd_addr         (issue_item.tag.ctx),
+      .rd_valid        (rd_valid),
+      .rd_valid_addr   (rd_valid_addr),
+      .rd_data         (rd_word),
+      .rd_corrected    (rd_corrected),
+      .rd_uncorrectable(rd_uncorrectable),
+      .rd_syndrome     (rd_syndrome),
+      .wr_en           (wr_en),
+      .wr_addr         (item[LATENCY-1].tag.ctx),
+      .wr_data         (wr_word)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) item_valid <= '0;
+    else item_valid <= {item_valid[LATENCY-2:0], issue};
+  end
+
+  always_ff @(posedge clk) begin
+    item[0] <= issue_item;
+    for (int k = 1; k < LATENCY; k++) item[k] <= item[k-1];
+  end
+
+  // ==========================================================================
+  // Update
+  // ==========================================================================
+
+  logic       d_valid;
+  emit_item_t d;
+  ctx_t       d_ctx;
+  logic       d_live;
+  logic       d_bad;
+  logic       d_accept;
+  emit_word_t d_word;
+  piece_e     next_piece;
+  block_t     next_block;
+
+  assign d_valid  = item_valid[LATENCY-1];
+  assign d        = item[LATENCY-1];
+  assign d_ctx    = d.tag.ctx;
+  assign d_live   = ctx_tag[d_ctx] == d.tag &&
+      (d.kind == ITEM_START || d.kind == ITEM_EST || d.kind == ITEM_GRANT || live[d_ctx]);
+  assign d_bad    = d.kind != ITEM_START && rd_uncorrectable;
+  assign d_accept = d_valid && d_live && !d_bad;
+  assign d_word   = rd_word;
+
+  // Next piece of a picked context
   always_comb begin
     block_t blocks;
     block_t block;
-    blocks          = ctx_blocks[pick_ctx];
-    block           = piece_block[pick_ctx];
-    pick_next       = piece[pick_ctx];
-    pick_next_block = block;
-    case (piece[pick_ctx])
+    blocks     = block_count(d_word.data_len);
+    block      = d_word.piece_block;
+    next_piece = d_word.piece;
+    next_block = block;
+    case (d_word.piece)
       PIECE_PREAMBLE: begin
-        pick_next       = PIECE_FIRST;
-        pick_next_block = '0;
+        next_piece = PIECE_FIRST;
+        next_block = '0;
       end
       PIECE_FIRST: begin
         if (block == blocks - 1'b1 || block == block_t'(LOOKAHEAD)) begin
-          pick_next       = PIECE_DATA;
-          pick_next_block = '0;
+          next_piece = PIECE_DATA;
+          next_block = '0;
         end else begin
-          pick_next_block = block + 1'b1;
+          next_block = block + 1'b1;
         end
       end
       PIECE_DATA: begin
         if (block == blocks - 1'b1) begin
-          pick_next = PIECE_DONE;
+          next_piece = PIECE_DONE;
         end else if (block + block_t'(LOOKAHEAD + 1) <= blocks - 1'b1) begin
-          pick_next       = PIECE_PILOT;
-          pick_next_block = block + block_t'(LOOKAHEAD + 1);
+          next_piece = PIECE_PILOT;
+          next_block = block + block_t'(LOOKAHEAD + 1);
         end else begin
-          pick_next_block = block + 1'b1;
+          next_block = block + 1'b1;
         end
       end
       PIECE_PILOT: begin
-        pick_next       = PIECE_DATA;
-        pick_next_block = block - block_t'(LOOKAHEAD);
+        next_piece = PIECE_DATA;
+        next_block = block - block_t'(LOOKAHEAD);
       end
       PIECE_DONE: ;
       default: ;
     endcase
   end
 
-  // ==========================================================================
-  // Run preparation
-  // ==========================================================================
+  always_comb begin
+    wr_word = d_word;
+    case (d.kind)
+      ITEM_PICK: begin
+        wr_word.piece       = next_piece;
+        wr_word.piece_block = next_block;
+      end
+      ITEM_START: begin
+        wr_word          = '0;
+        wr_word.piece    = PIECE_PREAMBLE;
+        wr_word.data_len = DLEN_W'(d.value);
+      end
+      ITEM_EST: begin
+        wr_word.freq   = signed'(FREQ_W'(d.value));
+        wr_word.phase0 = d.angle;
+      end
+      ITEM_GRANT: wr_word.region = SREGION_W'(d.value);
+      ITEM_ANGLE: begin
+        if (d.flag) begin
+          wr_word.preamble_angle = d.angle;
+          wr_word.preamble_ready = 1'b1;
+        end else begin
+          wr_word.measured = d.block + 1'b1;
+        end
+      end
+      ITEM_SEGMENT: begin
+        wr_word.set_up     = d.block + 1'b1;
+        wr_word.last_phase = d.angle;
+      end
+      default: ;
+    endcase
+  end
 
-  logic                   p0_valid;
-  ctx_t                   p0_ctx;
-  rbd_tag_t               p0_tag;
-  piece_e                 p0_piece;
-  block_t                 p0_block;
-  logic      [DLEN_W-1:0] p0_data_len;
-  block_t                 p0_blocks;
-  logic                   p1_valid;
-  geometry_t              p1;
-  logic                   p2_valid;
-  geometry_t              p2;
-  logic                   p3_valid;
-  geometry_t              p3;
-  turn_t                  p3_theta;
-  logic      [ PHASE_W:0] p3_segment;
+  assign wr_en = d_accept;
+
+  // Readiness of the piece the context waits to send. A context is urgent
+  // once its region holds about six blocks behind that piece, which leaves it
+  // about 50 writes of room.
+  logic word_ready;
+  logic word_urgent;
+
+  always_comb begin
+    logic [BLOCK_W:0] seen;
+    logic [BLOCK_W:0] base;
+    seen = {1'b0, wr_word.measured};
+    base = {1'b0, wr_word.piece_block};
+    case (wr_word.piece)
+      PIECE_PREAMBLE: begin
+        word_ready  = wr_word.preamble_ready;
+        word_urgent = seen >= (BLOCK_W + 1)'(unsigned'(URGENT_BLOCKS - 2));
+      end
+      PIECE_FIRST: begin
+        word_ready  = wr_word.measured > wr_word.piece_block;
+        word_urgent = seen >= (BLOCK_W + 1)'(unsigned'(URGENT_BLOCKS));
+      end
+      PIECE_DATA: begin
+        word_ready  = wr_word.set_up > wr_word.piece_block;
+        word_urgent = seen >= base + (BLOCK_W + 1)'(unsigned'(URGENT_BLOCKS));
+      end
+      PIECE_PILOT: begin
+        word_ready  = wr_word.measured > wr_word.piece_block;
+        word_urgent = seen >= base + (BLOCK_W + 1)'(unsigned'(URGENT_BLOCKS - LOOKAHEAD));
+      end
+      PIECE_DONE: begin
+        word_ready  = 1'b0;
+        word_urgent = 1'b0;
+      end
+      default: begin
+        word_ready  = 1'b0;
+        word_urgent = 1'b0;
+      end
+    endcase
+  end
+
+  logic update_flags;
+  assign update_flags = d_valid && d_live;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      p0_valid <= 1'b0;
-      p1_valid <= 1'b0;
-      p2_valid <= 1'b0;
-      p3_valid <= 1'b0;
+      ready       <= '0;
+      urgent      <= '0;
+      needs_llr   <= '0;
+      busy        <= '0;
+      llr_wanted  <= '0;
+      llr_asked   <= '0;
+      llr_granted <= '0;
     end else begin
-      p0_valid <= pick;
-      p1_valid <= p0_valid;
-      p2_valid <= p1_valid;
-      p3_valid <= p2_valid;
+      if (d_valid && d.kind == ITEM_PICK) busy[d_ctx] <= 1'b0;
+      if (pick) busy[pick_ctx] <= 1'b1;
+      if (update_flags) begin
+        ready[d_ctx]     <= !d_bad && word_ready;
+        urgent[d_ctx]    <= !d_bad && word_urgent;
+        needs_llr[d_ctx] <= wr_word.piece == PIECE_DATA;
+        if (d_accept && d.kind == ITEM_PICK && next_piece == PIECE_DATA &&
+            d_word.piece == PIECE_FIRST)
+          llr_wanted[d_ctx] <= 1'b1;
+      end
+      if (region_req_valid && region_req_ready) llr_asked[region_req.tag.ctx] <= 1'b1;
+      if (grant_llr_live) llr_granted[region_grant.tag.ctx] <= 1'b1;
+      // A start wins over an update of the instance before it
+      if (start_valid) begin
+        ready[start_tag.ctx]       <= 1'b0;
+        urgent[start_tag.ctx]      <= 1'b0;
+        needs_llr[start_tag.ctx]   <= 1'b0;
+        busy[start_tag.ctx]        <= 1'b0;
+        llr_wanted[start_tag.ctx]  <= 1'b0;
+        llr_asked[start_tag.ctx]   <= 1'b0;
+        llr_granted[start_tag.ctx] <= 1'b0;
+      end
     end
   end
 
-  always_ff @(posedge clk) begin
-    p0_ctx      <= pick_ctx;
-    p0_tag      <= ctx_tag[pick_ctx];
-    p0_piece    <= piece[pick_ctx];
-    p0_block    <= piece_block[pick_ctx];
-    p0_data_len <= ctx_data_len[pick_ctx];
-    p0_blocks   <= ctx_blocks[pick_ctx];
+  // Errors, with the corrected word written back by the update
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) error_valid <= 1'b0;
+    else error_valid <= d_valid && d_live && d.kind != ITEM_START &&
+        (rd_corrected || rd_uncorrectable);
   end
 
   always_ff @(posedge clk) begin
-    logic   [    DLEN_W-1:0] data_len;
-    block_t                  blocks;
-    block_t                  block;
-    logic   [HALF_POS_W-1:0] target;
-    data_len = p0_data_len;
-    blocks   = p0_blocks;
-    block    = p0_block;
-    target   = pilot_centre(block, data_len);
-    p1 <= '0;
-    p1.ctx <= p0_ctx;
-    p1.tag <= p0_tag;
-    p1.piece <= p0_piece;
-    p1.block <= block;
-    p1.anchor <= block == '0 ? PREAMBLE_CENTRE : pilot_centre(block - 1'b1, data_len);
-    p1.span <= 8'(target - (block == '0 ? PREAMBLE_CENTRE : pilot_centre(block - 1'b1, data_len)));
-    case (p0_piece)
-      PIECE_PREAMBLE: begin
-        p1.start        <= '0;
-        p1.length       <= 6'(PREAMBLE_SYMBOLS - 1);
-        p1.freed_counts <= 1'b1;
-      end
-      PIECE_FIRST: begin
-        p1.start  <= pilot_pos(block, data_len);
-        p1.length <= 6'(PILOT_SYMBOLS - 1);
-        p1.freed  <= pos_t'(PREAMBLE_SYMBOLS);
-      end
-      PIECE_DATA: begin
-        p1.start        <= segment_start(block);
-        p1.length       <= segment_len(block, data_len) - 1'b1;
-        p1.burst_end    <= block == blocks - 1'b1;
-        p1.freed_counts <= 1'b1;
-      end
-      PIECE_PILOT, PIECE_DONE: begin
-        p1.start  <= pilot_pos(block, data_len);
-        p1.length <= 6'(PILOT_SYMBOLS - 1);
-        p1.freed  <= segment_start(block - block_t'(LOOKAHEAD));
-      end
-      default: begin
-        p1.start  <= pilot_pos(block, data_len);
-        p1.length <= 6'(PILOT_SYMBOLS - 1);
-        p1.freed  <= segment_start(block - block_t'(LOOKAHEAD));
-      end
-    endcase
+    error.tag           <= d.tag;
+    error.uncorrectable <= rd_uncorrectable;
+    error.syndrome      <= rd_syndrome;
   end
 
-  assign theta_rd_en   = p1_valid;
-  assign theta_rd_addr = {p1.ctx, p1.block[Z_RING_W-1:0]};
-  assign seg_rd_en     = p1_valid;
-  assign seg_rd_addr   = {p1.ctx, p1.block[SEG_RING_W-1:0]};
+  // ==========================================================================
+  // Run preparation and lanes
+  // ==========================================================================
 
-  // The ring words are taken into flops before they are used
-  always_ff @(posedge clk) begin
-    p2         <= p1;
-    p3         <= p2;
-    p3_theta   <= theta_rd_data;
-    p3_segment <= seg_rd_data;
-  end
+  run_request_t run_request;
+  logic         run_valid;
+  segment_t     segment_entry;
+  logic         prepared_valid;
+  run_t         prepared;
 
-  run_t  p3_run;
-  turn_t p3_left;
-  turn_t p3_right;
-  turn_t p3_delta;
-
-  assign p3_left  = p3.block == '0 ? preamble_angle[p3.ctx] : phase_prev[p3.ctx];
-  assign p3_right = p3_segment[PHASE_W-1:0];
-  assign p3_delta = p3_right - p3_left;
+  assign run_valid   = d_accept && d.kind == ITEM_PICK;
+  assign run_dropped = d_valid && d.kind == ITEM_PICK && !d_accept;
 
   always_comb begin
-    p3_run = '0;
-    p3_run.geometry = p3;
-    p3_run.slip = p3_segment[PHASE_W];
-    p3_run.right = p3_right;
-    p3_run.slope = SLOPE_W'(signed'(p3_delta)) * SLOPE_W'(signed'({1'b0, SPAN_INVERSE[p3.span]}));
-    case (p3.piece)
-      PIECE_PREAMBLE:                       p3_run.left = preamble_angle[p3.ctx];
-      PIECE_DATA:                           p3_run.left = p3_left;
-      PIECE_FIRST, PIECE_PILOT, PIECE_DONE: p3_run.left = p3_theta;
-      default:                              p3_run.left = p3_theta;
-    endcase
+    run_request                = '0;
+    run_request.tag            = d.tag;
+    run_request.piece          = d_word.piece;
+    run_request.block          = d_word.piece_block;
+    run_request.data_len       = d_word.data_len;
+    run_request.preamble_angle = d_word.preamble_angle;
+    run_request.burst.freq     = d_word.freq;
+    run_request.burst.phase0   = d_word.phase0;
+    run_request.burst.region   = d_word.region;
+    segment_entry              = '0;
+    segment_entry.slips        = SLIP_W'(d.value);
+    segment_entry.slip         = d.flag;
+    segment_entry.left         = d_word.last_phase;
+    segment_entry.phase        = d.angle;
   end
 
-  logic                          prepared_valid;
-  run_t                          prepared;
-  logic                          prepared_pop;
-  logic [$clog2(PREPARED+1)-1:0] prepared_level;
-
-  rbd_fifo #(
-      .T    (run_t),
-      .DEPTH(PREPARED)
-  ) u_prepared (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (p3_valid),
-      .in_ready (prepared_ready),
-      .in_data  (p3_run),
-      .out_valid(prepared_valid),
-      .out_ready(prepared_pop),
-      .out_data (prepared),
-      .level    (prepared_level)
+  rbd_phase_tracker_run #(
+      .CONTEXTS(CONTEXTS),
+      .PREPARED(PREPARED)
+  ) u_run (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .theta_wr_valid  (queue_in_valid[2] && !angle_preamble),
+      .theta_wr_ctx    (angle_tag.ctx),
+      .theta_wr_index  (angle_block[Z_RING_W-1:0]),
+      .theta_wr_angle  (angle),
+      .segment_wr_valid(d_accept && d.kind == ITEM_SEGMENT),
+      .segment_wr_ctx  (d_ctx),
+      .segment_wr_index(d.block[SEG_RING_W-1:0]),
+      .segment_wr      (segment_entry),
+      .request_valid   (run_valid),
+      .request         (run_request),
+      .prepared_valid  (prepared_valid),
+      .prepared        (prepared),
+      .prepared_pop    (prepared_pop)
   );
-
-  // Runs picked and not yet taken by the engine
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) outstanding <= '0;
-    else outstanding <= outstanding + 3'(pick) - 3'(prepared_pop);
-  end
-
-  // ==========================================================================
-  // Run lanes and symbol pipeline
-  // ==========================================================================
 
   rbd_phase_tracker_lanes #(
       .CONTEXTS (CONTEXTS),
       .OUT_DEPTH(OUT_DEPTH)
   ) u_lanes (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .live           (live),
-      .ctx_tag        (ctx_tag),
-      .ctx_freq       (ctx_freq),
-      .ctx_phase0     (ctx_phase0),
-      .ctx_region     (ctx_region),
-      .slip_count     (slip_count),
-      .prepared_valid (prepared_valid),
-      .prepared       (prepared),
-      .prepared_pop   (prepared_pop),
-      .symbuf_rd_valid(symbuf_rd_valid),
-      .symbuf_rd      (symbuf_rd),
-      .symbuf_rsp     (symbuf_rsp),
-      .sym_freed_valid(sym_freed_valid),
-      .sym_freed      (sym_freed),
-      .out_valid      (out_valid),
-      .out_tag        (out_tag),
-      .out_kind       (out_kind),
-      .out_last       (out_last),
-      .out_x          (out_x),
-      .out_y          (out_y),
-      .out_pop        (out_pop),
-      .done_valid     (done_valid),
-      .done_tag       (done_tag),
-      .done_region    (done_region),
-      .done_slips     (done_slips)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .live            (live),
+      .ctx_tag         (ctx_tag),
+      .prepared_valid  (prepared_valid),
+      .prepared        (prepared),
+      .prepared_pop    (prepared_pop),
+      .symbuf_rd_valid (symbuf_rd_valid),
+      .symbuf_rd       (symbuf_rd),
+      .symbuf_rsp_valid(symbuf_rsp_valid),
+      .symbuf_rsp      (symbuf_rsp),
+      .sym_freed_valid (sym_freed_valid),
+      .sym_freed       (sym_freed),
+      .out_valid       (out_valid),
+      .out_tag         (out_tag),
+      .out_kind        (out_kind),
+      .out_last        (out_last),
+      .out_x           (out_x),
+      .out_y           (out_y),
+      .out_pop         (out_pop),
+      .done_valid      (done_valid),
+      .done_tag        (done_tag),
+      .done_region     (done_region),
+      .done_slips      (done_slips)
   );
 
   // ==========================================================================
@@ -447,7 +556,6 @@ module rbd_phase_tracker_emit
   logic [CONTEXTS-1:0] asking;
   ctx_t                ask_ctx;
   logic                ask_any;
-
   logic [CONTEXTS-1:0] unused_ask_grant;
 
   assign asking  = llr_wanted & ~llr_asked & ~llr_granted & live;
@@ -479,73 +587,33 @@ module rbd_phase_tracker_emit
     end
   end
 
-  // ==========================================================================
-  // State updates
-  // ==========================================================================
-
-  logic grant_live;
-  assign grant_live = region_grant_valid && region_grant.pool == POOL_LLR &&
-      ctx_tag[region_grant.tag.ctx] == region_grant.tag;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      preamble_ready <= '0;
-      busy           <= '0;
-      llr_wanted     <= '0;
-      llr_asked      <= '0;
-      llr_granted    <= '0;
-    end else begin
-      if (pick) busy[pick_ctx] <= 1'b1;
-      if (p3_valid) busy[p3.ctx] <= 1'b0;
-      if (pick && pick_next == PIECE_DATA && piece[pick_ctx] == PIECE_FIRST)
-        llr_wanted[pick_ctx] <= 1'b1;
-      if (region_req_valid && region_req_ready) llr_asked[region_req.tag.ctx] <= 1'b1;
-      if (grant_live) llr_granted[region_grant.tag.ctx] <= 1'b1;
-      if (angle_live && angle_preamble) preamble_ready[angle_tag.ctx] <= 1'b1;
-      if (start_valid) begin
-        preamble_ready[start_ctx] <= 1'b0;
-        busy[start_ctx]           <= 1'b0;
-        llr_wanted[start_ctx]     <= 1'b0;
-        llr_asked[start_ctx]      <= 1'b0;
-        llr_granted[start_ctx]    <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (pick) begin
-      piece[pick_ctx]       <= pick_next;
-      piece_block[pick_ctx] <= pick_next_block;
-    end
-    if (p3_valid && p3.piece == PIECE_DATA) phase_prev[p3.ctx] <= p3_right;
-    if (angle_live && angle_preamble) preamble_angle[angle_tag.ctx] <= angle;
-    if (angle_live && !angle_preamble) measured[angle_tag.ctx] <= angle_block + 1'b1;
-    if (seg_live) set_up[seg_tag.ctx] <= seg_block + 1'b1;
-    if (start_valid) begin
-      piece[start_ctx]       <= PIECE_PREAMBLE;
-      piece_block[start_ctx] <= '0;
-      measured[start_ctx]    <= '0;
-      set_up[start_ctx]      <= '0;
-    end
-  end
-
   logic unused_inputs;
-  assign unused_inputs = ^{unused_grant, unused_ask_grant, prepared_level, region_grant.region};
+  assign unused_inputs = ^{unused_grant, unused_ask_grant, unused_level, rd_valid_addr,
+                           region_grant.region};
 
   // ==========================================================================
   // Assertions
   // ==========================================================================
 
 `ifndef SYNTHESIS
-  a_prepared_room :
-  assert property (@(posedge clk) disable iff (!rst_n) p3_valid |-> prepared_ready);
+  a_queue_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (queue_in_valid & ~queue_in_ready) == '0);
+  a_state_in_step :
+  assert property (@(posedge clk) disable iff (!rst_n) d_valid == rd_valid);
+  a_state_address :
+  assert property (@(posedge clk) disable iff (!rst_n) d_valid |-> rd_valid_addr == d_ctx);
   a_request_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       region_req_valid && !region_req_ready |=> region_req_valid && $stable(
       region_req
   ));
   a_segment_in_order :
-  assert property (@(posedge clk) disable iff (!rst_n) seg_live |-> seg_block == set_up[seg_tag.ctx]);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      d_accept && d.kind == ITEM_SEGMENT |-> d.block == d_word.set_up);
+  a_picked_piece_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      d_accept && d.kind == ITEM_PICK |-> d_word.piece != PIECE_DONE);
 `endif
 
 endmodule

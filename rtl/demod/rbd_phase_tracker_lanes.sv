@@ -13,10 +13,6 @@ module rbd_phase_tracker_lanes
     input  logic                            rst_n,
     input  logic            [ CONTEXTS-1:0] live,
     input  rbd_tag_t                        ctx_tag        [CONTEXTS],
-    input  logic signed     [   FREQ_W-1:0] ctx_freq       [CONTEXTS],
-    input  turn_t                           ctx_phase0     [CONTEXTS],
-    input  logic            [SREGION_W-1:0] ctx_region     [CONTEXTS],
-    input  logic            [   SLIP_W-1:0] slip_count     [CONTEXTS],
     // Prepared runs
     input  logic                            prepared_valid,
     input  run_t                            prepared,
@@ -24,6 +20,7 @@ module rbd_phase_tracker_lanes
     // Symbol buffer
     output logic                            symbuf_rd_valid,
     output rbd_symbuf_rd_t                  symbuf_rd,
+    input  logic                            symbuf_rsp_valid,
     input  rbd_symbuf_rsp_t                 symbuf_rsp,
     output logic                            sym_freed_valid,
     output rbd_sym_count_t                  sym_freed,
@@ -46,6 +43,9 @@ module rbd_phase_tracker_lanes
   localparam int ROTATE_LATENCY = (SAMPLE_W + 1) / 2 + 3;
   localparam int CREDIT_W = $clog2(OUT_DEPTH + 1);
   localparam int LANES = 4;
+  localparam int READS = 8;
+  localparam int READ_W = $clog2(READS + 1);
+  localparam int RESPONSE_WAIT = 15;
 
   typedef logic [CTX_BITS-1:0] ctx_t;
   typedef logic [$clog2(LANES)-1:0] lane_t;
@@ -70,8 +70,9 @@ module rbd_phase_tracker_lanes
   logic  [   LANES-1:0] lane_open;
   logic  [   LANES-1:0] lane_clash;
   lane_t                fill_lane;
+  logic                 read_room;
 
-  assign issue     = lane_busy != '0 && credit_used < CREDIT_W'(unsigned'(OUT_DEPTH));
+  assign issue     = lane_busy != '0 && credit_used < CREDIT_W'(unsigned'(OUT_DEPTH)) && read_room;
   assign run       = lane_run[issue_lane];
   assign run_index = lane_index[issue_lane];
   assign run_end   = issue && run_index == run.geometry.length;
@@ -126,11 +127,13 @@ module rbd_phase_tracker_lanes
   // ==========================================================================
 
   typedef struct packed {
-    ctx_t          ctx;
-    rbd_tag_t      tag;
-    rbd_sym_kind_e kind;
-    logic          last;
-    logic          live;
+    ctx_t                        ctx;
+    rbd_tag_t                    tag;
+    rbd_sym_kind_e               kind;
+    logic                        last;
+    logic                        live;
+    logic        [SREGION_W-1:0] region;
+    logic        [   SLIP_W-1:0] slips;
   } sym_side_t;
 
   logic            e1_valid;
@@ -152,6 +155,8 @@ module rbd_phase_tracker_lanes
     e1_side.tag <= run.geometry.tag;
     e1_side.last <= run.geometry.burst_end && run_index == run.geometry.length;
     e1_side.live <= 1'b0;
+    e1_side.region <= run.burst.region;
+    e1_side.slips <= run.burst.slips;
     case (run.geometry.piece)
       PIECE_PREAMBLE:                       e1_side.kind <= SYM_PREAMBLE;
       PIECE_DATA:                           e1_side.kind <= SYM_DATA;
@@ -166,7 +171,7 @@ module rbd_phase_tracker_lanes
 
   assign symbuf_rd_valid  = e1_valid && e1_live;
   assign symbuf_rd.tag    = e1_side.tag;
-  assign symbuf_rd.region = ctx_region[e1_side.ctx];
+  assign symbuf_rd.region = e1_side.region;
   assign symbuf_rd.index  = e1_pos;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -200,8 +205,8 @@ module rbd_phase_tracker_lanes
     e2_side.live <= e1_live;
     e2_run <= e1_run;
     e2_offset <= e1_offset;
-    e2_nco       <= ctx_phase0[e1_side.ctx] +
-        turn_t'(unsigned'(32'(ctx_freq[e1_side.ctx]) * signed'(32'(e1_pos))));
+    e2_nco       <= e1_run.burst.phase0 +
+        turn_t'(unsigned'(32'(e1_run.burst.freq) * signed'(32'(e1_pos))));
     e2_product   <= (SLOPE_W + HALF_POS_W + 1)'(signed'(e1_run.slope)) *
         (SLOPE_W + HALF_POS_W + 1)'(signed'({1'b0, e1_offset}));
   end
@@ -232,7 +237,98 @@ module rbd_phase_tracker_lanes
     e3_angle <= -(e2_nco + e2_phase);
   end
 
-  // The buffer answers in E3, and its word is registered before the CORDIC
+  // ==========================================================================
+  // Read responses
+  // ==========================================================================
+
+  // The buffer's answer can take any number of clocks, so each symbol waits
+  // in the side queue for its response. A read of a killed context can be
+  // dropped by the buffer, which answers every other read in order. Such a
+  // read is given up when a response of another context is waiting, or after
+  // RESPONSE_WAIT clocks at the head, longer than any response takes.
+  typedef struct packed {
+    sym_side_t side;
+    turn_t     angle;
+    logic      read;
+  } waiting_t;
+
+  localparam int WAIT_W = $clog2(RESPONSE_WAIT + 1);
+
+  waiting_t                     wait_in;
+  logic                         wait_in_ready;
+  logic                         wait_valid;
+  waiting_t                     wait_head;
+  logic                         wait_pop;
+  logic                         answer_valid;
+  logic                         answer_in_ready;
+  rbd_symbuf_rsp_t              answer;
+  logic                         answer_pop;
+  logic        [READ_W-1:0]     in_flight;
+  logic        [WAIT_W-1:0]     head_wait;
+  logic                         head_dead;
+  logic                         head_answered;
+  logic                         head_given_up;
+  logic        [READ_W-1:0]     unused_wait_level;
+  logic        [READ_W-1:0]     unused_answer_level;
+
+  always_comb begin
+    wait_in       = '0;
+    wait_in.side  = e3_side;
+    wait_in.angle = e3_angle;
+    wait_in.read  = e3_side.live;
+  end
+
+  rbd_fifo #(
+      .T    (waiting_t),
+      .DEPTH(READS)
+  ) u_waiting (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (e3_valid),
+      .in_ready (wait_in_ready),
+      .in_data  (wait_in),
+      .out_valid(wait_valid),
+      .out_ready(wait_pop),
+      .out_data (wait_head),
+      .level    (unused_wait_level)
+  );
+
+  rbd_fifo #(
+      .T    (rbd_symbuf_rsp_t),
+      .DEPTH(READS)
+  ) u_answers (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (symbuf_rsp_valid),
+      .in_ready (answer_in_ready),
+      .in_data  (symbuf_rsp),
+      .out_valid(answer_valid),
+      .out_ready(answer_pop),
+      .out_data (answer),
+      .level    (unused_answer_level)
+  );
+
+  assign head_dead     = !(live[wait_head.side.ctx] && ctx_tag[wait_head.side.ctx] == wait_head.side.tag);
+  assign head_answered = answer_valid && answer.tag == wait_head.side.tag;
+  assign head_given_up = head_dead && (answer_valid || head_wait == WAIT_W'(unsigned'(RESPONSE_WAIT)));
+  assign wait_pop      = wait_valid && (!wait_head.read || head_answered || head_given_up);
+  assign answer_pop    = wait_valid && wait_head.read && head_answered;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) head_wait <= '0;
+    else if (wait_pop || !wait_valid) head_wait <= '0;
+    else if (head_wait != WAIT_W'(unsigned'(RESPONSE_WAIT))) head_wait <= head_wait + 1'b1;
+  end
+
+  // Symbols issued and not yet out of the side queue
+  assign read_room = in_flight < READ_W'(unsigned'(READS));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) in_flight <= '0;
+    else in_flight <= in_flight + READ_W'(issue) - READ_W'(wait_pop);
+  end
+
+  // The response word is registered before the CORDIC
   logic                       e4_valid;
   sym_side_t                  e4_side;
   turn_t                      e4_angle;
@@ -241,14 +337,15 @@ module rbd_phase_tracker_lanes
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) e4_valid <= 1'b0;
-    else e4_valid <= e3_valid;
+    else e4_valid <= wait_pop;
   end
 
   always_ff @(posedge clk) begin
-    e4_side  <= e3_side;
-    e4_angle <= e3_angle;
-    e4_x     <= signed'(symbuf_rsp.data[SAMPLE_W-1:0]);
-    e4_y     <= signed'(symbuf_rsp.data[IQ_W-1:SAMPLE_W]);
+    e4_side      <= wait_head.side;
+    e4_side.live <= wait_head.side.live && head_answered;
+    e4_angle     <= wait_head.angle;
+    e4_x         <= signed'(answer.data[SAMPLE_W-1:0]);
+    e4_y         <= signed'(answer.data[IQ_W-1:SAMPLE_W]);
   end
 
   sym_side_t [ROTATE_LATENCY-1:0] rot_delay;
@@ -289,12 +386,13 @@ module rbd_phase_tracker_lanes
 
   always_ff @(posedge clk) begin
     done_tag    <= e4_side.tag;
-    done_region <= ctx_region[e4_side.ctx];
-    done_slips  <= slip_count[e4_side.ctx];
+    done_region <= e4_side.region;
+    done_slips  <= e4_side.slips;
   end
 
   logic unused_inputs;
-  assign unused_inputs = ^{symbuf_rsp.tag, symbuf_rsp.error, e1_index, e2_run, e2_offset};
+  assign unused_inputs = ^{answer.error, e1_index, e2_run, e2_offset, unused_wait_level,
+                           unused_answer_level};
 
   // ==========================================================================
   // Assertions
@@ -317,6 +415,13 @@ module rbd_phase_tracker_lanes
   assert property (@(posedge clk) disable iff (!rst_n) lanes_distinct);
   a_credit :
   assert property (@(posedge clk) disable iff (!rst_n) credit_used <= CREDIT_W'(unsigned'(OUT_DEPTH)));
+  a_waiting_room :
+  assert property (@(posedge clk) disable iff (!rst_n) e3_valid |-> wait_in_ready);
+  a_answer_room :
+  assert property (@(posedge clk) disable iff (!rst_n) symbuf_rsp_valid |-> answer_in_ready);
+  a_answer_expected :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      answer_valid && wait_valid && wait_head.read && !head_dead |-> head_answered);
 `endif
 
 endmodule

@@ -214,14 +214,100 @@ package rbd_phase_tracker_pkg;
     logic [7:0]            span;
   } geometry_t;
 
+  // Burst values every symbol of a run needs
+  typedef struct packed {
+    logic signed [FREQ_W-1:0]    freq;
+    turn_t                       phase0;
+    logic        [SREGION_W-1:0] region;
+    logic        [SLIP_W-1:0]    slips;
+  } burst_t;
+
   // Interpolation slope of a data segment
   typedef struct packed {
     geometry_t                 geometry;
+    burst_t                    burst;
     turn_t                     left;
     turn_t                     right;
     logic                      slip;
     logic signed [SLOPE_W-1:0] slope;
   } run_t;
+
+  // Smoothed phase of a block with the phase of the block before, as the
+  // segment ring holds it
+  typedef struct packed {
+    logic [SLIP_W-1:0] slips;
+    logic              slip;
+    turn_t             left;
+    turn_t             phase;
+  } segment_t;
+
+  // ==========================================================================
+  // State words
+  // ==========================================================================
+
+  // Clocks from a state RAM read to its data, as rbd_state_ram gives them
+  function automatic int state_latency(int width);
+    int segments;
+    int last_w;
+    int stored_w;
+    segments = (width + 63) / 64;
+    last_w   = width - (segments - 1) * 64;
+    stored_w = (segments - 1) * 72 + last_w + $clog2(last_w + $clog2(last_w) + 1) + 1;
+    return ram_read_latency(stored_w, RBD_CFG_DEFAULT.NUM_CONTEXTS) + 1;
+  endfunction
+
+  // Emission state of a context
+  typedef struct packed {
+    piece_e                      piece;
+    block_t                      piece_block;
+    block_t                      measured;
+    block_t                      set_up;
+    logic                        preamble_ready;
+    turn_t                       preamble_angle;
+    turn_t                       last_phase;
+    logic        [DLEN_W-1:0]    data_len;
+    logic signed [FREQ_W-1:0]    freq;
+    turn_t                       phase0;
+    logic        [SREGION_W-1:0] region;
+  } emit_word_t;
+
+  typedef enum logic [2:0] {
+    ITEM_PICK,
+    ITEM_START,
+    ITEM_EST,
+    ITEM_GRANT,
+    ITEM_ANGLE,
+    ITEM_SEGMENT
+  } emit_item_e;
+
+  // An emission state update. Start carries the data length in value, the
+  // estimate its frequency in value and phase at symbol 0 in angle, a grant
+  // its region in value, and a segment its slip count in value.
+  typedef struct packed {
+    emit_item_e       kind;
+    rbd_tag_t         tag;
+    logic             flag;
+    block_t           block;
+    turn_t            angle;
+    logic [15:0]      value;
+  } emit_item_t;
+
+  // A picked piece, for the run preparation
+  typedef struct packed {
+    rbd_tag_t              tag;
+    piece_e                piece;
+    block_t                block;
+    logic     [DLEN_W-1:0] data_len;
+    turn_t                 preamble_angle;
+    burst_t                burst;
+  } run_request_t;
+
+  // State RAM error of one context
+  typedef struct packed {
+    rbd_tag_t    tag;
+    logic        uncorrectable;
+    logic [7:0]  syndrome;
+  } state_error_t;
 
   // ==========================================================================
   // Burst geometry

@@ -5,6 +5,7 @@ rtl/demod/rbd_phase_tracker_drift.sv
 rtl/demod/rbd_phase_tracker_setup.sv
 rtl/demod/rbd_phase_tracker_smooth.sv
 rtl/demod/rbd_phase_tracker_lanes.sv
+rtl/demod/rbd_phase_tracker_run.sv
 rtl/demod/rbd_phase_tracker_emit.sv
 rtl/demod/rbd_phase_tracker_output.sv
 rtl/demod/rbd_phase_tracker.sv

@@ -7,7 +7,9 @@ module tb_phase_tracker
 #(
     parameter int BURSTS      = 9,
     parameter int MAX_SYMBOLS = 1400,
-    parameter int WATCHDOG    = 400_000
+    parameter int WATCHDOG    = 400_000,
+    // Clocks added to the symbol buffer's read response
+    parameter int RESPONSE_DELAY = 0
 );
 
   // Fixed-point model of the tracker
@@ -68,6 +70,8 @@ module tb_phase_tracker
   rbd_symbuf_rd_t    symbuf_rd;
   logic              symbuf_rsp_valid;
   rbd_symbuf_rsp_t   symbuf_rsp;
+  logic              buffer_rsp_valid;
+  rbd_symbuf_rsp_t   buffer_rsp;
   logic              sym_valid;
   logic              sym_ready;
   rbd_sym_t          sym;
@@ -96,8 +100,8 @@ module tb_phase_tracker
       .symbuf_rd_valid   (symbuf_rd_valid),
       .symbuf_rd_ready   (symbuf_rd_ready),
       .symbuf_rd         (symbuf_rd),
-      .symbuf_rsp_valid  (symbuf_rsp_valid),
-      .symbuf_rsp        (symbuf_rsp),
+      .symbuf_rsp_valid  (buffer_rsp_valid),
+      .symbuf_rsp        (buffer_rsp),
       .region_event_valid(region_grant_valid),
       .region_event      (region_event),
       .kill_valid        (kill_valid),
@@ -110,6 +114,23 @@ module tb_phase_tracker
       .mem_event         (mem_event),
       .sweep_done        (sweep_done)
   );
+
+  // Response delay line
+  logic            delay_valid[RESPONSE_DELAY+1];
+  rbd_symbuf_rsp_t delay_rsp  [RESPONSE_DELAY+1];
+
+  assign delay_valid[0]   = buffer_rsp_valid;
+  assign delay_rsp[0]     = buffer_rsp;
+  assign symbuf_rsp_valid = delay_valid[RESPONSE_DELAY];
+  assign symbuf_rsp       = delay_rsp[RESPONSE_DELAY];
+
+  for (genvar d = 1; d <= RESPONSE_DELAY; d++) begin : g_delay
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) delay_valid[d] <= 1'b0;
+      else delay_valid[d] <= delay_valid[d-1];
+    end
+    always_ff @(posedge clk) delay_rsp[d] <= delay_rsp[d-1];
+  end
 
   // LLR regions are granted a clock after the request is taken, as the
   // region pool does, unless the test holds them back
