@@ -9,41 +9,48 @@ module rbd_phase_tracker
     parameter rbd_cfg_t CFG   = RBD_CFG_DEFAULT,
     parameter type      sym_t = rbd_pkg::rbd_sym_t
 ) (
-    input  logic            clk,
-    input  logic            rst_n,
-    input  logic            ctx_start_valid,
-    input  rbd_ctx_start_t  ctx_start,
-    input  logic            kill_valid,
-    input  rbd_kill_t       kill,
-    input  logic            est_valid,
-    input  logic            est_ready,
-    input  rbd_est_t        est,
-    input  logic            region_grant_valid,
-    input  rbd_region_t     region_grant,
-    input  logic            symbuf_wr_valid,
-    input  logic            symbuf_wr_ready,
-    input  rbd_symbuf_wr_t  symbuf_wr,
-    input  logic            sym_written_valid,
-    input  rbd_sym_count_t  sym_written,
-    output logic            sym_freed_valid,
-    output rbd_sym_count_t  sym_freed,
-    output logic            symbuf_rd_valid,
-    input  logic            symbuf_rd_ready,
-    output rbd_symbuf_rd_t  symbuf_rd,
-    input  logic            symbuf_rsp_valid,
-    input  rbd_symbuf_rsp_t symbuf_rsp,
-    output logic            sym_valid,
-    input  logic            sym_ready,
-    output sym_t            sym,
-    output logic            region_req_valid,
-    input  logic            region_req_ready,
-    output rbd_region_req_t region_req,
-    output logic            region_release_valid,
-    input  logic            region_release_ready,
-    output rbd_region_t     region_release,
-    output logic            metric_valid,
-    input  logic            metric_ready,
-    output rbd_metric_t     metric
+    input  logic                  clk,
+    input  logic                  rst_n,
+    input  logic                  ctx_start_valid,
+    input  rbd_ctx_start_t        ctx_start,
+    input  logic                  kill_valid,
+    input  rbd_kill_t             kill,
+    input  logic                  est_valid,
+    input  logic                  est_ready,
+    input  rbd_est_t              est,
+    input  logic                  region_grant_valid,
+    input  rbd_region_t           region_grant,
+    input  logic                  symbuf_wr_valid,
+    input  logic                  symbuf_wr_ready,
+    input  rbd_symbuf_wr_t        symbuf_wr,
+    input  logic                  sym_written_valid,
+    input  rbd_sym_count_t        sym_written,
+    output logic                  sym_freed_valid,
+    output rbd_sym_count_t        sym_freed,
+    output logic                  symbuf_rd_valid,
+    input  logic                  symbuf_rd_ready,
+    output rbd_symbuf_rd_t        symbuf_rd,
+    input  logic                  symbuf_rsp_valid,
+    input  rbd_symbuf_rsp_t       symbuf_rsp,
+    output logic                  sym_valid,
+    input  logic                  sym_ready,
+    output sym_t                  sym,
+    output logic                  region_req_valid,
+    input  logic                  region_req_ready,
+    output rbd_region_req_t       region_req,
+    output logic                  region_release_valid,
+    input  logic                  region_release_ready,
+    output rbd_region_t           region_release,
+    output logic                  metric_valid,
+    input  logic                  metric_ready,
+    output rbd_metric_t           metric,
+    output logic                  claim_valid,
+    input  logic                  claim_ready,
+    output rbd_claim_t            claim,
+    output logic                  mem_event_valid,
+    input  logic                  mem_event_ready,
+    output rbd_mem_event_t        mem_event,
+    output logic            [1:0] mem_event_lost
 );
 
   // ==========================================================================
@@ -57,29 +64,36 @@ module rbd_phase_tracker
   typedef logic [CTX_BITS-1:0] ctx_t;
 
   // ==========================================================================
-  // Per-context burst parameters
+  // Per-context flags and burst values
   // ==========================================================================
 
-  logic        [ CONTEXTS-1:0] active;
-  logic        [ CONTEXTS-1:0] killed;
-  rbd_tag_t                    ctx_tag     [CONTEXTS];
-  logic        [   DLEN_W-1:0] ctx_data_len[CONTEXTS];
-  block_t                      ctx_blocks  [CONTEXTS];
-  rbd_mod_e                    ctx_mod     [CONTEXTS];
-  turn_t                       ctx_phase0  [CONTEXTS];
-  logic signed [   FREQ_W-1:0] ctx_freq    [CONTEXTS];
-  logic                        est_fire;
-  ctx_t                        est_ctx;
-  logic                        done_valid;
-  rbd_tag_t                    done_tag;
+  // The measurement reads the data length, frequency and phase of its
+  // context at every write, so they stay in flops. A context whose state word
+  // failed is no longer served.
+  logic        [CONTEXTS-1:0] active;
+  logic        [CONTEXTS-1:0] killed;
+  logic        [CONTEXTS-1:0] failed;
+  logic        [CONTEXTS-1:0] serving;
+  rbd_tag_t                   ctx_tag     [CONTEXTS];
+  logic        [  DLEN_W-1:0] ctx_data_len[CONTEXTS];
+  rbd_mod_e                   ctx_mod     [CONTEXTS];
+  turn_t                      ctx_phase0  [CONTEXTS];
+  logic signed [  FREQ_W-1:0] ctx_freq    [CONTEXTS];
+  logic                       est_fire;
+  ctx_t                       est_ctx;
+  turn_t                      est_phase0;
+  logic                       done_valid;
+  rbd_tag_t                   done_tag;
   logic        [SREGION_W-1:0] done_region;
-  logic        [   SLIP_W-1:0] done_slips;
+  logic        [  SLIP_W-1:0] done_slips;
+  logic                       fail_valid;
+  ctx_t                       fail_ctx;
 
   assign est_fire = est_valid && est_ready;
   assign est_ctx  = est.tag.ctx;
+  assign serving  = active & ~failed;
 
   // Phase at symbol 0 from the phase at the preamble centre (symbol 31.5)
-  turn_t est_phase0;
   assign est_phase0 = est.phase -
       turn_t'(unsigned'((32'(est.freq) * (PREAMBLE_SYMBOLS - 1)) >>> 1));
 
@@ -87,12 +101,15 @@ module rbd_phase_tracker
     if (!rst_n) begin
       active <= '0;
       killed <= '0;
+      failed <= '0;
     end else begin
       if (done_valid) active[done_tag.ctx] <= 1'b0;
       if (est_fire) active[est_ctx] <= 1'b1;
+      if (fail_valid) failed[fail_ctx] <= 1'b1;
       if (ctx_start_valid) begin
         active[ctx_start.tag.ctx] <= 1'b0;
         killed[ctx_start.tag.ctx] <= 1'b0;
+        failed[ctx_start.tag.ctx] <= 1'b0;
       end
       if (kill_valid && ctx_tag[kill.tag.ctx] == kill.tag) begin
         active[kill.tag.ctx] <= 1'b0;
@@ -105,159 +122,204 @@ module rbd_phase_tracker
     if (ctx_start_valid) begin
       ctx_tag[ctx_start.tag.ctx]      <= ctx_start.tag;
       ctx_data_len[ctx_start.tag.ctx] <= ctx_start.desc.data_len;
-      ctx_blocks[ctx_start.tag.ctx]   <= block_count(ctx_start.desc.data_len);
       ctx_mod[ctx_start.tag.ctx]      <= ctx_start.desc.modulation;
     end
-
-      if (est_fire) begin
+    if (est_fire) begin
       ctx_freq[est_ctx]   <= est.freq;
       ctx_phase0[est_ctx] <= est_phase0;
     end
   end
 
-
   // ==========================================================================
   // Measurement from the write stream
   // ==========================================================================
 
-  logic       z_valid;
-  rbd_tag_t   z_tag;
-  block_t     z_block;
-  z_t         z_x;
-  z_t         z_y;
-  logic       angle_valid;
-  rbd_tag_t   angle_tag;
-  logic       angle_preamble;
-  block_t     angle_block;
-  turn_t      angle;
-  logic       prior_valid;
-  rbd_tag_t   prior_tag;
-  class_t     prior_class;
-  drift_sum_t prior_sum;
+  logic                                sym_rd_valid;
+  rbd_tag_t                            sym_rd_tag;
+  logic                                sym_word_valid;
+  logic                                sym_word_ok;
+  measure_word_t                       sym_word;
+  measure_word_t                       sym_wr_word;
+  logic                                z_valid;
+  rbd_tag_t                            z_tag;
+  block_t                              z_block;
+  z_t                                  z_x;
+  z_t                                  z_y;
+  logic                                angle_valid;
+  rbd_tag_t                            angle_tag;
+  logic                                angle_preamble;
+  block_t                              angle_block;
+  turn_t                               angle;
+  logic                                preamble_valid;
+  rbd_tag_t                            preamble_tag;
 
   rbd_phase_tracker_measure #(
       .CONTEXTS(CONTEXTS)
   ) u_measure (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .wr_valid       (symbuf_wr_valid && symbuf_wr_ready),
+      .wr             (symbuf_wr),
+      .live           (serving),
+      .ctx_tag        (ctx_tag),
+      .ctx_data_len   (ctx_data_len),
+      .ctx_freq       (ctx_freq),
+      .ctx_phase0     (ctx_phase0),
+      .start_valid    (est_fire),
+      .start_ctx      (est_ctx),
+      .sym_rd_valid   (sym_rd_valid),
+      .sym_rd_tag     (sym_rd_tag),
+      .sym_word_valid (sym_word_valid),
+      .sym_word_ok    (sym_word_ok),
+      .sym_word       (sym_word),
+      .sym_wr_word    (sym_wr_word),
+      .z_valid        (z_valid),
+      .z_tag          (z_tag),
+      .z_block        (z_block),
+      .z_x            (z_x),
+      .z_y            (z_y),
+      .angle_valid    (angle_valid),
+      .angle_tag      (angle_tag),
+      .angle_preamble (angle_preamble),
+      .angle_block    (angle_block),
+      .angle          (angle),
+      .preamble_valid (preamble_valid),
+      .preamble_tag   (preamble_tag)
+  );
+
+  logic          prior_read_valid;
+  rbd_tag_t      prior_read_tag;
+  measure_word_t prior_read_word;
+  logic          prior_valid;
+  measure_item_t prior;
+
+  rbd_phase_tracker_prior u_prior (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .preamble_valid (prior_read_valid),
+      .preamble_tag   (prior_read_tag),
+      .preamble_x     (prior_read_word.preamble_x),
+      .preamble_y     (prior_read_word.preamble_y),
+      .preamble_energy(prior_read_word.energy),
+      .prior_valid    (prior_valid),
+      .prior          (prior)
+  );
+
+  // ==========================================================================
+  // Measurement and set-up state
+  // ==========================================================================
+
+  logic                         end_valid;
+  measure_item_t                end_item;
+  logic                         job_request;
+  rbd_tag_t                     job_tag;
+  slot_t                        job_slot;
+  logic                         job_grant;
+  logic                         job_word_valid;
+  logic                         job_word_ok;
+  slot_t                        job_word_slot;
+  measure_word_t                job_word;
+  logic          [CONTEXTS-1:0] drift_ready;
+  logic                         measure_error_valid;
+  state_error_t                 measure_error;
+
+  rbd_phase_tracker_state #(
+      .CONTEXTS(CONTEXTS)
+  ) u_state (
       .clk           (clk),
       .rst_n         (rst_n),
-      .wr_valid      (symbuf_wr_valid && symbuf_wr_ready),
-      .wr            (symbuf_wr),
-      .live          (active),
+      .live          (serving),
       .ctx_tag       (ctx_tag),
-      .ctx_data_len  (ctx_data_len),
-      .ctx_freq      (ctx_freq),
-      .ctx_phase0    (ctx_phase0),
-      .start_valid   (est_fire),
-      .start_ctx     (est_ctx),
-      .z_valid       (z_valid),
-      .z_tag         (z_tag),
-      .z_block       (z_block),
-      .z_x           (z_x),
-      .z_y           (z_y),
-      .angle_valid   (angle_valid),
-      .angle_tag     (angle_tag),
-      .angle_preamble(angle_preamble),
-      .angle_block   (angle_block),
-      .angle         (angle),
-      .prior_valid   (prior_valid),
-      .prior_tag     (prior_tag),
-      .prior_class   (prior_class),
-      .prior_sum     (prior_sum)
+      .est_valid     (est_fire),
+      .est_ctx       (est_ctx),
+      .sym_rd_valid  (sym_rd_valid),
+      .sym_rd_tag    (sym_rd_tag),
+      .sym_word_valid(sym_word_valid),
+      .sym_word_ok   (sym_word_ok),
+      .sym_word      (sym_word),
+      .sym_wr_word   (sym_wr_word),
+      .preamble_valid  (preamble_valid),
+      .preamble_tag    (preamble_tag),
+      .prior_read_valid(prior_read_valid),
+      .prior_read_tag  (prior_read_tag),
+      .prior_read_word (prior_read_word),
+      .prior_valid     (prior_valid),
+      .prior           (prior),
+      .end_valid     (end_valid),
+      .end_item      (end_item),
+      .job_request   (job_request),
+      .job_tag       (job_tag),
+      .job_slot      (job_slot),
+      .job_grant     (job_grant),
+      .job_word_valid(job_word_valid),
+      .job_word_ok   (job_word_ok),
+      .job_word_slot (job_word_slot),
+      .job_word      (job_word),
+      .drift_ready   (drift_ready),
+      .error_valid   (measure_error_valid),
+      .error         (measure_error)
   );
 
   // ==========================================================================
   // Block set-up
   // ==========================================================================
 
-  drift_sum_t                  sum_x        [CONTEXTS];
-  drift_sum_t                  sum_y        [CONTEXTS];
-  logic        [          3:0] products     [CONTEXTS];
-  turn_t                       drift        [CONTEXTS];
-  logic        [ CONTEXTS-1:0] drift_ready;
-  logic                        commit_valid;
-  ctx_t                        commit_ctx;
-  logic                        commit_add;
-  logic signed [PRODUCT_W-1:0] commit_x;
-  logic signed [PRODUCT_W-1:0] commit_y;
-
-  rbd_phase_tracker_drift #(
-      .CONTEXTS(CONTEXTS)
-  ) u_drift (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .ctx_tag     (ctx_tag),
-      .prior_valid (prior_valid),
-      .prior_tag   (prior_tag),
-      .prior_sum   (prior_sum),
-      .commit_valid(commit_valid),
-      .commit_ctx  (commit_ctx),
-      .commit_add  (commit_add),
-      .commit_x    (commit_x),
-      .commit_y    (commit_y),
-      .sum_x       (sum_x),
-      .sum_y       (sum_y),
-      .products    (products),
-      .drift       (drift),
-      .drift_ready (drift_ready)
-  );
-
-  logic                    seg_valid;
-  rbd_tag_t                seg_tag;
-  block_t                  seg_block;
-  turn_t                   seg_phase;
-  logic                    seg_slip;
-  logic       [SLIP_W-1:0] slip_count    [CONTEXTS];
-
-  logic                    decide;
-  slot_t                   decide_slot;
-  logic       [ TESTS-1:0] found_now;
-  desc_t                   slot_desc     [   SLOTS];
-  y_t                      bank_x        [   BANKS] [WINDOW];
-  y_t                      bank_y        [   BANKS] [WINDOW];
-  product_t                product_x     [   SLOTS] [ TESTS];
-  product_t                product_y     [   SLOTS] [ TESTS];
-  drift_sum_t              slot_total_x  [   SLOTS];
-  drift_sum_t              slot_total_y  [   SLOTS];
-  logic                    done_job;
-  slot_t                   done_slot;
-  logic       [ TESTS-1:0] done_declared;
+  logic                   seg_valid;
+  rbd_tag_t               seg_tag;
+  block_t                 seg_block;
+  turn_t                  seg_phase;
+  logic                   seg_slip;
+  logic      [SLIP_W-1:0] seg_slips;
+  logic                   decide;
+  slot_t                  decide_slot;
+  logic      [ TESTS-1:0] found_now;
+  desc_t                  slot_desc     [ SLOTS];
+  y_t                     bank_x        [ BANKS] [WINDOW];
+  y_t                     bank_y        [ BANKS] [WINDOW];
+  product_t               product_x     [ SLOTS] [ TESTS];
+  product_t               product_y     [ SLOTS] [ TESTS];
+  drift_sum_t             slot_total_x  [ SLOTS];
+  drift_sum_t             slot_total_y  [ SLOTS];
+  turn_t                  commit_drift  [ SLOTS];
+  logic                   done_job;
+  slot_t                  done_slot;
 
   rbd_phase_tracker_setup #(
       .CONTEXTS(CONTEXTS)
   ) u_setup (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .live         (active),
-      .ctx_tag      (ctx_tag),
-      .ctx_blocks   (ctx_blocks),
-      .ctx_mod      (ctx_mod),
-      .z_valid      (z_valid),
-      .z_tag        (z_tag),
-      .z_block      (z_block),
-      .z_x          (z_x),
-      .z_y          (z_y),
-      .prior_valid  (prior_valid),
-      .prior_tag    (prior_tag),
-      .prior_class  (prior_class),
-      .sum_x        (sum_x),
-      .sum_y        (sum_y),
-      .products     (products),
-      .drift        (drift),
-      .drift_ready  (drift_ready),
-      .decide       (decide),
-      .decide_slot  (decide_slot),
-      .found_now    (found_now),
-      .slot_desc    (slot_desc),
-      .bank_x       (bank_x),
-      .bank_y       (bank_y),
-      .product_x    (product_x),
-      .product_y    (product_y),
-      .slot_total_x (slot_total_x),
-      .slot_total_y (slot_total_y),
-      .done_valid   (done_job),
-      .done_slot    (done_slot),
-      .done_declared(done_declared),
-      .slip_count   (slip_count)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .live          (serving),
+      .ctx_tag       (ctx_tag),
+      .ctx_data_len  (ctx_data_len),
+      .ctx_mod       (ctx_mod),
+      .z_valid       (z_valid),
+      .z_tag         (z_tag),
+      .z_block       (z_block),
+      .z_x           (z_x),
+      .z_y           (z_y),
+      .drift_ready   (drift_ready),
+      .job_request   (job_request),
+      .job_tag       (job_tag),
+      .job_slot      (job_slot),
+      .job_grant     (job_grant),
+      .job_word_valid(job_word_valid),
+      .job_word_ok   (job_word_ok),
+      .job_word_slot (job_word_slot),
+      .job_word      (job_word),
+      .decide        (decide),
+      .decide_slot   (decide_slot),
+      .found_now     (found_now),
+      .slot_desc     (slot_desc),
+      .bank_x        (bank_x),
+      .bank_y        (bank_y),
+      .product_x     (product_x),
+      .product_y     (product_y),
+      .slot_total_x  (slot_total_x),
+      .slot_total_y  (slot_total_y),
+      .commit_drift  (commit_drift),
+      .done_valid    (done_job),
+      .done_slot     (done_slot)
   );
 
   rbd_phase_tracker_smooth #(
@@ -265,7 +327,7 @@ module rbd_phase_tracker
   ) u_smooth (
       .clk          (clk),
       .rst_n        (rst_n),
-      .live         (active),
+      .live         (serving),
       .ctx_tag      (ctx_tag),
       .decide       (decide),
       .decide_slot  (decide_slot),
@@ -277,19 +339,17 @@ module rbd_phase_tracker
       .product_y    (product_y),
       .slot_total_x (slot_total_x),
       .slot_total_y (slot_total_y),
+      .commit_drift (commit_drift),
       .done_valid   (done_job),
       .done_slot    (done_slot),
-      .done_declared(done_declared),
-      .commit_valid (commit_valid),
-      .commit_ctx   (commit_ctx),
-      .commit_add   (commit_add),
-      .commit_x     (commit_x),
-      .commit_y     (commit_y),
+      .end_valid    (end_valid),
+      .end_item     (end_item),
       .seg_valid    (seg_valid),
       .seg_tag      (seg_tag),
       .seg_block    (seg_block),
       .seg_phase    (seg_phase),
-      .seg_slip     (seg_slip)
+      .seg_slip     (seg_slip),
+      .seg_slips    (seg_slips)
   );
 
   // ==========================================================================
@@ -303,9 +363,8 @@ module rbd_phase_tracker
   logic signed   [SAMPLE_W-1:0] out_x;
   logic signed   [SAMPLE_W-1:0] out_y;
   logic                         out_pop;
-
-  logic         emit_error_valid;
-  state_error_t emit_error;
+  logic                         emit_error_valid;
+  state_error_t                 emit_error;
 
   rbd_phase_tracker_emit #(
       .CONTEXTS (CONTEXTS),
@@ -313,7 +372,7 @@ module rbd_phase_tracker
   ) u_emit (
       .clk               (clk),
       .rst_n             (rst_n),
-      .live              (active),
+      .live              (serving),
       .ctx_tag           (ctx_tag),
       .start_valid       (ctx_start_valid),
       .start_tag         (ctx_start.tag),
@@ -334,7 +393,7 @@ module rbd_phase_tracker
       .seg_block         (seg_block),
       .seg_phase         (seg_phase),
       .seg_slip          (seg_slip),
-      .seg_slips         (slip_count[seg_tag.ctx]),
+      .seg_slips         (seg_slips),
       .region_req_valid  (region_req_valid),
       .region_req_ready  (region_req_ready),
       .region_req        (region_req),
@@ -393,12 +452,26 @@ module rbd_phase_tracker
       .region_release      (region_release),
       .metric_valid        (metric_valid),
       .metric_ready        (metric_ready),
-      .metric              (metric)
+      .metric              (metric),
+      .measure_error_valid (measure_error_valid),
+      .measure_error       (measure_error),
+      .emit_error_valid    (emit_error_valid),
+      .emit_error          (emit_error),
+      .failed              (failed),
+      .fail_valid          (fail_valid),
+      .fail_ctx            (fail_ctx),
+      .claim_valid         (claim_valid),
+      .claim_ready         (claim_ready),
+      .claim               (claim),
+      .mem_event_valid     (mem_event_valid),
+      .mem_event_ready     (mem_event_ready),
+      .mem_event           (mem_event),
+      .mem_event_lost      (mem_event_lost)
   );
 
   // Progress of the writes is taken from the write stream itself
   logic unused_inputs;
-  assign unused_inputs = ^{sym_written_valid, sym_written, est, emit_error_valid, emit_error};
+  assign unused_inputs = ^{sym_written_valid, sym_written, est, prior_read_word};
 
   // ==========================================================================
   // Assertions

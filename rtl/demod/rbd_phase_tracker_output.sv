@@ -1,5 +1,5 @@
 // ============================================================================
-// rbd_phase_tracker_output.sv : symbol queue, region release and slip report
+// rbd_phase_tracker_output.sv : symbol queue, releases, reports and errors
 // ============================================================================
 
 module rbd_phase_tracker_output
@@ -37,8 +37,26 @@ module rbd_phase_tracker_output
     output rbd_region_t                   region_release,
     output logic                          metric_valid,
     input  logic                          metric_ready,
-    output rbd_metric_t                   metric
+    output rbd_metric_t                   metric,
+    // State RAM errors
+    input  logic                          measure_error_valid,
+    input  state_error_t                  measure_error,
+    input  logic                          emit_error_valid,
+    input  state_error_t                  emit_error,
+    input  logic          [ CONTEXTS-1:0] failed,
+    output logic                          fail_valid,
+    output logic          [$clog2(CONTEXTS)-1:0] fail_ctx,
+    output logic                          claim_valid,
+    input  logic                          claim_ready,
+    output rbd_claim_t                    claim,
+    output logic                          mem_event_valid,
+    input  logic                          mem_event_ready,
+    output rbd_mem_event_t                mem_event,
+    output logic          [          1:0] mem_event_lost
 );
+
+  localparam int EVENT_DEPTH = 2;
+  localparam int CLAIM_DEPTH = 4;
 
   // ==========================================================================
   // Symbols to the demapper
@@ -135,6 +153,121 @@ module rbd_phase_tracker_output
       .out_data (metric),
       .level    (unused_report_level)
   );
+
+  // ==========================================================================
+  // State RAM errors
+  // ==========================================================================
+
+  // An uncorrectable word ends its context once, through one claim and one
+  // event, and the context is no longer served. Both RAMs can report the
+  // same context in one clock, and the measurement's report is then kept.
+  logic           measure_live;
+  logic           emit_live;
+  logic           measure_fail;
+  logic           emit_fail;
+  rbd_mem_event_t measure_event;
+  rbd_mem_event_t emit_event;
+
+  assign measure_live = measure_error_valid &&
+      ctx_tag[measure_error.tag.ctx] == measure_error.tag && !failed[measure_error.tag.ctx];
+  assign measure_fail = measure_live && measure_error.uncorrectable;
+  assign emit_live    = emit_error_valid && ctx_tag[emit_error.tag.ctx] == emit_error.tag &&
+      !failed[emit_error.tag.ctx] && !(measure_fail && measure_error.tag.ctx == emit_error.tag.ctx);
+  assign emit_fail    = emit_live && emit_error.uncorrectable;
+  assign fail_valid   = measure_fail || emit_fail;
+  assign fail_ctx     = measure_fail ? measure_error.tag.ctx : emit_error.tag.ctx;
+
+  function automatic rbd_mem_event_t state_event(state_error_t error, rbd_state_unit_e unit);
+    rbd_mem_event_t value;
+    value                                              = '0;
+    value.mem                                          = MEM_STATE;
+    value.uncorrectable                                = error.uncorrectable;
+    value.address[STATE_UNIT_LSB+:$bits(rbd_state_unit_e)] = unit;
+    value.address[CTX_W-1:0]                           = error.tag.ctx;
+    value.syndrome                                     = error.syndrome;
+    value.tag                                          = error.tag;
+    return value;
+  endfunction
+
+  assign measure_event = state_event(measure_error, STATE_TRACK_MEASURE);
+  assign emit_event    = state_event(emit_error, STATE_TRACK_EMIT);
+
+  // Events are dropped and counted while their queue is full
+  logic                               measure_in_ready;
+  logic                               emit_in_ready;
+  logic                               measure_out_valid;
+  logic                               emit_out_valid;
+  rbd_mem_event_t                     measure_out;
+  rbd_mem_event_t                     emit_out;
+  logic [$clog2(EVENT_DEPTH+1)-1:0] unused_measure_level;
+  logic [$clog2(EVENT_DEPTH+1)-1:0] unused_emit_level;
+
+  rbd_fifo #(
+      .T    (rbd_mem_event_t),
+      .DEPTH(EVENT_DEPTH)
+  ) u_measure_events (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (measure_live && measure_in_ready),
+      .in_ready (measure_in_ready),
+      .in_data  (measure_event),
+      .out_valid(measure_out_valid),
+      .out_ready(mem_event_ready),
+      .out_data (measure_out),
+      .level    (unused_measure_level)
+  );
+
+  rbd_fifo #(
+      .T    (rbd_mem_event_t),
+      .DEPTH(EVENT_DEPTH)
+  ) u_emit_events (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (emit_live && emit_in_ready),
+      .in_ready (emit_in_ready),
+      .in_data  (emit_event),
+      .out_valid(emit_out_valid),
+      .out_ready(mem_event_ready && !measure_out_valid),
+      .out_data (emit_out),
+      .level    (unused_emit_level)
+  );
+
+  assign mem_event_valid = measure_out_valid || emit_out_valid;
+  assign mem_event       = measure_out_valid ? measure_out : emit_out;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) mem_event_lost <= '0;
+    else mem_event_lost <= 2'(measure_live && !measure_in_ready) + 2'(emit_live && !emit_in_ready);
+  end
+
+  rbd_claim_t                       claim_in;
+  logic                             claim_in_ready;
+  logic [$clog2(CLAIM_DEPTH+1)-1:0] unused_claim_level;
+
+  always_comb begin
+    claim_in         = '0;
+    claim_in.tag     = measure_fail ? measure_error.tag : emit_error.tag;
+    claim_in.outcome = OUT_MEM_ERROR;
+    claim_in.reason  = RSN_STATE_ECC;
+  end
+
+  rbd_fifo #(
+      .T    (rbd_claim_t),
+      .DEPTH(CLAIM_DEPTH)
+  ) u_claims (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (fail_valid && claim_in_ready),
+      .in_ready (claim_in_ready),
+      .in_data  (claim_in),
+      .out_valid(claim_valid),
+      .out_ready(claim_ready),
+      .out_data (claim),
+      .level    (unused_claim_level)
+  );
+
+  logic unused_error_inputs;
+  assign unused_error_inputs = ^{unused_measure_level, unused_emit_level, unused_claim_level};
 
   // ==========================================================================
   // Assertions

@@ -70,6 +70,7 @@ package rbd_phase_tracker_pkg;
     class_t           esn0_class;
     logic [3:0]       products;
     block_t           last_slip;
+    logic [SLIP_W-1:0] slips;
     rbd_mod_e         modulation;
   } desc_t;
 
@@ -255,6 +256,46 @@ package rbd_phase_tracker_pkg;
     stored_w = (segments - 1) * 72 + last_w + $clog2(last_w + $clog2(last_w) + 1) + 1;
     return ram_read_latency(stored_w, RBD_CFG_DEFAULT.NUM_CONTEXTS) + 1;
   endfunction
+
+  // Measurement and set-up state of a context
+  typedef struct packed {
+    logic        [ENERGY_W-1:0] energy;
+    logic signed [    ZP_W-1:0] acc_x;
+    logic signed [    ZP_W-1:0] acc_y;
+    logic signed [    ZP_W-1:0] preamble_x;
+    logic signed [    ZP_W-1:0] preamble_y;
+    drift_sum_t                 sum_x;
+    drift_sum_t                 sum_y;
+    logic        [         3:0] products;
+    turn_t                      drift;
+    class_t                     esn0_class;
+    block_t                     last_slip;
+    logic        [  SLIP_W-1:0] slips;
+  } measure_word_t;
+
+  typedef enum logic [1:0] {
+    MEASURE_PRIOR_READ,
+    MEASURE_PRIOR,
+    MEASURE_JOB_END,
+    MEASURE_JOB_START
+  } measure_item_e;
+
+  // A measurement state update other than a symbol. A prior carries its sum
+  // in x and its drift in angle, a job end its drift product in x and y.
+  typedef struct packed {
+    measure_item_e              kind;
+    rbd_tag_t                   tag;
+    drift_sum_t                 x;
+    product_t                   y;
+    turn_t                      angle;
+    block_t                     block;
+    class_t                     esn0_class;
+    logic        [         2:0] found;
+    logic                       last;
+    logic                       add;
+    logic                       first_slip;
+    slot_t                      slot;
+  } measure_item_t;
 
   // Emission state of a context
   typedef struct packed {

@@ -12,7 +12,7 @@ module rbd_phase_tracker_setup
     input  logic                      rst_n,
     input  logic       [CONTEXTS-1:0] live,
     input  rbd_tag_t                  ctx_tag      [CONTEXTS],
-    input  block_t                    ctx_blocks   [CONTEXTS],
+    input  logic       [  DLEN_W-1:0] ctx_data_len [CONTEXTS],
     input  rbd_mod_e                  ctx_mod      [CONTEXTS],
     // Measured block phasors and preamble class
     input  logic                      z_valid,
@@ -20,15 +20,16 @@ module rbd_phase_tracker_setup
     input  block_t                    z_block,
     input  z_t                        z_x,
     input  z_t                        z_y,
-    input  logic                      prior_valid,
-    input  rbd_tag_t                  prior_tag,
-    input  class_t                    prior_class,
-    // Drift state
-    input  drift_sum_t                sum_x        [CONTEXTS],
-    input  drift_sum_t                sum_y        [CONTEXTS],
-    input  logic       [         3:0] products     [CONTEXTS],
-    input  turn_t                     drift        [CONTEXTS],
+    // Job start through the state word
     input  logic       [CONTEXTS-1:0] drift_ready,
+    output logic                      job_request,
+    output rbd_tag_t                  job_tag,
+    output slot_t                     job_slot,
+    input  logic                      job_grant,
+    input  logic                      job_word_valid,
+    input  logic                      job_word_ok,
+    input  slot_t                     job_word_slot,
+    input  measure_word_t             job_word,
     // Jobs decided, for the smoothing
     output logic                      decide,
     output slot_t                     decide_slot,
@@ -40,10 +41,9 @@ module rbd_phase_tracker_setup
     output product_t                  product_y    [   SLOTS][ TESTS],
     output drift_sum_t                slot_total_x [   SLOTS],
     output drift_sum_t                slot_total_y [   SLOTS],
+    output turn_t                     commit_drift [   SLOTS],
     input  logic                      done_valid,
-    input  slot_t                     done_slot,
-    input  logic       [   TESTS-1:0] done_declared,
-    output logic       [  SLIP_W-1:0] slip_count   [CONTEXTS]
+    input  slot_t                     done_slot
 );
 
   localparam int CTX_BITS = $clog2(CONTEXTS);
@@ -55,8 +55,6 @@ module rbd_phase_tracker_setup
   typedef logic [CTX_BITS-1:0] ctx_t;
   typedef logic signed [BLOCK_W+1:0] index_t;
 
-  class_t                         esn0_class   [CONTEXTS];
-  block_t                         last_slip    [CONTEXTS];
   logic   [         CONTEXTS-1:0] busy;
 
   // ==========================================================================
@@ -99,7 +97,7 @@ module rbd_phase_tracker_setup
   logic [$clog2(JOB_DEPTH+1)-1:0] unused_job_level;
 
   assign job_push = z_valid && live[z_tag.ctx] && ctx_tag[z_tag.ctx] == z_tag &&
-      (z_block >= block_t'(LOOKAHEAD) || z_block == ctx_blocks[z_tag.ctx] - 1'b1);
+      (z_block >= block_t'(LOOKAHEAD) || z_block == block_count(ctx_data_len[z_tag.ctx]) - 1'b1);
   assign job_in = '{tag: z_tag, block: z_block};
 
   rbd_fifo #(
@@ -121,55 +119,73 @@ module rbd_phase_tracker_setup
   // Job issue
   // ==========================================================================
 
-  slot_t next_slot;
-  ctx_t head_ctx;
-  logic head_live;
-  logic head_last;
-  logic head_start;
-  logic rotating;
+  // A job reads its context's state word, and the window rotation starts
+  // when the word returns. The next job waits for the rotation to end.
+  slot_t      next_slot;
+  ctx_t       head_ctx;
+  logic       head_live;
+  logic       head_last;
+  logic       head_ready;
+  logic       starting;
+  logic       rotating;
   logic [3:0] rotate_index;
-  slot_t rotate_slot;
-  logic rotate_done;
+  slot_t      rotate_slot;
+  logic       rotate_done;
+  logic       rotate_start;
 
-  assign head_ctx = job_head.tag.ctx;
-  assign head_live = live[head_ctx] && ctx_tag[head_ctx] == job_head.tag;
-  assign head_last = job_head.block == ctx_blocks[head_ctx] - 1'b1;
-  assign rotate_done = rotating && rotate_index == 4'(unsigned'(WINDOW - 1));
-  assign head_start  = job_valid && head_live && drift_ready[head_ctx] && !busy[head_ctx] &&
-      (!rotating || rotate_done);
-  assign job_pop = job_valid && (!head_live || head_start);
+  assign head_ctx     = job_head.tag.ctx;
+  assign head_live    = live[head_ctx] && ctx_tag[head_ctx] == job_head.tag;
+  assign head_last    = job_head.block == block_count(ctx_data_len[head_ctx]) - 1'b1;
+  assign rotate_done  = rotating && rotate_index == 4'(unsigned'(WINDOW - 1));
+  assign head_ready   = job_valid && head_live && drift_ready[head_ctx] && !busy[head_ctx];
+  assign job_request  = head_ready && !starting && !rotating;
+  assign job_tag      = job_head.tag;
+  assign job_slot     = next_slot;
+  assign job_pop      = job_valid && (!head_live || job_grant);
+  assign rotate_start = job_word_valid && job_word_ok;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      starting     <= 1'b0;
       rotating     <= 1'b0;
       rotate_index <= '0;
       next_slot    <= '0;
-    end else if (head_start) begin
-      rotating     <= 1'b1;
-      rotate_index <= '0;
-      next_slot    <= next_slot + 1'b1;
-    end else if (rotate_done) begin
-      rotating <= 1'b0;
-    end else if (rotating) begin
-      rotate_index <= rotate_index + 1'b1;
+    end else begin
+      if (job_grant) begin
+        starting  <= 1'b1;
+        next_slot <= next_slot + 1'b1;
+      end else if (job_word_valid) begin
+        starting <= 1'b0;
+      end
+      if (rotate_start) begin
+        rotating     <= 1'b1;
+        rotate_index <= '0;
+      end else if (rotate_done) begin
+        rotating <= 1'b0;
+      end else if (rotating) begin
+        rotate_index <= rotate_index + 1'b1;
+      end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (head_start) begin
-      rotate_slot <= next_slot;
-      slot_desc[next_slot].ctx <= head_ctx;
-      slot_desc[next_slot].tag <= job_head.tag;
-      slot_desc[next_slot].newest <= job_head.block;
-      slot_desc[next_slot].last <= head_last;
+    if (job_grant) begin
+      slot_desc[next_slot].ctx        <= head_ctx;
+      slot_desc[next_slot].tag        <= job_head.tag;
+      slot_desc[next_slot].newest     <= job_head.block;
+      slot_desc[next_slot].last       <= head_last;
       slot_desc[next_slot].first      <= job_head.block > block_t'(LOOKAHEAD) ?
           job_head.block - block_t'(LOOKAHEAD) : '0;
-      slot_desc[next_slot].drift <= drift[head_ctx];
-      slot_desc[next_slot].esn0_class <= esn0_class[head_ctx];
-      slot_desc[next_slot].products <= products[head_ctx];
-      slot_desc[next_slot].last_slip <= last_slip[head_ctx];
       slot_desc[next_slot].modulation <= ctx_mod[head_ctx];
     end
+    if (job_word_valid) begin
+      slot_desc[job_word_slot].drift      <= job_word.drift;
+      slot_desc[job_word_slot].esn0_class <= job_word.esn0_class;
+      slot_desc[job_word_slot].products   <= job_word.products;
+      slot_desc[job_word_slot].last_slip  <= job_word.last_slip;
+      slot_desc[job_word_slot].slips      <= job_word.slips;
+    end
+    if (rotate_start) rotate_slot <= job_word_slot;
   end
 
   // ==========================================================================
@@ -307,8 +323,10 @@ module rbd_phase_tracker_setup
   drift_sum_t       pd_base_y;
   drift_sum_t       pd_partial_x;
   drift_sum_t       pd_partial_y;
+  drift_sum_t       pd_commit_x;
+  drift_sum_t       pd_commit_y;
   logic             td_issue;
-  logic       [1:0] td_index;
+  logic       [2:0] td_index;
   slot_t            td_slot;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -319,9 +337,9 @@ module rbd_phase_tracker_setup
   // The context's drift sum is taken as the rotation starts. It cannot change
   // before the job ends, because a context's next commit waits for this job.
   always_ff @(posedge clk) begin
-    if (rotating && rotate_index == '0) begin
-      pd_base_x <= sum_x[rotate_desc.ctx];
-      pd_base_y <= sum_y[rotate_desc.ctx];
+    if (rotate_start) begin
+      pd_base_x <= job_word.sum_x;
+      pd_base_y <= job_word.sum_y;
     end
   end
 
@@ -334,6 +352,10 @@ module rbd_phase_tracker_setup
       from_y = rc_side.index == 4'(unsigned'(LOOKAHEAD + 1)) ? pd_base_y : pd_partial_y;
       pd_partial_x <= from_x + DRIFT_W'(rc_x);
       pd_partial_y <= from_y + DRIFT_W'(rc_y);
+      if (rc_side.index == 4'(unsigned'(LOOKAHEAD + 1))) begin
+        pd_commit_x <= from_x + DRIFT_W'(rc_x);
+        pd_commit_y <= from_y + DRIFT_W'(rc_y);
+      end
       if (rc_side.index == 4'(unsigned'(WINDOW - 1))) begin
         pd_slot    <= rc_side.slot;
         pd_total_x <= from_x + DRIFT_W'(rc_x);
@@ -349,6 +371,8 @@ module rbd_phase_tracker_setup
     end
   end
 
+  // Each test's drift, then the drift after the commit of the first product,
+  // which the context's next job takes
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       td_issue <= 1'b0;
@@ -357,16 +381,24 @@ module rbd_phase_tracker_setup
       td_issue <= 1'b1;
       td_index <= '0;
     end else if (td_issue) begin
-      td_issue <= td_index != 2'(unsigned'(TESTS - 1));
+      td_issue <= td_index != 3'(unsigned'(TESTS));
       td_index <= td_index + 1'b1;
     end
   end
+
+  drift_sum_t td_x;
+  drift_sum_t td_y;
+
+  assign td_x = td_index == 3'(unsigned'(TESTS)) ? pd_commit_x :
+      pd_total_x - DRIFT_W'(product_x[td_slot][td_index[1:0]]);
+  assign td_y = td_index == 3'(unsigned'(TESTS)) ? pd_commit_y :
+      pd_total_y - DRIFT_W'(product_y[td_slot][td_index[1:0]]);
 
   always_ff @(posedge clk) if (pd_valid) td_slot <= pd_slot;
 
   typedef struct packed {
     slot_t      slot;
-    logic [1:0] index;
+    logic [2:0] index;
   } td_side_t;
 
   logic                         td_out_valid;
@@ -385,8 +417,8 @@ module rbd_phase_tracker_setup
       .clk          (clk),
       .rst_n        (rst_n),
       .in_valid     (td_issue),
-      .in_x         (pd_total_x - DRIFT_W'(product_x[td_slot][td_index])),
-      .in_y         (pd_total_y - DRIFT_W'(product_y[td_slot][td_index])),
+      .in_x         (td_x),
+      .in_y         (td_y),
       .out_valid    (td_out_valid),
       .out_magnitude(unused_td_magnitude),
       .out_angle    (td_angle)
@@ -395,7 +427,8 @@ module rbd_phase_tracker_setup
   always_ff @(posedge clk) begin
     td_delay[0] <= '{slot: td_slot, index: td_index};
     for (int k = 1; k < DRIFT_LATENCY; k++) td_delay[k] <= td_delay[k-1];
-    if (td_out_valid) test_drift[td_side.slot][td_side.index] <= td_angle;
+    if (td_out_valid && td_side.index == 3'(unsigned'(TESTS))) commit_drift[td_side.slot] <= td_angle;
+    else if (td_out_valid) test_drift[td_side.slot][td_side.index[1:0]] <= td_angle;
   end
 
   assign td_side = td_delay[DRIFT_LATENCY-1];
@@ -684,41 +717,20 @@ module rbd_phase_tracker_setup
   // Per-context state
   // ==========================================================================
 
-  logic  prior_live;
-  desc_t done_desc;
-  logic  done_live;
-
-  assign prior_live = prior_valid && ctx_tag[prior_tag.ctx] == prior_tag;
-  assign done_desc  = slot_desc[done_slot];
-  assign done_live  = done_valid && live[done_desc.ctx] && ctx_tag[done_desc.ctx] == done_desc.tag;
-
+  // A job whose state word cannot be read is dropped at its start
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       busy <= '0;
     end else begin
-      if (head_start) busy[head_ctx] <= 1'b1;
-      if (done_valid) busy[done_desc.ctx] <= 1'b0;
-      if (prior_live) busy[prior_tag.ctx] <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (done_live) begin
-      slip_count[done_desc.ctx] <= slip_count[done_desc.ctx] + SLIP_W'(unsigned'($countones(
-          done_declared
-      )));
-      if (!done_desc.last && done_declared[0]) last_slip[done_desc.ctx] <= done_desc.first + 1'b1;
-    end
-    if (prior_live) begin
-      esn0_class[prior_tag.ctx] <= prior_class;
-      last_slip[prior_tag.ctx]  <= '0;
-      slip_count[prior_tag.ctx] <= '0;
+      if (job_grant) busy[head_ctx] <= 1'b1;
+      if (done_valid) busy[slot_desc[done_slot].ctx] <= 1'b0;
+      if (job_word_valid && !job_word_ok) busy[slot_desc[job_word_slot].ctx] <= 1'b0;
     end
   end
 
   logic unused_inputs;
-  assign unused_inputs = ^{rotate_desc, rot_side, rc_side.present, t1_desc, done_desc, unused_job_level,
-                           unused_test_magnitude, unused_td_magnitude};
+  assign unused_inputs = ^{rotate_desc, rot_side, rc_side.present, t1_desc, unused_job_level,
+                           unused_test_magnitude, unused_td_magnitude, job_word};
 
   // ==========================================================================
   // Assertions

@@ -23,21 +23,19 @@ module rbd_phase_tracker_smooth
     input  product_t                           product_y    [   SLOTS][ TESTS],
     input  drift_sum_t                         slot_total_x [   SLOTS],
     input  drift_sum_t                         slot_total_y [   SLOTS],
+    input  turn_t                              commit_drift [   SLOTS],
     output logic                               done_valid,
     output slot_t                              done_slot,
-    output logic        [           TESTS-1:0] done_declared,
-    // Final product to the drift sum
-    output logic                               commit_valid,
-    output logic        [$clog2(CONTEXTS)-1:0] commit_ctx,
-    output logic                               commit_add,
-    output logic signed [       PRODUCT_W-1:0] commit_x,
-    output logic signed [       PRODUCT_W-1:0] commit_y,
+    // Final product, drift and slips to the state word
+    output logic                               end_valid,
+    output measure_item_t                      end_item,
     // Smoothed phase of each block, in block order per context
     output logic                               seg_valid,
     output rbd_tag_t                           seg_tag,
     output block_t                             seg_block,
     output turn_t                              seg_phase,
-    output logic                               seg_slip
+    output logic                               seg_slip,
+    output logic        [              SLIP_W-1:0] seg_slips
 );
 
   localparam int VECTOR_LATENCY = 10;
@@ -118,12 +116,26 @@ module rbd_phase_tracker_smooth
     end
   end
 
-  assign commit_valid = s0_valid && live[s0_desc.ctx] && ctx_tag[s0_desc.ctx] == s0_desc.tag &&
-      !s0_desc.last;
-  assign commit_ctx = s0_desc.ctx;
-  assign commit_add = !s0_declared[0];
-  assign commit_x = s0_product_x[0];
-  assign commit_y = s0_product_y[0];
+  // The first product joins the drift sum unless a slip is declared across
+  // it, and the drift after it was formed with the tests
+  logic [2:0] s0_found_count;
+
+  assign s0_found_count = 3'(unsigned'($countones(s0_declared)));
+  assign end_valid = s0_valid && live[s0_desc.ctx] && ctx_tag[s0_desc.ctx] == s0_desc.tag;
+
+  always_comb begin
+    end_item            = '0;
+    end_item.kind       = MEASURE_JOB_END;
+    end_item.tag        = s0_desc.tag;
+    end_item.x          = DRIFT_W'(s0_product_x[0]);
+    end_item.y          = s0_product_y[0];
+    end_item.angle      = commit_drift[s0_slot];
+    end_item.block      = s0_desc.first;
+    end_item.found      = s0_found_count;
+    end_item.last       = s0_desc.last;
+    end_item.add        = !s0_declared[0];
+    end_item.first_slip = !s0_desc.last && s0_declared[0];
+  end
 
   // Drift of the smoothing, without the products across slips found here.
   // The job's total holds all four products, and at most one test finds a
@@ -188,6 +200,7 @@ module rbd_phase_tracker_smooth
   logic  [SMOOTHS-1:0]             smooth_wanted[SLOTS];
   logic  [SMOOTHS-1:0]             smooth_slip  [SLOTS];
   logic  [SMOOTHS-1:0][       3:0] smooth_lean  [SLOTS];
+  logic  [ SLIP_W-1:0]             smooth_slips [SLOTS];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) s1_valid <= 1'b0;
@@ -201,6 +214,7 @@ module rbd_phase_tracker_smooth
       smooth_wanted[s0_slot] <= s0_smooth;
       smooth_slip[s0_slot]   <= s0_slip;
       smooth_lean[s0_slot]   <= s0_lean;
+      smooth_slips[s0_slot]  <= s0_desc.slips + SLIP_W'(s0_found_count);
     end
   end
 
@@ -339,11 +353,11 @@ module rbd_phase_tracker_smooth
     seg_phase  <= smooth_angles[out_slot[0]][out_index] +
         turn_t'(unsigned'(32'(out_desc.drift) * 32'(out_index))) + correction;
     seg_slip <= smooth_slip[out_slot][out_index];
+    seg_slips <= smooth_slips[out_slot];
   end
 
-  assign done_valid    = s0_valid;
-  assign done_slot     = s0_slot;
-  assign done_declared = s0_declared;
+  assign done_valid = s0_valid;
+  assign done_slot  = s0_slot;
 
   logic unused_inputs;
   assign unused_inputs = ^{out_desc, s0_desc, unused_smooth_magnitude, unused_sd_magnitude};

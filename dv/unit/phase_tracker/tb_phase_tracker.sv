@@ -86,6 +86,11 @@ module tb_phase_tracker
   logic              mem_event_valid;
   rbd_mem_event_t    mem_event;
   logic              sweep_done;
+  logic              track_claim_valid;
+  rbd_claim_t        track_claim;
+  logic              track_event_valid;
+  rbd_mem_event_t    track_event;
+  logic        [1:0] track_event_lost;
 
   assign region_event.grant  = 1'b1;
   assign region_event.region = region_grant;
@@ -201,7 +206,14 @@ module tb_phase_tracker
       .region_release      (region_release),
       .metric_valid        (metric_valid),
       .metric_ready        (metric_ready),
-      .metric              (metric)
+      .metric              (metric),
+      .claim_valid         (track_claim_valid),
+      .claim_ready         (1'b1),
+      .claim               (track_claim),
+      .mem_event_valid     (track_event_valid),
+      .mem_event_ready     (1'b1),
+      .mem_event           (track_event),
+      .mem_event_lost      (track_event_lost)
   );
 
   // The demapper takes the tracker's symbols only while the burst alone is
