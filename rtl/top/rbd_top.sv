@@ -59,7 +59,8 @@ module rbd_top
   localparam int CLAIM_DEMATCHER = 5;
   localparam int CLAIM_JOB_QUEUE = 6;
   localparam int CLAIM_DECODER = 7;
-  localparam int CLAIM_PORTS = 8;
+  localparam int CLAIM_TRACKER = 8;
+  localparam int CLAIM_PORTS = 9;
 
   localparam int REGION_SYMBOL = 0;
   localparam int REGION_LLR = 1;
@@ -77,7 +78,8 @@ module rbd_top
   localparam int MEMPORT_LLR = 3;
   localparam int MEMPORT_DECODER = 4;
   localparam int MEMPORT_DETECT = 5;
-  localparam int MEM_PORTS = 6;
+  localparam int MEMPORT_TRACKER = 6;
+  localparam int MEM_PORTS = 7;
 
   // ==========================================================================
   // Reset
@@ -230,6 +232,7 @@ module rbd_top
   logic [MEM_LOST_W-1:0] mem_event_lost[MEM_PORTS];
   logic detect_lost;
   logic [1:0] symbuf_lost;
+  logic [1:0] tracker_lost;
   logic [rbd_decode_pkg::LLR_LOST_W-1:0] llr_lost;
 
   // Detection
@@ -457,6 +460,7 @@ module rbd_top
   assign mem_event_lost[MEMPORT_SYMBUF] = MEM_LOST_W'(symbuf_lost);
   assign mem_event_lost[MEMPORT_LLR] = MEM_LOST_W'(llr_lost);
   assign mem_event_lost[MEMPORT_DETECT] = MEM_LOST_W'(detect_lost);
+  assign mem_event_lost[MEMPORT_TRACKER] = MEM_LOST_W'(tracker_lost);
 
   rbd_scheduler #(
       .CFG(CFG)
@@ -707,7 +711,14 @@ module rbd_top
       .region_release      (region_release[REGION_SYMBOL]),
       .metric_valid        (metric_valid[METRIC_TRACKER]),
       .metric_ready        (metric_ready[METRIC_TRACKER]),
-      .metric              (metric[METRIC_TRACKER])
+      .metric              (metric[METRIC_TRACKER]),
+      .claim_valid         (claim_valid[CLAIM_TRACKER]),
+      .claim_ready         (claim_ready[CLAIM_TRACKER]),
+      .claim               (claim[CLAIM_TRACKER]),
+      .mem_event_valid     (mem_event_valid[MEMPORT_TRACKER]),
+      .mem_event_ready     (mem_event_ready[MEMPORT_TRACKER]),
+      .mem_event           (mem_event[MEMPORT_TRACKER]),
+      .mem_event_lost      (tracker_lost)
   );
 
   rbd_demapper #(
