@@ -107,7 +107,6 @@ module rbd_phase_tracker_emit
   logic       [                    3:0] queue_valid;
   logic       [                    3:0] queue_pop;
   emit_item_t                           queue_head     [4];
-  logic       [$clog2(EVENT_DEPTH+1)-1:0] unused_level [4];
 
   assign grant_symbol   = region_grant_valid && region_grant.pool == POOL_SYMBOL;
   assign grant_llr_live = region_grant_valid && region_grant.pool == POOL_LLR &&
@@ -122,7 +121,7 @@ module rbd_phase_tracker_emit
     est_in.kind      = ITEM_EST;
     est_in.tag       = est_tag;
     est_in.angle     = est_phase0;
-    est_in.value     = 16'(unsigned'(est_freq));
+    est_in.value     = unsigned'(est_freq);
     grant_in         = '0;
     grant_in.kind    = ITEM_GRANT;
     grant_in.tag     = region_grant.tag;
@@ -152,11 +151,10 @@ module rbd_phase_tracker_emit
   for (genvar q = 0; q < 4; q++) begin : g_queue
     localparam int DEPTH = q < 2 ? QUEUE_DEPTH : EVENT_DEPTH;
 
-    emit_item_t queue_in;
-    logic [$clog2(DEPTH+1)-1:0] level;
+    emit_item_t                 queue_in;
+    logic [$clog2(DEPTH+1)-1:0] unused_level;
 
     assign queue_in = q == 0 ? est_in : q == 1 ? grant_in : q == 2 ? angle_in : segment_in;
-    assign unused_level[q] = $bits(unused_level[q])'(level);
 
     rbd_fifo #(
         .T    (emit_item_t),
@@ -170,7 +168,7 @@ module rbd_phase_tracker_emit
         .out_valid(queue_valid[q]),
         .out_ready(queue_pop[q]),
         .out_data (queue_head[q]),
-        .level    (level)
+        .level    (unused_level)
     );
   end
 
@@ -226,7 +224,7 @@ module rbd_phase_tracker_emit
     if (!start_valid) begin
       for (int q = 3; q >= 0; q--) begin
         if (queue_valid[q]) begin
-          queue_pop  = 4'(1 << q);
+          queue_pop  = 4'(unsigned'(1 << q));
           issue_item = queue_head[q];
         end
       end
@@ -356,7 +354,7 @@ module rbd_phase_tracker_emit
         wr_word.data_len = DLEN_W'(d.value);
       end
       ITEM_EST: begin
-        wr_word.freq   = signed'(FREQ_W'(d.value));
+        wr_word.freq   = signed'(d.value);
         wr_word.phase0 = d.angle;
       end
       ITEM_GRANT: wr_word.region = SREGION_W'(d.value);
@@ -588,7 +586,9 @@ module rbd_phase_tracker_emit
   end
 
   logic unused_inputs;
-  assign unused_inputs = ^{unused_grant, unused_ask_grant, unused_level, rd_valid_addr,
+  assign unused_inputs = ^{unused_grant, unused_ask_grant, g_queue[0].unused_level,
+                           g_queue[1].unused_level, g_queue[2].unused_level,
+                           g_queue[3].unused_level, rd_valid_addr,
                            region_grant.region};
 
   // ==========================================================================

@@ -158,7 +158,7 @@ module rbd_phase_tracker_state
       end
       for (int q = 1; q >= 0; q--) begin
         if (queue_valid[q]) begin
-          queue_pop  = 2'(1 << q);
+          queue_pop  = 2'(unsigned'(1 << q));
           issue_item = queue_head[q];
         end
       end
@@ -262,6 +262,7 @@ module rbd_phase_tracker_state
         item_word.slips = d_word.slips + SLIP_W'(d.found);
         if (d.first_slip) item_word.last_slip = d.block + 1'b1;
       end
+      MEASURE_PRIOR_READ, MEASURE_JOB_START: ;
       default: ;
     endcase
   end

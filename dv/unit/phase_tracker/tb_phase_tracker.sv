@@ -52,6 +52,10 @@ module tb_phase_tracker
   rbd_ctx_start_t    ctx_start;
   logic              kill_valid;
   rbd_kill_t         kill;
+  logic              write_kill_valid;
+  rbd_kill_t         write_kill;
+  logic              probe_kill_valid = 1'b0;
+  rbd_kill_t         probe_kill;
   logic              est_valid;
   logic              est_ready;
   rbd_est_t          est;
@@ -91,6 +95,11 @@ module tb_phase_tracker
   logic              track_event_valid;
   rbd_mem_event_t    track_event;
   logic        [1:0] track_event_lost;
+
+  // Kills come from the writer and from the probes of the state RAM passes,
+  // which stand in for the context manager
+  assign kill_valid = write_kill_valid || probe_kill_valid;
+  assign kill       = probe_kill_valid ? probe_kill : write_kill;
 
   assign region_event.grant  = 1'b1;
   assign region_event.region = region_grant;
@@ -281,6 +290,13 @@ module tb_phase_tracker
   bit      killed_now      [BURSTS];
   bit      checking = 1'b0;
   bit      full_rate = 1'b0;
+  int      spacing = WRITE_SPACING;
+  int      throttle = 0;
+  bit      cut_now         [BURSTS];
+  int      track_claims = 0;
+  int      track_events = 0;
+  rbd_claim_t claims_seen[$];
+  rbd_mem_event_t events_seen[$];
   real     worst = 0.0;
   int      first_write = -1;
   int      last_write = 0;
@@ -302,6 +318,9 @@ module tb_phase_tracker
   int      model_slips     [BURSTS];
   int      model_matches = 0;
   int      llr_beats       [BURSTS];
+  int      data_seen       [BURSTS];
+  int      set_up_at[int];
+  int      segment_out[int][2];
   int      llr_end_at      [BURSTS];
 
   task automatic check(input bit condition, input string message);
@@ -383,7 +402,7 @@ module tb_phase_tracker
   // ==========================================================================
 
   always @(negedge clk) begin
-    tb_sym_ready         <= full_rate || ($urandom % 4) != 0;
+    tb_sym_ready         <= throttle > 0 ? cycles % throttle == 0 : full_rate || ($urandom % 4) != 0;
     metric_ready         <= ($urandom % 2) != 0;
     region_release_ready <= ($urandom % 3) != 0;
   end
@@ -441,6 +460,13 @@ module tb_phase_tracker
                   ));
           end
         end
+        if (throttle > 0 && sym.kind == SYM_DATA) begin
+          int k;
+          k = data_seen[b] / SEGMENT_SYMBOLS;
+          if (!segment_out.exists(k)) segment_out[k][0] = cycles;
+          segment_out[k][1] = cycles;
+        end
+        if (sym.kind == SYM_DATA) data_seen[b]++;
         emitted[b]++;
         if (sym.last) ended_at[b] = cycles;
         out_cycles.push_back(cycles);
@@ -463,6 +489,16 @@ module tb_phase_tracker
       check(b >= 0 && metric.kind == MET_SLIPS, "slip report");
       if (b >= 0) slips_seen[b] = int'(metric.value);
     end
+    if (rst_n && throttle > 0 && dut.seg_valid) set_up_at[int'(dut.seg_block)] = cycles;
+    if (rst_n && track_claim_valid) begin
+      track_claims++;
+      claims_seen.push_back(track_claim);
+    end
+    if (rst_n && track_event_valid) begin
+      track_events++;
+      events_seen.push_back(track_event);
+    end
+    if (rst_n) check(track_event_lost == '0, "state RAM event lost");
     if (rst_n && checking && region_release_valid && region_release_ready) begin
       int b;
       b = burst_of(region_release.tag);
@@ -478,14 +514,14 @@ module tb_phase_tracker
 
   task automatic idle_inputs();
     ctx_start_valid    = 1'b0;
-    kill_valid         = 1'b0;
+    write_kill_valid   = 1'b0;
     est_valid          = 1'b0;
     est_ready          = 1'b1;
     region_grant_valid = 1'b0;
     sym_written_valid  = 1'b0;
     symbuf_wr_valid    = 1'b0;
     ctx_start          = '0;
-    kill               = '0;
+    write_kill         = '0;
     est                = '0;
     region_grant       = '0;
     sym_written        = '0;
@@ -526,11 +562,15 @@ module tb_phase_tracker
     slips_seen[b] = -1;
     releases[b]   = 0;
     killed_now[b] = 1'b0;
-    written_at[b] = -WRITE_SPACING;
+    written_at[b] = -spacing;
     write_from[b] = 0;
     ended_at[b]   = 0;
     llr_beats[b]  = 0;
     llr_end_at[b] = 0;
+    cut_now[b]    = 1'b0;
+    data_seen[b]  = 0;
+    compared[b]   = 0;
+    granted[b]    = 1'b0;
   endfunction
 
   task automatic start_bursts();
@@ -584,12 +624,12 @@ module tb_phase_tracker
       end
       wrote = 1'b0;
       if (full_rate && enabled[b] && written[b] < burst_len[b] && !killed_now[b] &&
-          cycles >= written_at[b] + WRITE_SPACING && cycles >= write_from[b] &&
+          cycles >= written_at[b] + spacing && cycles >= write_from[b] &&
           written[b] >= freed[b] + REGION_SYMBOLS)
         room_stalls++;
       if (enabled[b] && written[b] < burst_len[b] && !killed_now[b] &&
           written[b] < freed[b] + REGION_SYMBOLS &&
-          (full_rate ? cycles >= written_at[b] + WRITE_SPACING && cycles >= write_from[b] :
+          (full_rate ? cycles >= written_at[b] + spacing && cycles >= write_from[b] :
           ($urandom % 3) != 0)) begin
         if (first_write < 0) first_write = cycles;
         written_at[b] = cycles;
@@ -615,16 +655,16 @@ module tb_phase_tracker
       if (burst_killed[b] && !killed_now[b] && emitted[b] >= KILL_AFTER) begin
         @(negedge clk);
         sym_written_valid = 1'b0;
-        kill_valid        = 1'b1;
-        kill.tag.ctx      = CTX_W'(burst_ctx[b]);
-        kill.tag.gen      = GEN_W'(burst_gen[b]);
+        write_kill_valid  = 1'b1;
+        write_kill.tag.ctx = CTX_W'(burst_ctx[b]);
+        write_kill.tag.gen = GEN_W'(burst_gen[b]);
         killed_now[b]     = 1'b1;
       end
       passed = wrote ? 0 : passed + 1;
-      if (!full_rate || kill_valid || passed >= BURSTS) begin
+      if (!full_rate || write_kill_valid || passed >= BURSTS) begin
         @(negedge clk);
         sym_written_valid = 1'b0;
-        kill_valid        = 1'b0;
+        write_kill_valid  = 1'b0;
         passed            = 0;
       end
       b = (b + 1) % BURSTS;
@@ -640,7 +680,7 @@ module tb_phase_tracker
       repeat (100) @(negedge clk);
       open = 1'b0;
       for (int b = 0; b < BURSTS; b++)
-        if (enabled[b] && !burst_killed[b] && expected[b].size() > 0) open = 1'b1;
+        if (enabled[b] && !burst_killed[b] && !cut_now[b] && expected[b].size() > 0) open = 1'b1;
     end while (open);
     repeat (200) @(negedge clk);
   endtask
@@ -836,6 +876,19 @@ module tb_phase_tracker
       check(llr_end_at[longest] > last_write && llr_end_at[longest] - last_write <= TAIL_BUDGET,
             "last LLR beat of a burst alone too late");
     end
+    demap_feed = 1'b0;
+    check(track_claims == 0 && track_events == 0, "state RAM claim or event without an error");
+
+    // State RAM passes: one context served back to back, then two and three
+    // in turn, a symbol a clock
+    serve_in_turn('{1, -1, -1});
+    serve_in_turn('{1, 3, -1});
+    serve_in_turn('{0, 1, 3});
+    emit_behind(6);
+    kill_in_update(1, 3, 0);
+    check(track_claims == 0 && track_events == 0, "state RAM claim or event without an error");
+    inject_errors();
+
     for (int b = 0; b < BURSTS; b++) begin
       if (!burst_killed[b]) check(words[b].size() > 0, "no recorded output");
     end
@@ -845,6 +898,230 @@ module tb_phase_tracker
     else $fatal(1, "TEST FAILED with %0d errors", errors);
     $finish;
   end
+
+
+  // ==========================================================================
+  // State RAM passes
+  // ==========================================================================
+
+  function automatic void enable_only(input int picked[3]);
+    for (int b = 0; b < BURSTS; b++) begin
+      enabled[b]   = b == picked[0] || b == picked[1] || b == picked[2];
+      burst_gen[b] = (burst_gen[b] + 1) % (1 << GEN_W);
+    end
+  endfunction
+
+  // Symbols of the picked bursts in turn, one a clock, so that each context
+  // is read again before or just after its last update is written
+  task automatic serve_in_turn(input int picked[3]);
+    int count;
+    count = 0;
+    for (int n = 0; n < 3; n++) if (picked[n] >= 0) count++;
+    enable_only(picked);
+    load_expected();
+    full_rate = 1'b1;
+    spacing   = count;
+    start_bursts();
+    write_symbols();
+    wait_drained();
+    check_ends();
+    spacing = WRITE_SPACING;
+    $display("in turn: %0d context(s), a symbol a clock, %0d symbols equal to the model so far",
+             count, model_matches);
+  endtask
+
+  // One long burst written at the timing engine's rate with the output taken
+  // at the same rate, so that each segment is still leaving while the next
+  // block is set up
+  task automatic emit_behind(input int b);
+    int overlaps;
+    int blocks;
+    enable_only('{b, -1, -1});
+    load_expected();
+    full_rate = 1'b1;
+    throttle  = WRITE_SPACING;
+    set_up_at.delete();
+    segment_out.delete();
+    start_bursts();
+    write_symbols();
+    wait_drained();
+    check_ends();
+    throttle = 0;
+    blocks   = (burst_data[b] + SEGMENT_SYMBOLS - 1) / SEGMENT_SYMBOLS;
+    overlaps = 0;
+    for (int k = 0; k + 1 < blocks; k++) begin
+      if (set_up_at.exists(k + 1) && segment_out.exists(k) &&
+          set_up_at[k+1] > segment_out[k][0] && set_up_at[k+1] < segment_out[k][1])
+        overlaps++;
+    end
+    $display("emission behind: ctx %0d, block k+1 set up while segment k left for %0d of %0d blocks",
+             burst_ctx[b], overlaps, blocks - 1);
+    check(overlaps * 2 >= blocks - 1, "emission was not one segment behind the set-up");
+  endtask
+
+  // Clocks in which a state RAM read of ctx is between its read and write
+  function automatic bit measure_busy(input int ctx);
+    for (int k = 0; k < $size(dut.u_state.item_valid); k++) begin
+      if (dut.u_state.item_valid[k] && int'(dut.u_state.item[k].tag.ctx) == ctx) return 1'b1;
+    end
+    return dut.u_state.issue && int'(dut.u_state.issue_item.tag.ctx) == ctx;
+  endfunction
+
+  function automatic bit emit_busy(input int ctx);
+    for (int k = 0; k < $size(dut.u_emit.item_valid); k++) begin
+      if (dut.u_emit.item_valid[k] && int'(dut.u_emit.item[k].tag.ctx) == ctx) return 1'b1;
+    end
+    return dut.u_emit.issue && int'(dut.u_emit.issue_item.tag.ctx) == ctx;
+  endfunction
+
+  task automatic probe_kill_burst(input int b);
+    @(negedge clk);
+    probe_kill_valid   = 1'b1;
+    probe_kill.tag.ctx = CTX_W'(burst_ctx[b]);
+    probe_kill.tag.gen = GEN_W'(burst_gen[b]);
+    killed_now[b]      = 1'b1;
+    @(negedge clk);
+    probe_kill_valid = 1'b0;
+  endtask
+
+  // A burst started again on its context after a kill, as a new instance
+  task automatic restart_burst(input int b);
+    int      file;
+    expect_t row;
+    burst_gen[b] = (burst_gen[b] + 1) % (1 << GEN_W);
+    expected[b].delete();
+    file = $fopen($sformatf("%s/expected_%0d.txt", case_dir, burst_ctx[b]), "r");
+    while ($fscanf(file, "%d %f %f %d", row.kind, row.i, row.q, row.last) == 4) begin
+      expected[b].push_back(row);
+    end
+    $fclose(file);
+    start_burst(b);
+  endtask
+
+  // One burst killed while a measurement update of its context is between
+  // read and write, another while its emission update is, and both started
+  // again; a third burst runs through
+  task automatic kill_in_update(input int measured, input int emitted_one, input int other);
+    bit measure_hit;
+    bit emit_hit;
+    enable_only('{measured, emitted_one, other});
+    load_expected();
+    full_rate   = 1'b0;
+    measure_hit = 1'b0;
+    emit_hit    = 1'b0;
+    start_bursts();
+    fork
+      write_symbols();
+      begin
+        wait (written[measured] >= PREAMBLE_SYMBOLS / 2);
+        do @(negedge clk); while (!(dut.u_state.issue &&
+                                    int'(dut.u_state.issue_item.tag.ctx) == burst_ctx[measured]));
+        probe_kill_burst(measured);
+        measure_hit = measure_busy(burst_ctx[measured]);
+        repeat (20) @(negedge clk);
+        restart_burst(measured);
+      end
+      begin
+        wait (emitted[emitted_one] >= 100);
+        do @(negedge clk); while (!(dut.u_emit.pick &&
+                                    int'(dut.u_emit.pick_ctx) == burst_ctx[emitted_one]));
+        probe_kill_burst(emitted_one);
+        emit_hit = emit_busy(burst_ctx[emitted_one]);
+        repeat (20) @(negedge clk);
+        restart_burst(emitted_one);
+      end
+    join
+    // The restarts can come after the writer has finished
+    write_symbols();
+    wait_drained();
+    check_ends();
+    check(measure_hit && emit_hit, "kill did not land between a state read and its write");
+    $display("kill in an update: ctx %0d and %0d killed between state read and write and started again",
+             burst_ctx[measured], burst_ctx[emitted_one]);
+  endtask
+
+  // Flips stored bits of a context's word at a clock with no update of that
+  // context in flight, so that its next read finds them
+  task automatic flip_state(input int b, input bit emission, input int bits);
+    int ctx;
+    ctx = burst_ctx[b];
+    if (emission) wait (emitted[b] >= 120);
+    else wait (written[b] >= 150);
+    do @(negedge clk); while (emission ? emit_busy(ctx) : measure_busy(ctx));
+    for (int n = 0; n < bits; n++) begin
+      if (emission) dut.u_emit.u_state.u_ram.g_flops.memory[ctx][3+n] ^= 1'b1;
+      else dut.u_state.u_state.u_ram.g_flops.memory[ctx][5+n] ^= 1'b1;
+    end
+  endtask
+
+  // A single error in each state RAM leaves every symbol as the model's. A
+  // double error ends only its own context with a memory error, one claim
+  // and one event, and the kill that the context manager would send.
+  task automatic inject_errors();
+    int picked[6];
+    int first_claim;
+    int first_event;
+    picked = '{6, 1, 3, 5, 0, 8};
+    for (int b = 0; b < BURSTS; b++) begin
+      enabled[b]   = 1'b0;
+      burst_gen[b] = (burst_gen[b] + 1) % (1 << GEN_W);
+      foreach (picked[n]) if (picked[n] == b) enabled[b] = 1'b1;
+    end
+    load_expected();
+    full_rate   = 1'b0;
+    first_claim = claims_seen.size();
+    first_event = events_seen.size();
+    start_bursts();
+    fork
+      write_symbols();
+      flip_state(picked[0], 1'b0, 1);
+      flip_state(picked[1], 1'b1, 1);
+      flip_state(picked[2], 1'b0, 2);
+      flip_state(picked[3], 1'b1, 2);
+      forever begin
+        @(negedge clk);
+        if (track_claim_valid) begin
+          int b;
+          b = burst_of(track_claim.tag);
+          check(b == picked[2] || b == picked[3], "claim for a context without a double error");
+          if (b >= 0) begin
+            cut_now[b] = 1'b1;
+            @(negedge clk);
+            probe_kill_burst(b);
+          end
+        end
+      end
+    join_any
+    wait_drained();
+    disable fork;
+    check_ends();
+    check(claims_seen.size() - first_claim == 2, $sformatf(
+          "%0d claims for two double errors", claims_seen.size() - first_claim));
+    for (int n = first_claim; n < claims_seen.size(); n++) begin
+      check(claims_seen[n].outcome == OUT_MEM_ERROR && claims_seen[n].reason == RSN_STATE_ECC,
+            "claim outcome or reason");
+    end
+    check(events_seen.size() - first_event == 4, $sformatf(
+          "%0d state RAM events for four errors", events_seen.size() - first_event));
+    for (int e = 0; e < 4; e++) begin
+      int              b;
+      bit              found;
+      rbd_state_unit_e unit;
+      b     = picked[e];
+      unit  = e % 2 == 0 ? STATE_TRACK_MEASURE : STATE_TRACK_EMIT;
+      found = 1'b0;
+      for (int n = first_event; n < events_seen.size(); n++) begin
+        if (events_seen[n].mem == MEM_STATE && int'(events_seen[n].tag.ctx) == burst_ctx[b] &&
+            events_seen[n].uncorrectable == (e >= 2) &&
+            events_seen[n].address == 16'({unit, 7'd0, 6'(burst_ctx[b])}))
+          found = 1'b1;
+      end
+      check(found, $sformatf("no state RAM event for ctx %0d", burst_ctx[b]));
+      check(cut_now[b] == (e >= 2), $sformatf("ctx %0d ended by a single error", burst_ctx[b]));
+    end
+    $display("state RAM errors: %0d claims and %0d events for two single and two double errors",
+             claims_seen.size() - first_claim, events_seen.size() - first_event);
+  endtask
 
   // Index of the second pilot symbol of block k
   function automatic int second_pilot(input int k, input int data);
@@ -857,7 +1134,7 @@ module tb_phase_tracker
   task automatic check_ends();
     for (int b = 0; b < BURSTS; b++) begin
       if (!enabled[b]) continue;
-      if (burst_killed[b]) begin
+      if (burst_killed[b] || cut_now[b]) begin
         check(releases[b] == 0 && slips_seen[b] < 0, "end of a killed burst reported");
       end else begin
         check(expected[b].size() == 0, $sformatf(
