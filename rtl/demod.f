@@ -5,6 +5,7 @@ rtl/demod/rbd_demapper.sv
 rtl/demod/rbd_phase_tracker_pkg.sv
 rtl/demod/rbd_phase_tracker_measure.sv
 rtl/demod/rbd_phase_tracker_prior.sv
+rtl/demod/rbd_phase_tracker_drift.sv
 rtl/demod/rbd_phase_tracker_state.sv
 rtl/demod/rbd_phase_tracker_setup.sv
 rtl/demod/rbd_phase_tracker_smooth.sv

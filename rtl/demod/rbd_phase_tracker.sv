@@ -193,6 +193,12 @@ module rbd_phase_tracker
   logic          prior_valid;
   measure_item_t prior;
 
+  logic       prior_drift_valid;
+  logic       prior_drift_ready;
+  drift_sum_t prior_drift_x;
+  logic       prior_drift_out_valid;
+  turn_t      drift_out_angle;
+
   rbd_phase_tracker_prior u_prior (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -201,6 +207,11 @@ module rbd_phase_tracker
       .preamble_x     (prior_read_word.preamble_x),
       .preamble_y     (prior_read_word.preamble_y),
       .preamble_energy(prior_read_word.energy),
+      .drift_valid    (prior_drift_valid),
+      .drift_ready    (prior_drift_ready),
+      .drift_x        (prior_drift_x),
+      .drift_out_valid(prior_drift_out_valid),
+      .drift_out_angle(drift_out_angle),
       .prior_valid    (prior_valid),
       .prior          (prior)
   );
@@ -283,6 +294,46 @@ module rbd_phase_tracker
   turn_t                  commit_drift  [ SLOTS];
   logic                   done_job;
   slot_t                  done_slot;
+  logic                   test_drift_valid;
+  drift_sum_t             test_drift_x;
+  drift_sum_t             test_drift_y;
+  slot_t                  test_drift_slot;
+  logic      [       2:0] test_drift_index;
+  logic                   test_drift_out_valid;
+  slot_t                  test_drift_out_slot;
+  logic      [       2:0] test_drift_out_index;
+  logic                   smooth_drift_valid;
+  logic                   smooth_drift_ready;
+  drift_sum_t             smooth_drift_x;
+  drift_sum_t             smooth_drift_y;
+  slot_t                  smooth_drift_slot;
+  logic                   smooth_drift_out_valid;
+  slot_t                  smooth_drift_out_slot;
+
+  rbd_phase_tracker_drift u_drift (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .test_valid      (test_drift_valid),
+      .test_x          (test_drift_x),
+      .test_y          (test_drift_y),
+      .test_slot       (test_drift_slot),
+      .test_index      (test_drift_index),
+      .smooth_valid    (smooth_drift_valid),
+      .smooth_ready    (smooth_drift_ready),
+      .smooth_x        (smooth_drift_x),
+      .smooth_y        (smooth_drift_y),
+      .smooth_slot     (smooth_drift_slot),
+      .prior_valid     (prior_drift_valid),
+      .prior_ready     (prior_drift_ready),
+      .prior_x         (prior_drift_x),
+      .test_out_valid  (test_drift_out_valid),
+      .test_out_slot   (test_drift_out_slot),
+      .test_out_index  (test_drift_out_index),
+      .smooth_out_valid(smooth_drift_out_valid),
+      .smooth_out_slot (smooth_drift_out_slot),
+      .prior_out_valid (prior_drift_out_valid),
+      .out_angle       (drift_out_angle)
+  );
 
   rbd_phase_tracker_setup #(
       .CONTEXTS(CONTEXTS)
@@ -318,6 +369,15 @@ module rbd_phase_tracker
       .slot_total_x  (slot_total_x),
       .slot_total_y  (slot_total_y),
       .commit_drift  (commit_drift),
+      .drift_valid    (test_drift_valid),
+      .drift_x        (test_drift_x),
+      .drift_y        (test_drift_y),
+      .drift_slot     (test_drift_slot),
+      .drift_index    (test_drift_index),
+      .drift_out_valid(test_drift_out_valid),
+      .drift_out_slot (test_drift_out_slot),
+      .drift_out_index(test_drift_out_index),
+      .drift_out_angle(drift_out_angle),
       .done_valid    (done_job),
       .done_slot     (done_slot)
   );
@@ -344,6 +404,14 @@ module rbd_phase_tracker
       .done_slot    (done_slot),
       .end_valid    (end_valid),
       .end_item     (end_item),
+      .drift_valid    (smooth_drift_valid),
+      .drift_ready    (smooth_drift_ready),
+      .drift_x        (smooth_drift_x),
+      .drift_y        (smooth_drift_y),
+      .drift_slot     (smooth_drift_slot),
+      .drift_out_valid(smooth_drift_out_valid),
+      .drift_out_slot (smooth_drift_out_slot),
+      .drift_out_angle(drift_out_angle),
       .seg_valid    (seg_valid),
       .seg_tag      (seg_tag),
       .seg_block    (seg_block),

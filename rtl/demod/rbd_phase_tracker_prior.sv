@@ -16,6 +16,12 @@ module rbd_phase_tracker_prior
     input  logic signed    [  ZP_W-1:0]   preamble_x,
     input  logic signed    [  ZP_W-1:0]   preamble_y,
     input  logic           [ENERGY_W-1:0] preamble_energy,
+    // Drift of the prior through the shared vector
+    output logic                          drift_valid,
+    input  logic                          drift_ready,
+    output drift_sum_t                    drift_x,
+    input  logic                          drift_out_valid,
+    input  turn_t                         drift_out_angle,
     // Es/N0 class, drift prior and its angle
     output logic                          prior_valid,
     output measure_item_t                 prior
@@ -88,14 +94,13 @@ module rbd_phase_tracker_prior
   // ==========================================================================
 
   // The prior waits for its angle in order, and the state RAM keeps at most
-  // IN_FLIGHT priors open, so the queue never fills
-  logic                                   wait_valid;
-  logic                                   wait_in_ready;
-  measure_item_t                          wait_head;
+  // IN_FLIGHT priors open, so neither queue fills
+  logic                                     wait_valid;
+  logic                                     wait_in_ready;
+  measure_item_t                            wait_head;
+  logic                                     ask_in_ready;
   logic          [$clog2(IN_FLIGHT+1)-1:0] unused_wait_level;
-  logic                                   angle_valid;
-  turn_t                                  angle;
-  logic          [           DRIFT_W:0]   unused_magnitude;
+  logic          [$clog2(IN_FLIGHT+1)-1:0] unused_ask_level;
 
   rbd_fifo #(
       .T    (measure_item_t),
@@ -107,36 +112,35 @@ module rbd_phase_tracker_prior
       .in_ready (wait_in_ready),
       .in_data  (p4),
       .out_valid(wait_valid),
-      .out_ready(angle_valid),
+      .out_ready(drift_out_valid),
       .out_data (wait_head),
       .level    (unused_wait_level)
   );
 
-  rbd_cordic_vector #(
-      .WIDTH               (DRIFT_W),
-      .ANGLE_W             (PHASE_W),
-      .ITERATIONS          (PHASE_W),
-      .ITERATIONS_PER_STAGE(1)
-  ) u_vector (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .in_valid     (p4_valid),
-      .in_x         (p4.x),
-      .in_y         ('0),
-      .out_valid    (angle_valid),
-      .out_magnitude(unused_magnitude),
-      .out_angle    (angle)
+  rbd_fifo #(
+      .T    (drift_sum_t),
+      .DEPTH(IN_FLIGHT)
+  ) u_asking (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (p4_valid),
+      .in_ready (ask_in_ready),
+      .in_data  (p4.x),
+      .out_valid(drift_valid),
+      .out_ready(drift_ready),
+      .out_data (drift_x),
+      .level    (unused_ask_level)
   );
 
   always_comb begin
     prior       = wait_head;
-    prior.angle = angle;
+    prior.angle = drift_out_angle;
   end
 
-  assign prior_valid = angle_valid;
+  assign prior_valid = drift_out_valid;
 
   logic unused_inputs;
-  assign unused_inputs = ^{unused_magnitude, unused_wait_level};
+  assign unused_inputs = ^{unused_wait_level, unused_ask_level};
 
   // ==========================================================================
   // Assertions
@@ -144,9 +148,9 @@ module rbd_phase_tracker_prior
 
 `ifndef SYNTHESIS
   a_waiting_room :
-  assert property (@(posedge clk) disable iff (!rst_n) p4_valid |-> wait_in_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) p4_valid |-> wait_in_ready && ask_in_ready);
   a_angle_waited :
-  assert property (@(posedge clk) disable iff (!rst_n) angle_valid |-> wait_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) drift_out_valid |-> wait_valid);
 `endif
 
 endmodule

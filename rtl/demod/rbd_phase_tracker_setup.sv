@@ -42,6 +42,16 @@ module rbd_phase_tracker_setup
     output drift_sum_t                slot_total_x [   SLOTS],
     output drift_sum_t                slot_total_y [   SLOTS],
     output turn_t                     commit_drift [   SLOTS],
+    // Drift angles through the shared vector
+    output logic                      drift_valid,
+    output drift_sum_t                drift_x,
+    output drift_sum_t                drift_y,
+    output slot_t                     drift_slot,
+    output logic       [         2:0] drift_index,
+    input  logic                      drift_out_valid,
+    input  slot_t                     drift_out_slot,
+    input  logic       [         2:0] drift_out_index,
+    input  turn_t                     drift_out_angle,
     input  logic                      done_valid,
     input  slot_t                     done_slot
 );
@@ -50,7 +60,6 @@ module rbd_phase_tracker_setup
   localparam int JOB_DEPTH = 32;
   localparam int ROTATE_LATENCY = (Y_W + 1) / 2 + 3;
   localparam int VECTOR_LATENCY = 10;
-  localparam int DRIFT_LATENCY = PHASE_W + 2;
 
   typedef logic [CTX_BITS-1:0] ctx_t;
   typedef logic signed [BLOCK_W+1:0] index_t;
@@ -396,42 +405,19 @@ module rbd_phase_tracker_setup
 
   always_ff @(posedge clk) if (pd_valid) td_slot <= pd_slot;
 
-  typedef struct packed {
-    slot_t      slot;
-    logic [2:0] index;
-  } td_side_t;
+  turn_t test_drift[SLOTS][TESTS];
 
-  logic                         td_out_valid;
-  turn_t                        td_angle;
-  td_side_t [DRIFT_LATENCY-1:0] td_delay;
-  td_side_t                     td_side;
-  logic     [        DRIFT_W:0] unused_td_magnitude;
-  turn_t                        test_drift          [SLOTS][TESTS];
-
-  rbd_cordic_vector #(
-      .WIDTH               (DRIFT_W),
-      .ANGLE_W             (PHASE_W),
-      .ITERATIONS          (PHASE_W),
-      .ITERATIONS_PER_STAGE(1)
-  ) u_test_drift (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .in_valid     (td_issue),
-      .in_x         (td_x),
-      .in_y         (td_y),
-      .out_valid    (td_out_valid),
-      .out_magnitude(unused_td_magnitude),
-      .out_angle    (td_angle)
-  );
+  assign drift_valid = td_issue;
+  assign drift_x     = td_x;
+  assign drift_y     = td_y;
+  assign drift_slot  = td_slot;
+  assign drift_index = td_index;
 
   always_ff @(posedge clk) begin
-    td_delay[0] <= '{slot: td_slot, index: td_index};
-    for (int k = 1; k < DRIFT_LATENCY; k++) td_delay[k] <= td_delay[k-1];
-    if (td_out_valid && td_side.index == 3'(unsigned'(TESTS))) commit_drift[td_side.slot] <= td_angle;
-    else if (td_out_valid) test_drift[td_side.slot][td_side.index[1:0]] <= td_angle;
+    if (drift_out_valid && drift_out_index == 3'(unsigned'(TESTS)))
+      commit_drift[drift_out_slot] <= drift_out_angle;
+    else if (drift_out_valid) test_drift[drift_out_slot][drift_out_index[1:0]] <= drift_out_angle;
   end
-
-  assign td_side = td_delay[DRIFT_LATENCY-1];
 
   // ==========================================================================
   // Test windows
@@ -730,7 +716,7 @@ module rbd_phase_tracker_setup
 
   logic unused_inputs;
   assign unused_inputs = ^{rotate_desc, rot_side, rc_side.present, t1_desc, unused_job_level,
-                           unused_test_magnitude, unused_td_magnitude, job_word};
+                           unused_test_magnitude, job_word};
 
   // ==========================================================================
   // Assertions

@@ -29,6 +29,15 @@ module rbd_phase_tracker_smooth
     // Final product, drift and slips to the state word
     output logic                               end_valid,
     output measure_item_t                      end_item,
+    // Smoothing drift through the shared vector
+    output logic                               drift_valid,
+    input  logic                               drift_ready,
+    output drift_sum_t                         drift_x,
+    output drift_sum_t                         drift_y,
+    output slot_t                              drift_slot,
+    input  logic                               drift_out_valid,
+    input  slot_t                              drift_out_slot,
+    input  turn_t                              drift_out_angle,
     // Smoothed phase of each block, in block order per context
     output logic                               seg_valid,
     output rbd_tag_t                           seg_tag,
@@ -39,7 +48,6 @@ module rbd_phase_tracker_smooth
 );
 
   localparam int VECTOR_LATENCY = 10;
-  localparam int DRIFT_LATENCY = PHASE_W + 2;
 
   // ==========================================================================
   // Smoothing windows and commit
@@ -159,36 +167,31 @@ module rbd_phase_tracker_smooth
       removed_x = removed_x | (s0_found[q] ? s0_product_x[q] : product_t'(0));
       removed_y = removed_y | (s0_found[q] ? s0_product_y[q] : product_t'(0));
     end
-    sd_x    <= s0_total_x - DRIFT_W'(removed_x);
-    sd_y    <= s0_total_y - DRIFT_W'(removed_y);
-    sd_slot <= s0_slot;
+    if (s0_valid) begin
+      sd_x    <= s0_total_x - DRIFT_W'(removed_x);
+      sd_y    <= s0_total_y - DRIFT_W'(removed_y);
+      sd_slot <= s0_slot;
+    end
   end
 
-  logic                      sd_out_valid;
-  turn_t                     sd_angle;
-  slot_t [DRIFT_LATENCY-1:0] sd_delay;
-  logic  [        DRIFT_W:0] unused_sd_magnitude;
+  // The request waits while the tests hold the shared vector
+  logic sd_pending;
 
-  rbd_cordic_vector #(
-      .WIDTH               (DRIFT_W),
-      .ANGLE_W             (PHASE_W),
-      .ITERATIONS          (PHASE_W),
-      .ITERATIONS_PER_STAGE(1)
-  ) u_smooth_drift (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .in_valid     (sd_valid),
-      .in_x         (sd_x),
-      .in_y         (sd_y),
-      .out_valid    (sd_out_valid),
-      .out_magnitude(unused_sd_magnitude),
-      .out_angle    (sd_angle)
-  );
-
-  always_ff @(posedge clk) begin
-    sd_delay[0] <= sd_slot;
-    for (int k = 1; k < DRIFT_LATENCY; k++) sd_delay[k] <= sd_delay[k-1];
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) sd_pending <= 1'b0;
+    else sd_pending <= drift_valid && !drift_ready;
   end
+
+  assign drift_valid = sd_valid || sd_pending;
+  assign drift_x     = sd_x;
+  assign drift_y     = sd_y;
+  assign drift_slot  = sd_slot;
+
+  logic  sd_out_valid;
+  turn_t sd_angle;
+
+  assign sd_out_valid = drift_out_valid;
+  assign sd_angle     = drift_out_angle;
 
   // ==========================================================================
   // Smoothing sums and angles
@@ -327,7 +330,7 @@ module rbd_phase_tracker_smooth
 
   always_ff @(posedge clk) begin
     if (sd_out_valid) begin
-      out_slot  <= sd_delay[DRIFT_LATENCY-1];
+      out_slot  <= drift_out_slot;
       out_drift <= sd_angle;
     end
   end
@@ -360,7 +363,7 @@ module rbd_phase_tracker_smooth
   assign done_slot  = s0_slot;
 
   logic unused_inputs;
-  assign unused_inputs = ^{out_desc, s0_desc, unused_smooth_magnitude, unused_sd_magnitude};
+  assign unused_inputs = ^{out_desc, s0_desc, unused_smooth_magnitude};
 
   // ==========================================================================
   // Assertions
@@ -373,6 +376,8 @@ module rbd_phase_tracker_smooth
   a_one_output_run :
   assert property (@(posedge clk) disable iff (!rst_n)
       sd_out_valid |-> !out_run || out_index == 3'(unsigned'(SMOOTHS - 1)));
+  a_drift_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) sd_valid |-> !sd_pending);
   a_one_slip_a_job :
   assert property (@(posedge clk) disable iff (!rst_n) s0_valid |-> $countones(s0_found) <= 1);
 `endif
