@@ -8,6 +8,8 @@ rtl/demod/rbd_phase_tracker_prior.sv
 rtl/demod/rbd_phase_tracker_drift.sv
 rtl/demod/rbd_phase_tracker_state.sv
 rtl/demod/rbd_phase_tracker_setup.sv
+rtl/demod/rbd_phase_tracker_test.sv
+rtl/demod/rbd_phase_tracker_angles.sv
 rtl/demod/rbd_phase_tracker_smooth.sv
 rtl/demod/rbd_phase_tracker_lanes.sv
 rtl/demod/rbd_phase_tracker_run.sv

@@ -281,12 +281,15 @@ module rbd_phase_tracker
   turn_t                  seg_phase;
   logic                   seg_slip;
   logic      [SLIP_W-1:0] seg_slips;
+  logic                   window_valid;
+  slot_t                  window_slot;
   logic                   decide;
   slot_t                  decide_slot;
   logic      [ TESTS-1:0] found_now;
   desc_t                  slot_desc     [ SLOTS];
-  y_t                     bank_x        [ BANKS] [WINDOW];
-  y_t                     bank_y        [ BANKS] [WINDOW];
+  sum_t                   bank_x        [ BANKS] [WINDOW];
+  sum_t                   bank_y        [ BANKS] [WINDOW];
+  turn_t                  test_drift    [ SLOTS] [ TESTS];
   product_t               product_x     [ SLOTS] [ TESTS];
   product_t               product_y     [ SLOTS] [ TESTS];
   drift_sum_t             slot_total_x  [ SLOTS];
@@ -358,9 +361,8 @@ module rbd_phase_tracker
       .job_word_ok   (job_word_ok),
       .job_word_slot (job_word_slot),
       .job_word      (job_word),
-      .decide        (decide),
-      .decide_slot   (decide_slot),
-      .found_now     (found_now),
+      .window_valid  (window_valid),
+      .window_slot   (window_slot),
       .slot_desc     (slot_desc),
       .bank_x        (bank_x),
       .bank_y        (bank_y),
@@ -369,6 +371,7 @@ module rbd_phase_tracker
       .slot_total_x  (slot_total_x),
       .slot_total_y  (slot_total_y),
       .commit_drift  (commit_drift),
+      .test_drift    (test_drift),
       .drift_valid    (test_drift_valid),
       .drift_x        (test_drift_x),
       .drift_y        (test_drift_y),
@@ -380,6 +383,67 @@ module rbd_phase_tracker
       .drift_out_angle(drift_out_angle),
       .done_valid    (done_job),
       .done_slot     (done_slot)
+  );
+
+  logic           test_vector_valid;
+  sum_t           test_vector_x;
+  sum_t           test_vector_y;
+  slot_t          test_vector_slot;
+  logic     [2:0] test_vector_index;
+  logic           smooth_vector_valid;
+  logic           smooth_vector_ready;
+  sum_t           smooth_vector_x;
+  sum_t           smooth_vector_y;
+  slot_t          smooth_vector_slot;
+  logic     [2:0] smooth_vector_index;
+  logic           test_angle_valid;
+  logic           smooth_angle_valid;
+  slot_t          window_angle_slot;
+  logic     [2:0] window_angle_index;
+  turn_t          window_angle;
+
+  rbd_phase_tracker_test u_test (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .window_valid(window_valid),
+      .window_slot (window_slot),
+      .slot_desc   (slot_desc),
+      .bank_x      (bank_x),
+      .bank_y      (bank_y),
+      .test_drift  (test_drift),
+      .vector_valid(test_vector_valid),
+      .vector_x    (test_vector_x),
+      .vector_y    (test_vector_y),
+      .vector_slot (test_vector_slot),
+      .vector_index(test_vector_index),
+      .angle_valid (test_angle_valid),
+      .angle_slot  (window_angle_slot),
+      .angle_index (window_angle_index),
+      .angle       (window_angle),
+      .decide      (decide),
+      .decide_slot (decide_slot),
+      .found_now   (found_now)
+  );
+
+  rbd_phase_tracker_angles u_angles (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .test_valid      (test_vector_valid),
+      .test_x          (test_vector_x),
+      .test_y          (test_vector_y),
+      .test_slot       (test_vector_slot),
+      .test_index      (test_vector_index),
+      .smooth_valid    (smooth_vector_valid),
+      .smooth_ready    (smooth_vector_ready),
+      .smooth_x        (smooth_vector_x),
+      .smooth_y        (smooth_vector_y),
+      .smooth_slot     (smooth_vector_slot),
+      .smooth_index    (smooth_vector_index),
+      .test_out_valid  (test_angle_valid),
+      .smooth_out_valid(smooth_angle_valid),
+      .out_slot        (window_angle_slot),
+      .out_index       (window_angle_index),
+      .out_angle       (window_angle)
   );
 
   rbd_phase_tracker_smooth #(
@@ -412,6 +476,16 @@ module rbd_phase_tracker
       .drift_out_valid(smooth_drift_out_valid),
       .drift_out_slot (smooth_drift_out_slot),
       .drift_out_angle(drift_out_angle),
+      .vector_valid   (smooth_vector_valid),
+      .vector_ready   (smooth_vector_ready),
+      .vector_x       (smooth_vector_x),
+      .vector_y       (smooth_vector_y),
+      .vector_slot    (smooth_vector_slot),
+      .vector_index   (smooth_vector_index),
+      .angle_valid    (smooth_angle_valid),
+      .angle_slot     (window_angle_slot),
+      .angle_index    (window_angle_index),
+      .angle          (window_angle),
       .seg_valid    (seg_valid),
       .seg_tag      (seg_tag),
       .seg_block    (seg_block),
@@ -548,6 +622,9 @@ module rbd_phase_tracker
 `ifndef SYNTHESIS
   a_read_accepted :
   assert property (@(posedge clk) disable iff (!rst_n) symbuf_rd_valid |-> symbuf_rd_ready);
+  a_drift_before_decision :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      decide |-> !test_drift_valid || test_drift_slot != decide_slot);
 `endif
 
 endmodule

@@ -30,18 +30,18 @@ module rbd_phase_tracker_setup
     input  logic                      job_word_ok,
     input  slot_t                     job_word_slot,
     input  measure_word_t             job_word,
-    // Jobs decided, for the smoothing
-    output logic                      decide,
-    output slot_t                     decide_slot,
-    output logic       [   TESTS-1:0] found_now,
+    // Rotated windows, for the tests and the smoothing
+    output logic                      window_valid,
+    output slot_t                     window_slot,
     output desc_t                     slot_desc    [   SLOTS],
-    output y_t                        bank_x       [   BANKS][WINDOW],
-    output y_t                        bank_y       [   BANKS][WINDOW],
+    output sum_t                      bank_x       [   BANKS][WINDOW],
+    output sum_t                      bank_y       [   BANKS][WINDOW],
     output product_t                  product_x    [   SLOTS][ TESTS],
     output product_t                  product_y    [   SLOTS][ TESTS],
     output drift_sum_t                slot_total_x [   SLOTS],
     output drift_sum_t                slot_total_y [   SLOTS],
     output turn_t                     commit_drift [   SLOTS],
+    output turn_t                     test_drift   [   SLOTS][ TESTS],
     // Drift angles through the shared vector
     output logic                      drift_valid,
     output drift_sum_t                drift_x,
@@ -58,8 +58,8 @@ module rbd_phase_tracker_setup
 
   localparam int CTX_BITS = $clog2(CONTEXTS);
   localparam int JOB_DEPTH = 32;
+  localparam int JOB_SPACING = 16;
   localparam int ROTATE_LATENCY = (Y_W + 1) / 2 + 3;
-  localparam int VECTOR_LATENCY = 10;
 
   typedef logic [CTX_BITS-1:0] ctx_t;
   typedef logic signed [BLOCK_W+1:0] index_t;
@@ -129,7 +129,9 @@ module rbd_phase_tracker_setup
   // ==========================================================================
 
   // A job reads its context's state word, and the window rotation starts
-  // when the word returns. The next job waits for the rotation to end.
+  // when the word returns. The next job waits for the rotation to end, and
+  // starts at least JOB_SPACING clocks after it, which leaves the shared
+  // window vector room for the smoothing between two jobs' tests.
   slot_t      next_slot;
   ctx_t       head_ctx;
   logic       head_live;
@@ -141,13 +143,23 @@ module rbd_phase_tracker_setup
   slot_t      rotate_slot;
   logic       rotate_done;
   logic       rotate_start;
+  logic [4:0] since_grant;
+  logic       spaced;
+
+  assign spaced = since_grant >= 5'(JOB_SPACING - 1);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) since_grant <= 5'(JOB_SPACING - 1);
+    else if (job_grant) since_grant <= '0;
+    else if (!spaced) since_grant <= since_grant + 1'b1;
+  end
 
   assign head_ctx     = job_head.tag.ctx;
   assign head_live    = live[head_ctx] && ctx_tag[head_ctx] == job_head.tag;
   assign head_last    = job_head.block == block_count(ctx_data_len[head_ctx]) - 1'b1;
   assign rotate_done  = rotating && rotate_index == 4'(unsigned'(WINDOW - 1));
   assign head_ready   = job_valid && head_live && drift_ready[head_ctx] && !busy[head_ctx];
-  assign job_request  = head_ready && !starting && !rotating;
+  assign job_request  = head_ready && !starting && !rotating && spaced;
   assign job_tag      = job_head.tag;
   assign job_slot     = next_slot;
   assign job_pop      = job_valid && (!head_live || job_grant);
@@ -311,14 +323,25 @@ module rbd_phase_tracker_setup
 
   assign rot_side = rot_delay[ROTATE_LATENCY-1];
 
-  // Rotated phasors, one bank per job in flight
+  // Running sums of the rotated phasors, one bank per job in flight, so that
+  // every window sum is the difference of two entries
+  sum_t running_x;
+  sum_t running_y;
+
+  assign running_x = (rot_side.index == '0 ? sum_t'(0) : bank_x[rot_side.slot[BANK_W-1:0]][
+      rot_side.index-1'b1]) + sum_t'(rot_x);
+  assign running_y = (rot_side.index == '0 ? sum_t'(0) : bank_y[rot_side.slot[BANK_W-1:0]][
+      rot_side.index-1'b1]) + sum_t'(rot_y);
 
   always_ff @(posedge clk) begin
     if (rot_valid) begin
-      bank_x[rot_side.slot[BANK_W-1:0]][rot_side.index] <= rot_x;
-      bank_y[rot_side.slot[BANK_W-1:0]][rot_side.index] <= rot_y;
+      bank_x[rot_side.slot[BANK_W-1:0]][rot_side.index] <= running_x;
+      bank_y[rot_side.slot[BANK_W-1:0]][rot_side.index] <= running_y;
     end
   end
+
+  assign window_valid = rot_valid && rot_side.index == 4'(unsigned'(WINDOW - 1));
+  assign window_slot  = rot_side.slot;
 
   // ==========================================================================
   // Drift of each test, with its own boundary left out
@@ -405,8 +428,6 @@ module rbd_phase_tracker_setup
 
   always_ff @(posedge clk) if (pd_valid) td_slot <= pd_slot;
 
-  turn_t test_drift[SLOTS][TESTS];
-
   assign drift_valid = td_issue;
   assign drift_x     = td_x;
   assign drift_y     = td_y;
@@ -417,286 +438,6 @@ module rbd_phase_tracker_setup
     if (drift_out_valid && drift_out_index == 3'(unsigned'(TESTS)))
       commit_drift[drift_out_slot] <= drift_out_angle;
     else if (drift_out_valid) test_drift[drift_out_slot][drift_out_index[1:0]] <= drift_out_angle;
-  end
-
-  // ==========================================================================
-  // Test windows
-  // ==========================================================================
-
-  logic  t1_valid;
-  slot_t t1_slot;
-  desc_t t1_desc;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) t1_valid <= 1'b0;
-    else t1_valid <= rot_valid && rot_side.index == 4'(unsigned'(WINDOW - 1));
-  end
-
-  always_ff @(posedge clk) t1_slot <= rot_side.slot;
-
-  assign t1_desc = slot_desc[t1_slot];
-
-  // Left and right block counts of boundary first + 1 + q
-  logic [TESTS-1:0]      t1_test;
-  logic [TESTS-1:0][2:0] t1_left;
-  logic [TESTS-1:0][2:0] t1_right;
-  logic [      4:0]      t1_count;
-
-  always_comb begin
-    for (int q = 0; q < TESTS; q++) begin
-      block_t boundary;
-      block_t since;
-      boundary    = t1_desc.first + block_t'(q + 1);
-      since       = boundary - t1_desc.last_slip;
-      t1_test[q]  = boundary <= t1_desc.newest;
-      t1_left[q]  = since >= block_t'(LOOKAHEAD) ? 3'(LOOKAHEAD) : 3'(since);
-      t1_right[q] = 3'(t1_desc.newest - boundary + 1'b1);
-    end
-    t1_count = 5'(t1_desc.products) + 5'(unsigned'($countones(t1_test))) - 5'd1;
-  end
-
-  // Sums of each window, L0 R0 L1 R1 and so on
-  sum_t                             t2_sum_x     [2*TESTS];
-  sum_t                             t2_sum_y     [2*TESTS];
-  logic                             t2_valid;
-  slot_t                            t2_slot;
-  logic  [  TESTS-1:0]              t2_test;
-  logic  [  TESTS-1:0][SHAPE_W-1:0] t2_shape;
-  logic  [SIGMA_W-1:0]              t2_sigma;
-  logic  [  TESTS-1:0][NOISE_W-1:0] t2_noise;
-  logic  [        3:0]              window_blocks[  SLOTS] [TESTS];
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) t2_valid <= 1'b0;
-    else t2_valid <= t1_valid;
-  end
-
-  always_ff @(posedge clk) begin
-    if (t1_valid) begin
-      t2_slot  <= t1_slot;
-      t2_test  <= t1_test;
-      t2_sigma <= SIGMA[t1_desc.esn0_class];
-      for (int q = 0; q < TESTS; q++) begin
-        sum_t left_x;
-        sum_t left_y;
-        sum_t right_x;
-        sum_t right_y;
-        left_x  = '0;
-        left_y  = '0;
-        right_x = '0;
-        right_y = '0;
-        for (int i = 0; i < WINDOW; i++) begin
-          if (i <= q + LOOKAHEAD && i >= q + LOOKAHEAD + 1 - int'(t1_left[q])) begin
-            left_x = left_x + sum_t'(bank_x[t1_slot[BANK_W-1:0]][i]);
-            left_y = left_y + sum_t'(bank_y[t1_slot[BANK_W-1:0]][i]);
-          end
-          if (i >= q + LOOKAHEAD + 1 && i <= q + LOOKAHEAD + int'(t1_right[q])) begin
-            right_x = right_x + sum_t'(bank_x[t1_slot[BANK_W-1:0]][i]);
-            right_y = right_y + sum_t'(bank_y[t1_slot[BANK_W-1:0]][i]);
-          end
-        end
-        t2_sum_x[2*q] <= left_x;
-        t2_sum_y[2*q] <= left_y;
-        t2_sum_x[2*q+1] <= right_x;
-        t2_sum_y[2*q+1] <= right_y;
-        t2_shape[q] <= t1_test[q] ? SHAPE[t1_left[q]-1'b1][t1_right[q]-1'b1][
-            t1_count > 5'd15 ? 4'hF : 4'(t1_count)] : '0;
-        t2_noise[q] <= t1_test[q] ? NOISE[t1_left[q]-1'b1][t1_right[q]-1'b1][
-            t1_count > 5'd15 ? 4'hF : 4'(t1_count)] : '0;
-        window_blocks[t1_slot][q] <= 4'(t1_left[q]) + 4'(t1_right[q]);
-      end
-    end
-  end
-
-  // Margins and their switch, formed while the windows go through the CORDIC.
-  // The squared margin saturates at 28 bits, which every switched-on test is
-  // below because LIMIT squared is.
-  localparam int LIMIT_SQUARE_W = 32;
-
-  logic                                            m3_valid;
-  slot_t                                           m3_slot;
-  logic  [         TESTS-1:0]                      m3_test;
-  logic  [         TESTS-1:0][               15:0] m3_margin;
-  logic  [         TESTS-1:0][        NOISE_W-1:0] m3_noise;
-  logic  [LIMIT_SQUARE_W-1:0]                      m3_limit_square;
-  logic  [         TESTS-1:0][MARGIN_SQUARE_W-1:0] margin_square   [SLOTS];
-  logic  [         TESTS-1:0]                      test_on         [SLOTS];
-  logic  [         TESTS-1:0]                      tested          [SLOTS];
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) m3_valid <= 1'b0;
-    else m3_valid <= t2_valid;
-  end
-
-  always_ff @(posedge clk) begin
-    if (t2_valid) begin
-      logic [15:0] limit;
-      case (slot_desc[t2_slot].modulation)
-        MOD_QPSK: limit = LIMIT_QPSK;
-        MOD_8PSK: limit = LIMIT_8PSK;
-        MOD_16APSK: limit = LIMIT_16APSK;
-        default: limit = LIMIT_16APSK;
-      endcase
-      tested[t2_slot] <= t2_test;
-      m3_slot <= t2_slot;
-      m3_test <= t2_test;
-      m3_noise <= t2_noise;
-      m3_limit_square <= LIMIT_SQUARE_W'(limit) * LIMIT_SQUARE_W'(limit);
-      for (int q = 0; q < TESTS; q++) begin
-        logic [SIGMA_W+SHAPE_W-1:0] product;
-        logic [SIGMA_W+SHAPE_W-1:0] rounded;
-        product = (SIGMA_W + SHAPE_W)'(t2_sigma) * (SIGMA_W + SHAPE_W)'(t2_shape[q]);
-        rounded = (product + (SIGMA_W + SHAPE_W)'(unsigned'(2048))) >> 12;
-        m3_margin[q] <= rounded > 65535 ? 16'hFFFF : 16'(rounded);
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (m3_valid) begin
-      for (int q = 0; q < TESTS; q++) begin
-        logic [LIMIT_SQUARE_W:0] square;
-        square = (LIMIT_SQUARE_W + 1)'(m3_margin[q]) * (LIMIT_SQUARE_W + 1)'(m3_margin[q]) +
-            (LIMIT_SQUARE_W + 1)'(m3_noise[q]);
-        margin_square[m3_slot][q] <= square > (LIMIT_SQUARE_W + 1)'({MARGIN_SQUARE_W{1'b1}}) ?
-            '1 : MARGIN_SQUARE_W'(square);
-        test_on[m3_slot][q] <= m3_test[q] && square <= (LIMIT_SQUARE_W + 1)'(m3_limit_square);
-      end
-    end
-  end
-
-  // ==========================================================================
-  // Window angles and slip decisions
-  // ==========================================================================
-
-  logic        test_issue;
-  logic  [2:0] test_index;
-  slot_t       test_slot;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      test_issue <= 1'b0;
-      test_index <= '0;
-    end else if (t2_valid) begin
-      test_issue <= 1'b1;
-      test_index <= '0;
-    end else if (test_issue) begin
-      test_issue <= test_index != 3'(unsigned'(2 * TESTS - 1));
-      test_index <= test_index + 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk) if (t2_valid) test_slot <= t2_slot;
-
-  typedef struct packed {
-    slot_t      slot;
-    logic [2:0] index;
-  } test_side_t;
-
-  logic                            test_out_valid;
-  turn_t                           test_angle;
-  test_side_t [VECTOR_LATENCY-1:0] test_delay;
-  test_side_t                      test_side;
-  logic       [           SUM_W:0] unused_test_magnitude;
-
-  rbd_cordic_vector #(
-      .WIDTH               (SUM_W),
-      .ANGLE_W             (PHASE_W),
-      .ITERATIONS          (PHASE_W),
-      .ITERATIONS_PER_STAGE(2)
-  ) u_test_vector (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .in_valid     (test_issue),
-      .in_x         (t2_sum_x[test_index]),
-      .in_y         (t2_sum_y[test_index]),
-      .out_valid    (test_out_valid),
-      .out_magnitude(unused_test_magnitude),
-      .out_angle    (test_angle)
-  );
-
-  always_ff @(posedge clk) begin
-    test_delay[0] <= '{slot: test_slot, index: test_index};
-    for (int k = 1; k < VECTOR_LATENCY; k++) test_delay[k] <= test_delay[k-1];
-  end
-
-  assign test_side = test_delay[VECTOR_LATENCY-1];
-
-  turn_t test_angles [2*TESTS];
-  logic  sizing;
-  slot_t sizing_slot;
-
-  always_ff @(posedge clk) begin
-    if (test_out_valid) test_angles[test_side.index] <= test_angle;
-    sizing_slot <= test_side.slot;
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) sizing <= 1'b0;
-    else sizing <= test_out_valid && test_side.index == 3'(unsigned'(2 * TESTS - 1));
-  end
-
-  // The step is taken back by half the window span times the drift change
-  logic [TESTS-1:0][16:0] size_now;
-  logic [TESTS-1:0][16:0] size;
-
-  always_comb begin
-    turn_t job_drift;
-    job_drift = slot_desc[sizing_slot].drift;
-    for (int q = 0; q < TESTS; q++) begin
-      turn_t change;
-      turn_t correction;
-      turn_t step;
-      change = test_drift[sizing_slot][q] - job_drift;
-      correction = turn_t'((21'(signed'(change)) *
-                            21'(signed'({1'b0, window_blocks[sizing_slot][q]}))) >>> 1);
-      step = test_angles[2*q+1] - test_angles[2*q] - correction;
-      size_now[q] = step[PHASE_W-1] ? unsigned'(-signed'({1'b1, step})) : {1'b0, step};
-      if (!tested[sizing_slot][q]) size_now[q] = '0;
-    end
-  end
-
-  // Ranking and squares of the step sizes
-  logic                    ranking;
-  slot_t                   rank_slot;
-  logic  [      1:0]       rank_largest;
-  logic  [      1:0]       decide_largest;
-  logic  [TESTS-1:0][33:0] size_square;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ranking <= 1'b0;
-      decide  <= 1'b0;
-    end else begin
-      ranking <= sizing;
-      decide  <= ranking;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    rank_slot <= sizing_slot;
-    size      <= size_now;
-  end
-
-  // A slip inside a right window also shows, reduced, at the boundaries
-  // before it, so only the largest step of a job can be a slip
-  always_comb begin
-    rank_largest = '0;
-    for (int q = 1; q < TESTS; q++)
-    if (size[q] > size[rank_largest]) rank_largest = 2'(unsigned'(q));
-  end
-
-  always_ff @(posedge clk) begin
-    decide_slot    <= rank_slot;
-    decide_largest <= rank_largest;
-    for (int q = 0; q < TESTS; q++) size_square[q] <= 34'(size[q]) * 34'(size[q]);
-  end
-
-  always_comb begin
-    for (int q = 0; q < TESTS; q++) begin
-      found_now[q] = 2'(unsigned'(q)) == decide_largest && test_on[decide_slot][q] &&
-          size_square[q] > 34'(margin_square[decide_slot][q]);
-    end
   end
 
   // ==========================================================================
@@ -715,8 +456,8 @@ module rbd_phase_tracker_setup
   end
 
   logic unused_inputs;
-  assign unused_inputs = ^{rotate_desc, rot_side, rc_side.present, t1_desc, unused_job_level,
-                           unused_test_magnitude, job_word};
+  assign unused_inputs = ^{rotate_desc, rot_side, rc_side.present, unused_job_level,
+                           job_word};
 
   // ==========================================================================
   // Assertions
@@ -725,11 +466,6 @@ module rbd_phase_tracker_setup
 `ifndef SYNTHESIS
   a_job_queue_room :
   assert property (@(posedge clk) disable iff (!rst_n) job_push |-> job_in_ready);
-  a_test_sums_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      t1_valid |-> !test_issue || test_index == 3'(unsigned'(2 * TESTS - 1)));
-  a_drift_before_decision :
-  assert property (@(posedge clk) disable iff (!rst_n) decide |-> !td_issue || td_slot != decide_slot);
 `endif
 
 endmodule

@@ -17,8 +17,8 @@ module rbd_phase_tracker_smooth
     input  slot_t                              decide_slot,
     input  logic        [           TESTS-1:0] found_now,
     input  desc_t                              slot_desc    [   SLOTS],
-    input  y_t                                 bank_x       [   BANKS][WINDOW],
-    input  y_t                                 bank_y       [   BANKS][WINDOW],
+    input  sum_t                               bank_x       [   BANKS][WINDOW],
+    input  sum_t                               bank_y       [   BANKS][WINDOW],
     input  product_t                           product_x    [   SLOTS][ TESTS],
     input  product_t                           product_y    [   SLOTS][ TESTS],
     input  drift_sum_t                         slot_total_x [   SLOTS],
@@ -38,6 +38,17 @@ module rbd_phase_tracker_smooth
     input  logic                               drift_out_valid,
     input  slot_t                              drift_out_slot,
     input  turn_t                              drift_out_angle,
+    // Window angles through the shared vector, after the tests
+    output logic                               vector_valid,
+    input  logic                               vector_ready,
+    output sum_t                               vector_x,
+    output sum_t                               vector_y,
+    output slot_t                              vector_slot,
+    output logic        [                 2:0] vector_index,
+    input  logic                               angle_valid,
+    input  slot_t                              angle_slot,
+    input  logic        [                 2:0] angle_index,
+    input  turn_t                              angle,
     // Smoothed phase of each block, in block order per context
     output logic                               seg_valid,
     output rbd_tag_t                           seg_tag,
@@ -47,7 +58,6 @@ module rbd_phase_tracker_smooth
     output logic        [              SLIP_W-1:0] seg_slips
 );
 
-  localparam int VECTOR_LATENCY = 10;
 
   // ==========================================================================
   // Smoothing windows and commit
@@ -83,7 +93,8 @@ module rbd_phase_tracker_smooth
   logic [  TESTS-1:0]             s0_declared;
   logic [  TESTS-1:0]             s0_tested;
   logic [SMOOTHS-1:0]             s0_smooth;
-  logic [SMOOTHS-1:0][WINDOW-1:0] s0_mask;
+  logic [SMOOTHS-1:0][       3:0] s0_low;
+  logic [SMOOTHS-1:0][       3:0] s0_high;
   logic [SMOOTHS-1:0]             s0_slip;
   logic [SMOOTHS-1:0][       3:0] s0_lean;
 
@@ -115,9 +126,8 @@ module rbd_phase_tracker_smooth
           else open = 1'b0;
         end
       end
-      for (int i = 0; i < WINDOW; i++) begin
-        s0_mask[p][i] = i >= p + LOOKAHEAD - left && i <= p + LOOKAHEAD + right;
-      end
+      s0_low[p]  = 4'(p + LOOKAHEAD - left);
+      s0_high[p] = p + LOOKAHEAD + 1 + right > WINDOW ? 4'(WINDOW) : 4'(p + LOOKAHEAD + 1 + right);
       s0_lean[p] = 4'(unsigned'(left - right));
       if (p == 0) s0_slip[p] = s0_desc.last_slip == s0_desc.first && s0_desc.first != '0;
       else s0_slip[p] = s0_declared[p-1];
@@ -197,134 +207,99 @@ module rbd_phase_tracker_smooth
   // Smoothing sums and angles
   // ==========================================================================
 
-  logic                            s1_valid;
-  slot_t                           s1_slot;
-  logic  [SMOOTHS-1:0][WINDOW-1:0] s1_mask;
+  // The bank holds running sums of the rotated window, so each smoothing
+  // window is the difference of two of them
   logic  [SMOOTHS-1:0]             smooth_wanted[SLOTS];
   logic  [SMOOTHS-1:0]             smooth_slip  [SLOTS];
   logic  [SMOOTHS-1:0][       3:0] smooth_lean  [SLOTS];
   logic  [ SLIP_W-1:0]             smooth_slips [SLOTS];
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) s1_valid <= 1'b0;
-    else s1_valid <= s0_valid;
-  end
+  logic  [SMOOTHS-1:0][       3:0] issue_low;
+  logic  [SMOOTHS-1:0][       3:0] issue_high;
+  logic                            smooth_issue;
+  logic  [         2:0]            smooth_index;
+  slot_t                           smooth_slot;
 
   always_ff @(posedge clk) begin
-    s1_slot <= s0_slot;
-    s1_mask <= s0_mask;
     if (s0_valid) begin
       smooth_wanted[s0_slot] <= s0_smooth;
       smooth_slip[s0_slot]   <= s0_slip;
       smooth_lean[s0_slot]   <= s0_lean;
       smooth_slips[s0_slot]  <= s0_desc.slips + SLIP_W'(s0_found_count);
+      issue_low              <= s0_low;
+      issue_high             <= s0_high;
+      smooth_slot            <= s0_slot;
     end
   end
 
-  sum_t  s2_sum_x [SMOOTHS];
-  sum_t  s2_sum_y [SMOOTHS];
-  logic  s2_valid;
-  slot_t s2_slot;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) s2_valid <= 1'b0;
-    else s2_valid <= s1_valid;
-  end
-
-  always_ff @(posedge clk) begin
-    if (s1_valid) begin
-      s2_slot <= s1_slot;
-      for (int p = 0; p < SMOOTHS; p++) begin
-        sum_t total_x;
-        sum_t total_y;
-        total_x = '0;
-        total_y = '0;
-        for (int i = 0; i < WINDOW; i++) begin
-          if (s1_mask[p][i]) begin
-            total_x = total_x + sum_t'(bank_x[s1_slot[BANK_W-1:0]][i]);
-            total_y = total_y + sum_t'(bank_y[s1_slot[BANK_W-1:0]][i]);
-          end
-        end
-        s2_sum_x[p] <= total_x;
-        s2_sum_y[p] <= total_y;
-      end
-    end
-  end
-
-  logic        smooth_issue;
-  logic  [2:0] smooth_index;
-  slot_t       smooth_slot;
-
+  // The windows wait while the tests hold the shared vector
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       smooth_issue <= 1'b0;
       smooth_index <= '0;
-    end else if (s2_valid) begin
+    end else if (s0_valid) begin
       smooth_issue <= 1'b1;
       smooth_index <= '0;
-    end else if (smooth_issue) begin
+    end else if (smooth_issue && vector_ready) begin
       smooth_issue <= smooth_index != 3'(unsigned'(SMOOTHS - 1));
       smooth_index <= smooth_index + 1'b1;
     end
   end
 
-  always_ff @(posedge clk) if (s2_valid) smooth_slot <= s2_slot;
+  function automatic sum_t running(input sum_t bank[WINDOW], input logic [3:0] index);
+    return index == '0 ? sum_t'(0) : bank[index-1'b1];
+  endfunction
 
-  typedef struct packed {
-    slot_t      slot;
-    logic [2:0] index;
-  } smooth_side_t;
+  assign vector_valid = smooth_issue;
+  assign vector_x     = running(bank_x[smooth_slot[BANK_W-1:0]], issue_high[smooth_index]) -
+      running(bank_x[smooth_slot[BANK_W-1:0]], issue_low[smooth_index]);
+  assign vector_y     = running(bank_y[smooth_slot[BANK_W-1:0]], issue_high[smooth_index]) -
+      running(bank_y[smooth_slot[BANK_W-1:0]], issue_low[smooth_index]);
+  assign vector_slot  = smooth_slot;
+  assign vector_index = smooth_index;
 
-  logic                              smooth_out_valid;
-  turn_t                             smooth_angle;
-  smooth_side_t [VECTOR_LATENCY-1:0] smooth_delay;
-  smooth_side_t                      smooth_side;
-  logic         [           SUM_W:0] unused_smooth_magnitude;
-  turn_t                             smooth_angles           [2][SMOOTHS];
-
-  rbd_cordic_vector #(
-      .WIDTH               (SUM_W),
-      .ANGLE_W             (PHASE_W),
-      .ITERATIONS          (PHASE_W),
-      .ITERATIONS_PER_STAGE(2)
-  ) u_smooth_vector (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .in_valid     (smooth_issue),
-      .in_x         (s2_sum_x[smooth_index]),
-      .in_y         (s2_sum_y[smooth_index]),
-      .out_valid    (smooth_out_valid),
-      .out_magnitude(unused_smooth_magnitude),
-      .out_angle    (smooth_angle)
-  );
+  // Angles of the two jobs last smoothed, each complete once its fifth
+  // window is back
+  turn_t       smooth_angles[2][SMOOTHS];
+  logic  [1:0] smooth_done;
 
   always_ff @(posedge clk) begin
-    smooth_delay[0] <= '{slot: smooth_slot, index: smooth_index};
-    for (int k = 1; k < VECTOR_LATENCY; k++) smooth_delay[k] <= smooth_delay[k-1];
-    if (smooth_out_valid) smooth_angles[smooth_side.slot[0]][smooth_side.index] <= smooth_angle;
+    if (angle_valid) smooth_angles[angle_slot[0]][angle_index] <= angle;
   end
-
-  assign smooth_side = smooth_delay[VECTOR_LATENCY-1];
 
   // ==========================================================================
   // Smoothed phases, once the smoothing drift is known
   // ==========================================================================
 
+  // The phases go out once the smoothing drift and all five window angles
+  // of the job are known
+  logic        out_wait;
   logic        out_run;
   logic  [2:0] out_index;
   slot_t       out_slot;
   turn_t       out_drift;
+  logic        out_start;
+
+  assign out_start = out_wait && smooth_done[out_slot[0]];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      out_run   <= 1'b0;
-      out_index <= '0;
-    end else if (sd_out_valid) begin
-      out_run   <= 1'b1;
-      out_index <= '0;
-    end else if (out_run) begin
-      out_run   <= out_index != 3'(unsigned'(SMOOTHS - 1));
-      out_index <= out_index + 1'b1;
+      out_wait    <= 1'b0;
+      out_run     <= 1'b0;
+      out_index   <= '0;
+      smooth_done <= '0;
+    end else begin
+      if (angle_valid && angle_index == 3'(unsigned'(SMOOTHS - 1)))
+        smooth_done[angle_slot[0]] <= 1'b1;
+      if (sd_out_valid) out_wait <= 1'b1;
+      else if (out_start) out_wait <= 1'b0;
+      if (out_start) begin
+        out_run   <= 1'b1;
+        out_index <= '0;
+        smooth_done[out_slot[0]] <= 1'b0;
+      end else if (out_run) begin
+        out_run   <= out_index != 3'(unsigned'(SMOOTHS - 1));
+        out_index <= out_index + 1'b1;
+      end
     end
   end
 
@@ -363,19 +338,20 @@ module rbd_phase_tracker_smooth
   assign done_slot  = s0_slot;
 
   logic unused_inputs;
-  assign unused_inputs = ^{out_desc, s0_desc, unused_smooth_magnitude};
+  assign unused_inputs = ^{out_desc, s0_desc, angle_slot};
 
   // ==========================================================================
   // Assertions
   // ==========================================================================
 
 `ifndef SYNTHESIS
-  a_smooth_sums_held :
+  a_smooth_windows_held :
+  assert property (@(posedge clk) disable iff (!rst_n) s0_valid |-> !smooth_issue);
+  a_one_output_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) sd_out_valid |-> !out_wait && !out_run);
+  a_smooth_angles_free :
   assert property (@(posedge clk) disable iff (!rst_n)
-      s1_valid |-> !smooth_issue || smooth_index == 3'(unsigned'(SMOOTHS - 1)));
-  a_one_output_run :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      sd_out_valid |-> !out_run || out_index == 3'(unsigned'(SMOOTHS - 1)));
+      angle_valid && angle_index == '0 |-> !smooth_done[angle_slot[0]]);
   a_drift_taken :
   assert property (@(posedge clk) disable iff (!rst_n) sd_valid |-> !sd_pending);
   a_one_slip_a_job :
