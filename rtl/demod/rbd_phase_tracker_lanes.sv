@@ -43,7 +43,7 @@ module rbd_phase_tracker_lanes
   localparam int ROTATE_LATENCY = (SAMPLE_W + 1) / 2 + 3;
   localparam int CREDIT_W = $clog2(OUT_DEPTH + 1);
   localparam int LANES = 4;
-  localparam int READS = 8;
+  localparam int READS = 12;
   localparam int READ_W = $clog2(READS + 1);
   localparam int RESPONSE_WAIT = 15;
 

@@ -79,25 +79,14 @@ module rbd_phase_tracker_run
   // Geometry
   // ==========================================================================
 
-  logic                       r0_valid;
-  run_request_t               r0;
   logic                       r1_valid;
   geometry_t                  r1;
   turn_t                      r1_preamble_angle;
   burst_t                     r1_burst;
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      r0_valid <= 1'b0;
-      r1_valid <= 1'b0;
-    end else begin
-      r0_valid <= request_valid;
-      r1_valid <= r0_valid;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    r0 <= request;
+    if (!rst_n) r1_valid <= 1'b0;
+    else r1_valid <= request_valid;
   end
 
   always_ff @(posedge clk) begin
@@ -106,19 +95,19 @@ module rbd_phase_tracker_run
     block_t                  block;
     logic   [HALF_POS_W-1:0] target;
     logic   [HALF_POS_W-1:0] anchor;
-    data_len = r0.data_len;
+    data_len = request.data_len;
     blocks   = block_count(data_len);
-    block    = r0.block;
+    block    = request.block;
     target   = pilot_centre(block, data_len);
     anchor   = block == '0 ? PREAMBLE_CENTRE : pilot_centre(block - 1'b1, data_len);
     r1 <= '0;
-    r1.ctx <= r0.tag.ctx;
-    r1.tag <= r0.tag;
-    r1.piece <= r0.piece;
+    r1.ctx <= request.tag.ctx;
+    r1.tag <= request.tag;
+    r1.piece <= request.piece;
     r1.block <= block;
     r1.anchor <= anchor;
     r1.span <= 8'(target - anchor);
-    case (r0.piece)
+    case (request.piece)
       PIECE_PREAMBLE: begin
         r1.start        <= '0;
         r1.length       <= 6'(PREAMBLE_SYMBOLS - 1);
@@ -146,8 +135,8 @@ module rbd_phase_tracker_run
         r1.freed  <= segment_start(block - block_t'(LOOKAHEAD));
       end
     endcase
-    r1_preamble_angle <= r0.preamble_angle;
-    r1_burst          <= r0.burst;
+    r1_preamble_angle <= request.preamble_angle;
+    r1_burst          <= request.burst;
   end
 
   assign ring_rd_en      = r1_valid;
