@@ -289,12 +289,14 @@ module rbd_phase_tracker
   desc_t                  slot_desc     [ SLOTS];
   sum_t                   bank_x        [ BANKS] [WINDOW];
   sum_t                   bank_y        [ BANKS] [WINDOW];
-  turn_t                  test_drift    [ SLOTS] [ TESTS];
-  product_t               product_x     [ SLOTS] [ TESTS];
-  product_t               product_y     [ SLOTS] [ TESTS];
-  drift_sum_t             slot_total_x  [ SLOTS];
-  drift_sum_t             slot_total_y  [ SLOTS];
-  turn_t                  commit_drift  [ SLOTS];
+  turn_t                  test_drift    [ BANKS] [ TESTS];
+  product_t               product_x     [ BANKS] [ TESTS];
+  product_t               product_y     [ BANKS] [ TESTS];
+  drift_sum_t             slot_total_x  [ BANKS];
+  drift_sum_t             slot_total_y  [ BANKS];
+  turn_t                  commit_drift  [ BANKS];
+  logic                   bank_free_valid;
+  logic      [BANK_W-1:0] bank_free;
   logic                   done_job;
   slot_t                  done_slot;
   logic                   test_drift_valid;
@@ -381,6 +383,8 @@ module rbd_phase_tracker
       .drift_out_slot (test_drift_out_slot),
       .drift_out_index(test_drift_out_index),
       .drift_out_angle(drift_out_angle),
+      .bank_free_valid(bank_free_valid),
+      .bank_free      (bank_free),
       .done_valid    (done_job),
       .done_slot     (done_slot)
   );
@@ -464,6 +468,8 @@ module rbd_phase_tracker
       .slot_total_x (slot_total_x),
       .slot_total_y (slot_total_y),
       .commit_drift (commit_drift),
+      .bank_free_valid(bank_free_valid),
+      .bank_free      (bank_free),
       .done_valid   (done_job),
       .done_slot    (done_slot),
       .end_valid    (end_valid),

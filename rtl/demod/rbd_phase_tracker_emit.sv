@@ -65,7 +65,7 @@ module rbd_phase_tracker_emit
 );
 
   localparam int CTX_BITS = $clog2(CONTEXTS);
-  localparam int PREPARED = 4;
+  localparam int PREPARED = 6;
   localparam int URGENT_BLOCKS = 6;
   localparam int QUEUE_DEPTH = 4;
   localparam int EVENT_DEPTH = 8;

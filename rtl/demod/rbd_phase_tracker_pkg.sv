@@ -169,6 +169,55 @@ package rbd_phase_tracker_pkg;
   localparam logic [15:0] LIMIT_16APSK = limit_of(1.0 / 12.0);
   localparam logic [TESTS-1:0][TESTS-1:0][15:0][NOISE_W-1:0] NOISE = phase_noise_table();
 
+  // Both tables are symmetric in the left and right block counts, so they
+  // are kept for the ten pairs with left no larger than right
+  localparam int PAIRS = TESTS * (TESTS + 1) / 2;
+
+  function automatic int pair_index(int low, int high);
+    return low * (2 * TESTS - 1 - low) / 2 + high;
+  endfunction
+
+  function automatic logic [PAIRS-1:0][15:0][SHAPE_W-1:0] shape_pairs();
+    logic [PAIRS-1:0][15:0][SHAPE_W-1:0] table_value;
+    for (int low = 0; low < TESTS; low++) begin
+      for (int high = low; high < TESTS; high++) table_value[pair_index(low, high)] = SHAPE[low][high];
+    end
+    return table_value;
+  endfunction
+
+  function automatic logic [PAIRS-1:0][15:0][NOISE_W-1:0] noise_pairs();
+    logic [PAIRS-1:0][15:0][NOISE_W-1:0] table_value;
+    for (int low = 0; low < TESTS; low++) begin
+      for (int high = low; high < TESTS; high++) table_value[pair_index(low, high)] = NOISE[low][high];
+    end
+    return table_value;
+  endfunction
+
+  function automatic bit tables_symmetric();
+    for (int left = 0; left < TESTS; left++) begin
+      for (int right = 0; right < TESTS; right++) begin
+        if (SHAPE[left][right] != SHAPE[right][left] || NOISE[left][right] != NOISE[right][left])
+          return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  // Pair of each left and right count, in either order
+  function automatic logic [TESTS-1:0][TESTS-1:0][3:0] pair_table();
+    logic [TESTS-1:0][TESTS-1:0][3:0] table_value;
+    for (int left = 0; left < TESTS; left++) begin
+      for (int right = 0; right < TESTS; right++) begin
+        table_value[left][right] = 4'(left < right ? pair_index(left, right) : pair_index(right, left));
+      end
+    end
+    return table_value;
+  endfunction
+
+  localparam logic [TESTS-1:0][TESTS-1:0][3:0] PAIR_OF = pair_table();
+  localparam logic [PAIRS-1:0][15:0][SHAPE_W-1:0] SHAPE_PAIR = shape_pairs();
+  localparam logic [PAIRS-1:0][15:0][NOISE_W-1:0] NOISE_PAIR = noise_pairs();
+
   // ==========================================================================
   // Interpolation
   // ==========================================================================

@@ -36,12 +36,15 @@ module rbd_phase_tracker_setup
     output desc_t                     slot_desc    [   SLOTS],
     output sum_t                      bank_x       [   BANKS][WINDOW],
     output sum_t                      bank_y       [   BANKS][WINDOW],
-    output product_t                  product_x    [   SLOTS][ TESTS],
-    output product_t                  product_y    [   SLOTS][ TESTS],
-    output drift_sum_t                slot_total_x [   SLOTS],
-    output drift_sum_t                slot_total_y [   SLOTS],
-    output turn_t                     commit_drift [   SLOTS],
-    output turn_t                     test_drift   [   SLOTS][ TESTS],
+    output product_t                  product_x    [   BANKS][ TESTS],
+    output product_t                  product_y    [   BANKS][ TESTS],
+    output drift_sum_t                slot_total_x [   BANKS],
+    output drift_sum_t                slot_total_y [   BANKS],
+    output turn_t                     commit_drift [   BANKS],
+    output turn_t                     test_drift   [   BANKS][ TESTS],
+    // End of a job's use of its bank
+    input  logic                      bank_free_valid,
+    input  logic       [  BANK_W-1:0] bank_free,
     // Drift angles through the shared vector
     output logic                      drift_valid,
     output drift_sum_t                drift_x,
@@ -146,6 +149,20 @@ module rbd_phase_tracker_setup
   logic [4:0] since_grant;
   logic       spaced;
 
+  // A job's bank holds its window, products and test results until its
+  // smoothing windows are taken, and the next job of the bank waits for that
+  logic [BANKS-1:0] bank_busy;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bank_busy <= '0;
+    end else begin
+      if (bank_free_valid) bank_busy[bank_free] <= 1'b0;
+      if (job_word_valid && !job_word_ok) bank_busy[job_word_slot[BANK_W-1:0]] <= 1'b0;
+      if (job_grant) bank_busy[next_slot[BANK_W-1:0]] <= 1'b1;
+    end
+  end
+
   assign spaced = since_grant >= 5'(JOB_SPACING - 1);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -159,7 +176,8 @@ module rbd_phase_tracker_setup
   assign head_last    = job_head.block == block_count(ctx_data_len[head_ctx]) - 1'b1;
   assign rotate_done  = rotating && rotate_index == 4'(unsigned'(WINDOW - 1));
   assign head_ready   = job_valid && head_live && drift_ready[head_ctx] && !busy[head_ctx];
-  assign job_request  = head_ready && !starting && !rotating && spaced;
+  assign job_request  = head_ready && !starting && !rotating && spaced &&
+      !bank_busy[next_slot[BANK_W-1:0]];
   assign job_tag      = job_head.tag;
   assign job_slot     = next_slot;
   assign job_pop      = job_valid && (!head_live || job_grant);
@@ -288,8 +306,8 @@ module rbd_phase_tracker_setup
     rc_x    <= product_t'(rb_masked_x * rb_before_x) + product_t'(rb_masked_y * rb_before_y);
     rc_y    <= product_t'(rb_masked_y * rb_before_x) - product_t'(rb_masked_x * rb_before_y);
     if (rc_valid) begin
-      product_x[rc_side.slot][2'(rc_side.index-4'(unsigned'(LOOKAHEAD+1)))] <= rc_x;
-      product_y[rc_side.slot][2'(rc_side.index-4'(unsigned'(LOOKAHEAD+1)))] <= rc_y;
+      product_x[rc_side.slot[BANK_W-1:0]][2'(rc_side.index-4'(unsigned'(LOOKAHEAD+1)))] <= rc_x;
+      product_y[rc_side.slot[BANK_W-1:0]][2'(rc_side.index-4'(unsigned'(LOOKAHEAD+1)))] <= rc_y;
     end
   end
 
@@ -398,8 +416,8 @@ module rbd_phase_tracker_setup
 
   always_ff @(posedge clk) begin
     if (pd_valid) begin
-      slot_total_x[pd_slot] <= pd_total_x;
-      slot_total_y[pd_slot] <= pd_total_y;
+      slot_total_x[pd_slot[BANK_W-1:0]] <= pd_total_x;
+      slot_total_y[pd_slot[BANK_W-1:0]] <= pd_total_y;
     end
   end
 
@@ -422,9 +440,9 @@ module rbd_phase_tracker_setup
   drift_sum_t td_y;
 
   assign td_x = td_index == 3'(unsigned'(TESTS)) ? pd_commit_x :
-      pd_total_x - DRIFT_W'(product_x[td_slot][td_index[1:0]]);
+      pd_total_x - DRIFT_W'(product_x[td_slot[BANK_W-1:0]][td_index[1:0]]);
   assign td_y = td_index == 3'(unsigned'(TESTS)) ? pd_commit_y :
-      pd_total_y - DRIFT_W'(product_y[td_slot][td_index[1:0]]);
+      pd_total_y - DRIFT_W'(product_y[td_slot[BANK_W-1:0]][td_index[1:0]]);
 
   always_ff @(posedge clk) if (pd_valid) td_slot <= pd_slot;
 
@@ -436,8 +454,9 @@ module rbd_phase_tracker_setup
 
   always_ff @(posedge clk) begin
     if (drift_out_valid && drift_out_index == 3'(unsigned'(TESTS)))
-      commit_drift[drift_out_slot] <= drift_out_angle;
-    else if (drift_out_valid) test_drift[drift_out_slot][drift_out_index[1:0]] <= drift_out_angle;
+      commit_drift[drift_out_slot[BANK_W-1:0]] <= drift_out_angle;
+    else if (drift_out_valid)
+      test_drift[drift_out_slot[BANK_W-1:0]][drift_out_index[1:0]] <= drift_out_angle;
   end
 
   // ==========================================================================
@@ -456,7 +475,7 @@ module rbd_phase_tracker_setup
   end
 
   logic unused_inputs;
-  assign unused_inputs = ^{rotate_desc, rot_side, rc_side.present, unused_job_level,
+  assign unused_inputs = ^{rotate_desc, rot_side, rc_side.present, unused_job_level, drift_out_slot,
                            job_word};
 
   // ==========================================================================

@@ -19,11 +19,13 @@ module rbd_phase_tracker_smooth
     input  desc_t                              slot_desc    [   SLOTS],
     input  sum_t                               bank_x       [   BANKS][WINDOW],
     input  sum_t                               bank_y       [   BANKS][WINDOW],
-    input  product_t                           product_x    [   SLOTS][ TESTS],
-    input  product_t                           product_y    [   SLOTS][ TESTS],
-    input  drift_sum_t                         slot_total_x [   SLOTS],
-    input  drift_sum_t                         slot_total_y [   SLOTS],
-    input  turn_t                              commit_drift [   SLOTS],
+    input  product_t                           product_x    [   BANKS][ TESTS],
+    input  product_t                           product_y    [   BANKS][ TESTS],
+    input  drift_sum_t                         slot_total_x [   BANKS],
+    input  drift_sum_t                         slot_total_y [   BANKS],
+    input  turn_t                              commit_drift [   BANKS],
+    output logic                               bank_free_valid,
+    output logic        [          BANK_W-1:0] bank_free,
     output logic                               done_valid,
     output slot_t                              done_slot,
     // Final product, drift and slips to the state word
@@ -80,11 +82,11 @@ module rbd_phase_tracker_smooth
   always_ff @(posedge clk) begin
     s0_slot <= decide_slot;
     s0_found <= found_now;
-    s0_total_x <= slot_total_x[decide_slot];
-    s0_total_y <= slot_total_y[decide_slot];
+    s0_total_x <= slot_total_x[decide_slot[BANK_W-1:0]];
+    s0_total_y <= slot_total_y[decide_slot[BANK_W-1:0]];
     for (int q = 0; q < TESTS; q++) begin
-      s0_product_x[q] <= product_x[decide_slot][q];
-      s0_product_y[q] <= product_y[decide_slot][q];
+      s0_product_x[q] <= product_x[decide_slot[BANK_W-1:0]][q];
+      s0_product_y[q] <= product_y[decide_slot[BANK_W-1:0]][q];
     end
   end
 
@@ -147,7 +149,7 @@ module rbd_phase_tracker_smooth
     end_item.tag        = s0_desc.tag;
     end_item.x          = DRIFT_W'(s0_product_x[0]);
     end_item.y          = s0_product_y[0];
-    end_item.angle      = commit_drift[s0_slot];
+    end_item.angle      = commit_drift[s0_slot[BANK_W-1:0]];
     end_item.block      = s0_desc.first;
     end_item.found      = s0_found_count;
     end_item.last       = s0_desc.last;
@@ -249,7 +251,10 @@ module rbd_phase_tracker_smooth
     return index == '0 ? sum_t'(0) : bank[index-1'b1];
   endfunction
 
-  assign vector_valid = smooth_issue;
+  assign vector_valid    = smooth_issue;
+  assign bank_free_valid = smooth_issue && vector_ready &&
+      smooth_index == 3'(unsigned'(SMOOTHS - 1));
+  assign bank_free       = smooth_slot[BANK_W-1:0];
   assign vector_x     = running(bank_x[smooth_slot[BANK_W-1:0]], issue_high[smooth_index]) -
       running(bank_x[smooth_slot[BANK_W-1:0]], issue_low[smooth_index]);
   assign vector_y     = running(bank_y[smooth_slot[BANK_W-1:0]], issue_high[smooth_index]) -

@@ -14,7 +14,7 @@ module rbd_phase_tracker_test
     input  desc_t                  slot_desc   [SLOTS],
     input  sum_t                   bank_x      [BANKS][WINDOW],
     input  sum_t                   bank_y      [BANKS][WINDOW],
-    input  turn_t                  test_drift  [SLOTS][ TESTS],
+    input  turn_t                  test_drift  [BANKS][ TESTS],
     // Window angles through the vector
     output logic                   vector_valid,
     output sum_t                   vector_x,
@@ -73,12 +73,12 @@ module rbd_phase_tracker_test
 
   edge_t                         window_low  [2*TESTS];
   edge_t                         window_high [2*TESTS];
-  logic  [      3:0]             window_blocks[SLOTS] [TESTS];
-  logic  [TESTS-1:0]             tested       [SLOTS];
+  logic  [      3:0]             window_blocks[BANKS] [TESTS];
+  logic  [TESTS-1:0]             tested       [BANKS];
 
   always_ff @(posedge clk) begin
     if (t1_valid) begin
-      tested[t1_slot] <= t1_test;
+      tested[t1_slot[BANK_W-1:0]] <= t1_test;
       for (int q = 0; q < TESTS; q++) begin
         int centre;
         int right_end;
@@ -88,7 +88,7 @@ module rbd_phase_tracker_test
         window_high[2*q]          <= edge_t'(centre);
         window_low[2*q+1]         <= edge_t'(centre);
         window_high[2*q+1]        <= edge_t'(right_end > WINDOW ? WINDOW : right_end);
-        window_blocks[t1_slot][q] <= 4'(t1_left[q]) + 4'(t1_right[q]);
+        window_blocks[t1_slot[BANK_W-1:0]][q] <= 4'(t1_left[q]) + 4'(t1_right[q]);
       end
     end
   end
@@ -114,8 +114,8 @@ module rbd_phase_tracker_test
   logic  [               3:0]                      m_count;
   logic  [       SIGMA_W-1:0]                      m_sigma;
   logic  [LIMIT_SQUARE_W-1:0]                      m_limit_square;
-  logic  [         TESTS-1:0][MARGIN_SQUARE_W-1:0] margin_square   [SLOTS];
-  logic  [         TESTS-1:0]                      test_on         [SLOTS];
+  logic  [         TESTS-1:0][MARGIN_SQUARE_W-1:0] margin_square   [BANKS];
+  logic  [         TESTS-1:0]                      test_on         [BANKS];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -174,14 +174,16 @@ module rbd_phase_tracker_test
   always_ff @(posedge clk) begin
     logic [1:0] left;
     logic [1:0] right;
+    logic [3:0] pair;
     logic [SIGMA_W+SHAPE_W-1:0] product;
     logic [SIGMA_W+SHAPE_W-1:0] rounded;
     left    = 2'(m_left[m_index] - 1'b1);
     right   = 2'(m_right[m_index] - 1'b1);
+    pair    = PAIR_OF[left][right];
     a_index <= m_index;
     a_test  <= m_test[m_index];
-    a_shape <= m_test[m_index] ? SHAPE[left][right][m_count] : '0;
-    a_noise <= m_test[m_index] ? NOISE[left][right][m_count] : '0;
+    a_shape <= m_test[m_index] ? SHAPE_PAIR[pair][m_count] : '0;
+    a_noise <= m_test[m_index] ? NOISE_PAIR[pair][m_count] : '0;
     product = (SIGMA_W + SHAPE_W)'(m_sigma) * (SIGMA_W + SHAPE_W)'(a_shape);
     rounded = (product + (SIGMA_W + SHAPE_W)'(unsigned'(2048))) >> 12;
     b_index  <= a_index;
@@ -195,9 +197,9 @@ module rbd_phase_tracker_test
       logic [LIMIT_SQUARE_W:0] square;
       square = (LIMIT_SQUARE_W + 1)'(b_margin) * (LIMIT_SQUARE_W + 1)'(b_margin) +
           (LIMIT_SQUARE_W + 1)'(b_noise);
-      margin_square[m_slot][b_index] <= square > (LIMIT_SQUARE_W + 1)'({MARGIN_SQUARE_W{1'b1}}) ?
+      margin_square[m_slot[BANK_W-1:0]][b_index] <= square > (LIMIT_SQUARE_W + 1)'({MARGIN_SQUARE_W{1'b1}}) ?
           '1 : MARGIN_SQUARE_W'(square);
-      test_on[m_slot][b_index] <= b_test && square <= (LIMIT_SQUARE_W + 1)'(m_limit_square);
+      test_on[m_slot[BANK_W-1:0]][b_index] <= b_test && square <= (LIMIT_SQUARE_W + 1)'(m_limit_square);
     end
   end
 
@@ -257,12 +259,12 @@ module rbd_phase_tracker_test
       turn_t change;
       turn_t correction;
       turn_t step;
-      change = test_drift[sizing_slot][q] - job_drift;
+      change = test_drift[sizing_slot[BANK_W-1:0]][q] - job_drift;
       correction = turn_t'((21'(signed'(change)) *
-                            21'(signed'({1'b0, window_blocks[sizing_slot][q]}))) >>> 1);
+                            21'(signed'({1'b0, window_blocks[sizing_slot[BANK_W-1:0]][q]}))) >>> 1);
       step = test_angles[2*q+1] - test_angles[2*q] - correction;
       size_now[q] = step[PHASE_W-1] ? unsigned'(-signed'({1'b1, step})) : {1'b0, step};
-      if (!tested[sizing_slot][q]) size_now[q] = '0;
+      if (!tested[sizing_slot[BANK_W-1:0]][q]) size_now[q] = '0;
     end
   end
 
@@ -304,8 +306,8 @@ module rbd_phase_tracker_test
 
   always_comb begin
     for (int q = 0; q < TESTS; q++) begin
-      found_now[q] = 2'(unsigned'(q)) == decide_largest && test_on[decide_slot][q] &&
-          decide_square > 34'(margin_square[decide_slot][q]);
+      found_now[q] = 2'(unsigned'(q)) == decide_largest && test_on[decide_slot[BANK_W-1:0]][q] &&
+          decide_square > 34'(margin_square[decide_slot[BANK_W-1:0]][q]);
     end
   end
 
@@ -315,6 +317,10 @@ module rbd_phase_tracker_test
   // ==========================================================================
   // Assertions
   // ==========================================================================
+
+  if (!tables_symmetric()) begin : g_table_error
+    $error("rbd_phase_tracker_test: the margin tables are not symmetric");
+  end
 
 `ifndef SYNTHESIS
   a_windows_held :

@@ -788,6 +788,7 @@ module tb_phase_tracker
         foreach (out_cycles[i]) if (out_cycles[i] > last_write) drained++;
         $display("ending together: %0d symbols out in the %0d clocks after the last write",
                  drained, last_end - last_write);
+        check(drained == last_end - last_write, "less than one symbol a clock while bursts drained");
       end
     end
 
