@@ -62,6 +62,7 @@ module rbd_phase_tracker_setup
   localparam int CTX_BITS = $clog2(CONTEXTS);
   localparam int JOB_DEPTH = 32;
   localparam int JOB_SPACING = 16;
+  localparam int RING_LATENCY = ram_read_latency(2 * Z_W, CONTEXTS * Z_RING);
   localparam int ROTATE_LATENCY = (Y_W + 1) / 2 + 3;
 
   typedef logic [CTX_BITS-1:0] ctx_t;
@@ -78,8 +79,9 @@ module rbd_phase_tracker_setup
   logic   [            2*Z_W-1:0] ring_rd_data;
 
   rbd_ram_2p #(
-      .WIDTH(2 * Z_W),
-      .DEPTH(CONTEXTS * Z_RING)
+      .WIDTH       (2 * Z_W),
+      .DEPTH       (CONTEXTS * Z_RING),
+      .SIZE_LATENCY(1'b1)
   ) u_ring (
       .clk    (clk),
       .rst_n  (rst_n),
@@ -247,10 +249,10 @@ module rbd_phase_tracker_setup
     logic       present;
   } rot_side_t;
 
-  logic      ra_valid;
-  rot_side_t ra_side;
-  turn_t     ra_angle;
-  logic      rb_valid;
+  logic      [RING_LATENCY-1:0] ra_valid;
+  rot_side_t                    ra_side    [RING_LATENCY];
+  turn_t                        ra_angle   [RING_LATENCY];
+  logic                         rb_valid;
   rot_side_t rb_side;
   turn_t     rb_angle;
   z_t        rb_x;
@@ -258,20 +260,24 @@ module rbd_phase_tracker_setup
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ra_valid <= 1'b0;
+      ra_valid <= '0;
       rb_valid <= 1'b0;
     end else begin
-      ra_valid <= rotating;
-      rb_valid <= ra_valid;
+      ra_valid <= (ra_valid << 1) | RING_LATENCY'(rotating);
+      rb_valid <= ra_valid[RING_LATENCY-1];
     end
   end
 
   // The ring word is registered before it is used
   always_ff @(posedge clk) begin
-    ra_side  <= '{slot: rotate_slot, index: rotate_index, present: rotate_present};
-    ra_angle <= turn_t'(unsigned'(int'(rotate_desc.drift) * (LOOKAHEAD - int'(rotate_index))));
-    rb_side  <= ra_side;
-    rb_angle <= ra_angle;
+    ra_side[0]  <= '{slot: rotate_slot, index: rotate_index, present: rotate_present};
+    ra_angle[0] <= turn_t'(unsigned'(int'(rotate_desc.drift) * (LOOKAHEAD - int'(rotate_index))));
+    for (int k = 1; k < RING_LATENCY; k++) begin
+      ra_side[k]  <= ra_side[k-1];
+      ra_angle[k] <= ra_angle[k-1];
+    end
+    rb_side  <= ra_side[RING_LATENCY-1];
+    rb_angle <= ra_angle[RING_LATENCY-1];
     rb_x     <= z_t'(ring_rd_data[Z_W-1:0]);
     rb_y     <= z_t'(ring_rd_data[2*Z_W-1:Z_W]);
   end
