@@ -66,9 +66,6 @@ module rbd_phase_tracker_emit
 
   localparam int CTX_BITS = $clog2(CONTEXTS);
   localparam int PREPARED = 6;
-  localparam int URGENT_BLOCKS = 6;
-  localparam int QUEUE_DEPTH = 4;
-  localparam int EVENT_DEPTH = 8;
   localparam int WORD_W = $bits(emit_word_t);
   localparam int LATENCY = state_latency(WORD_W);
 
@@ -92,85 +89,46 @@ module rbd_phase_tracker_emit
   // Update queues
   // ==========================================================================
 
-  // A start is issued in its own clock. The others wait in order of
-  // priority, so that an estimate and a grant are written before the
-  // preamble angle that lets the context be picked.
-  emit_item_t                           start_item;
-  emit_item_t                           est_in;
-  emit_item_t                           grant_in;
-  emit_item_t                           angle_in;
-  emit_item_t                           segment_in;
-  logic                                 grant_symbol;
-  logic                                 grant_llr_live;
-  logic       [                    3:0] queue_in_valid;
-  logic       [                    3:0] queue_in_ready;
-  logic       [                    3:0] queue_valid;
-  logic       [                    3:0] queue_pop;
-  emit_item_t                           queue_head     [4];
+  emit_item_t       start_item;
+  logic       [3:0] queue_valid;
+  logic       [3:0] queue_pop;
+  emit_item_t       queue_head [4];
+  logic             theta_wr_valid;
+  logic             grant_llr_live;
 
-  assign grant_symbol   = region_grant_valid && region_grant.pool == POOL_SYMBOL;
-  assign grant_llr_live = region_grant_valid && region_grant.pool == POOL_LLR &&
-      ctx_tag[region_grant.tag.ctx] == region_grant.tag;
-
-  always_comb begin
-    start_item       = '0;
-    start_item.kind  = ITEM_START;
-    start_item.tag   = start_tag;
-    start_item.value = 16'(start_data_len);
-    est_in           = '0;
-    est_in.kind      = ITEM_EST;
-    est_in.tag       = est_tag;
-    est_in.angle     = est_phase0;
-    est_in.value     = unsigned'(est_freq);
-    grant_in         = '0;
-    grant_in.kind    = ITEM_GRANT;
-    grant_in.tag     = region_grant.tag;
-    grant_in.value   = 16'(region_grant.region);
-    angle_in         = '0;
-    angle_in.kind    = ITEM_ANGLE;
-    angle_in.tag     = angle_tag;
-    angle_in.flag    = angle_preamble;
-    angle_in.block   = angle_block;
-    angle_in.angle   = angle;
-    segment_in       = '0;
-    segment_in.kind  = ITEM_SEGMENT;
-    segment_in.tag   = seg_tag;
-    segment_in.flag  = seg_slip;
-    segment_in.block = seg_block;
-    segment_in.angle = seg_phase;
-    segment_in.value = 16'(seg_slips);
-  end
-
-  assign queue_in_valid = {
-    seg_valid && live[seg_tag.ctx] && ctx_tag[seg_tag.ctx] == seg_tag,
-    angle_valid && live[angle_tag.ctx] && ctx_tag[angle_tag.ctx] == angle_tag,
-    grant_symbol,
-    est_valid
-  };
-
-  for (genvar q = 0; q < 4; q++) begin : g_queue
-    localparam int DEPTH = q < 2 ? QUEUE_DEPTH : EVENT_DEPTH;
-
-    emit_item_t                 queue_in;
-    logic [$clog2(DEPTH+1)-1:0] unused_level;
-
-    assign queue_in = q == 0 ? est_in : q == 1 ? grant_in : q == 2 ? angle_in : segment_in;
-
-    rbd_fifo #(
-        .T    (emit_item_t),
-        .DEPTH(DEPTH)
-    ) u_queue (
-        .clk      (clk),
-        .rst_n    (rst_n),
-        .in_valid (queue_in_valid[q]),
-        .in_ready (queue_in_ready[q]),
-        .in_data  (queue_in),
-        .out_valid(queue_valid[q]),
-        .out_ready(queue_pop[q]),
-        .out_data (queue_head[q]),
-        .level    (unused_level)
-    );
-  end
+  rbd_phase_tracker_events #(
+      .CONTEXTS(CONTEXTS)
+  ) u_events (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .live              (live),
+      .ctx_tag           (ctx_tag),
+      .start_tag         (start_tag),
+      .start_data_len    (start_data_len),
+      .est_valid         (est_valid),
+      .est_tag           (est_tag),
+      .est_freq          (est_freq),
+      .est_phase0        (est_phase0),
+      .region_grant_valid(region_grant_valid),
+      .region_grant      (region_grant),
+      .angle_valid       (angle_valid),
+      .angle_tag         (angle_tag),
+      .angle_preamble    (angle_preamble),
+      .angle_block       (angle_block),
+      .angle             (angle),
+      .seg_valid         (seg_valid),
+      .seg_tag           (seg_tag),
+      .seg_block         (seg_block),
+      .seg_phase         (seg_phase),
+      .seg_slip          (seg_slip),
+      .seg_slips         (seg_slips),
+      .start_item        (start_item),
+      .queue_valid       (queue_valid),
+      .queue_pop         (queue_pop),
+      .queue_head        (queue_head),
+      .theta_wr_valid    (theta_wr_valid),
+      .grant_llr_live    (grant_llr_live)
+  );
 
   // ==========================================================================
   // Piece choice
@@ -301,45 +259,8 @@ module rbd_phase_tracker_emit
   assign d_accept = d_valid && d_live && !d_bad;
   assign d_word   = rd_word;
 
-  // Next piece of a picked context
-  always_comb begin
-    block_t blocks;
-    block_t block;
-    blocks     = block_count(d_word.data_len);
-    block      = d_word.piece_block;
-    next_piece = d_word.piece;
-    next_block = block;
-    case (d_word.piece)
-      PIECE_PREAMBLE: begin
-        next_piece = PIECE_FIRST;
-        next_block = '0;
-      end
-      PIECE_FIRST: begin
-        if (block == blocks - 1'b1 || block == block_t'(LOOKAHEAD)) begin
-          next_piece = PIECE_DATA;
-          next_block = '0;
-        end else begin
-          next_block = block + 1'b1;
-        end
-      end
-      PIECE_DATA: begin
-        if (block == blocks - 1'b1) begin
-          next_piece = PIECE_DONE;
-        end else if (block + block_t'(LOOKAHEAD + 1) <= blocks - 1'b1) begin
-          next_piece = PIECE_PILOT;
-          next_block = block + block_t'(LOOKAHEAD + 1);
-        end else begin
-          next_block = block + 1'b1;
-        end
-      end
-      PIECE_PILOT: begin
-        next_piece = PIECE_DATA;
-        next_block = block - block_t'(LOOKAHEAD);
-      end
-      PIECE_DONE: ;
-      default: ;
-    endcase
-  end
+  assign {next_piece, next_block} = next_piece_of(d_word.piece, d_word.piece_block,
+                                                 block_count(d_word.data_len));
 
   always_comb begin
     wr_word = d_word;
@@ -376,44 +297,12 @@ module rbd_phase_tracker_emit
 
   assign wr_en = d_accept;
 
-  // Readiness of the piece the context waits to send. A context is urgent
-  // once its region holds about six blocks behind that piece, which leaves it
-  // about 50 writes of room.
   logic word_ready;
   logic word_urgent;
 
-  always_comb begin
-    logic [BLOCK_W:0] seen;
-    logic [BLOCK_W:0] base;
-    seen = {1'b0, wr_word.measured};
-    base = {1'b0, wr_word.piece_block};
-    case (wr_word.piece)
-      PIECE_PREAMBLE: begin
-        word_ready  = wr_word.preamble_ready;
-        word_urgent = seen >= (BLOCK_W + 1)'(unsigned'(URGENT_BLOCKS - 2));
-      end
-      PIECE_FIRST: begin
-        word_ready  = wr_word.measured > wr_word.piece_block;
-        word_urgent = seen >= (BLOCK_W + 1)'(unsigned'(URGENT_BLOCKS));
-      end
-      PIECE_DATA: begin
-        word_ready  = wr_word.set_up > wr_word.piece_block;
-        word_urgent = seen >= base + (BLOCK_W + 1)'(unsigned'(URGENT_BLOCKS));
-      end
-      PIECE_PILOT: begin
-        word_ready  = wr_word.measured > wr_word.piece_block;
-        word_urgent = seen >= base + (BLOCK_W + 1)'(unsigned'(URGENT_BLOCKS - LOOKAHEAD));
-      end
-      PIECE_DONE: begin
-        word_ready  = 1'b0;
-        word_urgent = 1'b0;
-      end
-      default: begin
-        word_ready  = 1'b0;
-        word_urgent = 1'b0;
-      end
-    endcase
-  end
+  assign word_ready = piece_ready(wr_word.piece, wr_word.piece_block, wr_word.measured,
+                                  wr_word.set_up, wr_word.preamble_ready);
+  assign word_urgent = piece_urgent(wr_word.piece, wr_word.piece_block, wr_word.measured);
 
   logic update_flags;
   assign update_flags = d_valid && d_live;
@@ -502,7 +391,7 @@ module rbd_phase_tracker_emit
   ) u_run (
       .clk             (clk),
       .rst_n           (rst_n),
-      .theta_wr_valid  (queue_in_valid[2] && !angle_preamble),
+      .theta_wr_valid  (theta_wr_valid),
       .theta_wr_ctx    (angle_tag.ctx),
       .theta_wr_index  (angle_block[Z_RING_W-1:0]),
       .theta_wr_angle  (angle),
@@ -586,19 +475,13 @@ module rbd_phase_tracker_emit
   end
 
   logic unused_inputs;
-  assign unused_inputs = ^{unused_grant, unused_ask_grant, g_queue[0].unused_level,
-                           g_queue[1].unused_level, g_queue[2].unused_level,
-                           g_queue[3].unused_level, rd_valid_addr,
-                           region_grant.region};
+  assign unused_inputs = ^{unused_grant, unused_ask_grant, rd_valid_addr};
 
   // ==========================================================================
   // Assertions
   // ==========================================================================
 
 `ifndef SYNTHESIS
-  a_queue_room :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (queue_in_valid & ~queue_in_ready) == '0);
   a_state_in_step :
   assert property (@(posedge clk) disable iff (!rst_n) d_valid == rd_valid);
   a_state_address :

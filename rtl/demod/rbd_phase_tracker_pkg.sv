@@ -382,6 +382,78 @@ package rbd_phase_tracker_pkg;
     logic [15:0]      value;
   } emit_item_t;
 
+  // Next piece of a context and its block
+  function automatic logic [$bits(piece_e)+BLOCK_W-1:0] next_piece_of(piece_e piece, block_t block,
+                                                                     block_t blocks);
+    piece_e next;
+    block_t next_block;
+    next       = piece;
+    next_block = block;
+    case (piece)
+      PIECE_PREAMBLE: begin
+        next       = PIECE_FIRST;
+        next_block = '0;
+      end
+      PIECE_FIRST: begin
+        if (block == blocks - 1'b1 || block == block_t'(LOOKAHEAD)) begin
+          next       = PIECE_DATA;
+          next_block = '0;
+        end else begin
+          next_block = block + 1'b1;
+        end
+      end
+      PIECE_DATA: begin
+        if (block == blocks - 1'b1) begin
+          next = PIECE_DONE;
+        end else if (block + block_t'(LOOKAHEAD + 1) <= blocks - 1'b1) begin
+          next       = PIECE_PILOT;
+          next_block = block + block_t'(LOOKAHEAD + 1);
+        end else begin
+          next_block = block + 1'b1;
+        end
+      end
+      PIECE_PILOT: begin
+        next       = PIECE_DATA;
+        next_block = block - block_t'(LOOKAHEAD);
+      end
+      PIECE_DONE: ;
+      default: ;
+    endcase
+    return {next, next_block};
+  endfunction
+
+  // Readiness of the piece a context waits to send
+  function automatic logic piece_ready(piece_e piece, block_t block, block_t measured,
+                                       block_t set_up, logic preamble_ready);
+    case (piece)
+      PIECE_PREAMBLE: return preamble_ready;
+      PIECE_FIRST:    return measured > block;
+      PIECE_DATA:     return set_up > block;
+      PIECE_PILOT:    return measured > block;
+      PIECE_DONE:     return 1'b0;
+      default:        return 1'b0;
+    endcase
+  endfunction
+
+  // A context is urgent once its region holds about six blocks behind the
+  // piece it waits to send, which leaves it about 50 writes of room
+  localparam int URGENT_BLOCKS = 6;
+
+  function automatic logic piece_urgent(piece_e piece, block_t block, block_t measured);
+    logic [BLOCK_W:0] seen;
+    logic [BLOCK_W:0] base;
+    seen = {1'b0, measured};
+    base = {1'b0, block};
+    case (piece)
+      PIECE_PREAMBLE: return seen >= (BLOCK_W + 1)'(unsigned'(URGENT_BLOCKS - 2));
+      PIECE_FIRST:    return seen >= (BLOCK_W + 1)'(unsigned'(URGENT_BLOCKS));
+      PIECE_DATA:     return seen >= base + (BLOCK_W + 1)'(unsigned'(URGENT_BLOCKS));
+      PIECE_PILOT:    return seen >= base + (BLOCK_W + 1)'(unsigned'(URGENT_BLOCKS - LOOKAHEAD));
+      PIECE_DONE:     return 1'b0;
+      default:        return 1'b0;
+    endcase
+  endfunction
+
   // A picked piece, for the run preparation
   typedef struct packed {
     rbd_tag_t              tag;

@@ -10,6 +10,7 @@ rtl/demod/rbd_phase_tracker_angles.sv
 rtl/demod/rbd_phase_tracker_smooth.sv
 rtl/demod/rbd_phase_tracker_lanes.sv
 rtl/demod/rbd_phase_tracker_run.sv
+rtl/demod/rbd_phase_tracker_events.sv
 rtl/demod/rbd_phase_tracker_emit.sv
 rtl/demod/rbd_phase_tracker_output.sv
 rtl/demod/rbd_phase_tracker.sv
