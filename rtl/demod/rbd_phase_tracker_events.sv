@@ -48,10 +48,6 @@ module rbd_phase_tracker_events
   // A start is issued in its own clock. The others wait in order of
   // priority, so that an estimate and a grant are written before the
   // preamble angle that lets the context be picked.
-  emit_item_t                           est_in;
-  emit_item_t                           grant_in;
-  emit_item_t                           angle_in;
-  emit_item_t                           segment_in;
   logic                                 grant_symbol;
   logic       [                    3:0] queue_in_valid;
   logic       [                    3:0] queue_in_ready;
@@ -65,28 +61,6 @@ module rbd_phase_tracker_events
     start_item.kind  = ITEM_START;
     start_item.tag   = start_tag;
     start_item.value = 16'(start_data_len);
-    est_in           = '0;
-    est_in.kind      = ITEM_EST;
-    est_in.tag       = est_tag;
-    est_in.angle     = est_phase0;
-    est_in.value     = unsigned'(est_freq);
-    grant_in         = '0;
-    grant_in.kind    = ITEM_GRANT;
-    grant_in.tag     = region_grant.tag;
-    grant_in.value   = 16'(region_grant.region);
-    angle_in         = '0;
-    angle_in.kind    = ITEM_ANGLE;
-    angle_in.tag     = angle_tag;
-    angle_in.flag    = angle_preamble;
-    angle_in.block   = angle_block;
-    angle_in.angle   = angle;
-    segment_in       = '0;
-    segment_in.kind  = ITEM_SEGMENT;
-    segment_in.tag   = seg_tag;
-    segment_in.flag  = seg_slip;
-    segment_in.block = seg_block;
-    segment_in.angle = seg_phase;
-    segment_in.value = 16'(seg_slips);
   end
 
   assign queue_in_valid = {
@@ -96,16 +70,56 @@ module rbd_phase_tracker_events
     est_valid
   };
 
+  // Each queue keeps only the fields of its own kind
+  localparam int TAG_W = $bits(rbd_tag_t);
+  localparam int WIDTH_OF[4] = '{
+      TAG_W + 2 * PHASE_W,
+      TAG_W + SREGION_W,
+      TAG_W + 1 + BLOCK_W + PHASE_W,
+      TAG_W + 1 + BLOCK_W + PHASE_W + SLIP_W
+  };
+
   for (genvar q = 0; q < 4; q++) begin : g_queue
     localparam int DEPTH = q < 2 ? QUEUE_DEPTH : EVENT_DEPTH;
+    localparam int WIDTH = WIDTH_OF[q];
 
-    emit_item_t                 queue_in;
+    logic [      WIDTH-1:0] queue_in;
+    logic [      WIDTH-1:0] queue_out;
     logic [$clog2(DEPTH+1)-1:0] unused_level;
 
-    assign queue_in = q == 0 ? est_in : q == 1 ? grant_in : q == 2 ? angle_in : segment_in;
+    if (q == 0) begin : g_est
+      assign queue_in = {est_tag, est_phase0, unsigned'(est_freq)};
+      always_comb begin
+        queue_head[q]       = '0;
+        queue_head[q].kind  = ITEM_EST;
+        {queue_head[q].tag, queue_head[q].angle, queue_head[q].value} = queue_out;
+      end
+    end else if (q == 1) begin : g_grant
+      assign queue_in = {region_grant.tag, SREGION_W'(region_grant.region)};
+      always_comb begin
+        queue_head[q]      = '0;
+        queue_head[q].kind = ITEM_GRANT;
+        {queue_head[q].tag, queue_head[q].value[SREGION_W-1:0]} = queue_out;
+      end
+    end else if (q == 2) begin : g_angle
+      assign queue_in = {angle_tag, angle_preamble, angle_block, angle};
+      always_comb begin
+        queue_head[q]      = '0;
+        queue_head[q].kind = ITEM_ANGLE;
+        {queue_head[q].tag, queue_head[q].flag, queue_head[q].block, queue_head[q].angle} = queue_out;
+      end
+    end else begin : g_segment
+      assign queue_in = {seg_tag, seg_slip, seg_block, seg_phase, seg_slips};
+      always_comb begin
+        queue_head[q]      = '0;
+        queue_head[q].kind = ITEM_SEGMENT;
+        {queue_head[q].tag, queue_head[q].flag, queue_head[q].block, queue_head[q].angle,
+         queue_head[q].value[SLIP_W-1:0]} = queue_out;
+      end
+    end
 
     rbd_fifo #(
-        .T    (emit_item_t),
+        .T    (logic [WIDTH-1:0]),
         .DEPTH(DEPTH)
     ) u_queue (
         .clk      (clk),
@@ -115,7 +129,7 @@ module rbd_phase_tracker_events
         .in_data  (queue_in),
         .out_valid(queue_valid[q]),
         .out_ready(queue_pop[q]),
-        .out_data (queue_head[q]),
+        .out_data (queue_out),
         .level    (unused_level)
     );
   end

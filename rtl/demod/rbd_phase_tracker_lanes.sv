@@ -126,6 +126,27 @@ module rbd_phase_tracker_lanes
   // Symbol pipeline
   // ==========================================================================
 
+  // Run values the symbol pipeline needs after the issue, and after the NCO
+  typedef struct packed {
+    logic                        freed_counts;
+    pos_t                        freed;
+    logic        [HALF_POS_W-1:0] anchor;
+    logic        [           7:0] span;
+    logic signed [    FREQ_W-1:0] freq;
+    turn_t                       phase0;
+    turn_t                       left;
+    turn_t                       right;
+    logic                        slip;
+    logic signed [   SLOPE_W-1:0] slope;
+  } symbol_run_t;
+
+  typedef struct packed {
+    turn_t      left;
+    turn_t      right;
+    logic       slip;
+    logic [7:0] span;
+  } phase_run_t;
+
   typedef struct packed {
     ctx_t                        ctx;
     rbd_tag_t                    tag;
@@ -138,7 +159,7 @@ module rbd_phase_tracker_lanes
 
   logic            e1_valid;
   sym_side_t       e1_side;
-  run_t            e1_run;
+  symbol_run_t     e1_run;
   pos_t            e1_pos;
   logic      [5:0] e1_index;
 
@@ -148,7 +169,16 @@ module rbd_phase_tracker_lanes
   end
 
   always_ff @(posedge clk) begin
-    e1_run <= run;
+    e1_run.freed_counts <= run.geometry.freed_counts;
+    e1_run.freed        <= run.geometry.freed;
+    e1_run.anchor       <= run.geometry.anchor;
+    e1_run.span         <= run.geometry.span;
+    e1_run.freq         <= run.burst.freq;
+    e1_run.phase0       <= run.burst.phase0;
+    e1_run.left         <= run.left;
+    e1_run.right        <= run.right;
+    e1_run.slip         <= run.slip;
+    e1_run.slope        <= run.slope;
     e1_pos <= run.geometry.start + pos_t'(run_index);
     e1_index <= run_index;
     e1_side.ctx <= run.geometry.ctx;
@@ -181,19 +211,19 @@ module rbd_phase_tracker_lanes
 
   always_ff @(posedge clk) begin
     sym_freed.tag   <= e1_side.tag;
-    sym_freed.count <= e1_run.geometry.freed_counts ? e1_pos + 1'b1 : e1_run.geometry.freed;
+    sym_freed.count <= e1_run.freed_counts ? e1_pos + 1'b1 : e1_run.freed;
   end
 
   // NCO and interpolation products
   logic                               e2_valid;
   sym_side_t                          e2_side;
-  run_t                               e2_run;
+  phase_run_t                         e2_run;
   turn_t                              e2_nco;
   logic signed [SLOPE_W+HALF_POS_W:0] e2_product;
   logic        [      HALF_POS_W-1:0] e2_offset;
   logic        [      HALF_POS_W-1:0] e1_offset;
 
-  assign e1_offset = (HALF_POS_W'(e1_pos) << 1) - e1_run.geometry.anchor;
+  assign e1_offset = (HALF_POS_W'(e1_pos) << 1) - e1_run.anchor;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) e2_valid <= 1'b0;
@@ -203,10 +233,10 @@ module rbd_phase_tracker_lanes
   always_ff @(posedge clk) begin
     e2_side <= e1_side;
     e2_side.live <= e1_live;
-    e2_run <= e1_run;
+    e2_run <= '{left: e1_run.left, right: e1_run.right, slip: e1_run.slip, span: e1_run.span};
     e2_offset <= e1_offset;
-    e2_nco       <= e1_run.burst.phase0 +
-        turn_t'(unsigned'(32'(e1_run.burst.freq) * signed'(32'(e1_pos))));
+    e2_nco       <= e1_run.phase0 +
+        turn_t'(unsigned'(32'(e1_run.freq) * signed'(32'(e1_pos))));
     e2_product   <= (SLOPE_W + HALF_POS_W + 1)'(signed'(e1_run.slope)) *
         (SLOPE_W + HALF_POS_W + 1)'(signed'({1'b0, e1_offset}));
   end
@@ -221,7 +251,7 @@ module rbd_phase_tracker_lanes
     if (e2_side.kind != SYM_DATA) begin
       e2_phase = e2_run.left;
     end else if (e2_run.slip) begin
-      e2_phase = (9'(e2_offset) << 1) < 9'(e2_run.geometry.span) ? e2_run.left : e2_run.right;
+      e2_phase = (9'(e2_offset) << 1) < 9'(e2_run.span) ? e2_run.left : e2_run.right;
     end else begin
       e2_phase = e2_run.left + turn_t'(e2_product >>> 16);
     end
@@ -391,7 +421,7 @@ module rbd_phase_tracker_lanes
   end
 
   logic unused_inputs;
-  assign unused_inputs = ^{answer.error, e1_index, e2_run, e2_offset, unused_wait_level,
+  assign unused_inputs = ^{answer.error, e1_index, e2_offset, unused_wait_level,
                            unused_answer_level};
 
   // ==========================================================================
