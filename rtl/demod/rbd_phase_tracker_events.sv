@@ -48,11 +48,13 @@ module rbd_phase_tracker_events
   // A start is issued in its own clock. The others wait in order of
   // priority, so that an estimate and a grant are written before the
   // preamble angle that lets the context be picked.
-  logic                                 grant_symbol;
-  logic       [                    3:0] queue_in_valid;
-  logic       [                    3:0] queue_in_ready;
+  logic                       grant_symbol;
+  logic       [SREGION_W-1:0] grant_region;
+  logic       [          3:0] queue_in_valid;
+  logic       [          3:0] queue_in_ready;
 
   assign grant_symbol   = region_grant_valid && region_grant.pool == POOL_SYMBOL;
+  assign grant_region   = region_grant.region;
   assign grant_llr_live = region_grant_valid && region_grant.pool == POOL_LLR &&
       ctx_tag[region_grant.tag.ctx] == region_grant.tag;
 
@@ -95,7 +97,7 @@ module rbd_phase_tracker_events
         {queue_head[q].tag, queue_head[q].angle, queue_head[q].value} = queue_out;
       end
     end else if (q == 1) begin : g_grant
-      assign queue_in = {region_grant.tag, SREGION_W'(region_grant.region)};
+      assign queue_in = {region_grant.tag, grant_region};
       always_comb begin
         queue_head[q]      = '0;
         queue_head[q].kind = ITEM_GRANT;

@@ -208,7 +208,8 @@ package rbd_phase_tracker_pkg;
     logic [TESTS-1:0][TESTS-1:0][3:0] table_value;
     for (int left = 0; left < TESTS; left++) begin
       for (int right = 0; right < TESTS; right++) begin
-        table_value[left][right] = 4'(left < right ? pair_index(left, right) : pair_index(right, left));
+        table_value[left][right] =
+            4'(unsigned'(left < right ? pair_index(left, right) : pair_index(right, left)));
       end
     end
     return table_value;

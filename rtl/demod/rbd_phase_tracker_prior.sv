@@ -94,7 +94,7 @@ module rbd_phase_tracker_prior
   class_t     probe;
   logic       reached;
 
-  assign bit_index  = 2'(3 - int'(search_step[2:1]));
+  assign bit_index  = 2'(unsigned'(3 - int'(search_step[2:1])));
   assign probe      = found | class_t'((1 << bit_index) - 1);
   assign reached    = (LEVEL_W'(search.power) << 10) >= bound;
   assign search_pop = searching && search_step == 3'd7;

@@ -165,7 +165,7 @@ module rbd_phase_tracker_setup
     end
   end
 
-  assign spaced = since_grant >= 5'(JOB_SPACING - 1);
+  assign spaced = since_grant >= 5'(unsigned'(JOB_SPACING - 1));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) since_grant <= 5'(JOB_SPACING - 1);

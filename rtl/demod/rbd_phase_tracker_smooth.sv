@@ -128,8 +128,9 @@ module rbd_phase_tracker_smooth
           else open = 1'b0;
         end
       end
-      s0_low[p]  = 4'(p + LOOKAHEAD - left);
-      s0_high[p] = p + LOOKAHEAD + 1 + right > WINDOW ? 4'(WINDOW) : 4'(p + LOOKAHEAD + 1 + right);
+      s0_low[p]  = 4'(unsigned'(p + LOOKAHEAD - left));
+      s0_high[p] = p + LOOKAHEAD + 1 + right > WINDOW ? 4'(WINDOW) :
+          4'(unsigned'(p + LOOKAHEAD + 1 + right));
       s0_lean[p] = 4'(unsigned'(left - right));
       if (p == 0) s0_slip[p] = s0_desc.last_slip == s0_desc.first && s0_desc.first != '0;
       else s0_slip[p] = s0_declared[p-1];
