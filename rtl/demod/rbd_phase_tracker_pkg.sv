@@ -70,6 +70,7 @@ package rbd_phase_tracker_pkg;
     class_t           esn0_class;
     logic [3:0]       products;
     block_t           last_slip;
+    logic [SLIP_W-1:0] slips;
     rbd_mod_e         modulation;
   } desc_t;
 
@@ -168,6 +169,56 @@ package rbd_phase_tracker_pkg;
   localparam logic [15:0] LIMIT_16APSK = limit_of(1.0 / 12.0);
   localparam logic [TESTS-1:0][TESTS-1:0][15:0][NOISE_W-1:0] NOISE = phase_noise_table();
 
+  // Both tables are symmetric in the left and right block counts, so they
+  // are kept for the ten pairs with left no larger than right
+  localparam int PAIRS = TESTS * (TESTS + 1) / 2;
+
+  function automatic int pair_index(int low, int high);
+    return low * (2 * TESTS - 1 - low) / 2 + high;
+  endfunction
+
+  function automatic logic [PAIRS-1:0][15:0][SHAPE_W-1:0] shape_pairs();
+    logic [PAIRS-1:0][15:0][SHAPE_W-1:0] table_value;
+    for (int low = 0; low < TESTS; low++) begin
+      for (int high = low; high < TESTS; high++) table_value[pair_index(low, high)] = SHAPE[low][high];
+    end
+    return table_value;
+  endfunction
+
+  function automatic logic [PAIRS-1:0][15:0][NOISE_W-1:0] noise_pairs();
+    logic [PAIRS-1:0][15:0][NOISE_W-1:0] table_value;
+    for (int low = 0; low < TESTS; low++) begin
+      for (int high = low; high < TESTS; high++) table_value[pair_index(low, high)] = NOISE[low][high];
+    end
+    return table_value;
+  endfunction
+
+  function automatic bit tables_symmetric();
+    for (int left = 0; left < TESTS; left++) begin
+      for (int right = 0; right < TESTS; right++) begin
+        if (SHAPE[left][right] != SHAPE[right][left] || NOISE[left][right] != NOISE[right][left])
+          return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  // Pair of each left and right count, in either order
+  function automatic logic [TESTS-1:0][TESTS-1:0][3:0] pair_table();
+    logic [TESTS-1:0][TESTS-1:0][3:0] table_value;
+    for (int left = 0; left < TESTS; left++) begin
+      for (int right = 0; right < TESTS; right++) begin
+        table_value[left][right] =
+            4'(unsigned'(left < right ? pair_index(left, right) : pair_index(right, left)));
+      end
+    end
+    return table_value;
+  endfunction
+
+  localparam logic [TESTS-1:0][TESTS-1:0][3:0] PAIR_OF = pair_table();
+  localparam logic [PAIRS-1:0][15:0][SHAPE_W-1:0] SHAPE_PAIR = shape_pairs();
+  localparam logic [PAIRS-1:0][15:0][NOISE_W-1:0] NOISE_PAIR = noise_pairs();
+
   // ==========================================================================
   // Interpolation
   // ==========================================================================
@@ -214,14 +265,212 @@ package rbd_phase_tracker_pkg;
     logic [7:0]            span;
   } geometry_t;
 
+  // Burst values every symbol of a run needs
+  typedef struct packed {
+    logic signed [FREQ_W-1:0]    freq;
+    turn_t                       phase0;
+    logic        [SREGION_W-1:0] region;
+    logic        [SLIP_W-1:0]    slips;
+  } burst_t;
+
   // Interpolation slope of a data segment
   typedef struct packed {
     geometry_t                 geometry;
+    burst_t                    burst;
     turn_t                     left;
     turn_t                     right;
     logic                      slip;
     logic signed [SLOPE_W-1:0] slope;
   } run_t;
+
+  // Smoothed phase of a block with the phase of the block before, as the
+  // segment ring holds it
+  typedef struct packed {
+    logic [SLIP_W-1:0] slips;
+    logic              slip;
+    turn_t             left;
+    turn_t             phase;
+  } segment_t;
+
+  // ==========================================================================
+  // State words
+  // ==========================================================================
+
+  // Clocks from a state RAM read to its data, as rbd_state_ram gives them
+  function automatic int state_latency(int width);
+    int segments;
+    int last_w;
+    int stored_w;
+    segments = (width + 63) / 64;
+    last_w   = width - (segments - 1) * 64;
+    stored_w = (segments - 1) * 72 + last_w + $clog2(last_w + $clog2(last_w) + 1) + 1;
+    return ram_read_latency(stored_w, RBD_CFG_DEFAULT.NUM_CONTEXTS) + 1;
+  endfunction
+
+  // Measurement and set-up state of a context
+  typedef struct packed {
+    logic        [ENERGY_W-1:0] energy;
+    logic signed [    ZP_W-1:0] acc_x;
+    logic signed [    ZP_W-1:0] acc_y;
+    logic signed [    ZP_W-1:0] preamble_x;
+    logic signed [    ZP_W-1:0] preamble_y;
+    drift_sum_t                 sum_x;
+    drift_sum_t                 sum_y;
+    logic        [         3:0] products;
+    turn_t                      drift;
+    class_t                     esn0_class;
+    block_t                     last_slip;
+    logic        [  SLIP_W-1:0] slips;
+  } measure_word_t;
+
+  typedef enum logic [1:0] {
+    MEASURE_PRIOR_READ,
+    MEASURE_PRIOR,
+    MEASURE_JOB_END,
+    MEASURE_JOB_START
+  } measure_item_e;
+
+  // A measurement state update other than a symbol. A prior carries its sum
+  // in x and its drift in angle, a job end its drift product in x and y.
+  typedef struct packed {
+    measure_item_e              kind;
+    rbd_tag_t                   tag;
+    drift_sum_t                 x;
+    product_t                   y;
+    turn_t                      angle;
+    block_t                     block;
+    class_t                     esn0_class;
+    logic        [         2:0] found;
+    logic                       last;
+    logic                       add;
+    logic                       first_slip;
+    slot_t                      slot;
+  } measure_item_t;
+
+  // Emission state of a context
+  typedef struct packed {
+    piece_e                      piece;
+    block_t                      piece_block;
+    block_t                      measured;
+    block_t                      set_up;
+    logic                        preamble_ready;
+    turn_t                       preamble_angle;
+    turn_t                       last_phase;
+    logic        [DLEN_W-1:0]    data_len;
+    logic signed [FREQ_W-1:0]    freq;
+    turn_t                       phase0;
+    logic        [SREGION_W-1:0] region;
+  } emit_word_t;
+
+  typedef enum logic [2:0] {
+    ITEM_PICK,
+    ITEM_START,
+    ITEM_EST,
+    ITEM_GRANT,
+    ITEM_ANGLE,
+    ITEM_SEGMENT
+  } emit_item_e;
+
+  // An emission state update. Start carries the data length in value, the
+  // estimate its frequency in value and phase at symbol 0 in angle, a grant
+  // its region in value, and a segment its slip count in value.
+  typedef struct packed {
+    emit_item_e       kind;
+    rbd_tag_t         tag;
+    logic             flag;
+    block_t           block;
+    turn_t            angle;
+    logic [15:0]      value;
+  } emit_item_t;
+
+  // Next piece of a context and its block
+  function automatic logic [$bits(piece_e)+BLOCK_W-1:0] next_piece_of(piece_e piece, block_t block,
+                                                                     block_t blocks);
+    piece_e next;
+    block_t next_block;
+    next       = piece;
+    next_block = block;
+    case (piece)
+      PIECE_PREAMBLE: begin
+        next       = PIECE_FIRST;
+        next_block = '0;
+      end
+      PIECE_FIRST: begin
+        if (block == blocks - 1'b1 || block == block_t'(LOOKAHEAD)) begin
+          next       = PIECE_DATA;
+          next_block = '0;
+        end else begin
+          next_block = block + 1'b1;
+        end
+      end
+      PIECE_DATA: begin
+        if (block == blocks - 1'b1) begin
+          next = PIECE_DONE;
+        end else if (block + block_t'(LOOKAHEAD + 1) <= blocks - 1'b1) begin
+          next       = PIECE_PILOT;
+          next_block = block + block_t'(LOOKAHEAD + 1);
+        end else begin
+          next_block = block + 1'b1;
+        end
+      end
+      PIECE_PILOT: begin
+        next       = PIECE_DATA;
+        next_block = block - block_t'(LOOKAHEAD);
+      end
+      PIECE_DONE: ;
+      default: ;
+    endcase
+    return {next, next_block};
+  endfunction
+
+  // Readiness of the piece a context waits to send
+  function automatic logic piece_ready(piece_e piece, block_t block, block_t measured,
+                                       block_t set_up, logic preamble_ready);
+    case (piece)
+      PIECE_PREAMBLE: return preamble_ready;
+      PIECE_FIRST:    return measured > block;
+      PIECE_DATA:     return set_up > block;
+      PIECE_PILOT:    return measured > block;
+      PIECE_DONE:     return 1'b0;
+      default:        return 1'b0;
+    endcase
+  endfunction
+
+  // A context is urgent once its region holds about six blocks behind the
+  // piece it waits to send, which leaves it about 50 writes of room
+  localparam int URGENT_BLOCKS = 6;
+
+  function automatic logic piece_urgent(piece_e piece, block_t block, block_t measured);
+    logic [BLOCK_W:0] seen;
+    logic [BLOCK_W:0] base;
+    seen = {1'b0, measured};
+    base = {1'b0, block};
+    case (piece)
+      PIECE_PREAMBLE: return seen >= (BLOCK_W + 1)'(unsigned'(URGENT_BLOCKS - 2));
+      PIECE_FIRST:    return seen >= (BLOCK_W + 1)'(unsigned'(URGENT_BLOCKS));
+      PIECE_DATA:     return seen >= base + (BLOCK_W + 1)'(unsigned'(URGENT_BLOCKS));
+      PIECE_PILOT:    return seen >= base + (BLOCK_W + 1)'(unsigned'(URGENT_BLOCKS - LOOKAHEAD));
+      PIECE_DONE:     return 1'b0;
+      default:        return 1'b0;
+    endcase
+  endfunction
+
+  // A picked piece, for the run preparation
+  typedef struct packed {
+    rbd_tag_t              tag;
+    piece_e                piece;
+    block_t                block;
+    logic     [DLEN_W-1:0] data_len;
+    turn_t                 preamble_angle;
+    burst_t                burst;
+  } run_request_t;
+
+  // State RAM error of one context
+  typedef struct packed {
+    rbd_tag_t    tag;
+    logic        uncorrectable;
+    logic [7:0]  syndrome;
+  } state_error_t;
 
   // ==========================================================================
   // Burst geometry
