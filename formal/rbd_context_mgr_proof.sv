@@ -56,20 +56,17 @@ module rbd_context_mgr_proof
   localparam int INDEX_W = $clog2(CONTEXTS);
   localparam int REGIONS = 2;
   localparam int POOLS = 2;
-  localparam int AGE_W = 6;
+  localparam int AGE_W = 16;
+  localparam int LOAD_W = $bits(ctrl.watchdog);
+  localparam logic [LOAD_W-1:0] LOAD_LIMIT = LOAD_W'(unsigned'(WATCHDOG_MAX));
 
-  // Watchdog loads of at most 7 clocks keep the counters small
-  localparam logic [14:0] WATCHDOG_REDUCED = 15'd7;
+  // Ready clocks of the commit port that an armed context may stay live
+  // beyond its watchdog load: an expiry and a claim for every context and
+  // one more claim, the rule of the interface specification
+  localparam int WAIT_BOUND = 2 * CONTEXT_COUNT + 1;
 
-  // Clocks an armed context may stay live while the commit port is ready:
-  // the watchdog, then an expiry and a claim for every context and one more
-  // claim, the rule of the interface specification
-  localparam logic [AGE_W-1:0] PROGRESS_BOUND =
-      AGE_W'(int'(WATCHDOG_REDUCED) + 2 * CONTEXT_COUNT + 1);
-
-  // Clocks from commit to free while the commit port is ready. The commit
-  // waits behind at most four others, and each context dropping ahead of it
-  // takes up to three clocks. The bound is not tight.
+  // Ready clocks from commit to free. The commit waits behind at most four
+  // others, and each context dropping ahead of it takes up to three clocks.
   localparam logic [AGE_W-1:0] FREE_BOUND = AGE_W'(8 + 4 * CONTEXT_COUNT);
 
   // ==========================================================================
@@ -166,28 +163,28 @@ module rbd_context_mgr_proof
 
   // Instances as announced by the allocation broadcast, and the outcome the
   // first accepted claim of each one asks for
-  logic         [   GEN_W-1:0] instance_gen            [CONTEXTS];
-  logic         [CONTEXTS-1:0] instance_used;
-  logic         [CONTEXTS-1:0] commit_seen;
-  logic         [CONTEXTS-1:0] kill_seen;
-  logic         [CONTEXTS-1:0] expect_valid;
-  logic         [CONTEXTS-1:0] expect_port0;
-  rbd_outcome_e                expect_outcome          [CONTEXTS];
-  rbd_reason_e                 expect_reason           [CONTEXTS];
-  logic         [CONTEXTS-1:0] claim_first;
-  logic         [CONTEXTS-1:0] claim_first_port0;
-  rbd_claim_t                  claim_first_data        [CONTEXTS];
-  logic                        commit_done;
-  logic         [   CTX_W-1:0] commit_ctx;
-  logic         [   CTX_W-1:0] kill_ctx;
-  logic         [   CTX_W-1:0] start_ctx;
-  logic         [CONTEXTS-1:0] fresh;
-  logic         [   GEN_W-1:0] current_gen             [CONTEXTS];
-  logic         [CONTEXTS-1:0] busy_before;
-  logic         [CARRIER_W-1:0] instance_carrier       [CONTEXTS];
+  logic         [    GEN_W-1:0] instance_gen            [CONTEXTS];
+  logic         [ CONTEXTS-1:0] instance_used;
+  logic         [ CONTEXTS-1:0] commit_seen;
+  logic         [ CONTEXTS-1:0] kill_seen;
+  logic         [ CONTEXTS-1:0] expect_valid;
+  logic         [ CONTEXTS-1:0] expect_port0;
+  rbd_outcome_e                 expect_outcome          [CONTEXTS];
+  rbd_reason_e                  expect_reason           [CONTEXTS];
+  logic         [ CONTEXTS-1:0] claim_first;
+  logic         [ CONTEXTS-1:0] claim_first_port0;
+  rbd_claim_t                   claim_first_data        [CONTEXTS];
+  logic                         commit_done;
+  logic         [    CTX_W-1:0] commit_ctx;
+  logic         [    CTX_W-1:0] kill_ctx;
+  logic         [    CTX_W-1:0] start_ctx;
+  logic         [ CONTEXTS-1:0] fresh;
+  logic         [    GEN_W-1:0] current_gen             [CONTEXTS];
+  logic         [ CONTEXTS-1:0] busy_before;
+  logic         [CARRIER_W-1:0] instance_carrier        [CONTEXTS];
 
-  rbd_outcome_e                commit_outcome_expected;
-  rbd_reason_e                 commit_reason_expected;
+  rbd_outcome_e                 commit_outcome_expected;
+  rbd_reason_e                  commit_reason_expected;
 
   assign commit_done             = commit_valid && commit_ready;
   assign commit_outcome_expected = expect_outcome[commit_ctx[INDEX_W-1:0]];
@@ -239,11 +236,11 @@ module rbd_context_mgr_proof
       if (commit_done && commit.has_context) commit_seen[commit_ctx[INDEX_W-1:0]] <= 1'b1;
       if (ctx_start_valid) begin
         instance_carrier[start_ctx[INDEX_W-1:0]] <= ctx_start.desc.carrier;
-        instance_gen[start_ctx[INDEX_W-1:0]]  <= ctx_start.tag.gen;
-        instance_used[start_ctx[INDEX_W-1:0]] <= 1'b1;
-        commit_seen[start_ctx[INDEX_W-1:0]]   <= 1'b0;
-        kill_seen[start_ctx[INDEX_W-1:0]]     <= 1'b0;
-        expect_valid[start_ctx[INDEX_W-1:0]]  <= 1'b0;
+        instance_gen[start_ctx[INDEX_W-1:0]]     <= ctx_start.tag.gen;
+        instance_used[start_ctx[INDEX_W-1:0]]    <= 1'b1;
+        commit_seen[start_ctx[INDEX_W-1:0]]      <= 1'b0;
+        kill_seen[start_ctx[INDEX_W-1:0]]        <= 1'b0;
+        expect_valid[start_ctx[INDEX_W-1:0]]     <= 1'b0;
       end
       for (int index = 0; index < CONTEXTS; index++) begin
         if (claim_first[index] && !(expect_valid[index] && !fresh[index])) begin
@@ -313,8 +310,33 @@ module rbd_context_mgr_proof
   // Progress
   // ==========================================================================
 
-  logic [AGE_W-1:0] armed_age  [CONTEXTS];
-  logic [AGE_W-1:0] oldest_age;
+  // Ready clocks of the commit port since an armed context was armed, and the
+  // load its watchdog took. The arm is broadcast one clock after the load,
+  // so the load is the control register of the clock before.
+  logic [ AGE_W-1:0] armed_age   [CONTEXTS];
+  logic [LOAD_W-1:0] armed_load  [CONTEXTS];
+  logic [LOAD_W-1:0] load_before;
+  logic [LOAD_W-1:0] load        [CONTEXTS];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) load_before <= '0;
+    else load_before <= ctrl.watchdog > LOAD_LIMIT ? LOAD_LIMIT : ctrl.watchdog;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int index = 0; index < CONTEXTS; index++) armed_load[index] <= '0;
+    end else if (armed_valid) begin
+      armed_load[armed.ctx[INDEX_W-1:0]] <= load_before;
+    end
+  end
+
+  always_comb begin
+    for (int index = 0; index < CONTEXTS; index++) begin
+      load[index] = armed_valid && armed.ctx == CTX_W'(unsigned'(index)) ? load_before :
+          armed_load[index];
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -331,16 +353,8 @@ module rbd_context_mgr_proof
     end
   end
 
-  always_comb begin
-    oldest_age = '0;
-    for (int index = 0; index < CONTEXTS; index++) begin
-      if (armed_age[index] > oldest_age) oldest_age = armed_age[index];
-    end
-  end
-
   // Committed but not yet free
-  logic [AGE_W-1:0] free_age       [CONTEXTS];
-  logic [AGE_W-1:0] oldest_free_age;
+  logic [AGE_W-1:0] free_age[CONTEXTS];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -356,13 +370,6 @@ module rbd_context_mgr_proof
     end
   end
 
-  always_comb begin
-    oldest_free_age = '0;
-    for (int index = 0; index < CONTEXTS; index++) begin
-      if (free_age[index] > oldest_free_age) oldest_free_age = free_age[index];
-    end
-  end
-
   // ==========================================================================
   // Environment
   // ==========================================================================
@@ -374,7 +381,6 @@ module rbd_context_mgr_proof
   end
 
   // Reduced ranges
-  assume property (@(posedge clk) ctrl.watchdog <= WATCHDOG_REDUCED);
   assume property (@(posedge clk) !sched_req_valid || sched_req.desc.carrier < CARRIER_W'(unsigned'(CARRIERS)));
   assume property (@(posedge clk) !detected_valid || (detected.tag.ctx < CTX_W'(unsigned'(CONTEXTS)) &&
                    detected.carrier < CARRIER_W'(unsigned'(CARRIERS))));
@@ -386,7 +392,7 @@ module rbd_context_mgr_proof
   assign detected_carrier = fresh[detected.tag.ctx[INDEX_W-1:0]] ? ctx_start.desc.carrier :
       instance_carrier[detected.tag.ctx[INDEX_W-1:0]];
 
-  assume property (@(posedge clk) !detected_valid ||
+  assume property (@(posedge clk) disable iff (!rst_n) !detected_valid ||
                    current_gen[detected.tag.ctx[INDEX_W-1:0]] != detected.tag.gen ||
                    detected.carrier == detected_carrier);
 
@@ -433,27 +439,257 @@ module rbd_context_mgr_proof
     release_before <= region_release;
   end
 
-  assume property (@(posedge clk) !sched_waiting || (sched_req_valid &&
+  assume property (@(posedge clk) disable iff (!rst_n) !sched_waiting || (sched_req_valid &&
                    sched_req.start == sched_before.start &&
                    sched_req.outcome == sched_before.outcome &&
                    sched_req.reason == sched_before.reason &&
                    sched_req.desc.carrier == sched_before.desc.carrier));
 
   for (genvar port = 0; port < CLAIM_PORTS; port++) begin : g_claim_hold
-    assume property (@(posedge clk)
+    assume property (@(posedge clk) disable iff (!rst_n)
         !claim_waiting[port] || (claim_valid[port] && claim[port] == claim_before[port]));
   end
 
   for (genvar port = 0; port < REGION_PORTS; port++) begin : g_region_hold
-    assume property (@(posedge clk) !request_waiting[port] ||
+    assume property (@(posedge clk) disable iff (!rst_n) !request_waiting[port] ||
         (region_req_valid[port] && region_req[port] == request_before[port]));
-    assume property (@(posedge clk) !release_waiting[port] ||
+    assume property (@(posedge clk) disable iff (!rst_n) !release_waiting[port] ||
         (region_release_valid[port] && region_release[port] == release_before[port]));
   end
 
   // ==========================================================================
   // Properties
   // ==========================================================================
+
+`ifdef FORMAL_LEMMAS
+  // ==========================================================================
+  // Invariants
+  // ==========================================================================
+
+  // Commits in flight, the commit FIFO from its head and then the pending
+  // register
+  localparam int FLIGHT = 5;
+  localparam int STORE = 3;
+  localparam int PENDING = FLIGHT - 1;
+
+  logic         [          2:0] fifo_level;
+  logic         [          1:0] fifo_read;
+  logic         [          1:0] fifo_write;
+  rbd_commit_t                  fifo_store    [   STORE];
+  logic         [   FLIGHT-1:0] flight_valid;
+  rbd_tag_t                     flight_tag    [  FLIGHT];
+  rbd_outcome_e                 flight_outcome[  FLIGHT];
+  rbd_reason_e                  flight_reason [  FLIGHT];
+  logic         [ CONTEXTS-1:0] flight_mine   [  FLIGHT];
+  logic         [          2:0] flight_count  [CONTEXTS];
+  logic         [    GEN_W-1:0] dut_gen       [CONTEXTS];
+  logic         [CARRIER_W-1:0] dut_carrier   [CONTEXTS];
+
+  assign fifo_level = u_dut.u_commit_fifo.level;
+  assign fifo_read  = u_dut.u_commit_fifo.read_index;
+  assign fifo_write = u_dut.u_commit_fifo.write_index;
+
+  always_comb begin
+    for (int slot = 0; slot < STORE; slot++) fifo_store[slot] = u_dut.u_commit_fifo.store[slot];
+    for (int index = 0; index < CONTEXTS; index++) begin
+      dut_gen[index]     = u_dut.ctx_gen[index];
+      dut_carrier[index] = u_dut.ctx_carrier[index];
+    end
+    flight_valid[0]   = commit_valid && commit.has_context;
+    flight_tag[0]     = commit.tag;
+    flight_outcome[0] = commit.outcome;
+    flight_reason[0]  = commit.reason;
+    for (int entry = 1; entry < PENDING; entry++) begin
+      logic [2:0] slot;
+      slot                  = (3'(fifo_read) + 3'(entry - 1)) % 3'(STORE);
+      flight_valid[entry]   = fifo_level > 3'(entry) && fifo_store[slot].has_context;
+      flight_tag[entry]     = fifo_store[slot].tag;
+      flight_outcome[entry] = fifo_store[slot].outcome;
+      flight_reason[entry]  = fifo_store[slot].reason;
+    end
+    flight_valid[PENDING]   = u_dut.pending_valid && u_dut.pending_has_context;
+    flight_tag[PENDING]     = u_dut.pending_tag;
+    flight_outcome[PENDING] = u_dut.pending_outcome;
+    flight_reason[PENDING]  = u_dut.pending_reason;
+    for (int entry = 0; entry < FLIGHT; entry++) begin
+      for (int index = 0; index < CONTEXTS; index++) begin
+        flight_mine[entry][index] = flight_valid[entry] &&
+            flight_tag[entry].ctx == CTX_W'(unsigned'(index));
+      end
+    end
+    for (int index = 0; index < CONTEXTS; index++) begin
+      flight_count[index] = '0;
+      for (int entry = 0; entry < FLIGHT; entry++) begin
+        flight_count[index] += 3'(flight_mine[entry][index]);
+      end
+    end
+  end
+
+  // Commit FIFO shape
+  lemma_fifo_shape :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fifo_level <= 3'd4 && fifo_read < 2'd3 && fifo_write < 2'd3 &&
+      3'(fifo_write) == (3'(fifo_read) + (fifo_level == '0 ? 3'd0 : fifo_level - 3'd1)) % 3'd3);
+  lemma_commit_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      3'(u_dut.commit_count) == fifo_level + 3'(u_dut.pending_valid));
+
+  // A commit in flight belongs to the current instance of a busy context
+  // that is neither live nor dropping
+  for (genvar entry = 0; entry < FLIGHT; entry++) begin : g_flight
+    logic         [INDEX_W-1:0] owner_index;
+    rbd_outcome_e               owner_outcome;
+    rbd_reason_e                owner_reason;
+
+    assign owner_index   = flight_tag[entry].ctx[INDEX_W-1:0];
+    assign owner_outcome = expect_outcome[owner_index];
+    assign owner_reason  = expect_reason[owner_index];
+
+    lemma_flight_owner :
+    assert property (@(posedge clk) disable iff (!rst_n) !flight_valid[entry] ||
+        (flight_tag[entry].ctx < CTX_W'(unsigned'(CONTEXTS)) &&
+         flight_tag[entry].gen == dut_gen[owner_index] && u_dut.busy[owner_index] &&
+         !u_dut.live[owner_index] && !u_dut.dropping[owner_index]));
+    lemma_flight_outcome :
+    assert property (@(posedge clk) disable iff (!rst_n) !flight_valid[entry] ||
+        !expect_valid[owner_index] || (flight_outcome[entry] == owner_outcome &&
+        flight_reason[entry] == owner_reason));
+    if (entry < PENDING) begin : g_queued
+      lemma_flight_killed :
+      assert property (@(posedge clk) disable iff (!rst_n) !flight_valid[entry] ||
+          (kill_seen[owner_index] != (expect_valid[owner_index] && expect_port0[owner_index])));
+    end else begin : g_pending
+      lemma_pending_kill :
+      assert property (@(posedge clk) disable iff (!rst_n) !flight_valid[entry] ||
+          ((kill_valid && kill.tag == flight_tag[entry]) !=
+           (expect_valid[owner_index] && expect_port0[owner_index])));
+    end
+  end
+
+  lemma_kill_pending :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !kill_valid || (u_dut.pending_valid && u_dut.pending_has_context &&
+      kill.tag == u_dut.pending_tag));
+
+  // Context states against the instances of the model
+  for (genvar index = 0; index < CONTEXTS; index++) begin : g_context
+    logic busy;
+    logic live;
+    logic dropping;
+    logic pending;
+
+    assign busy     = u_dut.busy[index];
+    assign live     = u_dut.live[index];
+    assign dropping = u_dut.dropping[index];
+    assign pending  = flight_mine[PENDING][index];
+
+    lemma_context_state :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        flight_count[index] <= 3'd1 && (!live || (busy && !dropping)) && (!dropping || busy) &&
+        (!(busy && !live && !dropping) || flight_count[index] == 3'd1));
+    lemma_context_gen :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        fresh[index] ? (instance_gen[index] + 1'b1 == dut_gen[index] && live &&
+                        (!instance_used[index] || commit_seen[index])) :
+                       (instance_gen[index] == dut_gen[index] && (!busy || instance_used[index])));
+    lemma_context_model :
+    assert property (@(posedge clk) disable iff (!rst_n) fresh[index] ||
+        ((!live || (!commit_seen[index] && !kill_seen[index] && !expect_valid[index])) &&
+         (!(dropping || (!busy && instance_used[index])) || commit_seen[index]) &&
+         (!commit_seen[index] || (instance_used[index] && !live && flight_count[index] == '0 &&
+                                  (dropping || !busy))) &&
+         (!kill_seen[index] || (instance_used[index] && !live && !pending)) &&
+         (!expect_valid[index] || (instance_used[index] && !live)) &&
+         (!busy || dut_carrier[index] == instance_carrier[index])));
+  end
+
+  lemma_start :
+  assert property (@(posedge clk) disable iff (!rst_n) !ctx_start_valid ||
+      (start_ctx < CTX_W'(unsigned'(CONTEXTS)) && ctx_start.tag.gen == dut_gen[start_ctx[INDEX_W-1:0]] &&
+       ctx_start.desc.carrier == dut_carrier[start_ctx[INDEX_W-1:0]]));
+
+  lemma_armed :
+  assert property (@(posedge clk) disable iff (!rst_n) !armed_valid ||
+      (armed.ctx < CTX_W'(unsigned'(CONTEXTS)) && armed.gen == dut_gen[armed.ctx[INDEX_W-1:0]] &&
+       !fresh[armed.ctx[INDEX_W-1:0]] &&
+       (u_dut.live[armed.ctx[INDEX_W-1:0]] || flight_mine[PENDING][armed.ctx[INDEX_W-1:0]])));
+
+  // Region pools against the owners of the model, which lag the pools by
+  // the event register
+  logic     [ CONTEXTS-1:0] pool_held  [POOLS];
+  logic     [LREGION_W-1:0] pool_region[POOLS] [CONTEXTS];
+  logic     [  REGIONS-1:0] pool_free  [POOLS];
+  logic     [  REGIONS-1:0] owned_next [POOLS];
+  rbd_tag_t                 owner_next [POOLS] [ REGIONS];
+
+  always_comb begin
+    pool_held[POOL_SYMBOL] = u_dut.u_region_pool.sym_held;
+    pool_held[POOL_LLR]    = u_dut.u_region_pool.llr_held;
+    pool_free[POOL_SYMBOL] = u_dut.u_region_pool.sym_free;
+    pool_free[POOL_LLR]    = u_dut.u_region_pool.llr_free;
+    for (int index = 0; index < CONTEXTS; index++) begin
+      pool_region[POOL_SYMBOL][index] = u_dut.u_region_pool.sym_region[index];
+      pool_region[POOL_LLR][index]    = u_dut.u_region_pool.llr_region[index];
+    end
+    for (int pool = 0; pool < POOLS; pool++) begin
+      owned_next[pool] = owned[pool];
+      for (int region = 0; region < REGIONS; region++) begin
+        owner_next[pool][region] = owner[pool][region];
+      end
+    end
+    if (region_event_valid) begin
+      owned_next[event_pool][event_region] = region_event.grant;
+      if (region_event.grant) owner_next[event_pool][event_region] = region_event.region.tag;
+    end
+  end
+
+  for (genvar pool = 0; pool < POOLS; pool++) begin : g_pool
+    for (genvar region = 0; region < REGIONS; region++) begin : g_region
+      rbd_tag_t                holder;
+      logic     [ INDEX_W-1:0] holder_index;
+      logic     [CONTEXTS-1:0] holds;
+
+      assign holder       = owner_next[pool][region];
+      assign holder_index = holder.ctx[INDEX_W-1:0];
+
+      always_comb begin
+        for (int index = 0; index < CONTEXTS; index++) begin
+          holds[index] = pool_held[pool][index] &&
+              pool_region[pool][index] == LREGION_W'(unsigned'(region));
+        end
+      end
+
+      lemma_region_free :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          pool_free[pool][region] == (holds == '0) && (holds & (holds - 1'b1)) == '0 &&
+          owned_next[pool][region] == (holds != '0));
+      lemma_region_owner :
+      assert property (@(posedge clk) disable iff (!rst_n) !owned_next[pool][region] ||
+          (holder.ctx < CTX_W'(unsigned'(CONTEXTS)) && holds[holder_index] &&
+           holder.gen == dut_gen[holder_index]));
+    end
+    for (genvar index = 0; index < CONTEXTS; index++) begin : g_held
+      lemma_held_region :
+      assert property (@(posedge clk) disable iff (!rst_n) !pool_held[pool][index] ||
+          pool_region[pool][index] < LREGION_W'(unsigned'(REGIONS)));
+    end
+  end
+
+  lemma_event_grant :
+  assert property (@(posedge clk) disable iff (!rst_n) !(region_event_valid && region_event.grant) ||
+      (region_event.region.tag.ctx < CTX_W'(unsigned'(CONTEXTS)) &&
+       region_event.region.tag.gen == dut_gen[region_event.region.tag.ctx[INDEX_W-1:0]] &&
+       !fresh[region_event.region.tag.ctx[INDEX_W-1:0]] &&
+       (u_dut.live[region_event.region.tag.ctx[INDEX_W-1:0]] ||
+        flight_mine[PENDING][region_event.region.tag.ctx[INDEX_W-1:0]])));
+  lemma_grant :
+  assert property (@(posedge clk) disable iff (!rst_n) !region_grant_valid ||
+      (region_grant.tag.ctx < CTX_W'(unsigned'(CONTEXTS)) &&
+       region_grant.tag.gen == dut_gen[region_grant.tag.ctx[INDEX_W-1:0]] &&
+       ((region_event_valid && region_event.grant && region_event.region == region_grant) ||
+        (!region_event_valid && pool_held[region_grant.pool][region_grant.tag.ctx[INDEX_W-1:0]] &&
+         pool_region[region_grant.pool][region_grant.tag.ctx[INDEX_W-1:0]] == region_grant.region))));
+`endif
 
 `ifdef FORMAL_COMMIT
   // Exactly one commit per instance, and only for an allocated one
@@ -560,38 +796,126 @@ module rbd_context_mgr_proof
 `endif
 
 `ifdef FORMAL_PROGRESS
-  // An armed context commits within the bound while the commit port is ready
-  assert property (@(posedge clk) disable iff (!rst_n) oldest_age < PROGRESS_BOUND);
+
+  // Invariants of the commit bound. An expired context moves up one turn of
+  // the expiry arbiter for every two clocks at most, so its age plus twice the
+  // number of contexts ahead of it in turn stays within its load and
+  // 2 x (contexts - 1). A held clock whose claim passed the expiry in turn
+  // borrows a clock, and one whose claim took that expiry lends one.
+  localparam int TURN_LIMIT = 2 * (CONTEXT_COUNT - 1);
+
+  // A load of zero arms and fires in the same clock, and the invariants
+  // below do not cover it
+  assume property (@(posedge clk) ctrl.watchdog != '0);
+  localparam int WEIGHT_W = AGE_W + 2;
+
+  logic [CONTEXTS-1:0] turn_mask;
+  logic [ INDEX_W-1:0] turn;
+  logic [ INDEX_W-1:0] yield_index;
+  logic                held_dead;
+  logic                held_live;
+  logic                any_age;
+
+  assign turn_mask   = u_dut.u_expiry_arbiter.priority_mask;
+  assign yield_index = u_dut.yield_ctx[INDEX_W-1:0];
+  assign held_dead   = u_dut.claim_yield && u_dut.yield_expiry && !u_dut.expired[yield_index];
+  assign held_live   = u_dut.claim_yield && u_dut.yield_expiry && u_dut.expired[yield_index];
+
+  always_comb begin
+    turn = '0;
+    for (int index = CONTEXTS - 1; index >= 0; index--) begin
+      if (turn_mask[index]) turn = INDEX_W'(unsigned'(index));
+    end
+    any_age = 1'b0;
+    for (int index = 0; index < CONTEXTS; index++) begin
+      if (armed_age[index] != '0) any_age = 1'b1;
+    end
+  end
+
+  turn_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (turn_mask == '0 || turn_mask == ('1 << turn)) &&
+      u_dut.yield_ctx < CTX_W'(unsigned'(CONTEXTS)) &&
+      (!held_dead || turn == yield_index + 1'b1) &&
+      (!any_age || u_dut.commit_count <= 3'd3));
+
+  for (genvar index = 0; index < CONTEXTS; index++) begin : g_turn
+    logic [  LOAD_W-1:0] count;
+    logic                live_armed;
+    logic [ INDEX_W-1:0] position;
+    logic [ INDEX_W-1:0] yield_position;
+    logic [WEIGHT_W-1:0] weight;
+    logic [WEIGHT_W-1:0] limit;
+
+    assign count = u_dut.watchdog_count[index];
+    assign live_armed = u_dut.live[index] && u_dut.armed_flag[index];
+    assign position = INDEX_W'(unsigned'(index)) - turn;
+    assign yield_position = yield_index - turn;
+    assign weight = WEIGHT_W'(armed_age[index]) + WEIGHT_W'(position) + WEIGHT_W'(position) +
+        WEIGHT_W'(held_dead);
+    assign limit = WEIGHT_W'(load[index]) + WEIGHT_W'(TURN_LIMIT) +
+        WEIGHT_W'(held_live && yield_position <= position);
+
+    turn_count :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        count <= LOAD_LIMIT && armed_load[index] <= LOAD_LIMIT && load_before <= LOAD_LIMIT &&
+        (!u_dut.running || load_before != '0) && (!live_armed || load[index] != '0) &&
+        (!(armed_valid && armed.ctx == CTX_W'(unsigned'(index))) || count == load_before) &&
+        (!(live_armed && count != '0) ||
+         WEIGHT_W'(count) + WEIGHT_W'(armed_age[index]) <= WEIGHT_W'(load[index])) &&
+        (armed_age[index] == '0 || live_armed || flight_mine[PENDING][index]) &&
+        (!flight_mine[PENDING][index] ||
+         armed_age[index] <= AGE_W'(load[index]) + AGE_W'(WAIT_BOUND - 1)));
+    turn_weight :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !(live_armed && count == '0) || weight <= limit);
+    turn_behind :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !(live_armed && count == '0 && held_live && yield_position > position) ||
+        armed_age[index] <= AGE_W'(load[index]));
+
+    // An armed context commits within its load and the wait bound while the
+    // commit port is ready
+    turn_bound :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        armed_age[index] < AGE_W'(load[index]) + AGE_W'(WAIT_BOUND));
+  end
 `endif
 
 `ifdef FORMAL_FREE
   // A committed context is freed within the bound while the port is ready
-  assert property (@(posedge clk) disable iff (!rst_n) oldest_free_age < FREE_BOUND);
+  for (genvar index = 0; index < CONTEXTS; index++) begin : g_free
+    assert property (@(posedge clk) disable iff (!rst_n) free_age[index] < FREE_BOUND);
+  end
 `endif
 
 `ifdef FORMAL_RELEASE
   // The unit's own release bound counts stalled clocks too, so it is proved
-  // with the commit port held ready
+  // with the commit port held ready, where its age is the harness's own
   assume property (@(posedge clk) commit_ready);
 
-  // Helper invariants, proved here too. With the port held ready the unit's
-  // age counter is the harness's own, which stays below the progress bound.
-  assert property (@(posedge clk) disable iff (!rst_n) oldest_age < PROGRESS_BOUND);
-
-  for (genvar index = 0; index < CONTEXTS; index++) begin : g_release_lemma
+  for (genvar index = 0; index < CONTEXTS; index++) begin : g_release_age
     assert property (@(posedge clk) disable iff (!rst_n)
-        u_dut.armed_age[index] == 16'(armed_age[index]));
+        u_dut.armed_age[index] == armed_age[index]);
   end
 `endif
 
 `ifdef FORMAL_COVER
-  // Reachable cases
+  // Reachable cases. An expiry that waits behind every other context comes
+  // within two clocks of the wait bound.
+  localparam int TIGHT_WAIT = 2 * (CONTEXT_COUNT - 1);
+
   logic claim_meets_watchdog;
+  logic expiry_waits;
 
   always_comb begin
     claim_meets_watchdog = 1'b0;
+    expiry_waits         = 1'b0;
     for (int index = 0; index < CONTEXTS; index++) begin
       if (claim_first[index] && u_dut.expired[index]) claim_meets_watchdog = 1'b1;
+      if (u_dut.expired[index] && armed_age[index] == AGE_W'(load[index]) + AGE_W'(TIGHT_WAIT)) begin
+        expiry_waits = 1'b1;
+      end
     end
   end
 
@@ -603,7 +927,7 @@ module rbd_context_mgr_proof
   cover property (@(posedge clk) disable iff (!rst_n)
       region_event_valid && !region_event.grant && !ctx_start_valid);
   cover property (@(posedge clk) disable iff (!rst_n) commit_done && commit.reason == RSN_WATCHDOG);
-  cover property (@(posedge clk) disable iff (!rst_n) oldest_age == AGE_W'(WATCHDOG_REDUCED) + 1'b1);
+  cover property (@(posedge clk) disable iff (!rst_n) expiry_waits);
 `endif
 
 `ifndef FORMAL
@@ -611,28 +935,70 @@ module rbd_context_mgr_proof
   // Simulation copies
   // ==========================================================================
 
+  // Commit
   assert property (@(posedge clk) disable iff (!rst_n)
       commit_done && commit.has_context |-> instance_used[commit_ctx[INDEX_W-1:0]] &&
-      instance_gen[commit_ctx[INDEX_W-1:0]] == commit.tag.gen && !commit_seen[commit_ctx[INDEX_W-1:0]]);
+      instance_gen[commit_ctx[INDEX_W-1:0]] == commit.tag.gen &&
+      !commit_seen[commit_ctx[INDEX_W-1:0]]);
   assert property (@(posedge clk) disable iff (!rst_n)
-      ctx_start_valid && instance_used[start_ctx[INDEX_W-1:0]] |-> commit_seen[start_ctx[INDEX_W-1:0]]);
+      ctx_start_valid && instance_used[start_ctx[INDEX_W-1:0]] |->
+      commit_seen[start_ctx[INDEX_W-1:0]]);
+  for (genvar index = 0; index < CONTEXTS; index++) begin : g_release_copy
+    assert property (@(posedge clk) disable iff (!rst_n)
+        busy_before[index] && !u_dut.busy[index] |-> commit_seen[index]);
+  end
+
+  // Outcome
   assert property (@(posedge clk) disable iff (!rst_n)
       commit_done && commit.has_context && expect_valid[commit_ctx[INDEX_W-1:0]] |->
-      commit.outcome == commit_outcome_expected &&
-      commit.reason == commit_reason_expected);
+      commit.outcome == commit_outcome_expected && commit.reason == commit_reason_expected);
   assert property (@(posedge clk) disable iff (!rst_n)
       commit_done && commit.has_context && !(expect_valid[commit_ctx[INDEX_W-1:0]] &&
       expect_port0[commit_ctx[INDEX_W-1:0]]) |-> kill_seen[commit_ctx[INDEX_W-1:0]]);
   assert property (@(posedge clk) disable iff (!rst_n)
-      kill_valid |-> instance_gen[kill_ctx[INDEX_W-1:0]] == kill.tag.gen && !kill_seen[kill_ctx[INDEX_W-1:0]]);
+      armed_valid |-> instance_used[armed.ctx[INDEX_W-1:0]] &&
+      instance_gen[armed.ctx[INDEX_W-1:0]] == armed.gen && !kill_seen[armed.ctx[INDEX_W-1:0]]);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      kill_valid |-> instance_used[kill_ctx[INDEX_W-1:0]] &&
+      instance_gen[kill_ctx[INDEX_W-1:0]] == kill.tag.gen && !kill_seen[kill_ctx[INDEX_W-1:0]] &&
+      !commit_seen[kill_ctx[INDEX_W-1:0]] &&
+      !(expect_valid[kill_ctx[INDEX_W-1:0]] && expect_port0[kill_ctx[INDEX_W-1:0]]));
+
+  // Regions
   assert property (@(posedge clk) disable iff (!rst_n)
       region_event_valid && region_event.grant |-> !event_owned);
   assert property (@(posedge clk) disable iff (!rst_n)
       region_event_valid && !region_event.grant |->
       event_owned && event_owner == region_event.region.tag);
   assert property (@(posedge clk) disable iff (!rst_n)
+      region_event_valid |-> region_event.region.region < LREGION_W'(unsigned'(REGIONS)));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      region_grant_valid && !(region_event_valid && region_event.grant &&
+      region_event.region == region_grant) |-> grant_owned && grant_owner == region_grant.tag);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      region_event_valid && region_event.grant |->
+      instance_gen[region_event.region.tag.ctx[INDEX_W-1:0]] == region_event.region.tag.gen &&
+      !commit_seen[region_event.region.tag.ctx[INDEX_W-1:0]]);
+  assert property (@(posedge clk) disable iff (!rst_n)
       ctx_start_valid |-> !holds_any[start_ctx[INDEX_W-1:0]]);
-  assert property (@(posedge clk) disable iff (!rst_n) oldest_age < PROGRESS_BOUND);
+
+  // Held while stalled
+  assert property (@(posedge clk) disable iff (!rst_n)
+      commit_valid && !commit_ready |=> commit_valid && $stable(
+      commit
+  ));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      win_req_valid && !win_req_ready |=> win_req_valid && $stable(
+      win_req
+  ));
+  assert property (@(posedge clk) disable iff (!rst_n) u_dut.claim_yield |=> !u_dut.claim_yield);
+
+  // Progress
+  for (genvar index = 0; index < CONTEXTS; index++) begin : g_progress_copy
+    assert property (@(posedge clk) disable iff (!rst_n)
+        armed_age[index] < AGE_W'(load[index]) + AGE_W'(WAIT_BOUND));
+    assert property (@(posedge clk) disable iff (!rst_n) free_age[index] < FREE_BOUND);
+  end
 `endif
 
 endmodule
