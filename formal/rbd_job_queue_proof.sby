@@ -3,47 +3,43 @@
 # ============================================================================
 
 [tasks]
-unit
-order
-kill
-dispatch
-progress
-leave
-hold
-cover
+safety induction
+progress pdr assumes
+leave induction assumes
+deadline bounded
+cover assumes
 
 [options]
-~cover: mode prove
+induction: mode prove
+induction: depth 4
+pdr: mode prove
+bounded: mode bmc
+bounded: depth 36
 cover: mode cover
 cover: depth 40
-kill: depth 4
-dispatch: depth 4
-timeout 1200
+timeout 900
 
-# The kill and dispatch tasks close by k-induction with the harness's
-# invariants, which PDR does not find within the time-out at four contexts
 [engines]
-unit: abc pdr
-order: abc pdr
-kill: smtbmc yices
-dispatch: smtbmc yices
-progress: abc pdr
-leave: abc pdr
-hold: abc pdr
+induction: smtbmc bitwuzla
+pdr: abc pdr
+bounded: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]
-unit: read_slang -f rtl/rbd.f formal/rbd_job_queue_proof.sv --top rbd_job_queue_proof -USYNTHESIS -DFORMAL
-order: read_slang -f rtl/rbd.f formal/rbd_job_queue_proof.sv --top rbd_job_queue_proof -USYNTHESIS -DFORMAL -DFORMAL_ORDER
-kill: read_slang -f rtl/rbd.f formal/rbd_job_queue_proof.sv --top rbd_job_queue_proof -USYNTHESIS -DFORMAL -DFORMAL_KILL -DFORMAL_LEMMAS
-dispatch: read_slang -f rtl/rbd.f formal/rbd_job_queue_proof.sv --top rbd_job_queue_proof -USYNTHESIS -DFORMAL -DFORMAL_DISPATCH -DFORMAL_LEMMAS
-progress: read_slang -f rtl/rbd.f formal/rbd_job_queue_proof.sv --top rbd_job_queue_proof -USYNTHESIS -DFORMAL -DFORMAL_PROGRESS -DFORMAL_LEMMAS -DFORMAL_LEMMAS_ASSUMED
-leave: read_slang -f rtl/rbd.f formal/rbd_job_queue_proof.sv --top rbd_job_queue_proof -USYNTHESIS -DFORMAL -DFORMAL_LEAVE -DFORMAL_LEMMAS -DFORMAL_LEMMAS_ASSUMED
-hold: read_slang -f rtl/rbd.f formal/rbd_job_queue_proof.sv --top rbd_job_queue_proof -USYNTHESIS -DFORMAL -DFORMAL_HOLD
-cover: read_slang -f rtl/rbd.f formal/rbd_job_queue_proof.sv --top rbd_job_queue_proof -USYNTHESIS -DFORMAL -DFORMAL_COVER
-# The unit's own assertions are proved in the unit task and assumed in the
-# others
-~unit: chformal -assert2assume t:$check a:src=rtl/* %i
+safety: read_slang -f rtl/rbd.f formal/rbd_job_queue_proof.sv --top rbd_job_queue_proof -USYNTHESIS -DFORMAL -DFORMAL_LEMMAS -DFORMAL_ORDER -DFORMAL_KILL -DFORMAL_DISPATCH -DFORMAL_HOLD
+progress: read_slang -f rtl/rbd.f formal/rbd_job_queue_proof.sv --top rbd_job_queue_proof -USYNTHESIS -DFORMAL -DFORMAL_LEMMAS -DFORMAL_PROGRESS
+leave: read_slang -f rtl/rbd.f formal/rbd_job_queue_proof.sv --top rbd_job_queue_proof -USYNTHESIS -DFORMAL -DFORMAL_LEMMAS -DFORMAL_PROGRESS -DFORMAL_LEAVE
+deadline: read_slang -f rtl/rbd.f formal/rbd_job_queue_proof.sv --top rbd_job_queue_proof -USYNTHESIS -DFORMAL -DFORMAL_DEADLINE
+cover: read_slang -f rtl/rbd.f formal/rbd_job_queue_proof.sv --top rbd_job_queue_proof -USYNTHESIS -DFORMAL -DFORMAL_LEMMAS -DFORMAL_COVER
+# Identical checks are kept apart, so that each is listed with its result
+setattr -set keep 1 t:$check
+# The safety task proves the unit's own assertions and the harness's
+# invariants (lemma_*), which the other tasks assume, and the leave task
+# assumes the head bound that the progress task proves. Every task reads the
+# same unit and harness under the same environment.
+~safety: chformal -assert2assume t:$check a:src=rtl/* %i
+assumes: chformal -assert2assume t:$check n:*lemma_* %i
+leave: chformal -assert2assume t:$check n:*head_bound* %i
 prep -top rbd_job_queue_proof
 flatten
 # Deadline and budget arithmetic become free values each clock. This

@@ -341,6 +341,28 @@ module rbd_job_queue_proof
   end
 
   // ==========================================================================
+  // Deadlines
+  // ==========================================================================
+
+  // A job takes its instance's arm time plus the decode deadline, or its own
+  // arrival time plus the decode deadline if it came before its arm
+  logic [TIME_W-1:0] clock_count;
+  logic [TIME_W-1:0] arm_deadline [CONTEXTS];
+  logic [TIME_W-1:0] job_deadline;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) clock_count <= '0;
+    else clock_count <= clock_count + 1'b1;
+  end
+
+  always_ff @(posedge clk) begin
+    if (armed_valid) arm_deadline[armed.ctx[1:0]] <= clock_count + TIME_W'(ctrl.decode_deadline);
+  end
+
+  assign job_deadline = instance_armed[job.tag.ctx[1:0]] ? arm_deadline[job.tag.ctx[1:0]] :
+      clock_count + TIME_W'(ctrl.decode_deadline);
+
+  // ==========================================================================
   // Environment
   // ==========================================================================
 
@@ -360,15 +382,15 @@ module rbd_job_queue_proof
                    job_done.carrier < CARRIER_W'(unsigned'(CARRIERS))));
 
   // Instance rules
-  assume property (@(posedge clk) !job_valid ||
+  assume property (@(posedge clk) disable iff (!rst_n) !job_valid ||
       (job.tag.gen == instance_gen[job.tag.ctx[1:0]] && !instance_job[job.tag.ctx[1:0]] &&
        !instance_free[job.tag.ctx[1:0]]));
-  assume property (@(posedge clk) !armed_valid ||
+  assume property (@(posedge clk) disable iff (!rst_n) !armed_valid ||
       (armed.gen == instance_gen[armed.ctx[1:0]] && !instance_killed[armed.ctx[1:0]] &&
        !instance_free[armed.ctx[1:0]]));
-  assume property (@(posedge clk) !kill_valid ||
+  assume property (@(posedge clk) disable iff (!rst_n) !kill_valid ||
       (kill.tag.gen == instance_gen[kill.tag.ctx[1:0]] && !instance_free[kill.tag.ctx[1:0]]));
-  assume property (@(posedge clk) !alloc_valid || (instance_over[alloc_ctx] &&
+  assume property (@(posedge clk) disable iff (!rst_n) !alloc_valid || (instance_over[alloc_ctx] &&
       !(job_valid && job.tag.ctx[1:0] == alloc_ctx) &&
       !(armed_valid && armed.ctx[1:0] == alloc_ctx) &&
       !(kill_valid && kill.tag.ctx[1:0] == alloc_ctx)));
@@ -384,7 +406,7 @@ module rbd_job_queue_proof
 
   always_ff @(posedge clk) job_before <= job;
 
-  assume property (@(posedge clk) !job_waiting || (job_valid && job.tag == job_before.tag &&
+  assume property (@(posedge clk) disable iff (!rst_n) !job_waiting || (job_valid && job.tag == job_before.tag &&
                    job.carrier == job_before.carrier && job.code.zc == job_before.code.zc));
 
   // ==========================================================================
@@ -392,27 +414,27 @@ module rbd_job_queue_proof
   // ==========================================================================
 
 `ifdef FORMAL_LEMMAS
-  // Invariants that make the kill and dispatch properties inductive. They are
-  // proved with those, and assumed in the progress tasks.
-`ifdef FORMAL_LEMMAS_ASSUMED
-`define LEMMA assume
-`else
-`define LEMMA assert
-`endif
+  // ==========================================================================
+  // Invariants
+  // ==========================================================================
 
-  `LEMMA property (@(posedge clk) disable iff (!rst_n)
+  // The unit's queue, kill marks and claim FIFO against the model
+
+  lemma_queue :
+  assert property (@(posedge clk) disable iff (!rst_n)
       u_dut.head == ref_head && u_dut.tail == ref_tail && u_dut.count == ref_count &&
       u_dut.slot_valid == ref_valid);
 
-  `LEMMA property (@(posedge clk) disable iff (!rst_n)
+  lemma_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
       ref_count <= REF_COUNT_W'(DEPTH) && ref_tail == ref_head + REF_INDEX_W'(ref_count));
 
-  for (genvar index = 0; index < DEPTH; index++) begin : g_slot_lemma
+  for (genvar index = 0; index < DEPTH; index++) begin : g_slot
     logic     [REF_INDEX_W-1:0] offset;
     rbd_job_t                   dut_job;
     rbd_job_t                   model_job;
     logic     [REF_INDEX_W-1:0] dut_slot;
-    logic     [   GEN_W-1:0] model_gen;
+    logic     [      GEN_W-1:0] model_gen;
 
     assign offset    = REF_INDEX_W'(index) - ref_head;
     assign dut_job   = u_dut.slot_job[index];
@@ -420,20 +442,23 @@ module rbd_job_queue_proof
     assign dut_slot  = u_dut.ctx_slot[model_job.tag.ctx];
     assign model_gen = instance_gen[model_job.tag.ctx[1:0]];
 
-    `LEMMA property (@(posedge clk) disable iff (!rst_n)
+    lemma_slot_valid:
+    assert property (@(posedge clk) disable iff (!rst_n)
         ref_valid[index] == (REF_COUNT_W'(offset) < ref_count));
-    `LEMMA property (@(posedge clk) disable iff (!rst_n) !ref_valid[index] ||
+    lemma_slot_job :
+    assert property (@(posedge clk) disable iff (!rst_n) !ref_valid[index] ||
         (dut_job == model_job && u_dut.slot_killed[index] == ref_killed[index] &&
          model_job.tag.ctx < CTX_W'(unsigned'(CONTEXTS))));
     // A job not killed belongs to its context's current instance, which
     // holds no other job. A killed job can outlive its instance.
-    `LEMMA property (@(posedge clk) disable iff (!rst_n) !ref_valid[index] || ref_killed[index] ||
+    lemma_slot_owner :
+    assert property (@(posedge clk) disable iff (!rst_n) !ref_valid[index] || ref_killed[index] ||
         (model_job.tag.gen == model_gen && instance_job[model_job.tag.ctx[1:0]] &&
          !instance_free[model_job.tag.ctx[1:0]] && !instance_killed[model_job.tag.ctx[1:0]] &&
          u_dut.ctx_queued[model_job.tag.ctx] && dut_slot == REF_INDEX_W'(index)));
   end
 
-  for (genvar index = 0; index < CONTEXTS; index++) begin : g_context_lemma
+  for (genvar index = 0; index < CONTEXTS; index++) begin : g_context
     logic     [      GEN_W-1:0] dut_gen;
     logic     [      GEN_W-1:0] model_gen;
     logic     [REF_INDEX_W-1:0] queued_slot;
@@ -445,23 +470,51 @@ module rbd_job_queue_proof
     assign queued_job  = ref_job[queued_slot];
 
     // A queued mark points at a job of its own context
-    `LEMMA property (@(posedge clk) disable iff (!rst_n) !u_dut.ctx_queued[index] ||
+    lemma_queued_mark :
+    assert property (@(posedge clk) disable iff (!rst_n) !u_dut.ctx_queued[index] ||
         (ref_valid[queued_slot] && queued_job.tag.ctx == CTX_W'(unsigned'(index))));
 
-    `LEMMA property (@(posedge clk) disable iff (!rst_n)
+    lemma_kill_mark :
+    assert property (@(posedge clk) disable iff (!rst_n)
         !(instance_killed[index] && !instance_job[index]) ||
         (u_dut.ctx_killed[index] && dut_gen == model_gen));
     // A kill mark names the current instance once it was killed, or the
     // one before while the current one has neither job nor kill
-    `LEMMA property (@(posedge clk) disable iff (!rst_n) !u_dut.ctx_killed[index] ||
+    lemma_kill_gen :
+    assert property (@(posedge clk) disable iff (!rst_n) !u_dut.ctx_killed[index] ||
         (dut_gen == model_gen && instance_killed[index]) ||
         (dut_gen + 1'b1 == model_gen && !instance_killed[index] && !instance_job[index] &&
          !instance_free[index]));
   end
 
-  `LEMMA property (@(posedge clk) disable iff (!rst_n)
+  lemma_dispatch :
+  assert property (@(posedge clk) disable iff (!rst_n)
       !dispatch_valid || (dispatch.job.tag == start_job.tag &&
       dispatch.job.code.zc == start_job.code.zc));
+
+  // The claim FIFO holds the claims of the model in order, its head in the
+  // output register and the second in its one-entry store
+  rbd_claim_t claim_stored;
+  rbd_tag_t   claim_second;
+
+  assign claim_stored = u_dut.u_claim_fifo.store[0];
+  assign claim_second = claim_tag[claim_head+1'b1];
+
+  lemma_claim_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      claim_count == (CLAIM_INDEX_W + 1)'(u_dut.claim_level) &&
+      claim_tail == claim_head + CLAIM_INDEX_W'(claim_count));
+  lemma_claim_head :
+  assert property (@(posedge clk) disable iff (!rst_n) !claim_valid || claim.tag == claim_front);
+  lemma_claim_second :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      claim_count < 3'd2 || claim_stored.tag == claim_second);
+`endif
+
+`ifdef FORMAL_DEADLINE
+  // Each job takes the deadline of its own instance
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !push || u_dut.push_deadline == job_deadline);
 `endif
 
 `ifdef FORMAL_ORDER
@@ -515,6 +568,7 @@ module rbd_job_queue_proof
 
 `ifdef FORMAL_PROGRESS
   // A ready head leaves within the bound
+  head_bound :
   assert property (@(posedge clk) disable iff (!rst_n) head_wait < PROGRESS_BOUND);
 `endif
 
@@ -524,12 +578,10 @@ module rbd_job_queue_proof
     assert property (@(posedge clk) disable iff (!rst_n) job_wait[index] < QUEUE_BOUND);
   end
 
-  // Helper invariants, proved here too. A job has waited at most the head's
-  // wait plus one head bound for every job that has left since it arrived.
-  assert property (@(posedge clk) disable iff (!rst_n) head_wait < PROGRESS_BOUND);
-
-  for (genvar index = 0; index < DEPTH; index++) begin : g_leave_lemma
-    logic [REF_INDEX_W-1:0]  ahead;
+  // A job has waited at most the head's wait plus one head bound for every
+  // job that has left since it arrived
+  for (genvar index = 0; index < DEPTH; index++) begin : g_leave_limit
+    logic [ REF_INDEX_W-1:0] ahead;
     logic [QUEUE_WAIT_W-1:0] limit;
 
     assign ahead = REF_INDEX_W'(index) - ref_head;
@@ -549,6 +601,9 @@ module rbd_job_queue_proof
   cover property (@(posedge clk) disable iff (!rst_n) ref_count == REF_COUNT_W'(DEPTH));
   cover property (@(posedge clk) disable iff (!rst_n) dispatch_new && dispatch.job.code.zc > PAIR_ZC);
   cover property (@(posedge clk) disable iff (!rst_n) head_wait == PROGRESS_BOUND - WAIT_W'(4));
+  cover property (@(posedge clk) disable iff (!rst_n)
+      armed_valid && instance_job[armed.ctx[1:0]] && ref_holds[armed.ctx[1:0]]);
+  cover property (@(posedge clk) disable iff (!rst_n) push && instance_armed[job.tag.ctx[1:0]]);
 `endif
 
 `ifndef FORMAL
@@ -556,15 +611,24 @@ module rbd_job_queue_proof
   // Simulation copies
   // ==========================================================================
 
+  // Order
   assert property (@(posedge clk) disable iff (!rst_n)
       leave |-> ref_count != '0 && u_dut.head_job.tag == leave_job.tag);
   assert property (@(posedge clk) disable iff (!rst_n) u_dut.count == ref_count);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      claim_done |-> claim_count != '0 && claim.tag == claim_front);
+
+  // Kill
   assert property (@(posedge clk) disable iff (!rst_n) u_dut.start |-> !leave_killed);
   assert property (@(posedge clk) disable iff (!rst_n)
       leave && !u_dut.start && !u_dut.claim_push |-> leave_killed);
+
+  // Dispatch
   assert property (@(posedge clk) disable iff (!rst_n)
-      u_dut.start |=> dispatch_valid && dispatch.job == $past(
-      leave_job
+      u_dut.start |=> dispatch_valid && dispatch.job.tag == $past(
+      leave_job.tag
+  ) && dispatch.job.code.zc == $past(
+      leave_job.code.zc
   ));
   assert property (@(posedge clk) disable iff (!rst_n) dispatch_valid && !$past(
       dispatch_valid && !dispatch_ready
@@ -579,10 +643,22 @@ module rbd_job_queue_proof
       u_dut.start |=> dispatch.iter_cap != '0 && dispatch.iter_cap <= $past(
       ctrl.max_iterations
   ));
+
+  // Held while stalled
   assert property (@(posedge clk) disable iff (!rst_n)
-      claim_done |-> claim_count != '0 && claim.tag == claim_front);
+      claim_valid && !claim_ready |=> claim_valid && $stable(
+      claim
+  ));
+
+  // Deadline
   assert property (@(posedge clk) disable iff (!rst_n)
-      head_wait == PROGRESS_BOUND - 1'b1 && u_dut.head_valid && world_ready |-> leave);
+      push |-> u_dut.push_deadline == job_deadline);
+
+  // Progress
+  assert property (@(posedge clk) disable iff (!rst_n) head_wait < PROGRESS_BOUND);
+  for (genvar index = 0; index < DEPTH; index++) begin : g_leave_copy
+    assert property (@(posedge clk) disable iff (!rst_n) job_wait[index] < QUEUE_BOUND);
+  end
 `endif
 
 endmodule
