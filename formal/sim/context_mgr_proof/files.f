@@ -1,0 +1,3 @@
++define+FORMAL_LEMMAS
+-f rtl/control.f
+formal/rbd_context_mgr_proof.sv

@@ -1,0 +1,3 @@
++define+FORMAL_LEMMAS
+-f rtl/decode.f
+formal/rbd_job_queue_proof.sv
