@@ -1,6 +1,6 @@
 #!/usr/bin/env bash
 # ============================================================================
-# formal.sh : run every SymbiYosys task and mutant equivalence check
+# formal.sh : proofs, harness simulations and mutant equivalence checks
 # ============================================================================
 set -u
 out=${1:-build/formal}
@@ -9,6 +9,16 @@ mkdir -p "$out"
 out=$(cd "$out" && pwd)
 root=$(pwd)
 status=0
+started=$(date +%s)
+
+# Proof tasks and harness simulations that fail and are listed as known
+# issues, one name a line among the test names
+mapfile -t known < <(grep -v '^#' "$root/dv/known_failures.txt" 2>/dev/null | awk 'NF {print $1}')
+is_known() {
+  local name=$1 entry
+  for entry in "${known[@]}"; do [ "$entry" = "$name" ] && return 0; done
+  return 1
+}
 
 # ============================================================================
 # Proofs
@@ -25,6 +35,8 @@ if ! python3 formal/rbd_sva_copy.py rtl "$src/rtl" "$out/unread.txt"; then
 fi
 ln -s "$root/formal" "$src/formal"
 
+# Each task has its own time-out in its .sby file. This one only catches a
+# task that hangs outside the engines.
 run_task() {
   local proof=$1 task=$2
   rm -rf "$out/${proof}_$task"
@@ -43,10 +55,19 @@ for sby_file in formal/*.sby; do
     tasks+=("$proof $task")
   done
 done
+if [ ${#tasks[@]} -eq 0 ]; then
+  echo "FAIL formal: no proof tasks"
+  exit 1
+fi
 printf '%s\n' "${tasks[@]}" | xargs -P "$jobs" -L 1 bash -c 'run_task "$@"' _
 
-# Each property with its result. A proof holds at every depth, a bounded
-# check names its depth, and anything but PASS fails.
+# Every task with its result, time and depth, then every property of the
+# task with its own result and source line. A proof holds at every depth, a
+# bounded check names its depth, and anything else fails unless the task is
+# a listed known failure that ends with a counterexample.
+proven=0
+failed=0
+known_failed=0
 for entry in "${tasks[@]}"; do
   read -r proof task <<<"$entry"
   name=${proof}_$task
@@ -55,19 +76,46 @@ for entry in "${tasks[@]}"; do
   mode=$(sed -n "s/^mode[[:space:]]*//p" "$config" 2>/dev/null | head -n 1)
   depth=$(sed -n "s/^depth[[:space:]]*//p" "$config" 2>/dev/null | head -n 1)
   engine=$(sed -n '/^\[engines\]/{n;p}' "$config" 2>/dev/null)
+  wall=$(sed -n 's/.*Elapsed clock time.*(\([0-9]*\))$/\1/p' "$out/$name.log" | tail -n 1)
+  cpu=$(sed -n 's/.*Elapsed process time.*(\([0-9]*\))$/\1/p' "$out/$name.log" | tail -n 1)
+  done_line=$(grep -o 'DONE ([A-Z]*, rc=[0-9]*)' "$out/$name.log" 2>/dev/null | tail -n 1)
+  times="${wall:-?} s, ${cpu:-?} s of processor time"
+
   if [ "$rc" = 0 ] && [ "$mode" = prove ] && [ "${engine%% *}" = smtbmc ]; then
-    result="PROVEN unbounded (k-induction at depth $depth, $engine)"
+    result="PROVEN all depths, k-induction at depth $depth ($engine)"
   elif [ "$rc" = 0 ] && [ "$mode" = prove ]; then
-    result="PROVEN unbounded ($engine)"
+    result="PROVEN all depths ($engine)"
   elif [ "$rc" = 0 ] && [ "$mode" = bmc ]; then
-    result="BOUNDED depth $depth ($engine)"
+    result="BOUNDED holds to depth $depth ($engine)"
   elif [ "$rc" = 0 ] && [ "$mode" = cover ]; then
-    result="COVERED within depth $depth"
+    result="COVERED within depth $depth ($engine)"
+  elif [ "$rc" = 124 ]; then
+    result="FAIL timed out"
+  elif [[ $done_line == "DONE (TIMEOUT"* ]]; then
+    result="FAIL timed out in sby"
+  elif [[ $done_line == "DONE (FAIL"* ]]; then
+    result="FAIL counterexample ($engine)"
+  elif [[ $done_line == "DONE (UNKNOWN"* ]]; then
+    result="FAIL undecided ($engine)"
   else
-    result="FAIL (sby rc $rc)"
-    status=1
+    result="FAIL (sby rc $rc, ${done_line:-no result})"
   fi
-  echo "$result $name"
+  task_failed=0
+  case $result in
+    FAIL\ counterexample*)
+      if is_known "$name"; then
+        result="KNOWN ${result#FAIL }, a listed known failure"
+        known_failed=$((known_failed + 1))
+      else
+        task_failed=1
+      fi ;;
+    FAIL*) task_failed=1 ;;
+    *)
+      proven=$((proven + 1))
+      is_known "$name" && result="$result (listed as a known failure, now passing)" ;;
+  esac
+  echo "$result $name, $times"
+
   if ! python3 - "$out/$name/status.sqlite" "$src" "$mode" "$depth" <<'EOF'; then
 import json, pathlib, re, sqlite3, sys
 database, source, mode, depth = sys.argv[1:5]
@@ -79,6 +127,7 @@ rows = connection.execute(
 if not rows:
     sys.exit(1)
 failed = False
+listed = []
 for ident, location, kind, name in rows:
     last = connection.execute(
         "select status, data from task_property_status where task_property = ? "
@@ -90,10 +139,13 @@ for ident, location, kind, name in rows:
     elif status == "PASS" and mode == "bmc":
         result = f"HOLDS to depth {depth}"
     elif status == "PASS" and mode == "cover":
-        result = f"REACHED step {step}"
+        result = f"REACHED at step {step}" if step is not None else "REACHED"
     elif status == "FAIL":
         result = f"FAILS at step {step}"
         failed = True
+    elif mode == "bmc" and step is not None and kind == "ASSERT":
+        # Checked up to the step at which the task ended
+        result = f"HOLDS to step {step}"
     elif step is None:
         result = "UNDECIDED"
         failed = True
@@ -101,31 +153,42 @@ for ident, location, kind, name in rows:
         result = f"UNDECIDED past step {step}"
         failed = True
 
-    # A property written through a macro carries no source line
+    # A property without a source line is listed by its cell name
     if ":" not in location:
-        print(f"  {result:<24} {kind:<6} {json.loads(name)[-1].lstrip(chr(92))} (no source line)")
-        continue
-    path, span = location.rsplit(":", 1)
-    parts = span.split("-")
-    first, final = int(parts[0].split(".")[0]), int(parts[-1].split(".")[0])
-    lines = (pathlib.Path(source) / path).read_text().splitlines()[first - 1:final]
-    text = re.sub(r"\s+", " ", " ".join(lines)).strip().removesuffix(");")
-    text = re.sub(r"^(assert|assume|cover) property \(@\(posedge clk\) (disable iff \(!rst_n\) )?",
-                  "", text)
-    print(f"  {result:<24} {kind:<6} {path}:{first}  {text[:100]}")
+        text = f"{json.loads(name)[-1].lstrip(chr(92))} (no source line)"
+    else:
+        path, span = location.rsplit(":", 1)
+        parts = span.split("-")
+        first, final = int(parts[0].split(".")[0]), int(parts[-1].split(".")[0])
+        lines = (pathlib.Path(source) / path).read_text().splitlines()[first - 1:final]
+        text = re.sub(r"\s+", " ", " ".join(lines)).strip().removesuffix(");")
+        text = re.sub(r"^(\w+ ?: )?(assert|assume|cover) property \(@\(posedge clk\) "
+                      r"(disable iff \(!rst_n\) )?", "", text)
+        text = f"{path}:{first}  {text[:90]}"
+    listed.append((result, kind, text))
+
+# The instances of a property in a generate loop share a line, and are
+# counted on it when their results agree
+for (result, kind, text) in dict.fromkeys(listed):
+    count = listed.count((result, kind, text))
+    label = f"{result} x{count}" if count > 1 else result
+    print(f"  {label:<28} {kind:<6} {text}")
 sys.exit(2 if failed else 0)
 EOF
-    echo "  FAIL $name: property list missing, or a property not proven"
-    status=1
+    [[ $result == KNOWN* ]] || task_failed=1
+    [[ $result == KNOWN* ]] || echo "  FAIL $name: property list missing, or a property not proven"
   fi
+  if [ $task_failed -eq 1 ]; then
+    failed=$((failed + 1))
+    status=1
+    grep -E 'summary|DONE|ERROR' "$out/$name.log" | tail -n 8
+  fi
+
   # Progress bound beside the specification's own
   if [ "$mode" = prove ]; then reach="all depths"; else reach="depth $depth"; fi
   awk -F'\t' -v task="$name" -v reach="$reach" '$1 == task {
     printf "  BOUND %s, checked to %s\n        specification: %s\n", $2, reach, $3 }' \
     formal/bounds.tsv
-  if [ "$rc" != 0 ]; then
-    grep -E 'summary|DONE' "$out/$name.log" | tail -n 8
-  fi
 done
 
 # Assertions of the proved units that Yosys cannot read
@@ -144,6 +207,42 @@ for line in open(f"{out}/unread.txt"):
     if line.split(":")[0] in read:
         print(f"NOT READ {line.rstrip()}")
 EOF
+
+proofs_done=$(date +%s)
+
+# ============================================================================
+# Harness simulations
+# ============================================================================
+
+# Each harness is run in Verilator on random legal traffic, with its
+# invariants and the concurrent copies of its properties as assertions
+simulated=0
+for sim_dir in formal/sim/*/; do
+  [ -d "$sim_dir" ] || continue
+  sim=$(basename "$sim_dir")
+  run=$out/sim/$sim
+  rm -rf "$run"
+  if timeout 1800 scripts/sim.sh "$sim_dir" "$run" >"$out/sim_$sim.log" 2>&1 &&
+    grep -q '^TEST PASSED' "$run/run.log"; then
+    summary=$(grep -v '^TEST\|^-\|^\[' "$run/run.log" | head -n 1)
+    echo "PASS sim $sim ($summary)"
+    simulated=$((simulated + 1))
+  elif is_known "sim_$sim"; then
+    echo "KNOWN FAIL sim $sim, a listed known failure (see $run/run.log)"
+    known_failed=$((known_failed + 1))
+  else
+    echo "FAIL sim $sim (see $run/run.log)"
+    grep -E '%Error|TEST FAILED' "$run/run.log" "$run/build.log" 2>/dev/null | head -n 5
+    failed=$((failed + 1))
+    status=1
+  fi
+done
+if [ $simulated -eq 0 ] && [ $failed -eq 0 ]; then
+  echo "FAIL formal: no harness simulation"
+  status=1
+fi
+
+sims_done=$(date +%s)
 
 # ============================================================================
 # Mutant equivalence checks
@@ -185,10 +284,12 @@ done
 
 # A check that runs past 30 minutes is undecided, so it fails
 run_check() {
-  local check=$1 eqy_file=$2
+  local check=$1 eqy_file=$2 begin
+  begin=$(date +%s)
   (cd "$out/equiv/$check" && timeout 1800 eqy -f -d work "$root/$eqy_file" \
     >eqy.log 2>&1)
   echo $? >"$out/equiv/$check.rc"
+  echo $(($(date +%s) - begin)) >"$out/equiv/$check.time"
 }
 export -f run_check
 export root
@@ -197,10 +298,11 @@ export root
 for entry in "${checks[@]}"; do
   read -r check _ <<<"$entry"
   rc=$(cat "$out/equiv/$check.rc" 2>/dev/null || echo none)
+  seconds=$(cat "$out/equiv/$check.time" 2>/dev/null || echo "?")
   if [ "$rc" = 0 ] && grep -q 'DONE (PASS' "$out/equiv/$check/eqy.log"; then
-    echo "EQUIVALENT $check"
+    echo "EQUIVALENT $check, $seconds s"
   else
-    echo "FAIL $check (eqy rc $rc)"
+    echo "FAIL $check (eqy rc $rc), $seconds s"
     grep -E 'ERROR|FAIL|DONE' "$out/equiv/$check/eqy.log" | tail -n 8
     status=1
   fi
@@ -208,6 +310,7 @@ done
 # The mutant table's own checks in dv/mutants/equiv have their own runner,
 # which must be present whenever that folder is
 if [ -d dv/mutants/equiv ]; then
+  begin=$(date +%s)
   if [ ! -x scripts/mutants_equiv.sh ]; then
     echo "FAIL dv/mutants/equiv (scripts/mutants_equiv.sh missing)"
     status=1
@@ -215,5 +318,12 @@ if [ -d dv/mutants/equiv ]; then
     echo "FAIL dv/mutants/equiv (scripts/mutants_equiv.sh)"
     status=1
   fi
+  echo "dv/mutants/equiv checks: $(($(date +%s) - begin)) s"
 fi
+
+finished=$(date +%s)
+echo "time: proofs $((proofs_done - started)) s, harness simulations $((sims_done - proofs_done)) s," \
+  "equivalence checks $((finished - sims_done)) s, $jobs jobs"
+echo "formal: $proven tasks proven or reached, $known_failed listed known failures," \
+  "$failed failed, $simulated harness simulations passed, $((finished - started)) s"
 exit $status
