@@ -59,8 +59,124 @@ if [ ${#tasks[@]} -eq 0 ]; then
   echo "FAIL formal: no proof tasks"
   exit 1
 fi
-printf '%s\n' "${tasks[@]}" | xargs -P "$jobs" -L 1 bash -c 'run_task "$@"' _
 
+# ============================================================================
+# Mutant equivalence checks
+# ============================================================================
+
+# A check names its row of the mutant table in its file name (m04_saturate
+# or ldpc_m30). It runs in its own folder, where rtl/ and formal/ point at
+# the repository and gate/ holds the mutated file at its repository path,
+# so the .eqy file names both copies by relative paths.
+table=dv/mutants/mutants.tsv
+checks=()
+for eqy_file in formal/equiv/*.eqy; do
+  [ -e "$eqy_file" ] || continue
+  check=$(basename "$eqy_file" .eqy)
+  id=$(printf '%s\n' "$check" | grep -oiE '(^|_)m[0-9]+(_|$)' | head -n 1 | tr -d _ |
+    tr '[:lower:]' '[:upper:]')
+  run=$out/equiv/$check
+  rm -rf "$run"
+  mkdir -p "$run"
+  ln -s "$root/rtl" "$run/rtl"
+  ln -s "$root/formal" "$run/formal"
+
+  row=$(awk -F'\t' -v id="$id" '$1 == id' "$table")
+  if [ -z "$id" ] || [ -z "$row" ]; then
+    echo "FAIL $check (no row ${id:-named} in the mutant table)"
+    status=1
+    continue
+  fi
+  IFS=$'\t' read -r _ file line _ _ old new <<<"$row"
+  mkdir -p "$run/gate/$(dirname "$file")"
+  cp "$file" "$run/gate/$file"
+  if ! python3 scripts/mutants_apply.py "$run/gate/$file" "$line" "$old" "$new"; then
+    echo "FAIL $check ($file:$line no longer holds the old text)"
+    status=1
+    continue
+  fi
+  checks+=("$check $eqy_file")
+done
+
+# A check that runs past 30 minutes is undecided, so it fails
+run_check() {
+  local check=$1 eqy_file=$2 begin
+  begin=$(date +%s)
+  (cd "$out/equiv/$check" && timeout 1800 eqy -f -d work "$root/$eqy_file" \
+    >eqy.log 2>&1)
+  echo $? >"$out/equiv/$check.rc"
+  echo $(($(date +%s) - begin)) >"$out/equiv/$check.time"
+}
+export -f run_check
+export root
+
+# ============================================================================
+# Runs
+# ============================================================================
+
+# The equivalence checks and the proof tasks share one pool of JOBS. The
+# longest are started first, by the times of the last run in this folder,
+# and a job without a time counts as the longest.
+run_job() {
+  local kind=$1 name=$2 begin
+  begin=$(date +%s)
+  case $kind in
+    equiv) run_check "$name" "$3" ;;
+    proof) run_task "$name" "$3" ;;
+  esac
+  printf '%s\t%s\n' "$kind $name $3" $(($(date +%s) - begin)) >>"$out/job_times.new"
+}
+export -f run_job
+rm -f "$out/job_times.new"
+{
+  for entry in "${checks[@]}"; do echo "equiv $entry"; done
+  for entry in "${tasks[@]}"; do echo "proof $entry"; done
+} | awk -F'\t' -v times="$out/job_times.tsv" '
+  BEGIN { while ((getline line < times) > 0) { split(line, f, "\t"); seconds[f[1]] = f[2] } }
+  { print (($0 in seconds) ? seconds[$0] : 1e9) "\t" $0 }' |
+  sort -s -t$'\t' -k1,1nr | cut -f2- | xargs -P "$jobs" -L 1 bash -c 'run_job "$@"' _
+mv "$out/job_times.new" "$out/job_times.tsv"
+pool_done=$(date +%s)
+
+# ============================================================================
+# Harness simulations
+# ============================================================================
+
+# Each harness is run in Verilator on random legal traffic, with its
+# invariants and the concurrent copies of its properties as assertions.
+# The builds run one at a time, after the proofs, because each takes four
+# compiler jobs.
+sims=()
+for sim_dir in formal/sim/*/; do
+  [ -d "$sim_dir" ] || continue
+  sim=$(basename "$sim_dir")
+  sims+=("$sim")
+  rm -rf "$out/sim/$sim"
+  timeout 1800 scripts/sim.sh "$sim_dir" "$out/sim/$sim" >"$out/sim_$sim.log" 2>&1
+  echo $? >"$out/sim_$sim.rc"
+done
+sims_done=$(date +%s)
+
+# The mutant table's own checks in dv/mutants/equiv have their own runner,
+# which must be present whenever that folder is
+mutants_equiv=none
+if [ -d dv/mutants/equiv ]; then
+  begin=$(date +%s)
+  if [ ! -x scripts/mutants_equiv.sh ]; then
+    mutants_equiv=missing
+  elif scripts/mutants_equiv.sh "$out/mutants_equiv" "$jobs" >"$out/mutants_equiv.log" 2>&1; then
+    mutants_equiv=pass
+  else
+    mutants_equiv=fail
+  fi
+  echo $(($(date +%s) - begin)) >"$out/mutants_equiv.time"
+fi
+
+# ============================================================================
+# Results
+# ============================================================================
+
+# Proofs
 # Every task with its result, time and depth, then every property of the
 # task with its own result and source line. A proof holds at every depth, a
 # bounded check names its depth, and anything else fails unless the task is
@@ -208,22 +324,11 @@ for line in open(f"{out}/unread.txt"):
         print(f"NOT READ {line.rstrip()}")
 EOF
 
-proofs_done=$(date +%s)
-
-# ============================================================================
 # Harness simulations
-# ============================================================================
-
-# Each harness is run in Verilator on random legal traffic, with its
-# invariants and the concurrent copies of its properties as assertions
 simulated=0
-for sim_dir in formal/sim/*/; do
-  [ -d "$sim_dir" ] || continue
-  sim=$(basename "$sim_dir")
+for sim in "${sims[@]}"; do
   run=$out/sim/$sim
-  rm -rf "$run"
-  if timeout 1800 scripts/sim.sh "$sim_dir" "$run" >"$out/sim_$sim.log" 2>&1 &&
-    grep -q '^TEST PASSED' "$run/run.log"; then
+  if [ "$(cat "$out/sim_$sim.rc")" = 0 ] && grep -q '^TEST PASSED' "$run/run.log"; then
     summary=$(grep -v '^TEST\|^-\|^\[' "$run/run.log" | head -n 1)
     echo "PASS sim $sim ($summary)"
     simulated=$((simulated + 1))
@@ -242,59 +347,7 @@ if [ $simulated -eq 0 ] && [ $failed -eq 0 ]; then
   status=1
 fi
 
-sims_done=$(date +%s)
-
-# ============================================================================
-# Mutant equivalence checks
-# ============================================================================
-
-# A check names its row of the mutant table in its file name (m04_saturate
-# or ldpc_m30). It runs in its own folder, where rtl/ and formal/ point at
-# the repository and gate/ holds the mutated file at its repository path,
-# so the .eqy file names both copies by relative paths.
-table=dv/mutants/mutants.tsv
-checks=()
-for eqy_file in formal/equiv/*.eqy; do
-  [ -e "$eqy_file" ] || continue
-  check=$(basename "$eqy_file" .eqy)
-  id=$(printf '%s\n' "$check" | grep -oiE '(^|_)m[0-9]+(_|$)' | head -n 1 | tr -d _ |
-    tr '[:lower:]' '[:upper:]')
-  run=$out/equiv/$check
-  rm -rf "$run"
-  mkdir -p "$run"
-  ln -s "$root/rtl" "$run/rtl"
-  ln -s "$root/formal" "$run/formal"
-
-  row=$(awk -F'\t' -v id="$id" '$1 == id' "$table")
-  if [ -z "$id" ] || [ -z "$row" ]; then
-    echo "FAIL $check (no row ${id:-named} in the mutant table)"
-    status=1
-    continue
-  fi
-  IFS=$'\t' read -r _ file line _ _ old new <<<"$row"
-  mkdir -p "$run/gate/$(dirname "$file")"
-  cp "$file" "$run/gate/$file"
-  if ! python3 scripts/mutants_apply.py "$run/gate/$file" "$line" "$old" "$new"; then
-    echo "FAIL $check ($file:$line no longer holds the old text)"
-    status=1
-    continue
-  fi
-  checks+=("$check $eqy_file")
-done
-
-# A check that runs past 30 minutes is undecided, so it fails
-run_check() {
-  local check=$1 eqy_file=$2 begin
-  begin=$(date +%s)
-  (cd "$out/equiv/$check" && timeout 1800 eqy -f -d work "$root/$eqy_file" \
-    >eqy.log 2>&1)
-  echo $? >"$out/equiv/$check.rc"
-  echo $(($(date +%s) - begin)) >"$out/equiv/$check.time"
-}
-export -f run_check
-export root
-[ ${#checks[@]} -gt 0 ] && printf '%s\n' "${checks[@]}" | xargs -P "$jobs" -L 1 bash -c 'run_check "$@"' _
-
+# Equivalence checks
 for entry in "${checks[@]}"; do
   read -r check _ <<<"$entry"
   rc=$(cat "$out/equiv/$check.rc" 2>/dev/null || echo none)
@@ -307,23 +360,23 @@ for entry in "${checks[@]}"; do
     status=1
   fi
 done
-# The mutant table's own checks in dv/mutants/equiv have their own runner,
-# which must be present whenever that folder is
-if [ -d dv/mutants/equiv ]; then
-  begin=$(date +%s)
-  if [ ! -x scripts/mutants_equiv.sh ]; then
+case $mutants_equiv in
+  missing)
     echo "FAIL dv/mutants/equiv (scripts/mutants_equiv.sh missing)"
-    status=1
-  elif ! scripts/mutants_equiv.sh "$out/mutants_equiv" "$jobs"; then
-    echo "FAIL dv/mutants/equiv (scripts/mutants_equiv.sh)"
-    status=1
-  fi
-  echo "dv/mutants/equiv checks: $(($(date +%s) - begin)) s"
-fi
+    status=1 ;;
+  pass | fail)
+    cat "$out/mutants_equiv.log"
+    echo "dv/mutants/equiv checks: $(cat "$out/mutants_equiv.time") s"
+    if [ $mutants_equiv = fail ]; then
+      echo "FAIL dv/mutants/equiv (scripts/mutants_equiv.sh)"
+      status=1
+    fi ;;
+esac
 
 finished=$(date +%s)
-echo "time: proofs $((proofs_done - started)) s, harness simulations $((sims_done - proofs_done)) s," \
-  "equivalence checks $((finished - sims_done)) s, $jobs jobs"
+echo "time: proofs and equivalence checks $((pool_done - started)) s, harness simulations" \
+  "$((sims_done - pool_done)) s, dv/mutants/equiv $(cat "$out/mutants_equiv.time" 2>/dev/null || echo 0) s," \
+  "$jobs jobs"
 echo "formal: $proven tasks proven or reached, $known_failed listed known failures," \
   "$failed failed, $simulated harness simulations passed, $((finished - started)) s"
 exit $status
