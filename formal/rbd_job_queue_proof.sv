@@ -419,7 +419,6 @@ module rbd_job_queue_proof
   // ==========================================================================
 
   // The unit's queue, kill marks and claim FIFO against the model
-
   lemma_queue :
   assert property (@(posedge clk) disable iff (!rst_n)
       u_dut.head == ref_head && u_dut.tail == ref_tail && u_dut.count == ref_count &&
@@ -625,10 +624,8 @@ module rbd_job_queue_proof
 
   // Dispatch
   assert property (@(posedge clk) disable iff (!rst_n)
-      u_dut.start |=> dispatch_valid && dispatch.job.tag == $past(
-      leave_job.tag
-  ) && dispatch.job.code.zc == $past(
-      leave_job.code.zc
+      u_dut.start |=> dispatch_valid && dispatch.job == $past(
+      leave_job
   ));
   assert property (@(posedge clk) disable iff (!rst_n) dispatch_valid && !$past(
       dispatch_valid && !dispatch_ready
