@@ -109,8 +109,10 @@ or its 8 claim ports, which are proved at the sizes in the table only.
 
 The commit bound grows with the number of contexts, so it is not carried by symmetry. Its turn
 invariants are written for any power of two contexts and use only the round-robin order and the
-one-clock claim hold, and they are proved at four and at eight contexts. The lowest-first drop
-pick is where the symmetry breaks, and the free bound fails there (section 8).
+one-clock claim hold, and they are proved at four and at eight contexts. The safety8 and
+progress8 tasks were also run once outside `make formal` with `CONTEXT_COUNT=16` on 59b7992, and
+both were proven for all depths (34 s and 177 s), which puts the bound at load + 33 there. The
+lowest-first drop pick is where the symmetry breaks, and the free bound fails there (section 8).
 
 ## 4. Assumptions and abstractions
 
