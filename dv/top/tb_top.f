@@ -43,6 +43,7 @@ dv/top/top_ring_error/tb_top_ring_error.sv
 dv/top/top_ring_overrun/tb_top_ring_overrun.sv
 dv/top/top_silent_carrier/tb_top_silent_carrier.sv
 dv/top/top_slow_edges/tb_top_slow_edges.sv
+dv/top/top_state_errors/tb_top_state_errors.sv
 dv/top/top_status_fifo/tb_top_status_fifo.sv
 dv/top/top_swap_in_flight/tb_top_swap_in_flight.sv
 dv/top/top_watchdog_early_kill/tb_top_watchdog_early_kill.sv

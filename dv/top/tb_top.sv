@@ -6,7 +6,7 @@ module tb_top;
 
   import rbd_env_pkg::*;
 
-  localparam int NUM_TESTS = 44;
+  localparam int NUM_TESTS = 45;
 
   // Every test module below, by the name that +TEST gives
   localparam string TEST_NAMES[NUM_TESTS] = '{
@@ -48,6 +48,7 @@ module tb_top;
       "top_ring_overrun",
       "top_silent_carrier",
       "top_slow_edges",
+      "top_state_errors",
       "top_status_fifo",
       "top_swap_in_flight",
       "top_watchdog_early_kill",
@@ -109,6 +110,7 @@ module tb_top;
   tb_top_ring_overrun        top_ring_overrun ();
   tb_top_silent_carrier      top_silent_carrier ();
   tb_top_slow_edges          top_slow_edges ();
+  tb_top_state_errors        top_state_errors ();
   tb_top_status_fifo         top_status_fifo ();
   tb_top_swap_in_flight      top_swap_in_flight ();
   tb_top_watchdog_early_kill top_watchdog_early_kill ();

@@ -23,11 +23,12 @@ module tb_top_state_errors;
   localparam bit IN_FETCH[FAULTS] = '{1'b0, 1'b0, 1'b1, 1'b1};
   localparam bit DOUBLE[FAULTS] = '{1'b1, 1'b0, 1'b1, 1'b0};
 
-  rbd_tb_top_env env ();
+  // Set when +TEST names this test
+  bit chosen = test_chosen("top_state_errors");
 
   // Every stage must equal the fixed twin's, except in the bursts that a
   // double-bit error ends
-  initial env.exact_stages = STAGES_ALL;
+  initial if (chosen) env.exact_stages = STAGES_ALL;
 
   `include "rbd_recovery_tasks.svh"
 
@@ -43,7 +44,7 @@ module tb_top_state_errors;
   int       state_events     [FAULTS] [2];
   int       stray_events = 0;
 
-  initial begin
+  initial if (chosen) begin
     for (int f = 0; f < FAULTS; f++) begin
       fault_ctx[f]     = -1;
       fault_armed[f]   = 1'b0;
@@ -53,7 +54,7 @@ module tb_top_state_errors;
   end
 
   // The estimate names the burst's terminal and its context
-  always @(posedge env.clk) begin
+  always @(posedge env.clk) if (chosen) begin
     if (env.rst_n && env.dut.u_timing.est_fire) begin
       for (int f = 0; f < FAULTS; f++) begin
         if (int'(env.dut.u_timing.est.desc.terminal) == TERMINAL[f]) begin
@@ -66,7 +67,7 @@ module tb_top_state_errors;
   end
 
   // Symbols whose state went back, by burst
-  always @(posedge env.clk) begin
+  always @(posedge env.clk) if (chosen) begin
     if (env.rst_n && env.dut.u_timing.g_write && !env.dut.u_timing.g_side.first) begin
       for (int f = 0; f < FAULTS; f++) begin
         if (fault_armed[f] && env.dut.u_timing.g_side.tag == fault_tag[f]) fault_symbols[f]++;
@@ -95,7 +96,7 @@ module tb_top_state_errors;
         int'(env.dut.u_timing.u_fetch.reach_pending_tag.ctx) != ctx;
   endfunction
 
-  always @(negedge env.clk) begin
+  always @(negedge env.clk) if (chosen) begin
     int ctx;
     for (int f = 0; f < FAULTS; f++) begin
       ctx = fault_ctx[f];
@@ -126,7 +127,7 @@ module tb_top_state_errors;
   end
 
   // State memory events as they leave the engine, by the burst they name
-  always @(posedge env.clk) begin
+  always @(posedge env.clk) if (chosen) begin
     bit matched;
     if (env.rst_n && env.dut.mem_event_valid[TIMING_MEMORY_PORT] &&
         env.dut.mem_event_ready[TIMING_MEMORY_PORT]) begin
@@ -148,7 +149,7 @@ module tb_top_state_errors;
   // Test
   // ==========================================================================
 
-  initial begin
+  initial if (chosen) begin
     string        case_dir;
     logic  [31:0] corrected;
     logic  [31:0] uncorrected;
