@@ -44,7 +44,7 @@ module tb_top_state_errors;
   int       state_events     [FAULTS] [2];
   int       stray_events = 0;
 
-  initial begin
+  initial if (chosen) begin
     for (int f = 0; f < FAULTS; f++) begin
       fault_ctx[f]     = -1;
       fault_armed[f]   = 1'b0;
