@@ -136,7 +136,15 @@ module tb_phase_tracker
       llr_requests++;
       for (int b = 0; b < BURSTS; b++) begin
         if (int'(region_req.tag.ctx) == burst_ctx[b] && int'(region_req.tag.gen) == burst_gen[b])
+        begin
+          if (checking) begin
+            check(!granted[b], $sformatf("second LLR region request for ctx %0d", burst_ctx[b]));
+            check(written[b] >= PREAMBLE_SYMBOLS, $sformatf(
+                  "LLR region request for ctx %0d after %0d symbols, before its first data symbol",
+                  burst_ctx[b], written[b]));
+          end
           granted[b] = 1'b1;
+        end
       end
       if (region_req.pool != POOL_LLR) begin
         $display("ERROR: region request for the symbol pool");
@@ -461,6 +469,7 @@ module tb_phase_tracker
 
   task automatic start_burst(input int b);
     rbd_tag_t tag;
+    written[b]                = 0;
     tag.ctx                   = CTX_W'(burst_ctx[b]);
     tag.gen                   = GEN_W'(burst_gen[b]);
     ctx_start_valid           = 1'b1;
@@ -747,6 +756,7 @@ module tb_phase_tracker
           write_with_start(writer, -1);
           repeat (WRITE_SPACING - 1) @(negedge clk);
         end
+        written[starter]          = 0;
         tag.ctx                   = CTX_W'(burst_ctx[starter]);
         tag.gen                   = GEN_W'(burst_gen[starter]);
         ctx_start_valid           = 1'b1;
