@@ -13,6 +13,7 @@ open_rows=$root/dv/mutants/open.tsv
 mkdir -p "$out"
 out=$(cd "$out" && pwd)
 [ -f "$table" ] || { echo "FAIL mutants: no table"; exit 1; }
+[ -f "$active" ] || { echo "FAIL mutants: no active.txt"; exit 1; }
 
 run_one() {
   local id=$1 file=$2 line=$3 test=$4 old=$5 new=$6
@@ -40,24 +41,70 @@ run_one() {
 export -f run_one
 export out root
 
-rows=$(grep '^M' "$table" | awk -F'\t' 'NF >= 7')
+# ============================================================================
+# Rows
+# ============================================================================
+
+# Every row of the table runs, so a row that cannot run fails: an unparsed
+# line, a test missing from active.txt or a test folder that is gone
+rows=$(grep '^M' "$table" | awk -F'\t' 'NF == 7')
+bad=$(grep '^M' "$table" | awk -F'\t' 'NF != 7 { print $1 }')
+unknown=0
+for id in $bad; do
+  echo "FAIL $id (row without seven fields)"
+  unknown=$((unknown + 1))
+done
 # MUTANT_IDS (space separated) runs only those rows, for a row being worked on
-selected=$(printf '%s\n' "$rows" | while IFS=$'\t' read -r id file line kind test old new; do
+selected=""
+while IFS=$'\t' read -r id file line kind test old new; do
   if [ -n "${MUTANT_IDS:-}" ]; then
     printf ' %s ' "$MUTANT_IDS" | grep -q " $id " || continue
   fi
-  grep -qx "$test" "$active" 2>/dev/null && printf '%s\n' "$id"
-done)
-[ -n "$selected" ] || { echo "FAIL mutants: no active rows"; exit 1; }
+  if ! grep -qx "$test" "$active" || [ ! -d "$root/dv/unit/$test" ]; then
+    echo "FAIL $id (test $test is not in active.txt or has no folder)"
+    unknown=$((unknown + 1))
+    continue
+  fi
+  selected+="$id"$'\n'
+done <<<"$rows"
+[ -n "$selected" ] || { echo "FAIL mutants: no rows to run"; exit 1; }
 [ -z "${MUTANT_IDS:-}" ] || echo "subset: only rows $MUTANT_IDS are run"
 
 printf '%s\n' "$rows" | while IFS=$'\t' read -r id file line kind test old new; do
-  printf '%s\n' "$selected" | grep -qx "$id" || continue
+  printf '%s' "$selected" | grep -qx "$id" || continue
   printf '%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$test" "$old" "$new"
 done | xargs -0 -n 6 -P "$jobs" bash -c 'run_one "$@"' _
 
+# ============================================================================
+# Proofs of the survivors
+# ============================================================================
+
+# A survivor with an equivalence check counts as equivalent only when its
+# check runs and passes here
+proof_of() {
+  local lower
+  lower=$(printf '%s' "$1" | tr '[:upper:]' '[:lower:]')
+  ls "$root"/formal/equiv/"$lower"_*.eqy "$root"/formal/equiv/*_"$lower"_*.eqy \
+    "$root"/dv/mutants/equiv/"$lower"_*.eqy "$root"/dv/mutants/equiv/"$lower"_*.ys \
+    "$root"/dv/mutants/equiv/"$lower"_*.sby 2>/dev/null
+}
+
+survivors=""
+for id in $selected; do
+  grep -q '^SURVIVED' "$out/$id.result" 2>/dev/null || continue
+  [ -n "$(proof_of "$id")" ] && survivors+=" $id"
+done
+if [ -n "$survivors" ]; then
+  "$root/scripts/mutants_equiv.sh" "$out/equiv" "$jobs" $survivors >"$out/equiv.log" 2>&1
+fi
+
+# ============================================================================
+# Counts
+# ============================================================================
+
 killed=0
 equivalent=0
+waived=0
 open=0
 survived=0
 other=0
@@ -67,18 +114,27 @@ for id in $selected; do
   case $result in
     KILLED*) killed=$((killed + 1)) ;;
     SURVIVED*)
-      lower=$(printf '%s' "$id" | tr '[:upper:]' '[:lower:]')
-      proof=$(ls "$root"/formal/equiv/*"$lower"_*.eqy "$root"/dv/mutants/equiv/"$lower"_*.eqy \
-        "$root"/dv/mutants/equiv/"$lower"_*.ys 2>/dev/null | head -n 1)
-      if [ -n "$proof" ]; then
-        case $proof in
-          */dv/mutants/equiv/*) runner="scripts/mutants_equiv.sh" ;;
-          *) runner="make formal" ;;
-        esac
-        echo "  equivalent: proved by ${proof#"$root"/} in $runner"
-        equivalent=$((equivalent + 1))
+      proofs=$(proof_of "$id")
+      if [ -n "$proofs" ]; then
+        passed=1
+        for proof in $proofs; do
+          check=$(basename "$proof")
+          line=$(grep -E "^(EQUIVALENT|FAIL) $check( |$)" "$out/equiv.log" 2>/dev/null | head -n 1)
+          case $line in
+            EQUIVALENT*) echo "  equivalent: ${proof#"$root"/} passed (${line#*(}" ;;
+            *)
+              echo "  proof failed: ${proof#"$root"/} (${line:-no result})"
+              passed=0 ;;
+          esac
+        done
+        if [ $passed -eq 1 ]; then
+          equivalent=$((equivalent + 1))
+        else
+          survived=$((survived + 1))
+        fi
       elif grep -q "^$id	" "$waivers" 2>/dev/null; then
         echo "  waived: $(grep "^$id	" "$waivers" | cut -f2)"
+        waived=$((waived + 1))
       elif grep -q "^$id	" "$open_rows" 2>/dev/null; then
         echo "  open, listed in the README known issues: $(grep "^$id	" "$open_rows" | cut -f2)"
         open=$((open + 1))
@@ -88,7 +144,14 @@ for id in $selected; do
     *) other=$((other + 1)) ;;
   esac
 done
-waived=$(grep -c '^M' "$waivers" 2>/dev/null || true)
-echo "equivalent: $equivalent, waived: $waived, open survivors (see README): $open"
-echo "mutants: $((killed + equivalent)) passed, $((survived + other)) failed"
-[ $survived -eq 0 ] && [ $other -eq 0 ] && [ "$waived" -le 2 ]
+
+# At most two waivers in the whole table, whether their rows ran or not
+waivers_listed=$(grep -c '^M' "$waivers" 2>/dev/null || true)
+rows_total=$(printf '%s\n' "$rows" | grep -c '^M')
+rows_run=$(printf '%s' "$selected" | grep -c '^M')
+echo "rows: $rows_total in the table, $rows_run run"
+echo "killed: $killed, equivalent: $equivalent, waived: $waived ($waivers_listed listed)," \
+  "open survivors (see README): $open, survived: $survived, not run or no result: $((other + unknown))"
+echo "mutants: $((killed + equivalent)) passed, $((survived + other + unknown)) failed"
+[ "$waivers_listed" -le 2 ] || echo "FAIL mutants: $waivers_listed waivers, at most 2 allowed"
+[ $survived -eq 0 ] && [ $other -eq 0 ] && [ $unknown -eq 0 ] && [ "$waivers_listed" -le 2 ]
