@@ -10,7 +10,8 @@ is a concrete case worked through the plan, with the fix taken into the design. 
 of the plan added cases D1 to D4. Cases E1 to E4 and F1 to F8 were found when the timing engine
 and the preamble units were specified bit for bit and a fixed-point model was written from the
 text, and T1 to T6 come from the review of the revised phase tracker. C1 and C2 were found by
-reading the RTL of the error paths, and P1 by a proof. The column "Covered by" names the test or
+reading the RTL of the error paths, P1 by a proof and Y1 by a synthesis. S1 to S5 come from the
+review of the memory read rule, the state RAMs, the cell budgets and the shared testbench build. The column "Covered by" names the test or
 run that covers the case and says whether it exists in this release.
 
 2. Findings
@@ -521,7 +522,7 @@ The findings, their severity, their fix and their coverage are given in the foll
        alone and on a job ganged across all four. Top-level test top_decoder_counts, which
        passes, with 2 and 4 bad words per read in single-group jobs and in each lane group of
        a job ganged across all four.
-   * - S1
+   * - Y1
      - syn/units.sh on rbd_timing at 0b40824 gave −0.39 ns register to register. The ring
        request arbiter's grant picked the context's word through a 64-way multiplexer, which was
        then incremented and limited by the reach, all in the grant clock, into every context's
@@ -589,3 +590,76 @@ and the run that covers it are given in the following table.
        run to their end, and the detector and estimate stages in every test.
      - Reported in the stage summary of every top-level test. Enforced in none of the further
        tests in this release (README known issues).
+
+
+4. Memory read rule and state RAMs
+==================================
+
+The plan moved every macro read into a register beside the macro, moved per-context state into
+state RAMs with SECDED, set cell budgets per unit and gave the top-level tests one build. The
+findings of the review of that revision are given in the following table. The results are those
+of this release's integration run (``make test``), unless another run is named.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 8 30 24
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - S1
+     - A state read takes two wrapper clocks and a decode, and its update is written about five
+       clocks after the read. Three contexts served in turn read a context again before its
+       write lands, and when that read returns the write is no longer in flight, so the update
+       is lost with no error.
+     - high
+     - Every write to a context issued after one of its reads was issued reaches that read. The
+       state RAM (rbd_state_ram) forwards the writes issued up to the clock before its response,
+       and a unit's pipeline forwards the later ones.
+     - Unit test state_ram (two widths, about 30,000 reads each, writes forwarded into reads in
+       flight, single and double errors): passes. Timing unit test with one context back to back
+       and one, two, three and eight in turn, tracker unit test with one to three contexts served
+       a symbol a clock, demapper unit test with one context back to back and two and three in
+       turn: all pass.
+   * - S2
+     - The tracker's block set-up reads a context's state, takes many clocks and writes the
+       whole word back over the emission pointer and phase that emission moved meanwhile. A new
+       context's first word meeting an update write-back in the timing engine fails the same way.
+     - high
+     - One writer per state word, every write through that word's pipeline, the first included.
+       The tracker's measurement and set-up state and its emission state are separate RAMs, each
+       unit reading the other's. The timing engine's first word takes an issue slot of its own.
+     - Tracker unit test with emission a segment behind the set-up, and timing unit test with
+       estimates accepted in another context's write-back clock and in the context's own last
+       write-back clock: both pass.
+   * - S3
+     - The framer claims a context as decoded and the report's read of the context's entry fields
+       is uncorrectable. The claim has won, so memory error cannot apply, and the status word
+       carries a wrong slot, so that slot gets no outcome.
+     - medium
+     - The fields that name an outcome stay in flops in the context manager. A word read after
+       the commit is logged and flagged in the status word, and the outcome stands.
+     - Not reached in this release: the report unit and the context manager keep their state in
+       flops, so no state RAM is read after a commit. No test.
+   * - S4
+     - With the iteration budget exhausted, each job's cap depends on when the front end queued
+       it, which a transaction-level twin does not know, so the decoder stage and outcome differ
+       on correct RTL. Load-caused late outcomes differ the same way.
+     - medium
+     - The model computes caps from the enqueue times and superframe pulses seen at the job
+       queue's ports, and a load-caused late outcome is a cut whose reason is checked.
+     - Not built in this release. The stage comparison of the top-level tests covers the front
+       end up to the LLRs and slip counts, which top_iteration_budget enforces for every burst.
+       Its decoder outcomes are checked by the test's own bounds, not by caps from the model.
+   * - S5
+     - The unit budgets summed to more than rbd_top's, and a reduced configuration does not shrink
+       the tracker, detector, estimator, timing engine or demapper, so those units could not be
+       laid out within a session.
+     - low
+     - Budgets made to add up to rbd_top's 1,850,000 cells. A unit over 100,000 cells is laid
+       out by its submodules, or at a reduced configuration only where the struct scales it.
+     - ``make synth-units`` and ``make pnr-report`` were not run on this release's RTL (README
+       known issues).
+
