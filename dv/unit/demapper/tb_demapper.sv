@@ -155,8 +155,8 @@ module tb_demapper;
     int  known;
   } metric_row_t;
 
-  // Per burst: rows of the reference, the clock of its cut (a kill or an
-  // uncorrectable word) and what it produced
+  // Per burst: the reference rows, whether a kill or an uncorrectable word
+  // cut it, and what it produced
   llr_row_t    llr_rows             [int] [$];
   metric_row_t metric_rows          [int];
   rbd_metric_t metric_beats         [int] [$];
