@@ -254,8 +254,15 @@ module rbd_job_queue
         ctx_killed[job.tag.ctx] <= 1'b0;
         slot_killed[tail] <= ctx_killed[job.tag.ctx] && ctx_killed_gen[job.tag.ctx] == job.tag.gen;
       end
+      // The arm mark ends with the instance's job or with a kill of a later
+      // instance, because an instance killed before its job may never send
+      // one. An arm in the clock of its own job sets no mark, since that job
+      // has already taken the same deadline.
+      if (kill_valid && kill.tag.gen != ctx_armed_gen[kill.tag.ctx]) begin
+        ctx_armed[kill.tag.ctx] <= 1'b0;
+      end
       if (armed_valid) begin
-        ctx_armed[armed.ctx]  <= 1'b1;
+        if (!(push && job.tag == armed)) ctx_armed[armed.ctx] <= 1'b1;
         ctx_killed[armed.ctx] <= 1'b0;
       end
       if (kill_valid) begin
