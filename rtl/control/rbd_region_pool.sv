@@ -58,16 +58,25 @@ module rbd_region_pool
   // Drop engine
   // ==========================================================================
 
-  // Regions of a committed context go back one per clock
+  // Regions of a committed context go back one per clock. The first dropping
+  // context after the last one finished is served, so that a context is freed
+  // within three clocks per dropping context ahead of it.
   logic                            drop_any;
   logic                            drop_sym;
   logic                            drop_llr;
+  ctx_index_t                      drop_last;
 
   always_comb begin
     drop_any = 1'b0;
     drop_ctx = '0;
     for (int c = CONTEXTS - 1; c >= 0; c--) begin
-      if (dropping[c]) begin
+      if (dropping[c] && ctx_index_t'(c) <= drop_last) begin
+        drop_any = 1'b1;
+        drop_ctx = ctx_index_t'(c);
+      end
+    end
+    for (int c = CONTEXTS - 1; c >= 0; c--) begin
+      if (dropping[c] && ctx_index_t'(c) > drop_last) begin
         drop_any = 1'b1;
         drop_ctx = ctx_index_t'(c);
       end
@@ -75,6 +84,11 @@ module rbd_region_pool
     drop_sym  = drop_any && sym_held[drop_ctx];
     drop_llr  = drop_any && !sym_held[drop_ctx] && llr_held[drop_ctx];
     drop_done = drop_any && !sym_held[drop_ctx] && !llr_held[drop_ctx];
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) drop_last <= ctx_index_t'(CONTEXTS - 1);
+    else if (drop_done) drop_last <= drop_ctx;
   end
 
   // ==========================================================================
