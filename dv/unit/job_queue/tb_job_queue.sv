@@ -11,6 +11,7 @@ module tb_job_queue;
   localparam int BG2_ROWS = 42;
   localparam int GENERATIONS = 1 << GEN_W;
   localparam int STALE_CTX = 52;
+  localparam int STALE_ARM_CTX = 53;
 
   // Base graph 2 row weights, 3GPP TS 38.212, Table 5.3.2-3
   localparam int ROW_WEIGHT[BG2_ROWS] = '{
@@ -365,6 +366,56 @@ module tb_job_queue;
     end
   endtask
 
+  // Arm marks left by instances that sent no job after their arm, first an
+  // arm with no job, then an arm and a kill in the clock of the job. Fifteen
+  // killed instances follow each, and the next instance of the marked
+  // generation sends its job with its arm, long after the old deadline.
+  task automatic stale_arm_phase();
+    rbd_job_t value;
+    int       first_claim;
+    ctrl.max_iterations   = 10;
+    ctrl.carrier_share    = 16'hFFFF;
+    ctrl.iteration_budget = 20'hFFFFF;
+    ctrl.decode_deadline  = 1000;
+    pulse();
+    done_use_cap = 1'b1;
+    first_claim  = claim_log.size();
+
+    // Arm with no job
+    arm(STALE_ARM_CTX, 0);
+    kill_job(STALE_ARM_CTX, 0);
+    for (int gen = 1; gen < GENERATIONS; gen++) kill_job(STALE_ARM_CTX, gen);
+    settle(1100);
+    value = make_job(STALE_ARM_CTX, 0, 5, 36, 6);
+    fork
+      arm(STALE_ARM_CTX, 0);
+      push_job(value);
+    join
+    expect_dispatch(value.tag, 10, RSN_ITER_MAX);
+    wait_quiet();
+
+    // Arm and kill in the clock of the job
+    value = make_job(STALE_ARM_CTX, 1, 5, 36, 6);
+    fork
+      arm(STALE_ARM_CTX, 1);
+      push_job(value);
+      kill_job(STALE_ARM_CTX, 1);
+    join
+    for (int number = 2; number <= GENERATIONS; number++) begin
+      kill_job(STALE_ARM_CTX, number % GENERATIONS);
+    end
+    settle(1100);
+    value = make_job(STALE_ARM_CTX, 1, 5, 36, 6);
+    fork
+      arm(STALE_ARM_CTX, 1);
+      push_job(value);
+    join
+    expect_dispatch(value.tag, 10, RSN_ITER_MAX);
+    wait_quiet();
+
+    if (claim_log.size() != first_claim) fail("claim in the stale arm phase");
+  endtask
+
   task automatic expect_dispatch(rbd_tag_t tag, int cap, rbd_reason_e reason);
     int limit = cycle + 2000;
     int start = dispatch_log.size();
@@ -572,6 +623,8 @@ module tb_job_queue;
     $display("order phase done at clock %0d, %0d dispatched", cycle, dispatched);
     stale_mark_phase();
     $display("stale mark phase done at clock %0d", cycle);
+    stale_arm_phase();
+    $display("stale arm phase done at clock %0d", cycle);
     budget_phase();
     $display("budget phase done at clock %0d", cycle);
     expiry_phase();
