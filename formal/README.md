@@ -15,9 +15,9 @@ model: which queue slot holds which job, which commits are in flight in the comm
 pending register, and which context holds which region (section 5). A bound on progress is written
 as a counter that must stay below the bound, so it is a safety property too. The context manager's
 commit bound closes by k-induction with the turn invariants `turn_*` of section 7, and the job
-queue's head bound by PDR (`abc pdr`). Two properties fail on this RTL and are checked by bounded
-model checking to just past their counterexample (section 8). Each harness has a cover task that
-reaches the cases named in it.
+queue's head bound by PDR (`abc pdr`). The deadline and free properties are checked by bounded
+model checking to just past the step of the fault each of them found, which is fixed (section 8).
+Each harness has a cover task that reaches the cases named in it.
 
 A task proves some properties and assumes others that another task proves, in the following
 order, so that no proof rests on itself:
@@ -55,22 +55,25 @@ the task's own processes.
 | Job queue | safety | 12 readable assertions of the unit and its claim FIFO, arrival order, exactly once, claim order, kill, dispatch, claim held while stalled, 30 invariants | k-induction, depth 4 | proven, all depths | 6 s, 5 s |
 | Job queue | progress | a ready head leaves within 16 clocks | PDR | proven, all depths | 40 s, 27 s |
 | Job queue | leave | every queued job leaves within 64 ready clocks, with its 8 helper invariants | k-induction, depth 4 | proven, all depths | 8 s, 6 s |
-| Job queue | deadline | a job takes its own instance's deadline | BMC, depth 36 | fails at step 35 (section 8) | 134 s, 118 s |
+| Job queue | deadline | a job takes its own instance's deadline | BMC, depth 36 | holds to depth 36 (section 8) | 81 s, 66 s |
 | Job queue | cover | eight reachable cases | BMC, depth 40 | every case reached by step 18 | 11 s, 9 s |
 | Context manager | safety | 33 readable assertions of the unit and its FIFOs, RAM wrapper, arbiter and region pool, 19 commit, outcome, region and hold properties, 50 invariants | k-induction, depth 2 | proven, all depths | 13 s, 11 s |
 | Context manager | progress | an armed context commits within its load + 2 × 4 + 1 ready clocks, with 13 turn invariants | k-induction, depth 2 | proven, all depths | 16 s, 17 s |
 | Context manager | release | the unit's own release bound (`g_bound`) | k-induction, depth 2 | proven, all depths | 7 s, 9 s |
-| Context manager | free | a committed context is freed within 24 ready clocks | BMC, depth 34 | fails at step 32 (section 8) | 91 s, 66 s |
+| Context manager | free | a committed context is freed within 24 ready clocks | BMC, depth 34 | holds to depth 34 (section 8) | 205 s, 77 s |
 | Context manager | safety8 | as safety, at eight contexts | k-induction, depth 2 | proven, all depths | 36 s, 22 s |
 | Context manager | progress8 | as progress, at eight contexts, bound load + 2 × 8 + 1 | k-induction, depth 2 | proven, all depths | 85 s, 52 s |
 | Context manager | cover | six reachable cases | BMC, depth 40 | every case reached by step 14 | 35 s, 23 s |
 
 The whole run took 995 s (16.6 minutes) and 1,264 s of processor time, and passed with the two
-listed known failures. The pool of proofs and equivalence checks took 860 s, the harness
-simulations 10 s with their builds in the compiler cache, and the mutant table's own checks 116 s.
-Of the pool's job time, the proof tasks took 496 s and the equivalence checks of section 10 took
-1,112 s. Two idle cores would take about 10.5 minutes for the same processor time, which was not
-measured.
+listed known failures. The deadline and free rows are from a later run on the RTL of ae32a1d, after
+the fixes of section 8, in which every proof task passed, with the other tasks proven or covered as
+in the table and both harness simulations passing. That run failed at three mutant equivalence
+checks (m01, m25 and m79), whose reads of the RAM wrappers no longer elaborate. The pool of proofs
+and equivalence checks took 860 s, the harness simulations 10 s with their builds in the compiler
+cache, and the mutant table's own checks 116 s. Of the pool's job time, the proof tasks took 496 s
+and the equivalence checks of section 10 took 1,112 s. Two idle cores would take about 10.5 minutes
+for the same processor time, which was not measured.
 
 ## 3. Sizes and symmetry
 
@@ -93,26 +96,26 @@ another trace of the unit, so a property about one job holds for every context o
 one. A job meets other contexts only through the queue slots, at most one per slot, so four
 contexts give every slot of the four-slot queue its own owner.
 
-The context manager keeps one identical set of registers per context as well (busy, live,
-dropping, armed, reached, generation, carrier, end and watchdog, and the held regions in the region
-pool), each written through the tag or index of its own context. Contexts are told apart only in
-five picks. The free context on allocation, the context to arm, the stalled context and, in the
-region pool, the dropping context are taken lowest first, and the expired watchdog is taken in turn
-by a round-robin arbiter. A pick decides which context is served in a clock and not what is done to
-it. The commit, outcome and region properties are about one context instance and hold whatever the
-order of service, and other contexts reach that instance only through the shared commit queue,
-claim ports and region pools. Four contexts fill each of these in the proof (four queue entries,
-two claim ports, two regions per pool) and place a context below, above and on either side of
-another in every pick order, and eight contexts are proved as well. This is an argument and not a
-proof for 64 contexts. It does not cover the product's queue depth of 32, its 32 regions per pool
-or its 8 claim ports, which are proved at the sizes in the table only.
+The context manager keeps one identical set of registers per context as well (busy, live, dropping,
+armed, reached, generation, carrier, end and watchdog, and the held regions in the region pool),
+each written through the tag or index of its own context. Contexts are told apart only in five
+picks. The free context on allocation, the context to arm and the stalled context are taken lowest
+first. The dropping context in the region pool is taken in turn after the last one freed, and the
+expired watchdog in turn by a round-robin arbiter. A pick decides which context is served in a clock
+and not what is done to it. The commit, outcome and region properties are about one context instance
+and hold whatever the order of service, and other contexts reach that instance only through the
+shared commit queue, claim ports and region pools. Four contexts fill each of these in the proof
+(four queue entries, two claim ports, two regions per pool) and place a context below, above and on
+either side of another in every pick order, and eight contexts are proved as well. This is an
+argument and not a proof for 64 contexts. It does not cover the product's queue depth of 32, its 32
+regions per pool or its 8 claim ports, which are proved at the sizes in the table only.
 
 The commit bound grows with the number of contexts, so it is not carried by symmetry. Its turn
 invariants are written for any power of two contexts and use only the round-robin order and the
 one-clock claim hold, and they are proved at four and at eight contexts. The safety8 and
 progress8 tasks were also run once outside `make formal` with `CONTEXT_COUNT=16` on 59b7992, and
 both were proven for all depths (34 s and 177 s), which puts the bound at load + 33 there. The
-lowest-first drop pick is where the symmetry breaks, and the free bound fails there (section 8).
+free bound grows with the number of contexts too, and is checked at four contexts only.
 
 ## 4. Assumptions and abstractions
 
@@ -207,7 +210,7 @@ covers every depth, so also the specification's 19,650 clocks.
 | An armed context commits (progress) | load + 2 × 4 contexts + 1 ready clocks of the commit port, loads 1 to 19,500 | watchdog + 2 × 64 contexts + 1, that is 129 clocks after the watchdog fires and 19,650 clocks after the burst end (Interface, section 9) | all depths |
 | The same at eight contexts (progress8) | load + 2 × 8 + 1 ready clocks | same | all depths |
 | The unit's own release bound, `g_bound` (release) | 19,500 + 2 × 4 + 1 clocks, commit port held ready | same | all depths |
-| A committed context is freed (free) | 8 + 4 × 4 contexts = 24 ready clocks of the commit port | none stated beyond every context freed within its bound (requirements) | fails at step 32 of 34 |
+| A committed context is freed (free) | 8 + 4 × 4 contexts = 24 ready clocks of the commit port | none stated beyond every context freed within its bound (requirements) | holds to depth 34 |
 | A ready head leaves the job queue (progress) | 16 clocks of decoder, claim port and lane groups ready | none stated for the queue | all depths |
 | Every queued job leaves (leave) | 4 jobs × 16 = 64 clocks with all four lane groups ready | none stated for the queue, every outcome within 20,000 clocks of the burst end (requirements) | all depths |
 
@@ -227,11 +230,13 @@ is held is at most its load old. The first ready clock after a stall can find th
 and all ages are zero then. The cover task reaches an expired context that has waited its load
 plus 6 clocks at four contexts, so the bound of load plus 9 is within two clocks of tight.
 
-## 8. Known failures
+## 8. Faults found by the proofs
 
-Two properties fail on this RTL with a counterexample. Both tasks are listed in
-`dv/known_failures.txt`. Each case gives the stimulus of the counterexample, what was expected and
-what was seen.
+Two properties failed with a counterexample on 1757511, and both faults are fixed in the RTL. Each
+case gives the stimulus of the counterexample, what was expected and what was seen, then the fix.
+The deadline and free tasks are bounded model checks to just past the step of the old
+counterexample, so their passing result holds to that depth only and is not a proof for all
+depths.
 
 **Job queue deadline (deadline task, step 35).** In step 3 the first instance of context 3
 (generation 1) is armed in the clock in which its job arrives, and is killed in that clock too.
@@ -239,22 +244,32 @@ Context 3 is then allocated 15 more times, each instance killed before an arm or
 34 it is allocated with generation 1 again. In step 35 the job of that instance arrives, again in
 the clock of its arm. Expected: the arrival time plus the decode deadline (12,484), which is also
 what its arm sets. Seen: 45,252, the deadline of the instance armed in step 3. The arm mark of a
-context (`ctx_armed`, `ctx_armed_gen`) is cleared only by a job of that context, and an arm in the
-same clock as the job is written after the clearing, so the mark stays. A run on an earlier
-version of the harness found the other way in, an instance armed and killed without a job.
-Sixteen allocations later the generation matches again and the job takes the old deadline, which
-is mostly long past, so it would end late with reason queue deadline without being decoded. In the
-product the arm comes long before the job, so the fault needs a job that arrives with or before
-its arm, which the unit's interface allows.
+context (`ctx_armed`, `ctx_armed_gen`) was cleared only by a job of that context, and an arm in the
+same clock as the job was written after the clearing, so the mark stayed. An instance armed and
+killed without a job left the same mark. Sixteen allocations later the generation matched again
+and the job took the old deadline, which is mostly long past, so it would end late with reason
+queue deadline without being decoded.
+
+The mark now ends with the job of its instance or with a kill of another generation of the context,
+and an arm in the clock of its own job sets no mark, because that job has already taken the arrival
+time plus the decode deadline. A kill of the marked instance itself leaves the mark, so a job that
+arrives after its instance was armed and killed still takes the arm's deadline. Every instance ends
+with a job or a kill, so a mark is gone before its generation comes back. The deadline task now
+holds to depth 36. The job queue unit test has a phase for both ways in, and it fails on the old
+RTL.
 
 **Context freeing (free task, step 32).** Context 3 is granted a symbol region and committed in
 step 8, and is dropping from step 10. Contexts 0, 1 and 2 are allocated, granted one region,
 claimed at once, committed and dropped in turn, each of them again about every six clocks.
-Expected: context 3 is freed within the harness's bound of 24 ready clocks. Seen: context 3 is
-freed in step 32, when its count has reached 24. The region pool's drop engine serves the lowest
-dropping context in every clock. Context 3's region is dropped in step 21, the one clock in which
-no lower context is dropping, and its last step waits until step 32. The wait has no bound while
-three lower contexts keep taking turns, at any context count.
+Expected: context 3 is freed within the harness's bound of 24 ready clocks. Seen: context 3 was
+freed in step 32, when its count had reached 24. The region pool's drop engine served the lowest
+dropping context in every clock, so the wait had no bound while three lower contexts kept taking
+turns, at any context count.
+
+The drop engine now serves the first dropping context after the last one it freed, in context
+order with wraparound. A context being dropped can be passed only by a context between the last
+freed one and itself, and every context freed moves the turn towards it, so at most every other
+context is freed ahead of it, each in at most three clocks. The free task now holds to depth 34.
 
 ## 9. Harness simulations
 
@@ -270,7 +285,7 @@ table gives the run of section 2.
 | job_queue_proof | 16,457 jobs, 9,931 dispatched, 2,324 claims, 15,752 kills | passed |
 | context_mgr_proof | 18,771 allocations, 36,774 commits of which 1,380 by the watchdog, 42,123 region grants | passed |
 
-Random traffic does not reach either counterexample of section 8, so both simulations pass.
+Random traffic did not reach either counterexample of section 8 before the fixes.
 
 ## 10. Mutant equivalence checks
 
