@@ -6,11 +6,11 @@
 # so a change of shape or tiling shows up as a different cell or connection.
 
 [gold]
-read_slang formal/equiv/rbd_equiv_sram_cells.sv rtl/common/rbd_ram_2p.sv formal/equiv/rbd_equiv_ram_2p_tilings.sv --blackboxed-module rbd_sram_1p_cell --blackboxed-module rbd_sram_2p_cell --top rbd_equiv_ram_2p_tilings -DSYNTHESIS
+read_slang rtl/common/rbd_pkg.sv formal/equiv/rbd_equiv_sram_cells.sv rtl/common/rbd_ram_2p.sv formal/equiv/rbd_equiv_ram_2p_tilings.sv --blackboxed-module rbd_sram_1p_cell --blackboxed-module rbd_sram_2p_cell --top rbd_equiv_ram_2p_tilings -DSYNTHESIS
 prep -top rbd_equiv_ram_2p_tilings
 
 [gate]
-read_slang formal/equiv/rbd_equiv_sram_cells.sv gate/rtl/common/rbd_ram_2p.sv formal/equiv/rbd_equiv_ram_2p_tilings.sv --blackboxed-module rbd_sram_1p_cell --blackboxed-module rbd_sram_2p_cell --top rbd_equiv_ram_2p_tilings -DSYNTHESIS
+read_slang rtl/common/rbd_pkg.sv formal/equiv/rbd_equiv_sram_cells.sv gate/rtl/common/rbd_ram_2p.sv formal/equiv/rbd_equiv_ram_2p_tilings.sv --blackboxed-module rbd_sram_1p_cell --blackboxed-module rbd_sram_2p_cell --top rbd_equiv_ram_2p_tilings -DSYNTHESIS
 prep -top rbd_equiv_ram_2p_tilings
 
 [strategy sat]

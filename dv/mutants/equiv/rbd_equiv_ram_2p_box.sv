@@ -6,6 +6,7 @@ module rbd_ram_2p #(
     parameter int WIDTH           = 32,
     parameter int DEPTH           = 256,
     parameter int ACCESS_LIMIT_PS = 6600,
+    parameter bit SIZE_LATENCY    = 1'b0,
     parameter bit USE_MACROS      = 1'b0
 ) (
     input  logic                     clk,
