@@ -83,7 +83,7 @@ thread each, keep a whole core. The targets are listed in the following table.
 | lint | Verilator -Wall and slang on each unit top and on rbd_top |
 | test | Every self-checking unit test (dv/unit) and top-level test (dv/top), Verilator with assertions on |
 | elab | Yosys (read_slang) over the design, failing on a latch, loop, undriven or multiply driven net |
-| mutants | The deliberate test bugs of dv/mutants/mutants.tsv whose unit test passes, each applied to a copy and run against its test |
+| mutants | The deliberate test bugs of dv/mutants/mutants.tsv, each applied to a copy and run against its unit test, and the equivalence check of every row that survives (scripts/mutants_equiv.sh) |
 | formal | SymbiYosys proofs of the job queue and the context manager at four contexts, and eqy proofs of equivalent mutants (formal/README.md), outside CI |
 | coverage | Every unit and top-level test with line, branch and toggle coverage and the top-level covergroups, merged, with figures per module of rbd_top (scripts/coverage.sh), outside CI |
 | load | Requirement target 1, 16 carriers of 16APSK 2/3 at full load (dv/long/load_full), outside CI |
@@ -142,10 +142,10 @@ are those of the requirements.
 | Decoder clocks per iteration, 16APSK 2/3 1,536 bits, clean | 75 | 72.0 | `make test TESTS=ldpc_decoder` |
 | Decoder clocks per iteration, QPSK 1/3 1,536 bits, clean | 162 | 150.5 | `make test TESTS=ldpc_decoder` |
 | Formal: job queue and context manager at four contexts, safety and progress bounds for all depths (formal/README.md) | proven | On 3121024, before the expiry turn fix: job queue, every task proven in one `make formal` run. Context manager, hold and cover pass, unit, commit and outcome proven in runs of their own, region, progress and release not decided, progress8 fails at step 30 (design review P2). The `make formal` run failed. The fix (89fa2df) was checked on a copy of 3121024, where unit, commit, outcome, region and hold are proven, and progress8 holds to step 32 of 40 there and on c3fcef5. The four-context bound is not decided (known issue 16) | `make formal` |
-| Mutants: 80 rows, 21 from seed roanne-bdm-closure, 24 from seed roanne-bdm-units and 5 from seed roanne-bdm-survivors | every one killed or proved equivalent | 67 killed, 10 proved equivalent, M48 and M56 waived, M66 surviving and argued equivalent (known issues). Equivalent: M01, M04, M13, M25, M30, M37 and M47 by eqy in `make formal`, M73 by eqy, and M58 (at two carriers) and M79 (with the RAM wrappers as black boxes) by Yosys's equivalence commands, in `scripts/mutants_equiv.sh`. Run in this release with `MUTANT_IDS`: M78 to M80 on bce1fb6, where M78 and M80 are killed (M80 by the dematcher unit test's new merge window checks), and M81 to M85 on 49d8fee and M75 to M77 on the tracker branch at 19d773b (whose tracker files are unchanged up to 4718105), all killed. M39, M41 and M44, moved to the lines that the plan table and ring timing changes rewrote, are killed on fc6dc5e. The other rows keep their results on da243d5 and d5433f0, and M14 on 86446d6. Not run whole in `.ci/run` | `make mutants`, `make formal`, `scripts/mutants_equiv.sh` |
+| Mutants: 85 rows, 21 from seed roanne-bdm-closure, 24 from seed roanne-bdm-units, 5 from seed roanne-bdm-survivors and 5 restored | every one killed or proved equivalent | One whole `make mutants` on e4f11c2 (MUTANT_JOBS=2, 40 minutes on a shared machine): 72 killed, 11 proved equivalent, M48 and M56 waived, none open, 83 passed and 0 failed. Every equivalence check ran and passed in that run: M01, M04, M13, M25, M30, M37, M47 and M73 by eqy, M58 (at two carriers) and M79 (with the RAM wrappers as black boxes) by Yosys's equivalence commands, and M66 by SymbiYosys (known issue 17). Rows M86 to M90 restore M03, M05, M10, M19 and M35, which had left the table when their lines were gone or rewritten. M03 and M19 keep their own lines, and M05, M10 and M35 are placed on the lines that now do their jobs in the phase tracker (the LLR region request and the drift sum). All five are killed, M90 (M35) by the tracker unit test's new check that every burst asks once for its LLR region, after its preamble. Earlier rows were changed as follows: M35 replaced M05 on the dematcher's new request line, and M39 and M44 carry their faults to the lines that the plan table and ring rewrites introduced | `make mutants` |
 | Synthesis of every unit of rbd_top, 96 MHz, slow corner, worst register-to-register setup slack | ≥ 0 | On 6785339, 10 of the 19 units (the run was stopped under the machine's load): every one meets, the least being the LLR pool at +0.66 ns. The symbol buffer, sample ring and plan table, at +0.33, 0.00 and +0.15 ns on 1bcb7f1, give +2.70, +2.96 and +3.23 ns (the plan table's walk response +0.32 ns register to output, known issue 24). Timing engine +0.45 ns on c853be5, revised phase tracker −1.42 ns on its branch (afeb2c7). LDPC decoder not timed (known issue 6). Table under Synthesis by unit | `make synth-units` |
 | Line coverage of every module of rbd_top, merged over the unit and top-level tests | at least 90% | Every module on 4cdb861 (rbd_scheduler 100.0% after its case functions were rewritten), over 27 unit tests and 3 of 42 top-level tests. 38 top-level tests not run for lack of machine time, and top_ring_overrun and phase_tracker_crowd wrote no coverage file. Covergroups: 33 of 138 bins hit (table under Coverage) | `make coverage` |
-| `.ci/run` on a clean clone, 8 cores | under 45 minutes | 37.0 minutes (2,217 s) on 89c3b73 with an empty HOME and the machine otherwise idle. Lint passed on 29 tops, elab passed, tests as in the first row, mutants 77 passed and 0 failed (67 killed, 10 proved equivalent, M48 and M56 waived, M66 open) | `.ci/run` |
+| `.ci/run` on a clean clone, 8 cores | under 45 minutes | 37.0 minutes (2,217 s) on 89c3b73 with an empty HOME and the machine otherwise idle. Lint passed on 29 tops, elab passed, tests as in the first row, mutants 77 passed and 0 failed (67 killed, 10 counted as equivalent for having a check file, which that run did not execute, M48 and M56 waived, M66 open) | `.ci/run` |
 
 The 16APSK figure on ad4af2a is coarse, because every point of its bracket lay below 1% and the
 lowest point (10.2 dB) holds 512 bursts. The QPSK bracket was not repeated after the slip test
@@ -604,24 +604,31 @@ listed in `dv/known_failures.txt` fail and do not fail CI.
     of at most 7 clocks, and the symmetry argument for 64 contexts does not cover the queue depth
     of 32, the 32 regions or the 8 claim ports. The harnesses' concurrent copies of their
     properties are not run in Verilator.
-17. Mutant M66 (the estimator's tap correlator steps its rotation count outside set-up and through
-    the end of run) survives and is argued equivalent in `dv/mutants/open.tsv`, not proved. The
-    count could raise the rotation valid again only 64 clocks after the last phasor of a run, and
-    run ends about 16 clocks after it. eqy matches the count register by register, and the
-    difference can outlast any induction depth because the estimator may idle for any time, so no
-    proof was run. M58 and M79 are proved equivalent with Yosys's equivalence commands (equiv_make,
-    equiv_simple, equiv_induct) rather than eqy, which does not finish on the ingress and would pair
-    M79's two flags, whose reset values differ. Both checks assume that the two copies start in the
-    same state register by register, except M79's flag. The ingress is compared at two carriers, and
-    the product's 16 rest on the argument that the clamp does not depend on the configuration. The
-    placement stage is compared at the product's size with its two RAM wrappers as black boxes, and
-    Yosys cuts the state RAM's data ports to the description RAM's 185 bits, so 91 bits of its read
-    data are undriven on both sides rather than read from a model of the RAM. These checks and the
-    eqy check of M73 are run by `scripts/mutants_equiv.sh`, which `make formal` calls, and were run
-    here on their own and not in a `make formal` run. M48 and M56 are waived, which uses both
-    waivers that the sign-off allows. The older rows were not run again in this release. The shared
-    cells have few rows: none in the SECDED coders, reciprocal, arbiter, reset synchronizer and
-    single-port SRAM cell, one each in the FIFO, the RAM wrappers and the vectoring CORDIC.
+17. Mutants M48 and M56, the reset values of the framer's claim_lost and the lane group's out_error,
+    survive and are waived in `dv/mutants/waivers.tsv`, argued equivalent and not proved, which uses
+    both waivers that the sign-off allows. M66 (the estimator's tap correlator steps its rotation
+    count outside set-up and past the last phasor of a run) is proved by
+    `dv/mutants/equiv/m66_tap_corr_issue_count.sby` and not by eqy, which matches the count register
+    by register. The check pairs the original and mutated correlators on a model of the estimator's
+    taps state and proves from reset, by k-induction, invariants that tie both copies to the age of
+    the run. Each invariant is a task of its own, because the solver does not finish them together,
+    and a further task proves that the estimator's taps state keeps to the model. M58 and M79 are
+    proved with Yosys's equivalence commands (equiv_make, equiv_simple, equiv_induct) rather than
+    eqy, which does not finish on the ingress and would pair M79's two flags, whose reset values
+    differ. Yosys's equiv_induct proves that the copies do not part once they have agreed for two
+    clocks, and that they agree in the first clocks after reset is argued in each check and not
+    checked by the tool. Both checks assume that the two copies start in the same state register by
+    register, except M79's flag. The ingress is compared at two carriers, and the product's 16 rest
+    on the argument that the clamp does not depend on the configuration. The placement stage is
+    compared at the product's size with its two RAM wrappers as black boxes, and Yosys cuts the
+    state RAM's data ports to the description RAM's 185 bits, so 91 bits of its read data are
+    undriven on both sides rather than read from a model of the RAM. `make mutants` runs the check
+    of every row that survives its test, from `dv/mutants/equiv` and `formal/equiv`, and counts the
+    row as equivalent only when the check passes. In the run on e4f11c2 the eleven checks, run two
+    at a time on a shared machine, took 5,644 s together, the longest being M37 at 1,129 s and M66
+    at 880 s against the 30-minute limit of a check. `.ci/run` has not been timed with them. The
+    shared cells have few rows: none in the SECDED coders, reciprocal, arbiter, reset synchronizer
+    and single-port SRAM cell, one each in the FIFO, the RAM wrappers and the vectoring CORDIC.
 18. Coverage was measured on 4cdb861 over the 28 unit tests and only 4 of the 42 top-level tests,
     for lack of machine time, so `make coverage` fails on the 38 missing results. A failing test
     that ends in `$fatal` writes no coverage file, so the known failures top_ring_overrun and
