@@ -86,6 +86,7 @@ run_check() {
   local check
   check=$(basename "$check_file")
   cd "$out/${check%.*}" || return
+  date +%s >start
   case $check in
     *.eqy) TMPDIR=/tmp timeout 1800 eqy -f -j 1 -d work "$check_file" >check.log 2>&1 ;;
     *.ys) TMPDIR=/tmp timeout 1800 yosys -q -l check.log "$check_file" >/dev/null 2>&1 ;;
@@ -101,7 +102,7 @@ for check_file in "${checks[@]}"; do
   check=$(basename "$check_file")
   run=$out/${check%.*}
   rc=$(cat "$run/rc" 2>/dev/null || echo none)
-  start=$(stat -c %Y "$run/gate" 2>/dev/null || echo 0)
+  start=$(cat "$run/start" 2>/dev/null || echo 0)
   end=$(stat -c %Y "$run/rc" 2>/dev/null || echo 0)
   if [ "$rc" = 0 ] && { [ "${check##*.}" = ys ] || grep -q 'DONE (PASS' "$run/check.log"; }; then
     echo "EQUIVALENT $check ($((end - start)) s)"

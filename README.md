@@ -624,11 +624,12 @@ listed in `dv/known_failures.txt` fail and do not fail CI.
     state RAM's data ports to the description RAM's 185 bits, so 91 bits of its read data are
     undriven on both sides rather than read from a model of the RAM. `make mutants` runs the check
     of every row that survives its test, from `dv/mutants/equiv` and `formal/equiv`, and counts the
-    row as equivalent only when the check passes. In the run on e4f11c2 the eleven checks, run two
-    at a time on a shared machine, took 5,644 s together, the longest being M37 at 1,129 s and M66
-    at 880 s against the 30-minute limit of a check. `.ci/run` has not been timed with them. The
-    shared cells have few rows: none in the SECDED coders, reciprocal, arbiter, reset synchronizer
-    and single-port SRAM cell, one each in the FIFO, the RAM wrappers and the vectoring CORDIC.
+    row as equivalent only when the check passes. In the run on e4f11c2 the eleven checks ran two at
+    a time on a shared machine in 19 minutes and took 2,084 s together, the longest being M66 at 808
+    s and M37 at 372 s against the 30-minute limit of a check. `.ci/run` has not been timed with
+    them. The shared cells have few rows: none in the SECDED coders, reciprocal, arbiter, reset
+    synchronizer and single-port SRAM cell, one each in the FIFO, the RAM wrappers and the vectoring
+    CORDIC.
 18. Coverage was measured on 4cdb861 over the 28 unit tests and only 4 of the 42 top-level tests,
     for lack of machine time, so `make coverage` fails on the 38 missing results. A failing test
     that ends in `$fatal` writes no coverage file, so the known failures top_ring_overrun and
