@@ -29,6 +29,24 @@ export VERILOG_DEFINES    += -DRBD_SG13G2_MACROS -DSYNTHESIS
 export SYNTH_MEMORY_MAX_BITS = 65536
 
 # ============================================================================
+# Hierarchy of rbd_top
+# ============================================================================
+
+# rbd_top keeps every unit as a module of its own, and the decoder keeps its
+# four lane groups, so that each is mapped on its own and reported by name.
+# The flow's hierarchical mode is not used because its first coarse pass runs
+# without SYNTH_ARGS, so with resource sharing. The names are those that slang
+# gives each instance (module$path).
+RBD_UNITS        = $(shell grep -v '^\#' $(RBD_ROOT)/syn/units.txt)
+RBD_LANE_GROUPS  = 0 1 2 3
+
+ifeq ($(DESIGN_NAME),rbd_top)
+export SYNTH_KEEP_MODULES = \
+  $(foreach unit,$(RBD_UNITS),$(unit)$$rbd_top.u_$(patsubst rbd_%,%,$(unit))) \
+  $(foreach group,$(RBD_LANE_GROUPS),rbd_ldpc_group$$rbd_top.u_ldpc_decoder.g_group[$(group)].u_group)
+endif
+
+# ============================================================================
 # SRAM macros
 # ============================================================================
 
