@@ -55,13 +55,16 @@ synth:
 synth-units:
 	syn/units.sh $(BUILD)/syn_units $(SYN_JOBS)
 
-# rbd_top timed from its glue and the unit netlists of synth-units
-top-sta:
-	syn/top_sta.sh $(BUILD)/top_sta $(BUILD)/syn_units
+# Netlist of synth, with every unit of rbd_top a module of its own
+SYN_NETLIST ?= $(BUILD)/syn/results/ihp-sg13g2/$(SYN_TOP)/base/1_2_yosys.v
 
-# Netlist simulation of synth-units and top-sta results, Icarus and Verilator
+# rbd_top timed at both corners from the netlist of synth
+top-sta:
+	syn/top_sta.sh $(BUILD)/top_sta $(SYN_NETLIST) $(SYN_TOP)
+
+# Simulation of the netlist of synth, Icarus and Verilator
 gate:
-	scripts/gate_check.sh $(BUILD)/gate $(BUILD)/syn_units $(BUILD)/top_sta
+	scripts/gate_check.sh $(BUILD)/gate $(SYN_NETLIST)
 
 pnr:
 	$(MAKE) $(ORFS_ARGS) DESIGN_NAME=$(PNR_UNIT) WORK_HOME=$(CURDIR)/$(BUILD)/pnr

@@ -1,15 +1,16 @@
 #!/usr/bin/env bash
 # ============================================================================
-# top_sta.sh : hierarchical timing of rbd_top at both corners
+# top_sta.sh : rbd_top timing at both corners from its netlist
 # ============================================================================
 #
-# usage: syn/top_sta.sh <build dir> <synth-units build dir>
+# usage: syn/top_sta.sh <build dir> <netlist of make synth> [top]
 
 set -u -o pipefail
 
 ROOT=$(cd "$(dirname "$0")/.." && pwd)
 OUT=$(mkdir -p "$1" && cd "$1" && pwd)
-UNITS_DIR=$(cd "$2" && pwd) || exit 1
+NETLIST=$2
+TOP=${3:-rbd_top}
 mapfile -t UNITS < <(grep -v '^#' "$ROOT/syn/units.txt")
 
 fail() {
@@ -17,36 +18,22 @@ fail() {
   exit 1
 }
 
-# ============================================================================
-# Unit netlists
-# ============================================================================
+[ -s "$NETLIST" ] || fail "no netlist ($NETLIST), run make synth first"
+NETLIST=$(cd "$(dirname "$NETLIST")" && pwd)/$(basename "$NETLIST")
 
-netlists=()
+# Every unit must be a module of its own in the netlist
 for unit in "${UNITS[@]}"; do
-  netlist="$UNITS_DIR/$unit/buffered.v"
-  [ -s "$netlist" ] || fail "no buffered netlist of $unit ($netlist)"
-  netlists+=("$netlist")
+  grep -q "^module \\\\\?$unit\\\$$TOP\\.u_${unit#rbd_} " "$NETLIST" ||
+    fail "$unit is not a module of its own in $NETLIST"
 done
 
-# ============================================================================
-# Glue
-# ============================================================================
-
-# rbd_top is synthesized with every unit as a black box, which leaves its own
-# wiring and the few gates between the units.
-glue="$OUT/glue/results/ihp-sg13g2/rbd_top/base/1_2_yosys.v"
-make -C "$FLOW_HOME" DESIGN_CONFIG="$ROOT/syn/config.mk" DESIGN_NAME=rbd_top \
-  WORK_HOME="$OUT/glue" SYNTH_BLACKBOXES="${UNITS[*]}" synth > "$OUT/glue.log" 2>&1 ||
-  fail "glue synthesis (see $OUT/glue.log)"
-[ -s "$glue" ] || fail "no glue netlist ($glue)"
-
-# ============================================================================
-# Timing
-# ============================================================================
-
 report="$OUT/top_sta.txt"
-RBD_GLUE="$glue" RBD_UNIT_NETLISTS="${netlists[*]}" RBD_SDC="$ROOT/syn/constraint.sdc" \
+RBD_NETLIST="$NETLIST" RBD_TOP="$TOP" RBD_SDC="$ROOT/syn/constraint.sdc" \
   openroad -no_splash -exit "$ROOT/syn/top_sta.tcl" > "$report" 2>&1 ||
   fail "OpenROAD (see $report)"
 
-python3 "$ROOT/syn/top_sta_summary.py" "$report" | tee "$OUT/summary.txt"
+instances=()
+for unit in "${UNITS[@]}"; do
+  instances+=("u_${unit#rbd_}")
+done
+python3 "$ROOT/syn/top_sta_summary.py" "$report" "$TOP" "${instances[@]}" | tee "$OUT/summary.txt"

@@ -1,13 +1,14 @@
 # ============================================================================
-# top_sta.tcl : rbd_top timed from its glue and unit netlists
+# top_sta.tcl : rbd_top timed from its hierarchical netlist
 # ============================================================================
 
-# The unit netlists were buffered by syn/sta.tcl and the glue is wiring, so no
-# buffering is done here. As in the unit runs, only register data pins are
-# timed, because resets are unbuffered before placement.
+# As in the unit runs, the ABC buffers are removed and high-fanout nets are
+# buffered by gain, with no placement and no wire parasitics. Only register
+# data pins are timed, because resets are unbuffered before placement.
 
 set platform $::env(FLOW_HOME)/platforms/ihp-sg13g2
 set sram     $::env(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
+set top      $::env(RBD_TOP)
 
 # ============================================================================
 # Libraries
@@ -30,27 +31,50 @@ foreach lib [glob $sram/lib/RM_IHPSG13_*_fast_1p32V_m55C.lib] {
 }
 
 # ============================================================================
-# Netlists
+# Netlist
 # ============================================================================
 
-read_verilog $::env(RBD_GLUE)
-foreach netlist $::env(RBD_UNIT_NETLISTS) {
-  read_verilog $netlist
-}
-link_design rbd_top
+read_verilog $::env(RBD_NETLIST)
+link_design $top
 read_sdc $::env(RBD_SDC)
 
+# Unit of an instance path, or the top level for rbd_top's own cells
+proc unit_of_instance {name} {
+  set slash [string first "/" $name]
+  if {$slash < 0} {
+    return $::top
+  }
+  return [string range $name 0 [expr {$slash - 1}]]
+}
+
+proc unit_of_pin {pin} {
+  set name [get_full_name $pin]
+  return [unit_of_instance [string range $name 0 [expr {[string last "/" $name] - 1}]]]
+}
+
 # ============================================================================
-# Cells, area and macros
+# Cells, area and macros of the netlist
 # ============================================================================
 
+set block  [ord::get_db_block]
+set micron [$block getDbUnitsPerMicron]
 set cells  0
 set macros [dict create]
-foreach inst [[ord::get_db_block] getInsts] {
+set unit_cells [dict create]
+set unit_area  [dict create]
+foreach inst [$block getInsts] {
   incr cells
-  set master [[$inst getMaster] getName]
-  if {[string match RM_IHPSG13_* $master]} {
-    dict incr macros $master
+  set master [$inst getMaster]
+  set unit [unit_of_instance [$inst getName]]
+  if {![dict exists $unit_cells $unit]} {
+    dict set unit_cells $unit 0
+    dict set unit_area  $unit 0.0
+  }
+  dict incr unit_cells $unit
+  set area [expr {double([$master getWidth]) * [$master getHeight] / $micron / $micron}]
+  dict set unit_area $unit [expr {[dict get $unit_area $unit] + $area}]
+  if {[string match RM_IHPSG13_* [$master getName]]} {
+    dict incr macros [$master getName]
   }
 }
 puts "RBD figure cells $cells"
@@ -59,6 +83,18 @@ dict for {master count} $macros {
   puts "RBD macro $master $count"
 }
 puts "RBD figure macros [tcl::mathop::+ 0 {*}[dict values $macros]]"
+foreach unit [lsort [dict keys $unit_cells]] {
+  puts [format "RBD unit %s cells %d area %.0f" $unit [dict get $unit_cells $unit] \
+    [dict get $unit_area $unit]]
+}
+
+# ============================================================================
+# Buffering
+# ============================================================================
+
+remove_buffers
+repair_design -pre_placement -buffer_gain 4
+puts "RBD figure buffered_cells [llength [$block getInsts]]"
 
 # ============================================================================
 # Slack by path class
@@ -85,7 +121,7 @@ proc class_slack {name corner delay from to} {
   # A new search frees the paths of the last one, so the slack is read first
   set wns [sta::format_time [[lindex $worst 0] slack] 4]
   set failing [find_timing_paths -path_delay $delay -corner $corner \
-    -from $from -to $to -group_path_count 1000000 -endpoint_path_count 1 \
+    -from $from -to $to -group_path_count 10000000 -endpoint_path_count 1 \
     -slack_max 0.0]
   set tns 0.0
   foreach path $failing {
@@ -107,24 +143,53 @@ foreach corner {slow fast} {
 # Paths across unit boundaries
 # ============================================================================
 
-# Every net of rbd_top's own level joins a unit to another unit, to the glue
-# or to a port, so a path through one of them crosses a unit boundary. In the
-# flat design only the nets inside a unit carry a hierarchy divider.
-set top_nets {}
-foreach net [get_nets *] {
-  if {[string first "/" [get_full_name $net]] < 0} {
-    lappend top_nets $net
-  }
+# A path crosses a unit boundary when it starts at a register or macro of one
+# unit and ends at a register of another, or of rbd_top's own level.
+set clk_of  [dict create]
+set data_of [dict create]
+foreach pin $reg_clk {
+  dict lappend clk_of [unit_of_pin $pin] $pin
 }
-puts "RBD figure top_nets [llength $top_nets]"
+foreach pin $reg_data {
+  dict lappend data_of [unit_of_pin $pin] $pin
+}
+puts "RBD figure units_with_registers [dict size $clk_of]"
 
+set crossing_count 20
 foreach {corner delay} {slow max fast min} {
+  set rows {}
+  dict for {unit clocks} $clk_of {
+    set others {}
+    dict for {other pins} $data_of {
+      if {$other ne $unit} {
+        lappend others {*}$pins
+      }
+    }
+    if {[llength $others] == 0} {
+      continue
+    }
+    foreach path [find_timing_paths -path_delay $delay -corner $corner \
+      -from $clocks -to $others -group_path_count $crossing_count -endpoint_path_count 1] {
+      set start [get_property $path startpoint]
+      set end   [get_property $path endpoint]
+      lappend rows [list [sta::format_time [$path slack] 4] [get_full_name $start] \
+        [get_full_name $end]]
+    }
+  }
   puts "RBD crossing paths $corner $delay"
-  report_checks -path_delay $delay -corner $corner -through $top_nets \
-    -group_path_count 20 -endpoint_path_count 1 -format summary
+  foreach row [lrange [lsort -real -index 0 $rows] 0 [expr {$crossing_count - 1}]] {
+    lassign $row slack start end
+    puts [format "RBD cross %.3f %s %s" $slack $start $end]
+  }
   puts "RBD crossing end"
 }
 
-puts "RBD figure worst_path"
-report_checks -path_delay max -corner slow -through $top_nets -fields {fanout}
+# ============================================================================
+# Worst paths in full
+# ============================================================================
+
+puts "RBD worst setup path"
+report_checks -path_delay max -corner slow -from $reg_clk -to $reg_data -fields {fanout}
+puts "RBD worst hold path"
+report_checks -path_delay min -corner fast -from $reg_clk -to $reg_data -fields {fanout}
 puts "RBD done"
