@@ -126,6 +126,21 @@ test_files() {
 }
 
 # ============================================================================
+# Cell models
+# ============================================================================
+
+# A shift register of flip-flop cells must match its behavioural twin in both
+# simulators before any netlist result counts
+test_dir="$ROOT/dv/gate/cell_order"
+mkdir -p "$OUT/cell_order"
+run_icarus "cell models in Icarus" "$OUT/cell_order/icarus" tb_cell_order \
+  "$test_dir/tb_cell_order.sv" "${MODELS[@]}"
+count $?
+run_verilator "cell models in Verilator" "$OUT/cell_order/verilator" "$test_dir" "$SIM_LIMIT" \
+  "$test_dir/tb_cell_order.sv" "${VERILATOR_MODELS[@]}"
+count $?
+
+# ============================================================================
 # Reset check of rbd_top
 # ============================================================================
 
@@ -192,7 +207,7 @@ fi
 
 echo
 echo "gate-level check: $ran passed (summary in $summary)"
-if [ $failed -ne 0 ] || [ $ran -ne 3 ]; then
+if [ $failed -ne 0 ] || [ $ran -ne 5 ]; then
   echo "FAIL gate-level check"
   exit 1
 fi
