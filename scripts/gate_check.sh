@@ -129,15 +129,38 @@ test_files() {
 # Cell models
 # ============================================================================
 
-# A shift register of flip-flop cells must match its behavioural twin in both
-# simulators before any netlist result counts
+# rbd_top's netlist is built in Icarus with the cell models written inline,
+# because a module scope per cell would not fit the machine. Every cell kind
+# inline must equal its PDK model for 0, 1 and X inputs, and a shift register
+# of flip-flop cells must match its behavioural twin in every form used.
+INLINE_MODELS=("$CELLS/sg13g2_udp.v" "$ROOT/dv/gate/rbd_sram_models.v")
+mkdir -p "$OUT/cells"
+if python3 "$ROOT/dv/gate/inline_check.py" "$CELLS/sg13g2_stdcell.v" "$OUT/cells/inline" \
+  > "$OUT/cells/inline.log" 2>&1; then
+  run_icarus "cells inline against their models" "$OUT/cells/inline/run" tb_inline \
+    "$OUT/cells/inline/tb.v" "$OUT/cells/inline/cells.v" "$OUT/cells/inline/cells_inline.v" "${MODELS[@]}"
+  count $?
+else
+  note "FAIL       cells inline against their models: $(tail -1 "$OUT/cells/inline.log")"
+  failed=1
+fi
+
 test_dir="$ROOT/dv/gate/cell_order"
-mkdir -p "$OUT/cell_order"
-run_icarus "cell models in Icarus" "$OUT/cell_order/icarus" tb_cell_order \
-  "$test_dir/tb_cell_order.sv" "${MODELS[@]}"
+chain="$test_dir/rbd_cell_chain.v"
+run_icarus "cell order in Icarus" "$OUT/cells/order_icarus" tb_cell_order \
+  "$test_dir/tb_cell_order.sv" "$chain" "${MODELS[@]}"
 count $?
-run_verilator "cell models in Verilator" "$OUT/cell_order/verilator" "$test_dir" "$SIM_LIMIT" \
-  "$test_dir/tb_cell_order.sv" "${VERILATOR_MODELS[@]}"
+if python3 "$ROOT/dv/gate/inline_cells.py" "$CELLS/sg13g2_stdcell.v" "$chain" "$OUT/cells/chain_inline.v" \
+  > "$OUT/cells/chain_inline.log" 2>&1; then
+  run_icarus "cell order inline in Icarus" "$OUT/cells/order_inline" tb_cell_order \
+    "$test_dir/tb_cell_order.sv" "$OUT/cells/chain_inline.v" "${INLINE_MODELS[@]}"
+  count $?
+else
+  note "FAIL       cell order inline in Icarus: $(tail -1 "$OUT/cells/chain_inline.log")"
+  failed=1
+fi
+run_verilator "cell order in Verilator" "$OUT/cells/order_verilator" "$test_dir" "$SIM_LIMIT" \
+  "$test_dir/tb_cell_order.sv" "$chain" "${VERILATOR_MODELS[@]}"
 count $?
 
 # ============================================================================
@@ -147,14 +170,20 @@ count $?
 # Icarus starts every register and macro word as X
 dir="$OUT/$TOP"
 mkdir -p "$dir"
-if python3 "$ROOT/dv/gate/reset_tb.py" "$NETLIST" "$TOP" "$dir/tb_reset.v"; then
-  RUNNER=("$ROOT/scripts/slot.sh" top)
-  run_icarus "$TOP reset" "$dir/reset" tb_reset "$dir/tb_reset.v" "$NETLIST" "${MODELS[@]}"
-  count $?
-  RUNNER=()
-else
+if ! python3 "$ROOT/dv/gate/reset_tb.py" "$NETLIST" "$TOP" "$dir/tb_reset.v"; then
   note "FAIL       $TOP reset: no testbench"
   failed=1
+elif ! python3 "$ROOT/dv/gate/inline_cells.py" "$CELLS/sg13g2_stdcell.v" "$NETLIST" "$dir/netlist_inline.v" \
+  > "$dir/inline.log" 2>&1; then
+  note "FAIL       $TOP reset: $(tail -1 "$dir/inline.log")"
+  failed=1
+else
+  RUNNER=("$ROOT/scripts/slot.sh" top)
+  run_icarus "$TOP reset" "$dir/reset" tb_reset "$dir/tb_reset.v" "$dir/netlist_inline.v" \
+    "${INLINE_MODELS[@]}"
+  count $?
+  RUNNER=()
+  rm -f "$dir/netlist_inline.v"
 fi
 
 # ============================================================================
@@ -207,7 +236,7 @@ fi
 
 echo
 echo "gate-level check: $ran passed (summary in $summary)"
-if [ $failed -ne 0 ] || [ $ran -ne 5 ]; then
+if [ $failed -ne 0 ] || [ $ran -ne 7 ]; then
   echo "FAIL gate-level check"
   exit 1
 fi

@@ -15,49 +15,12 @@ module tb_cell_order;
 
   // Cell chain
   wire [3:0] cell_q;
-  wire       buffered;
-  wire       inverted;
 
-  sg13g2_dfrbp_1 stage0 (
-      .CLK    (clk),
-      .D      (data),
-      .RESET_B(rst_n),
-      .Q      (cell_q[0]),
-      .Q_N    ()
-  );
-
-  sg13g2_dfrbp_1 stage1 (
-      .CLK    (clk),
-      .D      (cell_q[0]),
-      .RESET_B(rst_n),
-      .Q      (cell_q[1]),
-      .Q_N    ()
-  );
-
-  sg13g2_buf_1 buffer (
-      .A(cell_q[1]),
-      .X(buffered)
-  );
-
-  sg13g2_dfrbp_1 stage2 (
-      .CLK    (clk),
-      .D      (buffered),
-      .RESET_B(rst_n),
-      .Q      (cell_q[2]),
-      .Q_N    ()
-  );
-
-  sg13g2_inv_1 inverter (
-      .A(cell_q[2]),
-      .Y(inverted)
-  );
-
-  sg13g2_dfrbp_1 stage3 (
-      .CLK    (clk),
-      .D      (inverted),
-      .RESET_B(rst_n),
-      .Q      (cell_q[3]),
-      .Q_N    ()
+  rbd_cell_chain u_chain (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .data  (data),
+      .cell_q(cell_q)
   );
 
   // Reference chain
