@@ -10,9 +10,10 @@ cell instance is replaced by the gate and UDP primitives of its PDK model,
 with the model's internal nets renamed after the instance. The specify
 blocks are dropped (Icarus ignores them without -gspecify) and every delayed
 pin is the pin itself. Each module gets one notifier register, never
-written, for the UDPs. The outputs of the flip-flop and latch UDPs are
+written, for the UDPs. The flip-flop and latch outputs of a cell are
 delayed by 10 ps, as in dv/gate/verilator_cells.py, so that no reader can
-see a load in the clock edge that makes it. Other instances (units, SRAM
+see a load in the clock edge that makes it. The output is valid Verilog for
+both Icarus and Verilator. Other instances (units, SRAM
 macros) are left as they are. Exits with status 1 on a cell whose model
 cannot be written inline.
 """
@@ -169,8 +170,14 @@ def inline(cell, instance, connections, out):
         out.write(f"  wire {net};\n")
     for primitive, args in statements:
         mapped = [mapping.get(arg, arg) for arg in args]
-        delay = f" #{CLOCK_TO_Q}" if SEQUENTIAL.match(primitive) and args[0] in cell.outputs else ""
-        out.write(f"  {primitive}{delay} ({', '.join(mapped)});\n")
+        if SEQUENTIAL.match(primitive) and args[0] in cell.outputs:
+            # Verilator takes no delay on a UDP instance, so the delay is an assignment
+            loaded = local(f"{args[0]}_next")
+            out.write(f"  wire {loaded};\n")
+            out.write(f"  {primitive} ({', '.join([loaded] + mapped[1:])});\n")
+            out.write(f"  assign #{CLOCK_TO_Q} {mapped[0]} = {loaded};\n")
+        else:
+            out.write(f"  {primitive} ({', '.join(mapped)});\n")
 
 
 def main(models, netlist, out_path):
