@@ -315,3 +315,64 @@ because only four top-level tests ran, so they are not listed one by one.
 In the previous release, with 19 top-level tests, 130 of 138 bins were hit.
 Code parameters are found through the terminal of the latest plan entry that named it, so a
 terminal that two entries use with different codes is counted with the later one.
+
+3. Mutants
+==========
+
+The mutant table (dv/mutants/mutants.tsv) holds 85 deliberate test bugs, each a one-line fault
+that ``make mutants`` applies to a copy of the design and runs against the unit test its row
+names. A row that survives its test counts as equivalent only when its equivalence check (eqy,
+Yosys's equivalence commands or SymbiYosys, in dv/mutants/equiv and formal/equiv) runs in the
+same ``make mutants`` and passes. A row whose check fails or is missing is a survivor and fails
+the target, unless it is waived (dv/mutants/waivers.tsv, at most two in the table) or listed as
+open (dv/mutants/open.tsv) among the README's known issues. The table's header says how each
+group of rows was drawn, restored or re-pointed.
+
+Rows M86 to M90 restore the survivors M03, M05, M10, M19 and M35, which had left the table when
+their lines were rewritten. M03 and M19 keep their own lines, and M05, M10 and M35 sit on the
+lines that now do their jobs in the phase tracker (the LLR region request and the drift sum).
+When the timing engine, phase tracker, demapper, estimator and memories were rewritten for their
+state RAMs and macro read registers, eleven rows lost their lines and were re-pointed with the
+same faults to the lines that now do their jobs, and seven rows whose text also sits on a nearer
+line with another job were given the lines of their own statements. The runs made on the
+rewritten RTL are given in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 50 20
+
+   * - Rows
+     - Result
+     - Run
+   * - The eleven re-pointed rows
+     - Ten killed by their unit tests. M28 survives: its fault writes one place past the end of
+       two sample arrays, which has no effect, and the equivalence is argued and not proved
+     - ``make mutants`` with ``MUTANT_IDS``, on the integration of this release
+   * - The other 30 rows in the rewritten files
+     - 25 killed, M73 proved equivalent by its eqy check, M56 waived. M01 and M25 proved
+       equivalent after their checks were given the package that the RAM wrappers now read. M66
+       survives, because its SymbiYosys pair was written for the tap correlator before its rewrite
+       and no longer elaborates, so it was removed and the row is open
+     - same
+   * - M01, M25 and M79 equivalence checks
+     - equivalent (336 s, 365 s and 249 s)
+     - ``scripts/mutants_equiv.sh`` on the same tree
+   * - The whole table before the rewrite
+     - 72 killed, 11 proved equivalent, M48 and M56 waived, none open
+     - ``make mutants`` on e4f11c2, 40 minutes with two jobs on a shared machine
+
+The whole table on this release's commit is run by ``.ci/run``, whose output gives its counts.
+
+4. Formal proofs
+================
+
+The proofs of the job queue and the context manager, their properties, depths and times are given
+in formal/README.md. On this release the proofs found two faults, both fixed. A job that arrived
+with or before its arm could take the deadline of an earlier, killed instance of its context,
+because the arm mark was cleared only by a job. The mark is now cleared by the job of its own
+instance or by a kill of another generation, and an arm in its own job's clock sets none. The
+region pool served the lowest dropping context first, so a context could wait without bound for
+its regions to be freed. Its drop pick is now round robin. The job queue unit test has a phase
+for the first fault that fails on the earlier RTL. ``make formal`` is not part of ``.ci/run``,
+because its equivalence checks repeat those that ``make mutants`` now runs and the two together
+would exceed the half hour that CI aims at.
