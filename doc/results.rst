@@ -120,6 +120,11 @@ The load and latency figures are given in the following table.
      - 15,005 clocks (top_slow_edges, output held) on da243d5
      - ``make test``
 
+On 6cbad1b, with this release's memory read registers and state RAMs, ``make load`` gave no late
+burst of 448, 447 decoded and 1 not converged, every stage of every burst equal to the fixed twin
+and a largest outcome latency of 4,299 clocks. The largest outcome latency over every top-level
+test of ``make test`` on the same commit is 15,005 clocks (top_slow_edges).
+
 4. Phase tracker and slips
 ==========================
 
@@ -211,6 +216,12 @@ table.
      - 162
      - 150.5
      - ``make test TESTS=ldpc_decoder``
+
+The unit tests of this release's memory and state RAM changes give 64.5, 72.5 and 151.0 decoder
+clocks per iteration for the three configurations above, 86.0 clocks per burst for the
+estimator, 8.00 clocks per symbol for one timing engine context and 0.972 symbols per clock over
+eight, and one tracker symbol per clock while bursts drain, with the last LLR beat of a burst
+alone 270 clocks after its last write.
 
 6. Bit-exact comparison and rate offsets
 ========================================
