@@ -62,7 +62,7 @@ runs on one 96 MHz clock and targets IHP SG13G2 with its SRAM macros.
 The test command, which `.ci/run` calls, is:
 
 ```
-make lint test elab mutants
+make lint test elab mutants formal
 ```
 
 | Target | What it runs |
@@ -71,7 +71,7 @@ make lint test elab mutants
 | test | Every unit test (dv/unit) and every top-level test (dv/top), the latter from one shared build of rbd_top chosen by +TEST |
 | elab | Yosys (read_slang) over the design, failing on a latch, loop, undriven or multiply driven net |
 | mutants | Every deliberate test bug of dv/mutants/mutants.tsv, each applied to a copy and run against its unit test, and the equivalence check of every row that survives |
-| formal | SymbiYosys proofs of the job queue and the context manager, outside CI |
+| formal | SymbiYosys proofs of the job queue and the context manager, their harness simulations and the mutants' equivalence checks |
 | coverage | Line, branch and toggle coverage and the covergroups over every test, outside CI |
 | load, accuracy | Requirement target 1, and targets 2 and 3 with the model twins, outside CI |
 | synth, top-sta, gate | Synthesis of rbd_top, its timing at both corners, and its netlist simulation, outside CI |
@@ -98,7 +98,7 @@ doc/signoff.rst.
 | Target 3, false detection on empty slots at the same point | under 0.1% | 0 of 3,072 (95% upper bound 0.097%) | `make accuracy`, 51f6499 |
 | Target 4, largest outcome latency after the burst end, over every top-level test | under 20,000 clocks | 15,005 clocks (top_slow_edges, output held) | `make test`, 6cbad1b |
 | Mutants, every row of the table | every one killed or proved equivalent, at most two waived | The whole table runs in `.ci/run`. On the rewritten RTL, every row run was killed or proved equivalent but M28 and M66 (open) and the waived M48 and M56 (doc/verification.rst, section 3) | `make mutants`, this commit |
-| Formal proofs of the job queue and context manager | proven | FORMAL | `make formal`, FORMALCOMMIT |
+| Formal proofs of the job queue and context manager | proven | 12 tasks at four and eight contexts proven for all depths or reached, the deadline rule and free bound held to depths 36 and 34, both harness simulations and every equivalence check passed, 374 s with 3 jobs | `make formal`, 6cbad1b |
 | Line and branch coverage of every module | at least 90% | Every module at 90% or more of its line points on 4cdb861, over the unit tests and 4 of the 42 top-level tests of that release (doc/verification.rst, section 2) | `make coverage`, 4cdb861 |
 | Cells of each unit at synthesis | the architecture's budgets | Not synthesized on this release's RTL. Generic gate counts give about 151,000 for the timing engine (100,000), 332,000 for the tracker (200,000), 182,000 for the estimator (150,000) and 141,000 for the demapper (150,000) | `make synth-units` not run |
 | `.ci/run` on a clean clone, 8 cores and 2 cores | under 30 and 120 minutes | CITIME | `.ci/run` |
@@ -125,7 +125,7 @@ listed in `dv/known_failures.txt` fail and do not fail CI.
 15. RTL files above about 600 lines of logic remain (the detector, context manager, scheduler, decoder lane group, decoder, job queue and the tracker's top), because they were not split in this release.
 16. Mutants M66 and M28 survive and are open: M66's proof pair no longer elaborates on the rewritten tap correlator, and M28's fault writes past an array's end, which is argued and not proved harmless. M48 and M56 use both waivers.
 17. The job queue's deadline rule and the region pool's free bound are checked to depths 36 and 34 only, not proved for all depths.
-18. `make formal` and `make coverage` are not part of `.ci/run`, because with the mutants' equivalence checks they would take CI past its half-hour aim. The last coverage figures are from an earlier release (doc/verification.rst).
+18. `make coverage` is not part of `.ci/run` and was not run on this release, because its single build with coverage did not finish in the session. The last coverage figures are from an earlier release (doc/verification.rst).
 19. `.ci/run` has not been timed on two cores.
 20. The phase tracker serves first the contexts whose symbol region nears full, tested with up to 25 bursts written at one symbol a clock. No test fills more regions at once.
 21. A burst whose carrier stops right after its last sample can wait for samples that never come and end by the watchdog, because the timing engine reads ring words ahead.
