@@ -97,11 +97,11 @@ doc/signoff.rst.
 | Target 3, missed detection at the QPSK 1/3 1% point | under 1% | 7 of 3,072 (0.23%, 95% upper bound 0.43%) | `make accuracy`, 51f6499 |
 | Target 3, false detection on empty slots at the same point | under 0.1% | 0 of 3,072 (95% upper bound 0.097%) | `make accuracy`, 51f6499 |
 | Target 4, largest outcome latency after the burst end, over every top-level test | under 20,000 clocks | 15,005 clocks (top_slow_edges, output held) | `make test`, 6cbad1b |
-| Mutants, every row of the table | every one killed or proved equivalent, at most two waived | The whole table runs in `.ci/run`. On the rewritten RTL, every row run was killed or proved equivalent but M28 and M66 (open) and the waived M48 and M56 (doc/verification.rst, section 3) | `make mutants`, this commit |
-| Formal proofs of the job queue and context manager | proven | 12 tasks at four and eight contexts proven for all depths or reached, the deadline rule and free bound held to depths 36 and 34, both harness simulations and every equivalence check passed, 374 s with 3 jobs | `make formal`, 6cbad1b |
+| Mutants, every row of the table | every one killed or proved equivalent, at most two waived | 85 rows: 71 killed, 10 proved equivalent by checks run in the same target, M48 and M56 waived, M28 and M66 open (known issue 16), 81 passed and 0 failed (doc/verification.rst, section 3) | `make mutants` in `.ci/run`, 975f889 |
+| Formal proofs of the job queue and context manager | proven | 12 tasks at four and eight contexts proven for all depths or reached, the deadline rule and free bound held to depths 36 and 34, both harness simulations and every equivalence check passed, 374 s with 3 jobs, and 571 s with 2 jobs inside `.ci/run` on 975f889 | `make formal`, 6cbad1b |
 | Line and branch coverage of every module | at least 90% | Every module at 90% or more of its line points on 4cdb861, over the unit tests and 4 of the 42 top-level tests of that release (doc/verification.rst, section 2) | `make coverage`, 4cdb861 |
 | Cells of each unit at synthesis | the architecture's budgets | Not synthesized on this release's RTL. Generic gate counts give about 151,000 for the timing engine (100,000), 332,000 for the tracker (200,000), 182,000 for the estimator (150,000) and 141,000 for the demapper (150,000) | `make synth-units` not run |
-| `.ci/run` on a clean clone, 8 cores and 2 cores | under 30 and 120 minutes | CITIME | `.ci/run` |
+| `.ci/run` on a clean clone with an empty HOME, 8 cores and 2 cores | under 30 and 120 minutes | 16.6 minutes on 8 cores with a cold compiler cache, lint, test, mutants, formal and elab all passing. Not measured on two cores (known issue 19) | `.ci/run`, 975f889 |
 
 ## Known issues
 
