@@ -47,7 +47,7 @@ runs on one 96 MHz clock and targets IHP SG13G2 with its SRAM macros.
   pilot phase tracking with slip repair, and max-log demapping.
 - NR base graph 2 decoding for all 18 lifting sizes in four lane groups, with early stop.
 - Every outcome and reason at the ports, a per-job watchdog, plan swaps at the superframe pulse,
-  and SECDED with error logging in every memory, the per-context state RAMs included.
+  and SECDED with error logging in the plan, ring, detector, symbol, LLR, decoder and state RAMs.
 - Macro read data registered beside each macro and every memory read response sent from a
   register after its SECDED decode.
 - Per-context state of the timing engine, phase tracker and demapper in state RAMs with SECDED
@@ -126,7 +126,7 @@ listed in `dv/known_failures.txt` fail and do not fail CI.
 16. Mutants M66 and M28 survive and are open: M66's proof pair no longer elaborates on the rewritten tap correlator, and M28's fault writes past an array's end, which is argued and not proved harmless. M48 and M56 use both waivers.
 17. The job queue's deadline rule and the region pool's free bound are checked to depths 36 and 34 only, not proved for all depths.
 18. `make coverage` is not part of `.ci/run` and was not run on this release, because its single build with coverage did not finish in the session. The last coverage figures are from an earlier release (doc/verification.rst).
-19. `.ci/run` has not been timed on two cores.
+19. `.ci/run` has not been timed on two cores, because such a run needs more time than this session had left.
 20. The phase tracker serves first the contexts whose symbol region nears full, tested with up to 25 bursts written at one symbol a clock. No test fills more regions at once.
 21. A burst whose carrier stops right after its last sample can wait for samples that never come and end by the watchdog, because the timing engine reads ring words ahead.
 22. The slip margin's 95% upper bounds reach 1.4e-5 false slips per boundary at QPSK 12 and 20 dB with the tests' phase noise, against the architecture's 1e-5 (doc/results.rst, section 4).
