@@ -514,15 +514,16 @@ def run_test(name, folder, probe):
         raise SystemExit(f"no test {name}")
     folder = os.path.abspath(folder)
     subprocess.run([os.path.join(ROOT, "scripts", "sim.sh"), found[0], folder], check=False)
-    if not os.path.exists(os.path.join(folder, "obj", "sim")):
-        raise SystemExit(f"{name} did not build, see {folder}/build.log")
+    simulator = os.path.join(folder, "top", "obj", "sim")
+    if not os.path.exists(simulator):
+        raise SystemExit(f"{name} did not build, see {folder}/top/build.log")
 
     # Same seed as scripts/sim.sh
     checksum = subprocess.run(["cksum"], input=name.encode(), capture_output=True, check=True)
     seed = int(checksum.stdout.split()[0]) % 100000 + 1
     with open(os.path.join(folder, "probe_run.log"), "w") as log:
-        subprocess.run([os.path.join(folder, "obj", "sim"), "+verilator+rand+reset+2", f"+verilator+seed+{seed}",
-                        f"+CASE_DIR={folder}", f"+ROOT={ROOT}", f"+PROBE={os.path.abspath(probe)}"],
+        subprocess.run([simulator, "+verilator+rand+reset+2", f"+verilator+seed+{seed}", f"+CASE_DIR={folder}",
+                        f"+ROOT={ROOT}", f"+PROBE={os.path.abspath(probe)}", f"+TEST={name}"],
                        cwd=folder, stdout=log, stderr=subprocess.STDOUT, check=False)
 
 

@@ -491,19 +491,15 @@ def full_load_scenario(esn0_db, slots, seed):
 
 
 def build_simulator(build):
-    """Builds the accuracy testbench once, with the flags of scripts/sim.sh."""
+    """Builds the shared top-level testbench once, as scripts/sim.sh does."""
     os.makedirs(build, exist_ok=True)
-    obj = os.path.join(build, "obj")
-    if os.path.exists(os.path.join(obj, "sim")) and not os.environ.get("RBD_REBUILD"):
-        return os.path.join(obj, "sim")
-    test = os.path.join(ROOT, "dv", "long", SIM_TEST)
-    command = ["verilator", "--binary", "-j", "4", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
-               "--x-assign", "unique", "--x-initial", "unique", "-CFLAGS", f"-I{ROOT}/dv/model", "-MAKEFLAGS", "OPT_FAST=-O1",
-               "-f", "rtl/common.f", "-f", os.path.join(test, "files.f"), os.path.join(test, f"tb_{SIM_TEST}.sv"),
-               "--top-module", f"tb_{SIM_TEST}", "--Mdir", obj, "-o", "sim"]
+    simulator = os.path.join(build, "top", "obj", "sim")
+    if os.path.exists(simulator) and not os.environ.get("RBD_REBUILD"):
+        return simulator
     with open(os.path.join(build, "build.log"), "w") as log:
-        subprocess.run(command, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT, check=True)
-    return os.path.join(obj, "sim")
+        subprocess.run([os.path.join(ROOT, "scripts", "sim.sh"), "--top", os.path.join(build, "top")],
+                       cwd=ROOT, stdout=log, stderr=subprocess.STDOUT, check=True)
+    return simulator
 
 
 def finished_run(case, out):
@@ -539,7 +535,7 @@ def run_simulation(job):
     begin = time.time()
     with open(os.path.join(out, "run.log"), "w") as log:
         code = subprocess.run([simulator, "+verilator+rand+reset+2", f"+verilator+seed+{case['seed']}",
-                               f"+CASE_DIR={out}"], cwd=out, stdout=log, stderr=subprocess.STDOUT).returncode
+                               f"+CASE_DIR={out}", f"+TEST={SIM_TEST}"], cwd=out, stdout=log, stderr=subprocess.STDOUT).returncode
     seconds = time.time() - begin
     with open(os.path.join(out, "seconds.txt"), "w") as handle:
         handle.write(f"{code} {seconds:.1f}\n")
