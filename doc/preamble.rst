@@ -327,8 +327,8 @@ The step removes the ambiguity of each lag with the estimate of the one before. 
 at the detected hypothesis before the timing is known, and at a timing offset of τ symbols the
 unique word's intersymbol interference turns their angles by about −3.3·10^−3·τ turns per symbol,
 which is −8.5·10^−4 at a quarter symbol. The reported frequency therefore adds 27·o, where o is
-the fine offset of section 4.7 in Q5.10 samples, which removes that bias to within 2·10^−5 turns
-per symbol for τ within ±0.25:
+the fine offset of section 4.7 in Q5.10 samples, which removes that bias to within 3·10^−4 turns
+per symbol (20 LSB of the result) for τ within ±0.25 and offsets within ±5 % of the symbol rate:
 
 freq = (f + 27·o + 128) >> 8 in 16 bits (Q0.16, turns per symbol),
 
