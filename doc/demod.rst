@@ -227,12 +227,14 @@ The next strobe is (p, f) + 2 samples − u/2^16, computed as the 48-bit word 2^
 minus u (sign-extended), modulo 2^48. The loop state becomes that strobe, I', (y_on_i, y_on_q) and
 k + 1. A limit of half a sample on u keeps the advance between 1.5 and 2.5 samples a symbol.
 
-The LOOP reset value sets Kp to 7 and Ki to 15, which turns the integral path off, because with
-any integral path the timing wanders over a long burst at Es/N0 of 0 to 3 dB. Without it, a symbol
-rate offset leaves a timing error that grows with the offset (about 0.04 samples at 20 ppm by the
-end of a 2,538-symbol burst in a model of the loop arithmetic). Software can set an integral shift
-where terminals have larger clock offsets. With both shifts at 15 the strobes follow the
-feedforward estimate exactly.
+The LOOP reset value sets Kp to 7 and Ki to 15, which turns the integral path off. With an integral
+shift below 13, long QPSK 1/3 bursts fail at an Es/N0 of 0.5 dB. The proportional path alone tracks
+a symbol rate offset of up to ±100 ppm and leaves a timing error that grows with the offset. At
+±100 ppm the error at the end of a 4,096-symbol burst is about 0.35 samples, and at most
+0.5 samples at 0 dB, in the fixed-point model. Software can set an integral shift of 13 or 14 where
+terminals have larger clock offsets. With both shifts at 15 the strobes follow the feedforward
+estimate exactly. The supported shifts are given with the LOOP register (interface specification,
+section 12.1).
 
 3.7 Symbol output
 -----------------

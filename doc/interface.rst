@@ -839,7 +839,10 @@ registers are listed in the following table.
      - LOOP
      - RW
      - 0xF7
-     - Timing loop gains as right shifts, bits 3:0 proportional and 7:4 integral
+     - Timing loop gains as right shifts, bits 3:0 proportional (Kp) and 7:4 integral (Ki), with
+       15 turning a path off. Every value is accepted, but only Kp 5 to 8 with Ki 13 to 15 is
+       supported, and other values must not be written. At the reset value the loop tracks
+       symbol rate offsets up to ±100 ppm (demodulator specification, section 3.6)
    * - 0x030
      - NOISE
      - RW
