@@ -234,6 +234,9 @@ Then the banks are exchanged and the walk restarts at entry 0 of the new active 
 already started continue on the copy of their entry held in their context, so no slot ever uses
 entries from two plans. The swap freezes the count of the bank that becomes active.
 
+The swap request is set in the clock after the edge that completes the PLAN_CTRL write. A
+superframe pulse sampled at that edge flushes the old entries without the swap, which then waits
+for the next pulse.
 From the clock in which the swap request is set until the flush and the exchange have finished,
 writes to the shadow bank and to the shadow count are refused with ``pslverr`` and change nothing.
 The swap-pending and flushing status bits show this window. A swap-done interrupt is raised when
@@ -266,6 +269,7 @@ like every other outcome.
    * - plan overlap
      - The nominal start lies before the end of the carrier's previous burst
 
+An entry that fails several rules reports the first of them in the order of the table.
 The rate rule rejects an entry whose code cannot carry its payload. The overlap rule keeps two
 contexts from reading the same samples as two bursts.
 
@@ -274,8 +278,11 @@ the other plan reasons. Its report gives the bank and the entry index and marks 
 word as unknown (sections 10.2 and 11). Every field of an unknown word reads as zero in the report
 and in the status word, so an unknown word 0 gives slot and carrier zero and an unknown word 2
 gives terminal zero. Fields of the other words are reported as read. An entry whose word 0 is
-unknown is not counted in the statistics, because its carrier is not known. Such an entry keeps
-reason plan ECC when it is walked during a flush.
+unknown is not counted in the statistics, because its carrier is not known.
+
+An entry walked during a flush (section 5.2) ends late (superframe ended) whatever its fields, so
+an entry that would fail validation reports no plan reason. The exception is an entry with an
+uncorrectable word, which keeps reason plan ECC.
 
 6. Burst format
 ===============
@@ -507,7 +514,8 @@ given in the following table, with their codes.
      - late
      - 10
      - slot missed
-     - The entry's slot ended before the burst could start
+     - The entry's slot ended before the burst could start, also when ``slot_count`` skipped the
+       slot
    * - 4
      - late
      - 11
@@ -1071,8 +1079,13 @@ table.
      - A write accepted before the clock in which the swap request is set lands in the bank that
        becomes active. From that clock until the exchange, shadow writes are refused with pslverr.
    * - Swap request and superframe pulse in the same clock
-     - The swap is pending from that clock and takes effect at the same pulse, after the flush.
-       Software must set the request earlier to be sure of a given superframe.
+     - The swap is pending from that clock and takes effect at the same pulse, after the flush. A
+       pulse one clock earlier, at the edge that completes the PLAN_CTRL write, leaves the swap for
+       the next pulse (section 5.2). Software must set the request earlier to be sure of a given
+       superframe.
+   * - Swap request during the flush of a pulse that had no swap pending
+     - The swap stays pending after the flush, with shadow writes refused, and takes effect at the
+       next pulse.
    * - Scrub write-back and a functional or APB write to the same word
      - The write wins. A write that reaches the word after the scrubber read it cancels the
        write-back.
