@@ -458,22 +458,23 @@ given in the following table, with their codes.
      - decoded
      - 0
      - none
-     - Zero syndrome and CRC pass
+     - The decoder met the stop rule and the CRC passed
    * - 1
      - CRC fail
      - 0
      - none
-     - Zero syndrome and CRC mismatch
+     - The decoder met the stop rule and the CRC did not match
    * - 2
      - not converged
      - 1
      - iteration maximum
-     - The iteration maximum register was reached
+     - ITER_MAX iterations ran without meeting the stop rule
    * - 2
      - not converged
      - 2
      - iteration budget
-     - The carrier's share and the shared remainder of the superframe budget were reached
+     - The job's cap was set by its carrier's share and the shared remainder of the superframe
+       budget, and was reached without meeting the stop rule
    * - 2
      - not converged
      - 3
@@ -550,6 +551,18 @@ An uncorrectable memory error ends only the burst that owns the word. A burst's 
 LLR chunk never reads the old contents, so an error left in a free region by an earlier owner
 cannot end a later burst.
 
+The stop rule is met by the first full iteration in which every check is satisfied and no APP
+update changes the sign of its hard decision. An APP holds its channel LLR before its first update.
+A check counts as unsatisfied when an APP of its row is exactly zero after its update, so a block
+whose LLRs are all zero never meets the rule and ends not converged. With ITER_MAX 1, only a burst
+whose first iteration changes no hard decision can be decoded.
+
+At each superframe pulse, and once after reset, every carrier's share is set to ITER_SHARE and the
+shared remainder to ITER_BUDGET − 16 · ITER_SHARE, or zero if that is negative. A job's iteration
+cap is charged to its carrier's share first and then to the remainder. The iterations that the job
+does not run go back to the remainder, up to what it paid, and the rest to the share, but only
+within the superframe that paid for them. A change of either register applies from the next pulse.
+
 10. Output stream
 =================
 
@@ -568,7 +581,9 @@ stable while ``tvalid`` is high and ``tready`` is low.
 
 The status words wait in a 16-entry queue. When it holds 12 words the decoder output is stalled
 until the queue drains. When it holds 15, a status word for an outcome other than decoded is
-dropped and counted in ``STREAM_LOST``. The status FIFO still records every outcome.
+dropped and counted in ``STREAM_LOST``. With the stream stalled, 17 status words are therefore
+held (15 in the queue, one in the framer and one on the output beat) before a further word is
+dropped. The status FIFO still records every outcome.
 
 10.2 Status word
 ----------------
@@ -738,17 +753,24 @@ estimates, floored at −3 dB. The limits are given in the following table.
      - Equal to the number of cycle slips that the testbench applied to the burst
      - None
 
-For frequency and timing, σ is the modified Cramér-Rao bound (MCRB). Each estimator must stay
-within 2 × MCRB in variance (preamble detector and estimator specification, section 6), so the
-difference of two estimates from the same samples has a standard deviation of at most 2σ, and
-the limit is four of those. The extra 2 LSB cover quantization, and the extra 0.125 samples
-cover the bias of the parabolic timing interpolation. For Es/N0, σ is the spread of one
-data-aided estimate over the preamble. Both estimates share the preamble noise but not the timing
-and phase that they are formed with, so their difference is held to four times the spread of one,
-as in the demapper test. Above 20 dB both estimates are set by implementation noise rather than
-by the channel, so only a floor is checked and no upper limit applies. The decoder is bit-exact
-with the model for equal channel LLRs, but the LLRs differ slightly, so the iteration count is
-compared loosely.
+For frequency and timing, σ is the modified Cramér-Rao bound (MCRB). The preamble estimator's
+timing and phase must stay within 2 × MCRB in variance at the preamble Es/N0 of the 1%
+packet-error points of QPSK 1/3 and 16APSK 2/3, and the frequency is held to the same factor. The phase is ``est.phase``, the
+phase at the preamble centre with which the tracker starts to demodulate the burst. An estimate
+more than one sample from the true start comes from a detection at a wrong hypothesis and is
+counted apart, outside the variance. So the difference of two estimates from the same samples has
+a standard deviation of at most 2σ, and the limit is four of those. The extra 2 LSB cover
+quantization, and the extra 0.125 samples cover the bias of the parabolic timing interpolation.
+The variances were measured only at −0.5 dB, near the QPSK 1/3 point, by the preamble estimator
+testbench (measured results, section 2). They were not measured at the 16APSK 2/3 point, and the
+frequency variance was not compared with the MCRB.
+
+For Es/N0, σ is the spread of one data-aided estimate over the preamble. Both estimates share the
+preamble noise but not the timing and phase that they are formed with, so their difference is held
+to four times the spread of one, as in the demapper test. Above 20 dB both estimates are set by
+implementation noise rather than by the channel, so only a floor is checked and no upper limit
+applies. The decoder is bit-exact with the model for equal channel LLRs, but the LLRs differ
+slightly, so the iteration count is compared loosely.
 
 The power field is 10 log10(A² / 512²). A is the symbol amplitude estimated over the preamble and
 the pilots ahead of the first data symbol, after the interpolator's gain of 512 over the plan
@@ -796,7 +818,7 @@ registers are listed in the following table.
      - CTRL
      - RW
      - 0x2
-     - Bit 0 enable, bit 1 scrub enable
+     - Bit 0 enable, a flag for software with no effect on the block, bit 1 scrub enable
    * - 0x008
      - CARRIER_EN
      - RW
@@ -832,12 +854,12 @@ registers are listed in the following table.
      - ITER_BUDGET
      - RW
      - 0xFFFFF
-     - Decoder iterations per superframe, all carriers
+     - Decoder iterations per superframe, all carriers (section 9)
    * - 0x024
      - ITER_SHARE
      - RW
      - 0xFFFF
-     - Iterations per superframe reserved for each carrier
+     - Iterations per superframe reserved for each carrier (section 9)
    * - 0x028
      - NORM
      - RW
@@ -948,7 +970,8 @@ registers are listed in the following table.
      - STATS
      - RO
      - 0
-     - Outcome count of carrier c and outcome o at 0x400 + 32c + 4o, saturating
+     - Outcome count of carrier c and outcome o at 0x400 + 32c + 4o, saturating. Words 6 and 7
+       of each carrier's block are unmapped and answer with pslverr
    * - 0x4000 to 0x5FFC
      - PLAN_SHADOW
      - RW
