@@ -283,7 +283,7 @@ The findings, their severity, their fix and their coverage are given in the foll
        fixed-point model, where it was found.
      - high
      - The reported frequency adds 27 times the fine offset (Q5.10 samples) in Q0.24, which
-       leaves under 2·10^−5 turns per symbol for τ within ±0.25. The tap derotation keeps the
+       leaves under 3·10^−4 turns per symbol for τ within ±0.25 and offsets within ±5%. The tap derotation keeps the
        uncorrected value.
      - Estimator unit test, rms frequency error at 20 dB 9.0·10^−5 turns per symbol (from
        4.67·10^−4) and at −0.5 dB 2.09·10^−3 (from 2.18·10^−3).

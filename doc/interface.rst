@@ -267,7 +267,8 @@ like every other outcome.
    * - plan rate
      - The effective rate K'/E lies outside 1/5 to 4/5
    * - plan overlap
-     - The nominal start lies before the end of the carrier's previous burst
+     - The nominal start lies before the end of the carrier's previous burst, which is the last
+       entry of the carrier whose detection window was opened
 
 An entry that fails several rules reports the first of them in the order of the table.
 The rate rule rejects an entry whose code cannot carry its payload. The overlap rule keeps two
@@ -614,7 +615,9 @@ The fields of the 64-bit status word are given in the following table.
      - Reason code (section 9)
    * - 49:44
      - iterations
-     - Decoder iterations run, zero if the burst was not decoded
+     - Decoder iterations run for a burst whose decoding finished (decoded, CRC fail or not
+       converged), zero for every other outcome, including a burst killed or ended by a memory
+       error while it was decoded
    * - 57:50
      - bytes
      - Payload bytes sent ahead of this word, zero unless decoded
@@ -670,7 +673,7 @@ removes nothing. The report fields are given in the following table.
    * - 1
      - 26:21
      - iterations
-     - Decoder iterations
+     - Decoder iterations, as in the status word
    * - 1
      - 31:27
      - slips
