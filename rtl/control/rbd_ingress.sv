@@ -464,8 +464,11 @@ module rbd_ingress
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(window_valid));
   assert property (@(posedge clk) disable iff (!rst_n)
       take_sample |-> !(hold_active[power_carrier] && hold_distance[SCOUNT_W-1]));
+  // The ring count never leads the input count, taken modulo the count range
   for (genvar c = 0; c < CARRIERS; c++) begin : g_count
-    assert property (@(posedge clk) disable iff (!rst_n) sample_count[c] <= raw_count[c]);
+    logic [SCOUNT_W-1:0] count_lead;
+    assign count_lead = raw_count[c] - sample_count[c];
+    assert property (@(posedge clk) disable iff (!rst_n) !count_lead[SCOUNT_W-1]);
   end
 `endif
 

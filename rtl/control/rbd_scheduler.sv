@@ -471,7 +471,8 @@ module rbd_scheduler
 
   // Head evaluation, one clock behind the queue state. A carrier whose head
   // was just taken is skipped for one clock, because its flags still belong
-  // to the old head.
+  // to the old head. Slot and sample counts wrap, so every compare takes the
+  // sign of their difference.
   logic [CARRIERS-1:0] head_nonempty;
   logic [CARRIERS-1:0] head_known;
   logic [CARRIERS-1:0] head_reached;
@@ -489,11 +490,13 @@ module rbd_scheduler
     end else begin
       for (int c = 0; c < CARRIERS; c++) begin
         logic [QUEUE_ADDR_W-1:0] addr;
+        logic [SLOT_W-1:0] slot_ahead;
         addr = {CARRIER_W'(unsigned'(c)), queue_head[c]};
+        slot_ahead = slot_count - queue_slot[addr];
         head_nonempty[c] <= queue_count[c] != '0;
         head_known[c]    <= slot_base_valid[c] && slot_base_slot[c] == queue_slot[addr];
-        head_reached[c]  <= slot_count >= queue_slot[addr];
-        head_passed[c]   <= slot_count > queue_slot[addr];
+        head_reached[c]  <= !slot_ahead[SLOT_W-1];
+        head_passed[c]   <= !slot_ahead[SLOT_W-1] && slot_ahead != '0;
       end
     end
   end
@@ -517,10 +520,13 @@ module rbd_scheduler
   } event_e;
 
   logic   [ CARRIERS-1:0] head_due;
+  logic   [ CARRIERS-1:0] head_overlap;
   logic   [ CARRIERS-1:0] event_request;
   logic   [ CARRIERS-1:0] event_grant;
   logic   [CARRIER_W-1:0] event_carrier;
   logic   [ SCOUNT_W-1:0] last_end      [CARRIERS];
+  logic   [ CARRIERS-1:0] last_end_valid;
+  logic   [ CARRIERS-1:0] last_end_old;
   logic   [ SCOUNT_W-1:0] samples_seen  [CARRIERS];
   event_e                 event_kind;
 
@@ -534,9 +540,19 @@ module rbd_scheduler
     end
   end
 
+  // The last burst end of a carrier is forgotten once the carrier is a
+  // quarter of the count range past it, which no sample step can jump over,
+  // so a stale end never reaches the half range and looks ahead again.
   always_comb begin
     for (int c = 0; c < CARRIERS; c++) begin
-      head_due[c] = head_nonempty[c] && head_known[c] && samples_seen[c] > head_start[c];
+      logic [SCOUNT_W-1:0] start_passed;
+      logic [SCOUNT_W-1:0] start_after_end;
+      start_passed = samples_seen[c] - head_start[c];
+      start_after_end = head_start[c] - last_end[c];
+      head_due[c] = head_nonempty[c] && head_known[c] && !start_passed[SCOUNT_W-1]
+          && start_passed != '0;
+      head_overlap[c] = last_end_valid[c] && start_after_end[SCOUNT_W-1];
+      last_end_old[c] = 2'((samples_seen[c] - last_end[c]) >> (SCOUNT_W - 2)) == 2'b01;
       event_request[c] = head_nonempty[c] && !recent[c] && (flushing || head_due[c]
           || head_passed[c] || (head_reached[c] && (stall[c] || !ctrl.carrier_enable[c])));
     end
@@ -586,14 +602,16 @@ module rbd_scheduler
   // Queue state
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      recent <= '0;
+      recent         <= '0;
+      last_end_valid <= '0;
       for (int c = 0; c < CARRIERS; c++) begin
         queue_head[c]  <= '0;
         queue_count[c] <= '0;
         last_end[c]    <= '0;
       end
     end else begin
-      recent <= '0;
+      recent         <= '0;
+      last_end_valid <= last_end_valid & ~last_end_old;
       for (int c = 0; c < CARRIERS; c++) begin
         logic push;
         logic pop;
@@ -605,9 +623,10 @@ module rbd_scheduler
           recent[c]     <= 1'b1;
         end
       end
-      if (event_issue && event_kind == EVENT_START && head_start[event_carrier] >= last_end[event_carrier]) begin
+      if (event_issue && event_kind == EVENT_START && !head_overlap[event_carrier]) begin
         last_end[event_carrier] <= head_start[event_carrier]
             + SCOUNT_W'({head_len[event_carrier], 1'b0});
+        last_end_valid[event_carrier] <= 1'b1;
       end
     end
   end
@@ -652,7 +671,7 @@ module rbd_scheduler
   always_ff @(posedge clk) begin
     event_delay_kind[0]    <= event_kind;
     event_delay_start[0]   <= head_start[event_carrier];
-    event_delay_overlap[0] <= head_start[event_carrier] < last_end[event_carrier];
+    event_delay_overlap[0] <= head_overlap[event_carrier];
     for (int delay = 1; delay < DESC_LATENCY; delay++) begin
       event_delay_kind[delay]    <= event_delay_kind[delay-1];
       event_delay_start[delay]   <= event_delay_start[delay-1];

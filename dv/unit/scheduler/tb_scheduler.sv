@@ -18,7 +18,15 @@ module tb_scheduler;
   localparam int DISABLED_CARRIER = 12;
   localparam int GAP_CARRIER = 13;
   localparam int SILENT_CARRIER = 15;
-  localparam int WATCHDOG_CLOCKS = 60000;
+  localparam int WATCHDOG_CLOCKS = 200000;
+
+  // Wrap phases: a superframe across the slot count wrap, and carriers whose
+  // sample counts wrap 2,000 samples into the second slot of the first
+  // superframe
+  localparam logic [SLOT_W-1:0] WRAP_FIRST_SLOT = 32'hffff_fffe;
+  localparam logic [SCOUNT_W-1:0] NO_SAMPLE_WRAP = 32'h4000_0000;
+  localparam logic [SCOUNT_W-1:0] SAMPLE_WRAP = SCOUNT_W'(0) - SCOUNT_W'(2000)
+      - SCOUNT_W'((FIRST_SLOT + 1) * SLOT_SAMPLES);
 
   localparam int KIND_START = 0;
   localparam int KIND_MEM_ERROR = 1;
@@ -286,19 +294,31 @@ module tb_scheduler;
   // Carrier model
   // ==========================================================================
 
+  // With gradual counts a carrier's count stays at its slot base for a
+  // quarter of the slot before it moves to the middle of the slot
   logic [CARRIERS-1:0] silent;
   logic [  SLOT_W-1:0] slot_seen;
+  logic [SCOUNT_W-1:0] sample_offset;
+  logic                gradual;
+  int                  slot_age;
 
   always @(posedge clk) begin
+    logic [SCOUNT_W-1:0] base;
     slot_seen <= slot_count;
+    slot_age  <= slot_count != slot_seen ? 0 : slot_age + 1;
+    base = SCOUNT_W'(slot_count * SLOT_SAMPLES) + sample_offset;
     if (slot_count != slot_seen) begin
       for (int c = 0; c < CARRIERS; c++) begin
         if (!silent[c]) begin
-          slot_base[c]       <= SCOUNT_W'(slot_count * SLOT_SAMPLES);
+          slot_base[c]       <= base;
           slot_base_slot[c]  <= slot_count;
           slot_base_valid[c] <= 1'b1;
-          sample_count[c]    <= SCOUNT_W'(slot_count * SLOT_SAMPLES + SLOT_SAMPLES / 2);
+          sample_count[c]    <= gradual ? base : base + SCOUNT_W'(SLOT_SAMPLES / 2);
         end
+      end
+    end else if (gradual && slot_age == SLOT_CLOCKS / 4) begin
+      for (int c = 0; c < CARRIERS; c++) begin
+        if (!silent[c]) sample_count[c] <= base + SCOUNT_W'(SLOT_SAMPLES / 2);
       end
     end
   end
@@ -404,16 +424,22 @@ module tb_scheduler;
         errors++;
       end
       if (req.start && (int'(req.desc.slot) != base
-          || req.desc.nominal_start != SCOUNT_W'(base * SLOT_SAMPLES + 2 * line.offset))) begin
+          || req.desc.nominal_start
+          != SCOUNT_W'(base * SLOT_SAMPLES + 2 * line.offset) + sample_offset)) begin
         $display("ERROR: plan %0d entry %0d slot %0d start %0d", which, n, req.desc.slot,
                  req.desc.nominal_start);
         errors++;
       end
-      if (req.start && int'(slot_count) < base) begin
+      if (req.start && $signed(slot_count - SLOT_W'(base)) < 0) begin
         $display("ERROR: plan %0d entry %0d started before its slot", which, n);
         errors++;
       end
-      if (req.reason == RSN_INPUT_STALL && int'(slot_count) < base) begin
+      if (req.start && $signed(sample_count[line.carrier] - req.desc.nominal_start) <= 0) begin
+        $display("ERROR: plan %0d entry %0d started at sample %0h before its start %0h", which, n,
+                 sample_count[line.carrier], req.desc.nominal_start);
+        errors++;
+      end
+      if (req.reason == RSN_INPUT_STALL && $signed(slot_count - SLOT_W'(base)) < 0) begin
         $display("ERROR: plan %0d entry %0d stalled before its slot was reached", which, n);
         errors++;
       end
@@ -474,45 +500,38 @@ module tb_scheduler;
     swaps         = 0;
   endtask
 
-  initial begin
-    string case_dir;
-    if (!$value$plusargs("CASE_DIR=%s", case_dir)) $fatal(1, "CASE_DIR not given");
-    load_plan(0, {case_dir, "/plan_a.txt"});
-    load_plan(1, {case_dir, "/plan_b.txt"});
-
-    errors              = 0;
-    swaps               = 0;
-    sink_hold           = 1'b0;
-    ctrl                = '0;
-    ctrl.carrier_enable = ~(16'd1 << DISABLED_CARRIER);
-    slot_count          = SLOT_W'(FIRST_SLOT - 1);
-    sf_pulse            = 1'b0;
-    silent              = '0;
-    stall               = '0;
-    slot_base_valid     = '0;
-    for (int c = 0; c < CARRIERS; c++) begin
-      sample_count[c]   = '0;
-      slot_base[c]      = '0;
-      slot_base_slot[c] = '0;
-    end
-    clear_state();
-
-    // Reset under traffic, then a pulse in the first clock after reset
-    sf_base = FIRST_SLOT;
-    repeat (5) @(posedge clk);
-    rst_n <= 1'b1;
-    write_shadow(0);
-    repeat (3) @(posedge clk);
-    pulse(FIRST_SLOT);
-    repeat (40) @(posedge clk);
+  // Reset under traffic, then a pulse in the first clock after reset
+  task automatic reset_phase(input logic [SLOT_W-1:0] first_slot, input logic under_traffic);
     rst_n <= 1'b0;
-    repeat (4) @(posedge clk);
     clear_state();
+    silent          = '0;
+    stall           = '0;
+    slot_base_valid = '0;
+    sf_base         = int'(first_slot);
+    slot_count <= first_slot - 1'b1;
+    repeat (5) @(posedge clk);
+    if (under_traffic) begin
+      rst_n <= 1'b1;
+      write_shadow(0);
+      repeat (3) @(posedge clk);
+      pulse(int'(first_slot));
+      repeat (40) @(posedge clk);
+      rst_n <= 1'b0;
+      repeat (4) @(posedge clk);
+      clear_state();
+      slot_count <= first_slot - 1'b1;
+      repeat (2) @(posedge clk);
+    end
     write_shadow(0);
-    slot_count <= SLOT_W'(FIRST_SLOT - 1);
-    repeat (2) @(posedge clk);
     rst_n <= 1'b1;
-    pulse(FIRST_SLOT);
+    pulse(int'(first_slot));
+  endtask
+
+  // Both plans, then a swap to an empty plan, from the superframe at the
+  // first slot
+  task automatic run_plans(input string phase, input logic [SLOT_W-1:0] first_slot);
+    int phase_errors;
+    phase_errors = errors;
 
     // First superframe on plan A
     silent[SILENT_CARRIER] = 1'b1;
@@ -532,14 +551,14 @@ module tb_scheduler;
     end
 
     // Second superframe on plan B, then a swap to an empty plan
-    sf_base = FIRST_SLOT + 16;
+    sf_base = int'(first_slot) + 16;
     pulse(sf_base);
     repeat (SLOT_CLOCKS - 1) @(posedge clk);
     for (int index = 1; index < 6; index++) begin
       if (index == 3) write_empty_shadow();
       next_slot(index);
     end
-    sf_base = FIRST_SLOT + 22;
+    sf_base = int'(first_slot) + 22;
     pulse(sf_base);
     repeat (SLOT_CLOCKS) @(posedge clk);
 
@@ -560,7 +579,8 @@ module tb_scheduler;
       $display("ERROR: walk not idle on the empty plan");
       errors++;
     end
-    $display("%0d reports checked, %0d starts, %0d plan ECC", checked, started, ecc_reports);
+    $display("%s: %0d reports checked, %0d starts, %0d plan ECC", phase, checked, started,
+             ecc_reports);
     if (ecc_reports != 6) begin
       $display("ERROR: %0d plan ECC reports, expected 6", ecc_reports);
       errors++;
@@ -569,6 +589,43 @@ module tb_scheduler;
       $display("ERROR: %0d reports, expected %0d", checked, plan_size[0] + plan_size[1]);
       errors++;
     end
+    $display("%s: %0d errors", phase, errors - phase_errors);
+  endtask
+
+  initial begin
+    string case_dir;
+    if (!$value$plusargs("CASE_DIR=%s", case_dir)) $fatal(1, "CASE_DIR not given");
+    load_plan(0, {case_dir, "/plan_a.txt"});
+    load_plan(1, {case_dir, "/plan_b.txt"});
+
+    errors              = 0;
+    swaps               = 0;
+    sink_hold           = 1'b0;
+    ctrl                = '0;
+    ctrl.carrier_enable = ~(16'd1 << DISABLED_CARRIER);
+    sf_pulse            = 1'b0;
+    sample_offset       = '0;
+    gradual             = 1'b0;
+    for (int c = 0; c < CARRIERS; c++) begin
+      sample_count[c]   = '0;
+      slot_base[c]      = '0;
+      slot_base_slot[c] = '0;
+    end
+
+    reset_phase(SLOT_W'(FIRST_SLOT), 1'b1);
+    run_plans("plain counts", SLOT_W'(FIRST_SLOT));
+
+    // Slot count wrap, with sample counts clear of their own wrap
+    sample_offset = NO_SAMPLE_WRAP;
+    gradual       = 1'b1;
+    reset_phase(WRAP_FIRST_SLOT, 1'b0);
+    run_plans("slot count wrap", WRAP_FIRST_SLOT);
+
+    // Sample count wrap inside the second slot
+    sample_offset = SAMPLE_WRAP;
+    reset_phase(SLOT_W'(FIRST_SLOT), 1'b0);
+    run_plans("sample count wrap", SLOT_W'(FIRST_SLOT));
+
     if (errors != 0) $fatal(1, "TEST FAILED with %0d errors", errors);
     $display("TEST PASSED");
     $finish;
