@@ -507,7 +507,8 @@ given in the following table, with their codes.
      - late
      - 9
      - watchdog
-     - The watchdog bound passed after the detected burst end
+     - The watchdog bound passed after the detected burst end, or the context bound passed
+       before the burst end was reached
    * - 4
      - late
      - 10
@@ -540,8 +541,16 @@ that overlap it and no later ones. The watchdog of a burst is armed at most 20 c
 input accepts the sample at the detected burst end, because the carriers are checked in turn. It
 fires after the programmed bound, at most 19,500 clocks, and can then wait behind other commits for
 at most 129 clocks (an expiry and a claim for each other context, and one more claim), so every
-outcome is committed within 19,650 clocks of its burst's end. A silent
-carrier cannot hold a context, because the stall rule applies to started bursts too.
+outcome is committed within 19,650 clocks of its burst's end.
+
+Every context also has a bound that does not depend on its samples arriving, whatever STALL
+holds. A context whose burst end has not been reached 1,740,800 clocks after its allocation ends
+late with reason watchdog, and its outcome is committed within 1,741,200 clocks of the allocation.
+The bound is counted in steps of 1,024 clocks, so it can end a context from 1,739,776 clocks on.
+It holds the longest burst at 0.25 Msym/s with the late half of its detection window (1,575,936
+clocks) and the 20,000 clocks after its end, so it never ends a burst that is received in full. A
+context whose end is reached within the bound is armed and keeps only its watchdog. So a carrier
+that stops in mid-burst cannot hold a context, with stall detection on or off.
 
 An uncorrectable memory error ends only the burst that owns the word. A burst's first write to an
 LLR chunk never reads the old contents, so an error left in a free region by an earlier owner
@@ -813,7 +822,8 @@ registers are listed in the following table.
      - STALL
      - RW
      - 2,048
-     - Stall timeout in clocks, 0 turns stall detection off and 1 to 31 act as 32
+     - Stall timeout in clocks, 0 turns stall detection off and 1 to 31 act as 32. The context
+       bound of section 9 applies with every value
    * - 0x018
      - DEADLINE
      - RW

@@ -80,6 +80,11 @@ module rbd_context_mgr
   localparam int WIN_DEPTH = 4;
   localparam logic [WATCHDOG_W-1:0] WATCHDOG_LIMIT = WATCHDOG_W'(unsigned'(WATCHDOG_MAX));
 
+  // Context bound of 1,740,800 clocks, which holds the longest burst at
+  // 0.25 Msym/s with its detection window and the decode and report time
+  localparam int CONTEXT_BOUND_TICKS = 1700;
+  localparam int CONTEXT_BOUND_SLACK = 6 * CONTEXTS + 16;
+
   typedef logic [CTX_W-1:0] ctx_index_t;
 
   // ==========================================================================
@@ -236,8 +241,9 @@ module rbd_context_mgr
 
   assign expired_any = expiry_request != '0;
 
-  // Input stall found by the scan
+  // Input stall or context bound found by the scan
   logic     stall_pending;
+  logic     stall_overdue;
   rbd_tag_t stall_tag;
   logic     stall_live;
 
@@ -322,7 +328,7 @@ module rbd_context_mgr
       end
       SRC_STALL: begin
         decide_tag    = stall_tag;
-        decide_reason = RSN_INPUT_STALL;
+        decide_reason = stall_overdue ? RSN_WATCHDOG : RSN_INPUT_STALL;
       end
       SRC_SCHED: begin
         decide_has_context = 1'b0;
@@ -492,6 +498,7 @@ module rbd_context_mgr
   logic       [ CONTEXTS-1:0] reached;
   logic       [ CONTEXTS-1:0] reach_hit;
   logic       [ CONTEXTS-1:0] silent;
+  logic       [ CONTEXTS-1:0] overdue;
   logic                       arm;
   ctx_index_t                 arm_ctx;
   logic                       stall_found;
@@ -517,7 +524,7 @@ module rbd_context_mgr
       reach_hit[c] = live[c] && end_known[c] && ctx_carrier[c] == check_carrier_q
           && !ahead[REACH_W-1];
       silent[c]    = live[c] && !armed_flag[c] && !reached[c]
-          && (stall[ctx_carrier[c]] || !ctrl.carrier_enable[ctx_carrier[c]]);
+          && (stall[ctx_carrier[c]] || !ctrl.carrier_enable[ctx_carrier[c]] || overdue[c]);
     end
   end
 
@@ -551,18 +558,87 @@ module rbd_context_mgr
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       stall_pending <= 1'b0;
+      stall_overdue <= 1'b0;
       stall_tag     <= '0;
       armed_valid   <= 1'b0;
       armed         <= '0;
     end else begin
       if (!stall_pending && stall_found) begin
         stall_pending <= 1'b1;
+        stall_overdue <= overdue[stall_ctx];
         stall_tag     <= '{ctx: stall_ctx, gen: ctx_gen[stall_ctx]};
       end else if (stall_pending && (source == SRC_STALL || !stall_live)) begin
         stall_pending <= 1'b0;
       end
       armed_valid <= arm;
       armed       <= '{ctx: arm_ctx, gen: ctx_gen[arm_ctx]};
+    end
+  end
+
+  // ==========================================================================
+  // Context bound
+  // ==========================================================================
+
+  // A context whose burst end is not reached within CONTEXT_BOUND ticks of
+  // its allocation is ended by the stall scan with reason watchdog, so that
+  // no context waits on samples that never come, whatever STALL holds.
+  // Deadlines are kept in ticks of 1,024 clocks and compared one context per
+  // clock, and the bound is under half the tick range, so the sign of the
+  // difference is exact across a wrap of the tick count.
+  localparam int TICK_W = 10;
+  localparam int STAMP_W = 12;
+  localparam logic [STAMP_W-1:0] CONTEXT_BOUND = STAMP_W'(unsigned'(CONTEXT_BOUND_TICKS));
+  localparam ctx_index_t LAST_CONTEXT = ctx_index_t'(unsigned'(CONTEXTS - 1));
+
+  logic       [ TICK_W-1:0] tick_count;
+  logic       [STAMP_W-1:0] now_ticks;
+  logic       [STAMP_W-1:0] ctx_deadline [CONTEXTS];
+  ctx_index_t               scan_ctx;
+  ctx_index_t               scan_ctx_q;
+  logic                     scan_fresh;
+  logic       [STAMP_W-1:0] scan_deadline;
+  logic       [STAMP_W-1:0] scan_past;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tick_count <= '0;
+      now_ticks  <= '0;
+      scan_ctx   <= '0;
+    end else begin
+      tick_count <= tick_count + 1'b1;
+      if (tick_count == '1) now_ticks <= now_ticks + 1'b1;
+      scan_ctx <= scan_ctx == LAST_CONTEXT ? '0 : scan_ctx + 1'b1;
+    end
+  end
+
+  // A context allocated in the clock of its read has its new deadline
+  // written only behind it, so its first compare is skipped
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scan_ctx_q    <= '0;
+      scan_fresh    <= 1'b0;
+      scan_deadline <= '0;
+    end else begin
+      scan_ctx_q    <= scan_ctx;
+      scan_fresh    <= sched_alloc && free_ctx == scan_ctx;
+      scan_deadline <= ctx_deadline[scan_ctx];
+    end
+  end
+
+  assign scan_past = now_ticks - scan_deadline;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      overdue <= '0;
+      for (int c = 0; c < CONTEXTS; c++) ctx_deadline[c] <= '0;
+    end else begin
+      if (!scan_fresh && live[scan_ctx_q] && !armed_flag[scan_ctx_q] && !scan_past[STAMP_W-1]) begin
+        overdue[scan_ctx_q] <= 1'b1;
+      end
+      if (sched_alloc) begin
+        overdue[free_ctx]      <= 1'b0;
+        ctx_deadline[free_ctx] <= now_ticks + CONTEXT_BOUND;
+      end
     end
   end
 
@@ -717,6 +793,26 @@ module rbd_context_mgr
   for (genvar c = 0; c < CONTEXTS; c++) begin : g_bound
     assert property (@(posedge clk) disable iff (!rst_n)
         armed_age[c] <= 16'(unsigned'(WATCHDOG_MAX + 2 * CONTEXTS + 1)));
+  end
+
+  // A context not armed is ended within its bound. The scan, a stall
+  // commit of every other context and the waits of the armed ones come on
+  // top of the bound.
+  logic [21:0] unarmed_age[CONTEXTS];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int c = 0; c < CONTEXTS; c++) unarmed_age[c] <= '0;
+    end else begin
+      for (int c = 0; c < CONTEXTS; c++) begin
+        unarmed_age[c] <= live[c] && !armed_flag[c] ? unarmed_age[c] + 22'd1 : '0;
+      end
+    end
+  end
+
+  for (genvar c = 0; c < CONTEXTS; c++) begin : g_context_bound
+    assert property (@(posedge clk) disable iff (!rst_n)
+        unarmed_age[c] <= 22'(unsigned'(CONTEXT_BOUND_TICKS * 1024 + CONTEXT_BOUND_SLACK)));
   end
 
   // The expiry taken is one that has fired

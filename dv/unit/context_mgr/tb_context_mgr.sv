@@ -17,7 +17,19 @@ module tb_context_mgr;
   localparam int WATCHDOG = 200;
   localparam int SCAN_BOUND = CARRIERS + 4;  // one carrier checked per clock
   localparam int WAIT_LIMIT = 2000;
-  localparam int WATCHDOG_CLOCKS = 100000;
+  localparam int WATCHDOG_CLOCKS = 2200000;
+
+  // Context bound and the latest commit of a context it ends, from the
+  // allocation, and the first clock at which the bound can end it
+  localparam longint CONTEXT_BOUND = 1740800;
+  localparam longint CONTEXT_BOUND_EARLIEST = 1739776;
+  localparam longint CONTEXT_COMMIT_LIMIT = 1741200;
+
+  // Arming of the longest burst at 0.25 Msym/s (4,104 symbols with the late
+  // half of the window, 384 clocks each, and the last group), and its claim
+  // just inside the watchdog
+  localparam longint LONGEST_ARM = 1597000;
+  localparam int HEALTHY_CLAIM = 19000;
 
   // ==========================================================================
   // Clock, reset and DUT
@@ -543,6 +555,95 @@ module tb_context_mgr;
   endtask
 
   // ==========================================================================
+  // Context bound phase
+  // ==========================================================================
+
+  function automatic longint kill_time_of(rbd_tag_t tag);
+    foreach (kills[n]) if (kills[n].tag == tag) return kill_time[n];
+    return -1;
+  endfunction
+
+  // With stall detection off, a context whose samples stop before its end
+  // and one whose end never comes both end late with reason watchdog within
+  // the bound, and free their contexts. The longest healthy burst on another
+  // carrier still decodes.
+  task automatic bound_phase();
+    rbd_tag_t stopped;
+    rbd_tag_t no_end;
+    rbd_tag_t healthy;
+    longint   stopped_start;
+    longint   no_end_start;
+    longint   healthy_start;
+    longint   ended;
+    int       arms_before;
+    logic [SCOUNT_W-1:0] healthy_end;
+
+    stall         = '0;
+    ctrl.watchdog = 15'(WATCHDOG_MAX);
+    settle(20);
+    clear_model();
+
+    allocate(2, stopped);
+    stopped_start = now;
+    request_region(0, stopped, POOL_SYMBOL);
+    send_detected(stopped, 2, int'(sample_count[2]) + 8000);
+    sample_count[2] = sample_count[2] + SCOUNT_W'(300);
+    allocate(3, no_end);
+    no_end_start = now;
+    allocate(4, healthy);
+    healthy_start = now;
+    healthy_end   = sample_count[4] + SCOUNT_W'(8200);
+    send_detected(healthy, 4, int'(healthy_end));
+
+    // The healthy burst's end arrives late and its claim just inside the
+    // watchdog
+    arms_before = arms.size();
+    while (now < healthy_start + LONGEST_ARM) @(posedge clk);
+    sample_count[4] = healthy_end;
+    mark            = now;
+    while (arms.size() == arms_before) begin
+      @(posedge clk);
+      if (now - mark > SCAN_BOUND) $fatal(1, "TEST FAILED: longest burst never armed");
+    end
+    if (arms[arms.size()-1] != healthy) fail("longest burst armed tag");
+    settle(HEALTHY_CLAIM);
+    send_claim(1, healthy, OUT_DECODED, RSN_NONE);
+    settle(20);
+    expect_commit(healthy, OUT_DECODED, RSN_NONE, 1, "longest burst");
+
+    // Both stuck contexts end by the bound
+    while ((find_commit(stopped) < 0 || find_commit(no_end) < 0)
+           && now < stopped_start + CONTEXT_COMMIT_LIMIT + 1000) begin
+      @(posedge clk);
+    end
+    settle(100);
+    expect_commit(stopped, OUT_LATE, RSN_WATCHDOG, 1, "samples stopped, STALL 0");
+    expect_commit(no_end, OUT_LATE, RSN_WATCHDOG, 1, "end never given, STALL 0");
+    ended = kill_time_of(stopped);
+    if (ended >= 0 && (ended - stopped_start < CONTEXT_BOUND_EARLIEST
+        || ended - stopped_start > CONTEXT_COMMIT_LIMIT)) begin
+      fail($sformatf("stopped context ended %0d clocks after allocation", ended - stopped_start));
+    end
+    ended = kill_time_of(no_end);
+    if (ended >= 0 && (ended - no_end_start < CONTEXT_BOUND_EARLIEST
+        || ended - no_end_start > CONTEXT_COMMIT_LIMIT)) begin
+      fail($sformatf("context without end ended %0d clocks after allocation",
+                     ended - no_end_start));
+    end
+    if (kill_time_of(stopped) >= 0 && kill_time_of(no_end) >= 0) begin
+      $display("context bound: ended %0d and %0d clocks after allocation, bound %0d",
+               kill_time_of(stopped) - stopped_start, kill_time_of(no_end) - no_end_start,
+               CONTEXT_BOUND);
+    end
+
+    // Both contexts and the region are free again
+    if (u_dut.busy[stopped.ctx] || u_dut.busy[no_end.ctx]) fail("context bound: context not freed");
+    for (int r = 0; r < SYM_REGIONS; r++) begin
+      if (sym_owned[r]) fail($sformatf("context bound: region %0d still owned", r));
+    end
+  endtask
+
+  // ==========================================================================
   // Sequence
   // ==========================================================================
 
@@ -801,6 +902,9 @@ module tb_context_mgr;
     // Random traffic on every port; at the end every instance has ended once
     // and every region is free again
     random_phase();
+
+    // A bound for every context, whatever the stall timeout
+    bound_phase();
 
     if (errors != 0) $fatal(1, "TEST FAILED with %0d errors", errors);
     $display("%0d commits, %0d kills checked", commits.size(), kills.size());

@@ -147,7 +147,7 @@ against the unit. The abstractions are listed in the following table.
 |---|---|---|---|
 | Job queue | `head_late`, `deadline_cap`, `budget_cap` (deadline and budget arithmetic) | all | any head can be late and any cap can be chosen in any clock, while the queue's control stays exact |
 | Context manager | `reach_hit` (arming comparison) | all | any live context with an unarmed watchdog can be armed in any clock, including never |
-| Context manager | `silent` (stall scan) | all | an input-stall commit can be offered for any live unarmed context in any clock |
+| Context manager | `silent` (stall scan and context bound) | all | an input-stall or context-bound commit can be offered for any live unarmed context in any clock |
 | Context manager | `desc_read` (descriptor read) | all | the committed descriptor is any value, which the hold property still checks is held while stalled |
 | Context manager | `watchdog_count` | safety, safety8 | a watchdog can expire in any clock once armed |
 
@@ -171,6 +171,7 @@ following table lists every internal signal the harnesses read.
 | Context manager | invariants | `dropping`, `ctx_gen`, `ctx_carrier`, `pending_valid`, `pending_has_context`, `pending_tag`, `pending_outcome`, `pending_reason`, `commit_count`, `u_commit_fifo` (`level`, `read_index`, `write_index`, `store`), `u_region_pool` (`sym_held`, `llr_held`, `sym_free`, `llr_free`, `sym_region`, `llr_region`) |
 | Context manager | turn invariants | `watchdog_count`, `running`, `yield_ctx`, `yield_expiry`, `u_expiry_arbiter.priority_mask` |
 | Context manager | release task | `armed_age` (the counter of the unit's own release bound) |
+| Context manager | every task | `unarmed_age` (the counter of the unit's own context bound, which is removed) |
 | Context manager | abstractions | `reach_hit`, `silent`, `desc_read`, `watchdog_count` |
 
 ## 6. The units' own assertions
@@ -179,7 +180,10 @@ The proofs read a copy of `rtl/` made by `rbd_sva_copy.py`, without `SYNTHESIS`,
 assertions are in every task. A one-clock implication `A |-> B` is read as `!(A) || (B)`, which is
 the same property, and `$onehot0(x)` as `(x & (x - 1)) == 0`. The safety tasks prove them and every
 other task assumes them. The context manager's release bound (`g_bound`) counts clocks in which
-the commit port is stalled, so it is proved in the release task and left out of the others.
+the commit port is stalled, so it is proved in the release task and left out of the others. Its
+context bound (`g_context_bound`) holds only because the stall scan ends a context that passed its
+bound, and the scan is a free value in every task, so the bound is removed from every task and
+checked in simulation only, by the context manager unit test.
 
 Yosys cannot read the following assertions of the units under proof, which are blanked in the copy.
 `make formal` lists them after the results.
@@ -191,9 +195,9 @@ Yosys cannot read the following assertions of the units under proof, which are b
 | rtl/common/rbd_fifo.sv:116 | `out_valid && !out_ready \|=> $stable(out_data)` | `\|=>`, `$stable` | hold properties, for the same FIFOs |
 | rtl/common/rbd_ram_2p.sv:202 to 204 | no unknown enable or address | `$isunknown` | holds in a two-valued proof |
 | rtl/common/rbd_rr_arbiter.sv:55 | `!$isunknown(priority_mask)` | `$isunknown` | holds in a two-valued proof |
-| rtl/control/rbd_context_mgr.sv:727 | `claim_yield \|=> !claim_yield` | `\|=>` | context manager hold property |
-| rtl/control/rbd_context_mgr.sv:758 | commit held while stalled | `\|=>`, `$stable` | context manager hold property |
-| rtl/control/rbd_context_mgr.sv:762 | window request held while stalled | `\|=>`, `$stable` | context manager hold property |
+| rtl/control/rbd_context_mgr.sv:823 | `claim_yield \|=> !claim_yield` | `\|=>` | context manager hold property |
+| rtl/control/rbd_context_mgr.sv:854 | commit held while stalled | `\|=>`, `$stable` | context manager hold property |
+| rtl/control/rbd_context_mgr.sv:858 | window request held while stalled | `\|=>`, `$stable` | context manager hold property |
 
 The hold properties restate each `|=>` check as one expression over a registered copy of the
 previous clock's values, which is the same property, and the harness simulations run the `|=>`
