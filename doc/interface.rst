@@ -154,8 +154,8 @@ plus twice its start offset in symbols. A burst may arrive up to 8 symbols befor
 nominal start.
 
 Both counters wrap in service, ``slot_count`` after 2\ :sup:`32` slots and a carrier's sample count
-after 2\ :sup:`32` samples, and nothing changes at a wrap. Two slot counts, or two sample counts, are
-compared by their difference modulo 2\ :sup:`32` taken as a signed number, so they are ordered
+after 2\ :sup:`32` samples, and nothing changes at a wrap. Two slot counts, or two sample counts,
+are compared by their difference modulo 2\ :sup:`32` taken as a signed number, so they are ordered
 correctly while they lie less than half the counter range (2\ :sup:`31`) apart.
 
 5. Burst time plan
