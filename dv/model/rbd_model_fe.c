@@ -528,8 +528,12 @@ static gain_t burst_gain(int amplitude) {
   return gain;
 }
 
+/* Taps from the burst end on read zero */
+static long long tap_end;
+
 static long long sample_part(long long position, int part) {
-  cint_t x = sample_at((int)position);
+  cint_t x = {0, 0};
+  if (position < tap_end) x = sample_at((int)position);
   return part ? x.im : x.re;
 }
 
@@ -567,6 +571,7 @@ static void timing_engine(int length, const rbd_fe_cfg_t *cfg, rbd_fe_out_t *out
   long long previous_q = 0;
   int k;
 
+  tap_end = (long long)out->start_sample + 2LL * length;
   for (k = 0; k < length; k++) {
     long long position = strobe >> FRAC_BITS;
     long long mu = (strobe & 0xFFFF) >> MU_SHIFT;

@@ -107,12 +107,13 @@ module rbd_timing
 
   always_ff @(posedge clk) begin
     if (est_fire) begin
-      first_start          <= est.start_sample;
-      first_frac           <= est.start_frac;
-      first_burst          <= '0;
-      first_burst.length   <= est.desc.burst_len;
-      first_burst.kp_shift <= ctrl.loop_kp_shift;
-      first_burst.ki_shift <= ctrl.loop_ki_shift;
+      first_start            <= est.start_sample;
+      first_frac             <= est.start_frac;
+      first_burst            <= '0;
+      first_burst.length     <= est.desc.burst_len;
+      first_burst.end_sample <= est.end_sample[END_W-1:0];
+      first_burst.kp_shift   <= ctrl.loop_kp_shift;
+      first_burst.ki_shift   <= ctrl.loop_ki_shift;
     end
   end
 
@@ -167,6 +168,7 @@ module rbd_timing
       .start_tag          (est.tag),
       .start_carrier      (est.desc.carrier),
       .start_position     (est.start_sample),
+      .start_end          (est.end_sample),
       .start_ready        (fetch_start_ready),
       .advance_valid      (advance_valid),
       .advance_ctx        (advance_ctx),
@@ -351,14 +353,21 @@ module rbd_timing
   assign s_state = s_first ? first_state : loop_rd_data;
 
   // Five samples from two before the base sample, out of those that the
-  // store holds for the context
+  // store holds for the context. A tap at or past the burst end reads zero
+  // whether or not the carrier sent that sample, so the fetch never waits
+  // beyond the end and the symbols do not depend on what follows the burst.
   always_comb begin
+    logic [END_W-1:0] distance;
+    distance = s_state.loop.position[END_W-1:0] - s_state.burst.end_sample;
     for (int k = 0; k < TAPS; k++) begin
       logic [STORE_SAMPLE_W-1:0] index;
       logic [          IQ_W-1:0] iq;
+      logic [         END_W-1:0] beyond;
       index = s_state.loop.position[STORE_SAMPLE_W-1:0] - BASE_BACK[STORE_SAMPLE_W-1:0] +
           STORE_SAMPLE_W'(unsigned'(k));
       iq = store_words[index[STORE_SAMPLE_W-1:2]][IQ_W*int'(index[1:0])+:IQ_W];
+      beyond = distance - BASE_BACK[END_W-1:0] + END_W'(unsigned'(k));
+      if (!beyond[END_W-1]) iq = '0;
       s_tap_i[k] = sample_t'(iq[SAMPLE_W-1:0]);
       s_tap_q[k] = sample_t'(iq[IQ_W-1:SAMPLE_W]);
     end

@@ -19,6 +19,7 @@ module rbd_timing_fetch
     input  rbd_tag_t                                                 start_tag,
     input  logic             [       CARRIER_W-1:0]                  start_carrier,
     input  logic             [        SCOUNT_W-1:0]                  start_position,
+    input  logic             [        SCOUNT_W-1:0]                  start_end,
     output logic                                                     start_ready,
     input  logic                                                     advance_valid,
     input  logic             [        CTX_BITS-1:0]                  advance_ctx,
@@ -58,7 +59,6 @@ module rbd_timing_fetch
   localparam logic [SCOUNT_W-1:0] WAKE_SPAN = 1 << WAKE_W;
 
   localparam logic [SCOUNT_W-1:0] WORD_SAMPLES = RING_WORD_SAMPLES;
-  localparam logic [SCOUNT_W-1:0] OPEN_REACH = {2'b01, (SCOUNT_W - 2)'(0)};
   localparam ahead_t SLOTS_FULL = AHEAD_W'(SLOTS);
   localparam ahead_t NEAR_WORDS = AHEAD_W'(2);
   localparam ahead_t FAR_WORDS = AHEAD_W'(3);
@@ -142,6 +142,7 @@ module rbd_timing_fetch
   logic     [CTX_BITS-1:0] op_ctx;
   rbd_tag_t                op_tag;
   logic     [SCOUNT_W-1:0] op_value;
+  logic     [SCOUNT_W-1:0] op_start;
   logic                    op_read;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -176,6 +177,7 @@ module rbd_timing_fetch
     op_ctx   = grant_ctx;
     op_tag   = '{ctx: grant_ctx, gen: ctx_gen[grant_ctx]};
     op_value = '0;
+    op_start = start_position;
     if (reach_pending) begin
       op_kind  = OP_REACH;
       op_ctx   = reach_pending_tag.ctx;
@@ -185,7 +187,7 @@ module rbd_timing_fetch
       op_kind  = OP_START;
       op_ctx   = start_tag.ctx;
       op_tag   = start_tag;
-      op_value = start_position;
+      op_value = start_end;
     end
   end
 
@@ -200,6 +202,7 @@ module rbd_timing_fetch
   logic     [OP_STAGES-1:0][CTX_BITS-1:0] stage_ctx;
   rbd_tag_t                               stage_tag   [OP_STAGES];
   logic     [OP_STAGES-1:0][SCOUNT_W-1:0] stage_value;
+  logic     [OP_STAGES-1:0][SCOUNT_W-1:0] stage_start;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -215,11 +218,13 @@ module rbd_timing_fetch
     stage_ctx[0]   <= op_ctx;
     stage_tag[0]   <= op_tag;
     stage_value[0] <= op_value;
+    stage_start[0] <= op_start;
     for (int s = 1; s < OP_STAGES; s++) begin
       stage_kind[s]  <= stage_kind[s-1];
       stage_ctx[s]   <= stage_ctx[s-1];
       stage_tag[s]   <= stage_tag[s-1];
       stage_value[s] <= stage_value[s-1];
+      stage_start[s] <= stage_start[s-1];
     end
   end
 
@@ -271,6 +276,8 @@ module rbd_timing_fetch
   logic                    c_bad;
   word_t                   c_word;
   logic     [SCOUNT_W-1:0] c_reach;
+  logic     [SCOUNT_W-1:0] c_bound;
+  logic     [SCOUNT_W-1:0] c_next_reach;
   logic     [SCOUNT_W-1:0] c_count;
   logic                    c_past;
   logic                    c_ready;
@@ -287,33 +294,46 @@ module rbd_timing_fetch
   assign c_bad = c_live && c_read && state_uncorrectable;
   assign c_count = sample_count[ctx_carrier[c_ctx]];
 
-  // A start reads nothing. Its reach starts open and is set by the loop near
-  // the burst end, because until then no word the fetch can take comes near
-  // it and the open reach keeps the length add off the estimate's path.
+  // A start reads nothing, and its reach is the burst end. A reach from the
+  // loop counts only where it lies below the one held, so the reach never
+  // passes the burst end. Taps from the end on read zero, so a context
+  // waits for no sample past its own burst.
   always_comb begin
     c_word  = state_rd_data.word;
     c_reach = state_rd_data.reach;
+    c_bound = state_rd_data.reach;
     if (c_kind == OP_START) begin
-      c_word  = first_word(stage_value[OP_STAGES-1]);
-      c_reach = stage_value[OP_STAGES-1] + OPEN_REACH;
-    end else if (c_kind == OP_REACH) begin
+      c_word  = first_word(stage_start[OP_STAGES-1]);
       c_reach = stage_value[OP_STAGES-1];
+      c_bound = stage_value[OP_STAGES-1];
+    end else if (c_kind == OP_REACH) begin
+      c_bound = stage_value[OP_STAGES-1];
     end
   end
 
   // The word is wanted if some tap can use it, and can be read once the
-  // ring holds the whole word or every sample up to the reach
+  // ring holds the whole word or every sample up to the lower reach. Each
+  // test is made against both reaches, which keeps the choice of the lower
+  // one off the path of the decision.
   always_comb begin
     logic [SCOUNT_W-1:0] word_start;
     logic [SCOUNT_W-1:0] beyond;
+    logic [SCOUNT_W-1:0] beyond_bound;
     logic [SCOUNT_W-1:0] whole_margin;
     logic [SCOUNT_W-1:0] reach_margin;
+    logic [SCOUNT_W-1:0] bound_margin;
+    logic [SCOUNT_W-1:0] lower;
     word_start   = {c_word, 2'b00};
     beyond       = word_start - c_reach;
+    beyond_bound = word_start - c_bound;
     whole_margin = c_count - (word_start + WORD_SAMPLES);
     reach_margin = c_count - c_reach;
-    c_past       = !beyond[SCOUNT_W-1];
-    c_ready      = !whole_margin[SCOUNT_W-1] || !reach_margin[SCOUNT_W-1];
+    bound_margin = c_count - c_bound;
+    lower        = c_bound - c_reach;
+    c_past       = !beyond[SCOUNT_W-1] || !beyond_bound[SCOUNT_W-1];
+    c_ready      = !whole_margin[SCOUNT_W-1] || !reach_margin[SCOUNT_W-1] ||
+        !bound_margin[SCOUNT_W-1];
+    c_next_reach = lower[SCOUNT_W-1] ? c_bound : c_reach;
   end
 
   assign c_fire = c_live && !c_bad && c_kind == OP_REQUEST && !c_past && c_ready;
@@ -324,7 +344,7 @@ module rbd_timing_fetch
 
   always_comb begin
     state_wr_data.word  = c_fire ? c_word + 1'b1 : c_word;
-    state_wr_data.reach = c_reach;
+    state_wr_data.reach = c_next_reach;
   end
 
   for (genvar c = 0; c < CONTEXTS; c++) begin : g_decision
@@ -506,8 +526,8 @@ module rbd_timing_fetch
   // Word store, one RAM per slot
   // ==========================================================================
 
-  // Word w of a context sits in slot w mod 8, so the samples read for a job
-  // are indexed by the low five bits of the sample number
+  // Word w of a context sits in slot w mod 4, so the samples read for a job
+  // are indexed by the low four bits of the sample number
   for (genvar s = 0; s < SLOTS; s++) begin : g_slot
     rbd_ram_2p #(
         .WIDTH       (RING_WORD_W),

@@ -28,6 +28,10 @@ package rbd_timing_pkg;
   localparam int STORE_SAMPLE_W = STORE_INDEX_W + 2;
   localparam int AHEAD_W = $clog2(SLOTS + 1);
 
+  // Low bits of the burst end kept with the loop state. A tap lies within
+  // 2L + 2 samples of the end, so these bits decide on which side it lies.
+  localparam int END_W = SYMLEN_W + 3;
+
   // The first tap sits this far before the on-time base sample
   localparam logic [SCOUNT_W-1:0] BASE_BACK = 2;
 
@@ -80,6 +84,7 @@ package rbd_timing_pkg;
   // Fixed when the context is allocated
   typedef struct packed {
     count_t                  length;
+    logic [END_W-1:0]        end_sample;
     logic [3:0]              kp_shift;
     logic [3:0]              ki_shift;
     logic [GAIN_W-1:0]       gain;
