@@ -37,32 +37,34 @@ def burst(symbols, amplitude, start, drift, samples):
         np.clip(np.round(x.imag), -SAMPLE_MAX - 1, SAMPLE_MAX)
 
 
-def cubic(xs, position):
-    """Cubic Lagrange through samples m-1 .. m+2 at m + mu."""
+def cubic(xs, position, end):
+    """Cubic Lagrange through samples m-1 .. m+2 at m + mu, with samples
+    from the burst end on taken as zero."""
     m = int(np.floor(position))
     mu = position - m
     h = [-mu * (mu - 1) * (mu - 2) / 6, (mu + 1) * (mu - 1) * (mu - 2) / 2,
          -(mu + 1) * mu * (mu - 2) / 2, (mu + 1) * mu * (mu - 1) / 6]
-    return sum(h[j] * xs[m - 1 + j] for j in range(4))
+    return sum(h[j] * xs[m - 1 + j] for j in range(4) if m - 1 + j < end)
 
 
-# (name, symbols, amplitude, true start fraction, estimate error, drift,
-#  kp shift, ki shift)
+# (name, symbols, amplitude, true start, estimate error, drift, kp shift,
+#  ki shift). The stop case ends its burst in the middle of a ring word.
 cases = [
-    ("farrow", 300, 300.0, 154 / 256, 0.0, 0.0, 15, 15),
-    ("drift", 400, 700.0, 77 / 256, 0.3, 1.5e-3, 3, 7),
+    ("farrow", 300, 300.0, LEAD + 154 / 256, 0.0, 0.0, 15, 15),
+    ("drift", 400, 700.0, LEAD + 77 / 256, 0.3, 1.5e-3, 3, 7),
+    ("stop", 200, 500.0, LEAD + 1 + 200 / 256, 0.1, -1.0e-3, 3, 7),
 ]
 
 with open(f"{out}/cases.txt", "w") as index:
-    for name, count, amplitude, frac, error, drift, kp, ki in cases:
+    for name, count, amplitude, start, error, drift, kp, ki in cases:
         qpsk = ((1 - 2 * rng.integers(0, 2, count)) + 1j * (1 - 2 * rng.integers(0, 2, count))) \
             / np.sqrt(2)
-        start = LEAD + frac
         samples = LEAD + int(2 * count * (1 + drift)) + 4 * SPAN
         xi, xq = burst(qpsk, amplitude, start, drift, samples)
         estimate = start + error
         est_sample = int(np.floor(estimate))
         est_frac = int(np.round((estimate - est_sample) * 256))
+        end = est_sample + 2 * count
         amplitude_code = int(np.round(amplitude * 16))
         index.write(f"{name} {count} {samples} {est_sample} {est_frac} {amplitude_code} {kp} {ki}\n")
         with open(f"{out}/{name}_samples.txt", "w") as f:
@@ -74,7 +76,7 @@ with open(f"{out}/cases.txt", "w") as index:
                 ideal = SYMBOL_RMS * qpsk[k]
                 if drift == 0.0 and error == 0.0:
                     position = est_sample + est_frac / 256 + 2 * k
-                    value = gain * complex(cubic(xi, position), cubic(xq, position))
+                    value = gain * complex(cubic(xi, position, end), cubic(xq, position, end))
                 else:
                     value = ideal
                 f.write(f"{value.real:.3f} {value.imag:.3f}\n")

@@ -26,6 +26,7 @@ module tb_timing;
   localparam int PARALLEL = 8;
   localparam real BUSY_RATE = 0.95;  // symbols per clock with the detector busy
   localparam int STATE_KILL_DELAY = 4;  // clocks from a job's state read to its kill
+  localparam int END_WAIT = 4000;  // clocks a burst may take after its last sample
 
   // Returned for samples the ring does not hold yet
   localparam logic [SAMPLE_W-1:0] JUNK = 12'h7A5;
@@ -156,6 +157,7 @@ module tb_timing;
   rbd_tag_t       tracked_tag            [   CONTEXTS];
   bit             hold_ctx               [   CONTEXTS];
   int             tag_freed              [   CONTEXTS];
+  int             tracked_word           [   CONTEXTS] [MAX_SYMBOLS];
   bit             ended                  [   CONTEXTS];
   rbd_mem_event_t events                 [          $];
   int             events_lost = 0;
@@ -309,7 +311,9 @@ module tb_timing;
                 symbuf_wr.data[IQ_W-1:SAMPLE_W]
             )) - want_q[k]) ** 2
         );
-        if (farrow_case || k >= SETTLE) begin
+        // The last symbol's late taps can fall past the burst end, where they
+        // read zero, so only the model compare covers it in a tracking case
+        if (farrow_case || (k >= SETTLE && k < symbols - 1)) begin
           if (error > worst) worst = error;
           check(error <= (farrow_case ? FARROW_TOLERANCE : TRACK_TOLERANCE), $sformatf(
                 "%s symbol %0d error %.1f", case_name, k, error));
@@ -336,14 +340,14 @@ module tb_timing;
               "context %0d symbol %0d written, %0d expected", ctx, k, tag_written[ctx]));
         check(k < tag_freed[ctx] + REGION_SYMBOLS, "write beyond the free part of the region");
         exact_checked++;
-        if (symbuf_wr.data != IQ_W'(exact_word[k])) begin
+        if (symbuf_wr.data != IQ_W'(tracked_word[ctx][k])) begin
           exact_errors++;
           check(1'b0, $sformatf(
                 "context %0d symbol %0d written %06h, model %06h",
                 ctx,
                 k,
                 symbuf_wr.data,
-                IQ_W'(exact_word[k])
+                IQ_W'(tracked_word[ctx][k])
                 ));
         end
       end
@@ -420,6 +424,7 @@ module tb_timing;
     est.desc.amplitude = AMP_W'(amplitude);
     est.start_sample   = SCOUNT_W'(start_sample);
     est.start_frac     = FRAC_W'(start_frac);
+    est.end_sample     = SCOUNT_W'(start_sample + 2 * symbols);
     est_valid          = 1'b1;
     do @(posedge clk); while (!est_ready);
     @(negedge clk);
@@ -428,6 +433,21 @@ module tb_timing;
 
   task automatic run_case(input int file, input int number);
     load_case(file);
+    run_loaded(number);
+  endtask
+
+  // Waits for a symbol count, at most until every sample has arrived and the
+  // engine had time to finish
+  task automatic wait_received(input int count);
+    int waited;
+    waited = 0;
+    while (received < count && waited < SAMPLE_CLOCKS * samples + END_WAIT) begin
+      @(negedge clk);
+      waited++;
+    end
+  endtask
+
+  task automatic run_loaded(input int number);
     ctrl               = '0;
     ctrl.loop_kp_shift = 4'(kp_shift);
     ctrl.loop_ki_shift = 4'(ki_shift);
@@ -442,11 +462,11 @@ module tb_timing;
     // during the burst must not change a symbol
     ctrl.loop_kp_shift = 4'(kp_shift) ^ 4'd5;
     ctrl.loop_ki_shift = 4'(ki_shift) ^ 4'd9;
-    wait (received >= REGION_SYMBOLS || received >= symbols);
+    wait_received(symbols < REGION_SYMBOLS ? symbols : REGION_SYMBOLS);
     repeat (200) @(negedge clk);
     check(received == REGION_SYMBOLS || symbols < REGION_SYMBOLS, "full region did not stall");
     hold_freed = 1'b0;
-    wait (received >= symbols);
+    wait_received(symbols);
     repeat (100) @(negedge clk);
     check(received == symbols, $sformatf("%0d symbols written, %0d expected", received, symbols));
     $display("%s: %0d symbols, largest error %.2f LSB", case_name, received, worst);
@@ -486,8 +506,8 @@ module tb_timing;
     $display("ring overrun claimed, kill stopped the writes after %0d symbols", other_writes);
   endtask
 
-  // The carrier stops one sample after the last tap of the burst, in the
-  // middle of a ring word, and the burst must still end
+  // The carrier stops one sample after the burst's last sample, in the
+  // middle of a ring word, and that sample reads zero like the rest
   task automatic run_tail_case();
     int file;
     file = $fopen({case_dir, "/cases.txt"}, "r");
@@ -501,6 +521,32 @@ module tb_timing;
     $fclose(file);
     stop_at_end = 1'b0;
     $display("tail: carrier stopped after %0d samples", tail_samples);
+  endtask
+
+  // The carrier stops for good at the burst's last sample, once on a word
+  // boundary and once in the middle of a word. Taps past the end read zero,
+  // so the burst ends with every symbol equal to the model.
+  task automatic run_end_stop(input string name, input int number);
+    int file;
+    file = $fopen({case_dir, "/cases.txt"}, "r");
+    do load_case(file); while (case_name != name);
+    $fclose(file);
+    tail_samples = start_sample + 2 * symbols;
+    stop_at_end  = 1'b1;
+    run_loaded(number);
+    stop_at_end = 1'b0;
+    check(int'(sample_count[carrier]) == tail_samples, $sformatf(
+          "%s: carrier holds %0d samples, %0d expected", name, int'(sample_count[carrier]),
+          tail_samples));
+    $display("end stop: %s carrier stopped after %0d samples, word offset %0d", name,
+             tail_samples, tail_samples % RING_WORD_SAMPLES);
+  endtask
+
+  task automatic run_end_stops();
+    run_end_stop("farrow", 5);
+    gen_offset = 20;
+    run_end_stop("stop", 3);
+    gen_offset = 0;
   endtask
 
   // Eight bursts on their own carriers with every sample held, from the
@@ -642,9 +688,24 @@ module tb_timing;
     ctrl.loop_ki_shift = 4'(ki_shift);
   endtask
 
+  // The last symbols depend on the burst end, so each tracked burst has the
+  // model run for its own length
   task automatic prepare_tracked(input int ctx, input int gen, input int on_carrier,
                                  input int length);
     rbd_tag_t tag;
+    int       word[MAX_SYMBOLS];
+    void'(rbd_fe_timing(
+        packed_samples,
+        samples,
+        start_sample,
+        start_frac,
+        length,
+        amplitude,
+        kp_shift,
+        ki_shift,
+        word
+    ));
+    tracked_word[ctx] = word;
     tag.ctx            = CTX_W'(ctx);
     tag.gen            = GEN_W'(gen);
     tracked[ctx]       = 1'b1;
@@ -661,6 +722,7 @@ module tb_timing;
     est.desc.amplitude = AMP_W'(amplitude);
     est.start_sample   = SCOUNT_W'(start_sample);
     est.start_frac     = FRAC_W'(start_frac);
+    est.end_sample     = SCOUNT_W'(start_sample + 2 * length);
   endtask
 
   // A tracked context on its own carrier, every sample held
@@ -814,9 +876,10 @@ module tb_timing;
     @(negedge clk);
     est_valid = 1'b0;
     check(tag_written[first] == SHORT_SYMBOLS, "first burst incomplete at its last write-back");
-    tracked_tag[first] = '{ctx: CTX_W'(first), gen: GEN_W'(6)};
-    tag_written[first] = 0;
-    tag_freed[first]   = 0;
+    tracked_tag[first]  = '{ctx: CTX_W'(first), gen: GEN_W'(6)};
+    tracked_word[first] = tracked_word[third];
+    tag_written[first]  = 0;
+    tag_freed[first]    = 0;
 
     wait_written(first, TRACK_SYMBOLS);
     wait_written(second, TRACK_SYMBOLS);
@@ -958,6 +1021,7 @@ module tb_timing;
     run_case(file, 0);
     run_case(file, 1);
     $fclose(file);
+    run_end_stops();
     run_tail_case();
     run_stop_cases();
     run_rate_cases();
