@@ -171,7 +171,7 @@ The strobe of a symbol is a sample number p (32 bits, modulo 2^32) and a fractio
 Symbol 0 has p = ``est.start_sample`` and f = 256 x ``est.start_frac``. The fraction used by the
 interpolator is μ = floor(f / 16) (12 bits). The on-time interpolant uses the samples
 x(p − 1), x(p), x(p + 1) and x(p + 2), and the mid-point interpolant x(p − 2), x(p − 1), x(p)
-and x(p + 1), at the same μ.
+and x(p + 1), at the same μ. Samples from the burst end on read zero (section 3.8).
 
 3.4 Farrow interpolator
 -----------------------
@@ -245,19 +245,18 @@ write, ``sym_written`` carries the burst's tag and the count k + 1. A burst of L
 3.8 Ring reads and the burst end
 --------------------------------
 
+The burst end is E = ``est.end_sample`` = ``est.start_sample`` + 2L, one past the burst's last
+sample. A tap at sample E or later reads zero, whether or not the carrier has sent that sample.
+
 Ring words are read ahead of the symbols into a store of four words per context, where word w
 sits in slot w mod 4. Counted from the word that holds the first tap (p − 2) of the context's next
 strobe, up to four words may be in the store or requested. A word is requested only when the
-carrier's ``sample_count`` covers every sample the burst can still take from it. That is the whole
-word, except near the burst end, where the bound (the reach) is p + 3·(L − k) for the next symbol
-k, because the strobe moves at most 2.5 samples a symbol and the last tap of the burst lies below
-it. The reach is set at each state write-back and is open before the first one. A word that starts at or past the reach is never requested. Samples of a word beyond
-``sample_count`` are never used by a tap, so their contents do not reach the output.
-
-The reach of the last symbol is one sample past its last tap, so a burst whose carrier stops just
-after its last tap still ends, provided the word holding that tap is not needed by an earlier
-symbol. Otherwise the burst waits until ``sample_count`` reaches the reach of the symbol before
-the last.
+carrier's ``sample_count`` covers the whole word or every sample below the reach. The reach is E
+from the estimate on. Near the end of the burst the loop offers p + 3·(L − k) for the next symbol
+k, because the strobe moves at most 2.5 samples a symbol, and the reach takes it where it is
+lower. A word that starts at or past the reach is never requested, and samples of a word beyond
+``sample_count`` are never used by a tap. A burst therefore waits for no sample past its own end
+and completes once ``sample_count`` reaches E, whatever the carrier sends after it.
 
 A ring response with status overrun or ECC for a live context ends the context with a claim (late
 with ring overrun, or memory error with ring ECC). Because words are read ahead of the symbols,
@@ -341,7 +340,7 @@ clock.
      - 0.976
      - 0.975
    * - Symbols per clock over eight contexts, detector busy
-     - 0.964
+     - 0.963
      - 0.747
 
 4. Symbol buffer
