@@ -81,13 +81,16 @@ module rbd_ldpc_loader
   logic   [         LLR_ROW_W:0] request_row;
   logic   [         LLR_ROW_W:0] response_row;
   logic   [RESPONSE_LATENCY-1:0] in_flight;
+  logic                          request_held;
   logic                          zero_column;
 
   // ==========================================================================
   // Requests
   // ==========================================================================
 
-  assign load_req_valid = state == LOAD_RUN && request_row < request_rows;
+  // A request already offered stays valid until it is taken, also after a
+  // cancel or a load error
+  assign load_req_valid = (state == LOAD_RUN && request_row < request_rows) || request_held;
   assign load_req       = '{tag: job.tag, region: job.region, row: request_row[LLR_ROW_W-1:0]};
 
   // ==========================================================================
@@ -174,6 +177,7 @@ module rbd_ldpc_loader
       request_row          <= '0;
       response_row         <= '0;
       in_flight            <= '0;
+      request_held         <= 1'b0;
       zero_column          <= 1'b0;
       stage_valid          <= 1'b0;
       fill                 <= '0;
@@ -188,6 +192,7 @@ module rbd_ldpc_loader
       failed        <= 1'b0;
       write_pending <= 1'b0;
       in_flight     <= {in_flight[RESPONSE_LATENCY-2:0], load_req_valid && load_req_ready};
+      request_held  <= load_req_valid && !load_req_ready;
       stage_valid   <= responding && state == LOAD_RUN;
       if (responding) response_row <= response_row + 1'b1;
       if (load_req_valid && load_req_ready) request_row <= request_row + 1'b1;
@@ -236,7 +241,7 @@ module rbd_ldpc_loader
         end
 
         LOAD_DRAIN: begin
-          if (in_flight == '0 && !(load_req_valid && load_req_ready)) state <= LOAD_IDLE;
+          if (in_flight == '0 && !load_req_valid) state <= LOAD_IDLE;
         end
 
         LOAD_RELEASE: begin
