@@ -187,8 +187,11 @@ static int saturate(int value, int limit) {
   return value;
 }
 
+/* A magnitude of 2 LSB or more keeps 1 LSB, so that low factors still pass
+ * the check's sign. From 4/8 up the floor changes no value. */
 static int normalize(int magnitude, int norm_factor) {
   int scaled = (magnitude * norm_factor + norm_half) >> 3;
+  if (scaled == 0 && magnitude > 1) scaled = 1;
   return scaled > r_limit ? r_limit : scaled;
 }
 

@@ -98,6 +98,10 @@ module rbd_ldpc_group
     // The three-bit field codes eight eighths as zero
     eighths = (factor == '0) ? 4'd8 : {1'b0, factor};
     scaled  = (NORM_PRODUCT_W'(magnitude) * NORM_PRODUCT_W'(eighths)) >> 3;
+
+    // A magnitude of 2 LSB or more keeps 1 LSB, so that low factors still pass
+    // the check's sign. From 4/8 up the floor changes no value.
+    if (scaled == '0 && magnitude > MAG_W'(unsigned'(1))) return NORM_W'(unsigned'(1));
     if (scaled > NORM_LIMIT) return NORM_LIMIT[NORM_W-1:0];
     return scaled[NORM_W-1:0];
   endfunction
