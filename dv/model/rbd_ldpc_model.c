@@ -263,6 +263,7 @@ int rbd_model_ldpc_decode(int zc, int k_prime, int e, int rows, int norm_factor,
         int min1_index = -1;
         int sign_all = 0;
         int parity = 0;
+        int undecided = 0;
 
         /* Variable to check */
         for (c = 0; c < degree; c++) {
@@ -292,8 +293,11 @@ int rbd_model_ldpc_decode(int zc, int k_prime, int e, int rows, int norm_factor,
           app[variable[c]] = updated;
           check_msg[r][c][t] = message;
           parity ^= (updated < 0);
+
+          /* An APP of zero has no decision and fails its check */
+          undecided |= (updated == 0);
         }
-        if (parity) satisfied = 0;
+        if (parity || undecided) satisfied = 0;
       }
     }
 
@@ -374,6 +378,7 @@ int rbd_model_ldpc_decode_double(int zc, int k_prime, int e, int rows, int iter_
         int min1_index = -1;
         int sign_all = 0;
         int parity = 0;
+        int undecided = 0;
 
         for (c = 0; c < degree; c++) {
           double magnitude;
@@ -398,8 +403,9 @@ int rbd_model_ldpc_decode_double(int zc, int k_prime, int e, int rows, int iter_
           app_double[variable[c]] = updated;
           check_double[r][c][t] = message;
           parity ^= (updated < 0);
+          undecided |= (updated == 0.0);
         }
-        if (parity) satisfied = 0;
+        if (parity || undecided) satisfied = 0;
       }
     }
 

@@ -533,18 +533,23 @@ module rbd_ldpc_group
 
   logic   [GROUP_LANES-1:0]                 parity;
   logic   [GROUP_LANES-1:0]                 change;
+  logic   [GROUP_LANES-1:0]                 undecided;
   logic   [GROUP_LANES-1:0]                 parity_next;
   logic   [GROUP_LANES-1:0]                 change_next;
+  logic   [GROUP_LANES-1:0]                 undecided_next;
   logic   [ APP_CODE_W-1:0]                 back_code;
   words_t                                   back_words;
   logic   [GROUP_LANES-1:0][MSG_CODE_W-1:0] message_code;
 
+  // An APP of exactly zero carries no decision, so its check counts as
+  // unsatisfied. An erased block then never stops as the all-zero codeword.
   always_comb begin
     for (int lane = 0; lane < GROUP_LANES; lane++) begin
       logic decision;
-      decision          = is_negative(app2[lane]);
-      parity_next[lane] = (w2.first ? 1'b0 : parity[lane]) ^ decision;
-      change_next[lane] = (w2.first ? 1'b0 : change[lane]) | (decision != old_sign2[lane]);
+      decision             = is_negative(app2[lane]);
+      parity_next[lane]    = (w2.first ? 1'b0 : parity[lane]) ^ decision;
+      change_next[lane]    = (w2.first ? 1'b0 : change[lane]) | (decision != old_sign2[lane]);
+      undecided_next[lane] = (w2.first ? 1'b0 : undecided[lane]) | (app2[lane] == app_t'(0));
     end
   end
 
@@ -586,7 +591,7 @@ module rbd_ldpc_group
       w4_valid          <= w3.valid;
       w5_valid          <= w4_valid;
       layer_valid       <= w2.valid && w2.last && !bundle.flush;
-      layer_parity_fail <= |(parity_next & lane_active);
+      layer_parity_fail <= |((parity_next | undecided_next) & lane_active);
       layer_change      <= |(change_next & lane_active);
       check_wr_en       <= w2.valid && w2.first && !bundle.flush;
     end
@@ -594,8 +599,9 @@ module rbd_ldpc_group
 
   always_ff @(posedge clk) begin
     if (w2.valid) begin
-      parity <= parity_next;
-      change <= change_next;
+      parity    <= parity_next;
+      change    <= change_next;
+      undecided <= undecided_next;
     end
     w3_code       <= back_code;
     w3_data       <= back_shifted;
