@@ -222,6 +222,9 @@ int rbd_model_ldpc_decode(int zc, int k_prime, int e, int rows, int norm_factor,
   if (norm_factor < 0 || norm_factor > NORM_LIMIT) return -1;
   if (iter_cap < 0 || iter_cap > ITER_CAP_LIMIT) return -1;
 
+  /* Zero means eight eighths, as in the NORM register */
+  if (norm_factor == 0) norm_factor = NORM_LIMIT;
+
   /* Transmitted end of the circular buffer */
   filler = k - k_prime;
   tx_end = (e + filler <= ncb) ? e + filler : ncb;

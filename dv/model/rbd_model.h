@@ -36,7 +36,8 @@ int rbd_model_ldpc_set_index(int zc);
 int rbd_model_ldpc_shift(int row, int column, int zc);
 
 /* cb_llr holds 50 * zc channel LLRs by circular buffer position, bits gets
- * k_prime hard decisions. Returns 0 on success. */
+ * k_prime hard decisions. norm_factor is in eighths, 0 or 8 for 8/8.
+ * Returns 0 on success. */
 int rbd_model_ldpc_decode(int zc, int k_prime, int e, int rows, int norm_factor,
                           int iter_cap, const signed char *cb_llr, unsigned char *bits,
                           int *iterations, int *converged);
