@@ -121,7 +121,9 @@ def write_values(path, values):
 
 
 def channel(rng, code, codeword, ebn0_db):
-    """BPSK-equivalent AWGN LLRs in circular-buffer order, 6-bit."""
+    """BPSK-equivalent AWGN LLRs in circular-buffer order, 6-bit. Instead of
+    an Eb/N0, None gives clean LLRs at half the limit, "strong" clean LLRs at
+    the limit and "erased" zero LLRs."""
     zc = code["zc"]
     ncb = code["ncb"]
     bits = codeword[2 * zc:2 * zc + ncb]
@@ -130,6 +132,10 @@ def channel(rng, code, codeword, ebn0_db):
     if ebn0_db is None:
         clean = np.where(bits[:end] == 0, LLR_MAX // 2, -(LLR_MAX // 2))
         llr[:end] = clean
+    elif ebn0_db == "strong":
+        llr[:end] = np.where(bits[:end] == 0, LLR_MAX, -LLR_MAX)
+    elif ebn0_db == "erased":
+        llr[:end] = 0
     else:
         rate = code["k_prime"] / code["e"]
         sigma2 = 1.0 / (2.0 * rate * 10.0 ** (ebn0_db / 10.0))
@@ -167,7 +173,7 @@ def main():
         block, codeword = encode(rng, code)
         llr = channel(rng, code, codeword, ebn0)
         job = dict(code, phase=phase, iter_cap=iter_cap, norm=norm, cap_reason=cap_reason,
-                   group=group, noisy=int(ebn0 is not None), error_row=error_row,
+                   group=group, noisy=int(ebn0 not in (None, "strong")), error_row=error_row,
                    kill_delay=kill_delay, label=label)
         number = len(jobs)
         write_values(os.path.join(out, f"job{number}.llr"), llr)
@@ -236,6 +242,20 @@ def main():
     for group in range(4):
         add(9 + group, 256, 4, 102, 1.5, "bad-words", group=group)
     add(13, 1536, 4, 582, 2.0, "bad-words-gang")
+
+    # Phase 14: erased blocks, which must run to the cap without converging
+    add(14, 256, 4, 102, "erased", "erased", norm=7)
+    add(14, 1536, 2, 2328, "erased", "erased", norm=7, group=2)
+    add(14, 560, 3, 280, "erased", "erased", norm=1)
+
+    # Phase 15: clean blocks at the limit at every normalization, 8 for 8/8,
+    # QPSK to 16APSK at rates 0.3 to 0.7
+    for number, norm in enumerate([1, 2, 3, 4, 5, 6, 7, 8, 1, 1]):
+        payload = [256, 304, 400, 480, 568, 256, 352, 448, 400, 568][number]
+        qm = [2, 3, 4][number % 3]
+        rate = [0.3, 0.4, 0.5, 0.6, 0.7][number % 5]
+        symbols = int(np.ceil((payload + 16) / rate / qm))
+        add(15, payload, qm, symbols, "strong", f"norm{norm}", norm=norm, group=number % 4)
 
     with open(os.path.join(out, "jobs.txt"), "w", encoding="ascii") as handle:
         for job in jobs:

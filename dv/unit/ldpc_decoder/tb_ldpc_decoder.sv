@@ -6,12 +6,13 @@ module tb_ldpc_decoder;
 
   import rbd_pkg::*;
 
-  localparam int MAX_JOBS = 96;
+  localparam int MAX_JOBS = 112;
   localparam int NCB_MAX = 8000;
   localparam int K_MAX = 1552;
   localparam int POOL_LATENCY = 3;
   localparam int WATCHDOG = 150000;
-  localparam int PHASES = 14;
+  localparam int PHASES = 16;
+  localparam int ERASED_PHASE = 14;
   localparam int APP_WORDS = 10;
   localparam int APP_CODE_W = 39;
   localparam int RESET_PHASE = 6;
@@ -551,6 +552,15 @@ module tb_ldpc_decoder;
         converged
     );
     if (model_status != 0) fail($sformatf("model refused job %0d", job));
+
+    // Targets of their own, so that the model cannot agree with a wrong design
+    if (!job_noisy[job] && converged == 0) begin
+      fail($sformatf("job %0d %s: clean block not converged in the model", job, job_label[job]));
+    end
+    if (job_label[job] == "erased" && (converged != 0 || iterations != job_iter_cap[job])) begin
+      fail($sformatf("job %0d: erased block converged in the model after %0d iterations", job,
+                     iterations));
+    end
     expect_iterations[job] = iterations;
     expect_converged[job]  = converged;
     ctrl.norm_factor <= 3'(job_norm[job] % 8);
@@ -974,7 +984,7 @@ module tb_ldpc_decoder;
     for (int phase = 0; phase < phases; phase++) begin
       for (int job = 0; job < jobs; job++) begin
         if (job_phase[job] != phase) continue;
-        if (phase == 0 || phase == 1) wait_phase(phase);
+        if (phase == 0 || phase == 1 || phase >= ERASED_PHASE) wait_phase(phase);
         // The first job after reset is presented in the first clock out of reset
         if (phase == RESET_PHASE + 1 && !after_reset) begin
           after_reset = 1'b1;

@@ -27,6 +27,8 @@ ITER_CAP = 20
 #          with wrong-sign values that the decoder must ignore
 # flipped  as clean, with a few weak wrong-sign LLRs to correct
 # random   random LLRs, which must not converge
+# strong   as clean, every LLR at the limit, at the normalization given last
+# erased   zero LLRs, which carry no decision and must not converge
 
 CASES = [
     (32, 2, 2, "clean"),
@@ -44,13 +46,19 @@ CASES = [
     (120, 2, 1, "flipped"),
     (64, 2, 2, "random"),
     (192, 4, 6, "random"),
+    (60, 2, 0, "strong", 1),
+    (79, 3, 3, "strong", 1),
+    (100, 4, 6, "strong", 1),
+    (100, 4, 6, "strong", 0),
+    (64, 2, 2, "erased"),
+    (192, 4, 6, "erased"),
 ]
 
 # Repetition beyond Ncb: at rate index 0 the shortest payload wraps the buffer
 REPEAT_CASES = [(32, 2, 0.15, "clean")]
 
 
-def circular_llrs(codeword, params, rng):
+def circular_llrs(codeword, params, rng, strong=False):
     """Channel LLRs by circular buffer position, with repetitions combined."""
     ncb = params["ncb"]
     e = params["e"]
@@ -58,7 +66,7 @@ def circular_llrs(codeword, params, rng):
     positions = np.flatnonzero(codeword >= 0)
     for index in range(e):
         position = positions[index % len(positions)]
-        magnitude = int(rng.integers(6, 20))
+        magnitude = CH_LLR_MAX if strong else int(rng.integers(6, 20))
         value = magnitude if codeword[position] == 0 else -magnitude
         llr[position] = max(-CH_LLR_MAX, min(CH_LLR_MAX, llr[position] + value))
 
@@ -69,7 +77,7 @@ def circular_llrs(codeword, params, rng):
     return llr, end
 
 
-def write_case(handle, rng, payload_bytes, qm, rate, kind):
+def write_case(handle, rng, payload_bytes, qm, rate, kind, norm_factor=NORM_FACTOR):
     if isinstance(rate, float):
         data_symbols = int(np.ceil((8 * payload_bytes + 16) / (rate * qm)))
     else:
@@ -78,7 +86,7 @@ def write_case(handle, rng, payload_bytes, qm, rate, kind):
     payload = rng.integers(0, 256, payload_bytes)
     block = rbd_burst.crc_attach(rbd_burst.payload_bits(payload))
     codeword = rbd_burst.ldpc_encode(block, params)
-    llr, end = circular_llrs(codeword, params, rng)
+    llr, end = circular_llrs(codeword, params, rng, kind == "strong")
 
     # The written-out rate matching must agree with py3gpp where it applies
     if qm in (2, 4):
@@ -92,11 +100,13 @@ def write_case(handle, rng, payload_bytes, qm, rate, kind):
             llr[position] = 3 if llr[position] < 0 else -3
     if kind == "random":
         llr = rng.integers(-CH_LLR_MAX, CH_LLR_MAX + 1, params["ncb"])
+    if kind == "erased":
+        llr[:end] = 0
 
-    expect = 0 if kind == "random" else 1
+    expect = 0 if kind in ("random", "erased") else 1
     handle.write(
         f"{params['zc']} {params['k_prime']} {params['e']} {params['rows']} "
-        f"{NORM_FACTOR} {ITER_CAP} {expect}\n"
+        f"{norm_factor} {ITER_CAP} {expect}\n"
     )
     handle.write(" ".join(str(int(v)) for v in llr) + "\n")
     handle.write(" ".join(str(int(v)) for v in block) + "\n")

@@ -123,7 +123,7 @@ module tb_ldpc_model;
           errors++;
         end
       end else if (converged != 0 || iterations != iter_cap) begin
-        $display("FAIL case %0d: random LLRs converged after %0d iterations", n, iterations);
+        $display("FAIL case %0d: converged after %0d iterations, expected none", n, iterations);
         errors++;
       end
       $display("case %0d zc %0d k' %0d e %0d rows %0d: iterations %0d converged %0d errors %0d", n,
