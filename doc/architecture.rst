@@ -231,18 +231,23 @@ minimum work is reserved. Jobs go to four 40-lane decoder groups, one group for 
 up to 80 and all four above.
 
 The decoder runs layered normalized min-sum over the active rows. Its APP memory is double-buffered
-so that the next job loads at 32 LLRs per clock while the current one decodes. Filler bits load as
-saturated zeros and punctured or untransmitted positions as zero. Decoding stops after a full
-iteration in which every check was satisfied and no hard decision changed.
+so that the next job loads at 32 LLRs per clock while the current one decodes. The loader holds a
+pool request it has offered until the pool takes it, also when the job is killed or its load fails.
+Filler bits load as saturated zeros and punctured or untransmitted positions as zero. Decoding stops
+after a full iteration in which every check was satisfied and no hard decision changed. An APP of
+exactly zero after its update has no hard decision and fails its check, so a block without channel
+information runs to its iteration cap and ends not converged.
 
 A layer's write-back starts in the clock its minimum is registered, and a read of a column whose
 write is still in flight takes the value from the write pipeline. Each q magnitude is scaled by the
 normalization factor before the minimum search, so the write-back takes the two minima without a
-multiplier. The q values of a layer are held in one of two banks, which the layer after next may
-start to refill four clocks before the last write. Each layer reads first the columns that its two
-predecessors do not hold and writes first those that its successor reads. An iteration takes at most
-1.25 times the active circulants plus 10 clocks. A job that is killed while its hard decisions are
-being sent stops before its next beat, and a beat already offered is held until it is taken.
+multiplier. The scaled value is truncated, but a magnitude of 2 LSB or more keeps at least 1 LSB, so
+that factors below 4/8 still pass a check's sign. The q values of a layer are held in one of two
+banks, which the layer after next may start to refill four clocks before the last write. Each layer
+reads first the columns that its two predecessors do not hold and writes first those that its
+successor reads. An iteration takes at most 1.25 times the active circulants plus 10 clocks. A job
+that is killed while its hard decisions are being sent stops before its next beat, and a beat
+already offered is held until it is taken.
 
 6. Memories
 ===========
