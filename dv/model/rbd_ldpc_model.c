@@ -187,8 +187,11 @@ static int saturate(int value, int limit) {
   return value;
 }
 
+/* A magnitude of 2 LSB or more keeps 1 LSB, so that low factors still pass
+ * the check's sign. From 4/8 up the floor changes no value. */
 static int normalize(int magnitude, int norm_factor) {
   int scaled = (magnitude * norm_factor + norm_half) >> 3;
+  if (scaled == 0 && magnitude > 1) scaled = 1;
   return scaled > r_limit ? r_limit : scaled;
 }
 
@@ -218,6 +221,9 @@ int rbd_model_ldpc_decode(int zc, int k_prime, int e, int rows, int norm_factor,
   if (rows < 4 || rows > RBD_BG2_ROWS) return -1;
   if (norm_factor < 0 || norm_factor > NORM_LIMIT) return -1;
   if (iter_cap < 0 || iter_cap > ITER_CAP_LIMIT) return -1;
+
+  /* Zero means eight eighths, as in the NORM register */
+  if (norm_factor == 0) norm_factor = NORM_LIMIT;
 
   /* Transmitted end of the circular buffer */
   filler = k - k_prime;
@@ -260,6 +266,7 @@ int rbd_model_ldpc_decode(int zc, int k_prime, int e, int rows, int norm_factor,
         int min1_index = -1;
         int sign_all = 0;
         int parity = 0;
+        int undecided = 0;
 
         /* Variable to check */
         for (c = 0; c < degree; c++) {
@@ -289,8 +296,11 @@ int rbd_model_ldpc_decode(int zc, int k_prime, int e, int rows, int norm_factor,
           app[variable[c]] = updated;
           check_msg[r][c][t] = message;
           parity ^= (updated < 0);
+
+          /* An APP of zero has no decision and fails its check */
+          undecided |= (updated == 0);
         }
-        if (parity) satisfied = 0;
+        if (parity || undecided) satisfied = 0;
       }
     }
 
@@ -371,6 +381,7 @@ int rbd_model_ldpc_decode_double(int zc, int k_prime, int e, int rows, int iter_
         int min1_index = -1;
         int sign_all = 0;
         int parity = 0;
+        int undecided = 0;
 
         for (c = 0; c < degree; c++) {
           double magnitude;
@@ -395,8 +406,9 @@ int rbd_model_ldpc_decode_double(int zc, int k_prime, int e, int rows, int iter_
           app_double[variable[c]] = updated;
           check_double[r][c][t] = message;
           parity ^= (updated < 0);
+          undecided |= (updated == 0.0);
         }
-        if (parity) satisfied = 0;
+        if (parity || undecided) satisfied = 0;
       }
     }
 
