@@ -14,6 +14,7 @@ dv/top/top_decoder_faults/tb_top_decoder_faults.sv
 dv/top/top_detector_errors/tb_top_detector_errors.sv
 dv/top/top_edge_offsets/tb_top_edge_offsets.sv
 dv/top/top_empty_slots/tb_top_empty_slots.sv
+dv/top/top_end_stop/tb_top_end_stop.sv
 dv/top/top_input_gap/tb_top_input_gap.sv
 dv/top/top_iteration_budget/tb_top_iteration_budget.sv
 dv/top/top_llr_regions/tb_top_llr_regions.sv
@@ -41,8 +42,11 @@ dv/top/top_reset/tb_top_reset.sv
 dv/top/top_reset_traffic/tb_top_reset_traffic.sv
 dv/top/top_ring_error/tb_top_ring_error.sv
 dv/top/top_ring_overrun/tb_top_ring_overrun.sv
+dv/top/top_sample_wrap/tb_top_sample_wrap.sv
 dv/top/top_silent_carrier/tb_top_silent_carrier.sv
+dv/top/top_slot_wrap/tb_top_slot_wrap.sv
 dv/top/top_slow_edges/tb_top_slow_edges.sv
+dv/top/top_stall_off/tb_top_stall_off.sv
 dv/top/top_state_errors/tb_top_state_errors.sv
 dv/top/top_status_fifo/tb_top_status_fifo.sv
 dv/top/top_swap_in_flight/tb_top_swap_in_flight.sv

@@ -6,7 +6,7 @@ module tb_top;
 
   import rbd_env_pkg::*;
 
-  localparam int NUM_TESTS = 45;
+  localparam int NUM_TESTS = 49;
 
   // Every test module below, by the name that +TEST gives
   localparam string TEST_NAMES[NUM_TESTS] = '{
@@ -19,6 +19,7 @@ module tb_top;
       "top_detector_errors",
       "top_edge_offsets",
       "top_empty_slots",
+      "top_end_stop",
       "top_input_gap",
       "top_iteration_budget",
       "top_llr_regions",
@@ -46,8 +47,11 @@ module tb_top;
       "top_reset_traffic",
       "top_ring_error",
       "top_ring_overrun",
+      "top_sample_wrap",
       "top_silent_carrier",
+      "top_slot_wrap",
       "top_slow_edges",
+      "top_stall_off",
       "top_state_errors",
       "top_status_fifo",
       "top_swap_in_flight",
@@ -81,6 +85,7 @@ module tb_top;
   tb_top_detector_errors     top_detector_errors ();
   tb_top_edge_offsets        top_edge_offsets ();
   tb_top_empty_slots         top_empty_slots ();
+  tb_top_end_stop            top_end_stop ();
   tb_top_input_gap           top_input_gap ();
   tb_top_iteration_budget    top_iteration_budget ();
   tb_top_llr_regions         top_llr_regions ();
@@ -108,8 +113,11 @@ module tb_top;
   tb_top_reset_traffic       top_reset_traffic ();
   tb_top_ring_error          top_ring_error ();
   tb_top_ring_overrun        top_ring_overrun ();
+  tb_top_sample_wrap         top_sample_wrap ();
   tb_top_silent_carrier      top_silent_carrier ();
+  tb_top_slot_wrap           top_slot_wrap ();
   tb_top_slow_edges          top_slow_edges ();
+  tb_top_stall_off           top_stall_off ();
   tb_top_state_errors        top_state_errors ();
   tb_top_status_fifo         top_status_fifo ();
   tb_top_swap_in_flight      top_swap_in_flight ();
