@@ -369,13 +369,15 @@ module rbd_tb_top_env
   endtask
 
   // Every other register keeps its reset value. A test that needs another
-  // detection factor sets detect_factor before this call, and the model
-  // follows it.
+  // detection factor or normalization sets detect_factor or norm_eighths
+  // before this call, and the model follows it.
   logic [31:0] detect_factor = DETECT_FACTOR_UQ44;
+  logic [31:0] norm_eighths = NORM_EIGHTHS;
 
   task automatic configure(logic [15:0] carriers);
     write_register(REG_CARRIER_EN, {16'h0, carriers});
     if (detect_factor != DETECT_FACTOR_UQ44) write_register(REG_DETECT, detect_factor);
+    if (norm_eighths != NORM_EIGHTHS) write_register(REG_NORM, norm_eighths);
     write_register(REG_CTRL, CTRL_ENABLE | CTRL_SCRUB);
   endtask
 
@@ -564,7 +566,7 @@ module rbd_tb_top_env
             entry.payload_bytes,
             noise < 1.0 ? 1 : int'(noise),
             int'(detect_factor),
-            int'(NORM_EIGHTHS),
+            int'(norm_eighths),
             int'(ITERATION_MAX),
             payload,
             result.outcome,

@@ -14,6 +14,7 @@ dv/top/top_decoder_faults/tb_top_decoder_faults.sv
 dv/top/top_detector_errors/tb_top_detector_errors.sv
 dv/top/top_edge_offsets/tb_top_edge_offsets.sv
 dv/top/top_empty_slots/tb_top_empty_slots.sv
+dv/top/top_erased_block/tb_top_erased_block.sv
 dv/top/top_input_gap/tb_top_input_gap.sv
 dv/top/top_iteration_budget/tb_top_iteration_budget.sv
 dv/top/top_llr_regions/tb_top_llr_regions.sv
@@ -24,6 +25,7 @@ dv/top/top_lost_events/tb_top_lost_events.sv
 dv/top/top_mem_errors/tb_top_mem_errors.sv
 dv/top/top_mixed/tb_top_mixed.sv
 dv/top/top_no_context/tb_top_no_context.sv
+dv/top/top_norm_one/tb_top_norm_one.sv
 dv/top/top_outcomes/tb_top_outcomes.sv
 dv/top/top_output_stream/tb_top_output_stream.sv
 dv/top/top_plan_lengths/tb_top_plan_lengths.sv
@@ -35,6 +37,7 @@ dv/top/top_qpsk_noisy/tb_top_qpsk_noisy.sv
 dv/top/top_r1_apsk/tb_top_r1_apsk.sv
 dv/top/top_r2_qpsk/tb_top_r2_qpsk.sv
 dv/top/top_rate_offset/tb_top_rate_offset.sv
+dv/top/top_refusal_run/tb_top_refusal_run.sv
 dv/top/top_region_reuse/tb_top_region_reuse.sv
 dv/top/top_regs/tb_top_regs.sv
 dv/top/top_reset/tb_top_reset.sv

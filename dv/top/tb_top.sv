@@ -6,7 +6,7 @@ module tb_top;
 
   import rbd_env_pkg::*;
 
-  localparam int NUM_TESTS = 45;
+  localparam int NUM_TESTS = 48;
 
   // Every test module below, by the name that +TEST gives
   localparam string TEST_NAMES[NUM_TESTS] = '{
@@ -19,6 +19,7 @@ module tb_top;
       "top_detector_errors",
       "top_edge_offsets",
       "top_empty_slots",
+      "top_erased_block",
       "top_input_gap",
       "top_iteration_budget",
       "top_llr_regions",
@@ -29,6 +30,7 @@ module tb_top;
       "top_mem_errors",
       "top_mixed",
       "top_no_context",
+      "top_norm_one",
       "top_outcomes",
       "top_output_stream",
       "top_plan_lengths",
@@ -40,6 +42,7 @@ module tb_top;
       "top_r1_apsk",
       "top_r2_qpsk",
       "top_rate_offset",
+      "top_refusal_run",
       "top_region_reuse",
       "top_regs",
       "top_reset",
@@ -81,6 +84,7 @@ module tb_top;
   tb_top_detector_errors     top_detector_errors ();
   tb_top_edge_offsets        top_edge_offsets ();
   tb_top_empty_slots         top_empty_slots ();
+  tb_top_erased_block        top_erased_block ();
   tb_top_input_gap           top_input_gap ();
   tb_top_iteration_budget    top_iteration_budget ();
   tb_top_llr_regions         top_llr_regions ();
@@ -91,6 +95,7 @@ module tb_top;
   tb_top_mem_errors          top_mem_errors ();
   tb_top_mixed               top_mixed ();
   tb_top_no_context          top_no_context ();
+  tb_top_norm_one            top_norm_one ();
   tb_top_outcomes            top_outcomes ();
   tb_top_output_stream       top_output_stream ();
   tb_top_plan_lengths        top_plan_lengths ();
@@ -102,6 +107,7 @@ module tb_top;
   tb_top_r1_apsk             top_r1_apsk ();
   tb_top_r2_qpsk             top_r2_qpsk ();
   tb_top_rate_offset         top_rate_offset ();
+  tb_top_refusal_run         top_refusal_run ();
   tb_top_region_reuse        top_region_reuse ();
   tb_top_regs                top_regs ();
   tb_top_reset               top_reset ();
