@@ -6,7 +6,7 @@ module tb_top;
 
   import rbd_env_pkg::*;
 
-  localparam int NUM_TESTS = 49;
+  localparam int NUM_TESTS = 52;
 
   // Every test module below, by the name that +TEST gives
   localparam string TEST_NAMES[NUM_TESTS] = '{
@@ -20,6 +20,7 @@ module tb_top;
       "top_edge_offsets",
       "top_empty_slots",
       "top_end_stop",
+      "top_erased_block",
       "top_input_gap",
       "top_iteration_budget",
       "top_llr_regions",
@@ -30,6 +31,7 @@ module tb_top;
       "top_mem_errors",
       "top_mixed",
       "top_no_context",
+      "top_norm_one",
       "top_outcomes",
       "top_output_stream",
       "top_plan_lengths",
@@ -41,6 +43,7 @@ module tb_top;
       "top_r1_apsk",
       "top_r2_qpsk",
       "top_rate_offset",
+      "top_refusal_run",
       "top_region_reuse",
       "top_regs",
       "top_reset",
@@ -86,6 +89,7 @@ module tb_top;
   tb_top_edge_offsets        top_edge_offsets ();
   tb_top_empty_slots         top_empty_slots ();
   tb_top_end_stop            top_end_stop ();
+  tb_top_erased_block        top_erased_block ();
   tb_top_input_gap           top_input_gap ();
   tb_top_iteration_budget    top_iteration_budget ();
   tb_top_llr_regions         top_llr_regions ();
@@ -96,6 +100,7 @@ module tb_top;
   tb_top_mem_errors          top_mem_errors ();
   tb_top_mixed               top_mixed ();
   tb_top_no_context          top_no_context ();
+  tb_top_norm_one            top_norm_one ();
   tb_top_outcomes            top_outcomes ();
   tb_top_output_stream       top_output_stream ();
   tb_top_plan_lengths        top_plan_lengths ();
@@ -107,6 +112,7 @@ module tb_top;
   tb_top_r1_apsk             top_r1_apsk ();
   tb_top_r2_qpsk             top_r2_qpsk ();
   tb_top_rate_offset         top_rate_offset ();
+  tb_top_refusal_run         top_refusal_run ();
   tb_top_region_reuse        top_region_reuse ();
   tb_top_regs                top_regs ();
   tb_top_reset               top_reset ();
