@@ -4,8 +4,10 @@
 # ============================================================================
 """usage: pnr_report.py <flow work folder> ...
 
-Each folder is the WORK_HOME of one `make pnr` run. A missing report, an
-unparsed section or a failed timing run fails the script with status 1.
+Each folder is the WORK_HOME of one unit's layout. The script exits with
+status 1 and prints the reason when a report is missing or unparsed, the
+timing run fails, a setup or hold WNS at either corner is negative, the
+router leaves a DRC or antenna violation, or a signal net is not routed.
 """
 import os
 import re
@@ -59,7 +61,8 @@ def route_figures(logs):
     drc = last_match(r"Number of violations = (\d+)", text, "DRC count in 5_2_route.log")
     antenna = last_match(r"ANT-0002\] Found (\d+) net violations", text,
                          "antenna check in 5_2_route.log")
-    return int(drc), int(antenna)
+    routed = "Design has unrouted nets" not in text
+    return int(drc), int(antenna), routed
 
 
 # ============================================================================
@@ -76,6 +79,12 @@ def corner_timing(results):
     if run.returncode != 0:
         raise ReportError(f"timing run failed: {run.stderr.strip()[-300:]}")
     timing = {}
+    routed = re.search(r"^RBD routed ([01])$", run.stdout, re.M)
+    if not routed:
+        raise ReportError("no routing check from pnr_sta.tcl")
+    unrouted = re.findall(r"Net (\S+) is not routed", run.stdout + run.stderr)
+    if routed.group(1) == "0" and not unrouted:
+        raise ReportError("unrouted nets reported without names by pnr_sta.tcl")
     for line in run.stdout.splitlines():
         m = re.match(r"RBD corner (\w+) setup_ws (\S+) setup_tns (\S+) hold_ws (\S+) hold_tns (\S+)",
                      line)
@@ -84,12 +93,36 @@ def corner_timing(results):
     for corner in ("slow", "fast"):
         if corner not in timing:
             raise ReportError(f"no {corner} timing from pnr_sta.tcl")
-    return timing
+    return timing, unrouted
 
 
 # ============================================================================
 # Table
 # ============================================================================
+
+# ============================================================================
+# Sign-off criteria
+# ============================================================================
+
+def criteria_misses(timing, drc, antenna, flow_routed, unrouted):
+    misses = []
+    for corner in ("slow", "fast"):
+        setup_ws, _, hold_ws, _ = timing[corner]
+        if setup_ws < 0:
+            misses.append(f"setup WNS {setup_ws:+.3f} ns at the {corner} corner")
+        if hold_ws < 0:
+            misses.append(f"hold WNS {hold_ws:+.3f} ns at the {corner} corner")
+    if drc > 0:
+        misses.append(f"{drc} DRC violations after detailed routing")
+    if antenna > 0:
+        misses.append(f"{antenna} nets with antenna violations")
+    if not flow_routed:
+        misses.append("the flow's routing log reports unrouted nets")
+    if unrouted:
+        shown = ", ".join(unrouted[:5]) + (", ..." if len(unrouted) > 5 else "")
+        misses.append(f"{len(unrouted)} unrouted nets in 6_final.odb ({shown})")
+    return misses
+
 
 def unit_row(work):
     units = sorted(p.name for p in (work / "results" / PLATFORM).glob("*") if p.is_dir())
@@ -99,15 +132,17 @@ def unit_row(work):
     results = work / "results" / PLATFORM / unit / "base"
     logs = work / "logs" / PLATFORM / unit / "base"
     area, util, power = finish_figures(work / "reports" / PLATFORM / unit / "base", logs)
-    drc, antenna = route_figures(logs)
-    timing = corner_timing(results)
+    drc, antenna, flow_routed = route_figures(logs)
+    timing, unrouted = corner_timing(results)
     cells = [unit, f"{area:,.0f}", f"{util:.0f}"]
     for corner in ("slow", "fast"):
         setup_ws, setup_tns, hold_ws, hold_tns = timing[corner]
         cells.append(f"{setup_ws:+.2f} / {setup_tns:.2f}")
         cells.append(f"{hold_ws:+.2f} / {hold_tns:.2f}")
-    cells += [str(drc), str(antenna), f"{power['slow']:.2f} / {power['fast']:.2f}"]
-    return "| " + " | ".join(cells) + " |"
+    cells += [str(drc), str(antenna), str(len(unrouted)),
+              f"{power['slow']:.2f} / {power['fast']:.2f}"]
+    row = "| " + " | ".join(cells) + " |"
+    return row, criteria_misses(timing, drc, antenna, flow_routed, unrouted)
 
 
 def main(folders):
@@ -116,14 +151,20 @@ def main(folders):
         return 2
     print("| Unit | Area (µm²) | Utilization (%) | Setup WNS / TNS, slow (ns) "
           "| Hold WNS / TNS, slow (ns) | Setup WNS / TNS, fast (ns) "
-          "| Hold WNS / TNS, fast (ns) | DRC | Antenna | Power slow / fast (mW) |")
-    print("|---|---|---|---|---|---|---|---|---|---|")
+          "| Hold WNS / TNS, fast (ns) | DRC | Antenna | Unrouted nets "
+          "| Power slow / fast (mW) |")
+    print("|---|---|---|---|---|---|---|---|---|---|---|")
     failed = False
     for folder in folders:
         try:
-            print(unit_row(Path(folder)))
+            row, misses = unit_row(Path(folder))
         except (ReportError, subprocess.TimeoutExpired) as error:
             print(f"FAIL {folder}: {error}", file=sys.stderr)
+            failed = True
+            continue
+        print(row)
+        for miss in misses:
+            print(f"FAIL {folder}: {miss}", file=sys.stderr)
             failed = True
     return 1 if failed else 0
 

@@ -33,6 +33,14 @@ read_spef $results/6_final.spef
 set_propagated_clock [all_clocks]
 
 # ============================================================================
+# Routing
+# ============================================================================
+
+# Every signal net with two or more pins must have a wire, and each one that
+# has none is named in an ODB warning
+puts "RBD routed [design_is_routed -verbose]"
+
+# ============================================================================
 # Figures
 # ============================================================================
 

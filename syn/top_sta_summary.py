@@ -4,8 +4,9 @@
 # ============================================================================
 """usage: top_sta_summary.py <top_sta.txt> <top> <unit instance> ...
 
-Exits with status 1 when a section of the report is missing or unparsed, or
-when a unit instance has no cells in the netlist.
+Exits with status 1 and prints the reason when a section of the report is
+missing or unparsed, when a unit instance has no cells in the netlist, or when
+the setup or hold WNS of any path class is negative at either corner.
 """
 import re
 import sys
@@ -23,6 +24,7 @@ def unit_of(pin):
 def main(path, top, instances):
     text = open(path, errors="replace").read()
     missing = []
+    negative = []
 
     def figure(name):
         m = re.search(rf"^RBD figure {name} (\d+)", text, re.M)
@@ -67,8 +69,11 @@ def main(path, top, instances):
             key = rf"^RBD slack {name} {corner} {delay} "
             m = re.search(key + r"wns (\S+) tns (\S+) endpoints (\d+)", text, re.M)
             if m:
-                print(f"{name:15} {corner:6} {check:5} {float(m.group(1)):10.3f} "
+                wns = float(m.group(1))
+                print(f"{name:15} {corner:6} {check:5} {wns:10.3f} "
                       f"{float(m.group(2)):10.3f} {int(m.group(3)):8d}")
+                if wns < 0:
+                    negative.append(f"{name} {corner} {check} {wns:+.3f} ns")
             elif re.search(key + "none", text, re.M):
                 print(f"{name:15} {corner:6} {check:5}   no paths")
             else:
@@ -97,8 +102,9 @@ def main(path, top, instances):
 
     if missing:
         print("\nFAIL: missing or unparsed: " + ", ".join(missing))
-        return 1
-    return 0
+    if negative:
+        print("\nFAIL: negative WNS: " + ", ".join(negative))
+    return 1 if missing or negative else 0
 
 
 if __name__ == "__main__":
