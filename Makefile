@@ -42,21 +42,24 @@ formal:
 coverage:
 	scripts/coverage.sh $(BUILD)/coverage $(JOBS) $(TESTS)
 
-# Synthesis of SYN_TOP with a timing report, layout of one unit PNR_UNIT
+# Synthesis of SYN_TOP with a timing report, layout of the units PNR_UNITS
+# (every unit of syn/units.txt when empty)
 SYN_TOP    ?= rbd_top
-PNR_UNIT   ?= rbd_fifo
+PNR_UNITS  ?=
 SYN_JOBS   ?= 2
 ORFS_ARGS   = -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk
+SYN_RESULTS = $(BUILD)/syn/results/ihp-sg13g2/$(SYN_TOP)/base
 
 synth:
 	$(MAKE) $(ORFS_ARGS) DESIGN_NAME=$(SYN_TOP) WORK_HOME=$(CURDIR)/$(BUILD)/syn synth-report
+	python3 syn/mem_check.py $(SYN_RESULTS)/mem.json
 
 # Every unit of rbd_top synthesized and timed on its own, in parallel
 synth-units:
 	syn/units.sh $(BUILD)/syn_units $(SYN_JOBS)
 
 # Netlist of synth, with every unit of rbd_top a module of its own
-SYN_NETLIST ?= $(BUILD)/syn/results/ihp-sg13g2/$(SYN_TOP)/base/1_2_yosys.v
+SYN_NETLIST ?= $(SYN_RESULTS)/1_2_yosys.v
 
 # rbd_top timed at both corners from the netlist of synth
 top-sta:
@@ -66,11 +69,12 @@ top-sta:
 gate:
 	scripts/gate_check.sh $(BUILD)/gate $(SYN_NETLIST)
 
+# One unit at a time in the synthesis slot, each in BUILD/pnr/<unit>
 pnr:
-	$(MAKE) $(ORFS_ARGS) DESIGN_NAME=$(PNR_UNIT) WORK_HOME=$(CURDIR)/$(BUILD)/pnr
+	syn/pnr.sh $(BUILD)/pnr $(PNR_UNITS)
 
 # Layout figures of finished pnr runs, one work folder each
-PNR_DIRS   ?= $(BUILD)/pnr
+PNR_DIRS   ?= $(addprefix $(BUILD)/pnr/,$(or $(PNR_UNITS),$(shell grep -v '^\#' syn/units.txt)))
 pnr-report:
 	syn/pnr_report.py $(PNR_DIRS)
 
