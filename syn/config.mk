@@ -66,5 +66,12 @@ export PDN_TCL               = $(RBD_ROOT)/syn/pdn.tcl
 
 export CORNERS           = slow fast
 export HOLD_SLACK_MARGIN = 0.2
-export CORE_UTILIZATION ?= 40
-export PLACE_DENSITY    ?= 0.60
+
+# Settings of the sample ring's second layout attempt, the only one whose
+# global routing converged. The taller halo widens the channels along the
+# macros' pin rows. That attempt was stopped in detailed routing with
+# violations left, so no layout has yet routed to the end with these or any
+# other settings.
+export CORE_UTILIZATION ?= 25
+export PLACE_DENSITY    ?= 0.50
+export MACRO_PLACE_HALO ?= 40 100
