@@ -9,7 +9,6 @@ root=$(cd "$(dirname "$0")/.." && pwd)
 table=$root/dv/mutants/mutants.tsv
 active=$root/dv/mutants/active.txt
 waivers=$root/dv/mutants/waivers.tsv
-open_rows=$root/dv/mutants/open.tsv
 mkdir -p "$out"
 out=$(cd "$out" && pwd)
 [ -f "$table" ] || { echo "FAIL mutants: no table"; exit 1; }
@@ -102,10 +101,11 @@ fi
 # Counts
 # ============================================================================
 
+# A survivor passes only by a proof that runs here or by one of the two
+# waivers, and every other survivor fails the run
 killed=0
 equivalent=0
 waived=0
-open=0
 survived=0
 other=0
 for id in $selected; do
@@ -135,9 +135,6 @@ for id in $selected; do
       elif grep -q "^$id	" "$waivers" 2>/dev/null; then
         echo "  waived: $(grep "^$id	" "$waivers" | cut -f2)"
         waived=$((waived + 1))
-      elif grep -q "^$id	" "$open_rows" 2>/dev/null; then
-        echo "  open, listed in the README known issues: $(grep "^$id	" "$open_rows" | cut -f2)"
-        open=$((open + 1))
       else
         survived=$((survived + 1))
       fi ;;
@@ -151,7 +148,7 @@ rows_total=$(printf '%s\n' "$rows" | grep -c '^M')
 rows_run=$(printf '%s' "$selected" | grep -c '^M')
 echo "rows: $rows_total in the table, $rows_run run"
 echo "killed: $killed, equivalent: $equivalent, waived: $waived ($waivers_listed listed)," \
-  "open survivors (see README): $open, survived: $survived, not run or no result: $((other + unknown))"
+  "survived: $survived, not run or no result: $((other + unknown))"
 echo "mutants: $((killed + equivalent)) passed, $((survived + other + unknown)) failed"
 [ "$waivers_listed" -le 2 ] || echo "FAIL mutants: $waivers_listed waivers, at most 2 allowed"
 [ $survived -eq 0 ] && [ $other -eq 0 ] && [ $unknown -eq 0 ] && [ "$waivers_listed" -le 2 ]
