@@ -323,10 +323,20 @@ The mutant table (dv/mutants/mutants.tsv) holds 85 deliberate test bugs, each a 
 that ``make mutants`` applies to a copy of the design and runs against the unit test its row
 names. A row that survives its test counts as equivalent only when its equivalence check (eqy,
 Yosys's equivalence commands or SymbiYosys, in dv/mutants/equiv and formal/equiv) runs in the
-same ``make mutants`` and passes. A row whose check fails or is missing is a survivor and fails
-the target, unless it is waived (dv/mutants/waivers.tsv, at most two in the table) or listed as
-open (dv/mutants/open.tsv) among the README's known issues. The table's header says how each
-group of rows was drawn, restored or re-pointed.
+same ``make mutants`` and passes. Every other survivor fails the target, unless it is one of at
+most two waived rows (dv/mutants/waivers.tsv), each with its reason. The table's header says how
+each group of rows was drawn, restored or re-pointed.
+
+M28 and M66 change no output of the estimator, and each is proved so in ``make mutants``. M28 runs
+the fetch's group loop once more, which writes one place past the ends of the fetch windows.
+Its check (dv/mutants/equiv/m28_preamble_est_fetch_bound.ys) compares the two estimators with
+Yosys's equivalence commands, with the correlators, the CORDIC and the fine timing as black boxes
+that both sides share once their inputs are proved equal. M66 lets the tap correlator's phasor
+count and angle run on after the last of the 64 phasors and outside a run, where no phasor is
+issued, and the next set-up clears them. Its SymbiYosys check proves by k-induction that the
+original and mutated correlators, started from reset in the same state register by register,
+give the same outputs under a model of the estimator's taps state. A further task proves that
+the estimator keeps to that model.
 
 Rows M86 to M90 restore the survivors M03, M05, M10, M19 and M35, which had left the table when
 their lines were rewritten. M03 and M19 keep their own lines, and M05, M10 and M35 sit on the
@@ -345,25 +355,25 @@ rewritten RTL are given in the following table.
      - Result
      - Run
    * - The eleven re-pointed rows
-     - Ten killed by their unit tests. M28 survives: its fault writes one place past the end of
-       two sample arrays, which has no effect, and the equivalence is argued and not proved
+     - Ten killed by their unit tests. M28 survives its test, and the whole-table run below
+       proves it equivalent
      - ``make mutants`` with ``MUTANT_IDS``, on the integration of this release
    * - The other 30 rows in the rewritten files
      - 25 killed, M73 proved equivalent by its eqy check, M56 waived. M01 and M25 proved
        equivalent after their checks were given the package that the RAM wrappers now read. M66
-       survives, because its SymbiYosys pair was written for the tap correlator before its rewrite
-       and no longer elaborates, so it was removed and the row is open
+       survives its test, and the whole-table run below proves it equivalent
      - same
    * - M01, M25 and M79 equivalence checks
      - equivalent (336 s, 365 s and 249 s)
      - ``scripts/mutants_equiv.sh`` on the same tree
    * - The whole table before the rewrite
-     - 72 killed, 11 proved equivalent, M48 and M56 waived, none open
+     - 72 killed, 11 proved equivalent, M48 and M56 waived, no other survivor
      - ``make mutants`` on e4f11c2, 40 minutes with two jobs on a shared machine
 
-The whole table ran in ``.ci/run`` on a clean clone of 975f889: 71 rows killed, 10 proved
-equivalent by checks run in the same target, M48 and M56 waived and M28 and M66 open, which the
-target prints as 81 passed and 0 failed.
+The whole table ran with ``make mutants BUILD=build MUTANT_JOBS=3`` on a0273b0 in 27 minutes on
+a shared machine: 71 rows killed, 12 proved equivalent by checks run in the same target (M28 in
+376 s and M66 in 784 s), M48 and M56 waived and none surviving, which the target prints as 83
+passed and 0 failed.
 
 4. Formal proofs
 ================
