@@ -236,6 +236,7 @@ module rbd_crc_framer
   tx_state_e                  tx_state;
   logic      [     OUT_W-1:0] status_word;
   logic                       out_free;
+  logic                       status_slot;
   logic                       status_fire;
   logic      [    BEAT_W-1:0] last_send_index;
   logic      [    LANE_W-1:0] tail_lanes;
@@ -248,7 +249,11 @@ module rbd_crc_framer
   assign status_decoded   = status.word[SW_OUTCOME_LSB+:3] == OUT_DECODED;
 
   assign out_free         = !m_axis_tvalid || m_axis_tready;
-  assign status_ready     = (tx_state == TX_IDLE) && (!status_decoded || rx_state == RX_HOLD);
+
+  // A status word is taken while the one before it leaves, so that words
+  // without payload go out one a clock
+  assign status_slot      = (tx_state == TX_IDLE) || (tx_state == TX_STATUS && out_free);
+  assign status_ready     = status_slot && (!status_decoded || rx_state == RX_HOLD);
   assign status_fire      = status_valid && status_ready;
   assign last_send_index  = BEAT_W'((held_bytes - 1'b1) >> LANE_W);
   assign tail_lanes       = held_bytes[LANE_W-1:0];
@@ -284,7 +289,8 @@ module rbd_crc_framer
           if (payload_released) tx_state <= TX_STATUS;
         end
         TX_STATUS: begin
-          if (out_free) tx_state <= TX_IDLE;
+          if (status_fire) tx_state <= status_decoded ? TX_PAYLOAD : TX_STATUS;
+          else if (out_free) tx_state <= TX_IDLE;
         end
         default: tx_state <= TX_IDLE;
       endcase

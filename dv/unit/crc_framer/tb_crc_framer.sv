@@ -14,6 +14,7 @@ module tb_crc_framer;
   localparam int SLOT_BYTES = 192;
   localparam int RESET_CASE = 40;
   localparam int WATCHDOG_CLOCKS = 100000;
+  localparam int RUN_WORDS = 40;
 
   localparam int KIND_DECODED = 0;
   localparam int KIND_CRC_FAIL = 1;
@@ -131,6 +132,13 @@ module tb_crc_framer;
   int          count_killed = 0;
   int          count_extra = 0;
   int          count_packets = 0;
+  int          cycles = 0;
+
+  // Run of status words with the stream always ready
+  bit          run_phase = 1'b0;
+  int          run_beats = 0;
+  int          run_first_clock;
+  int          run_last_clock;
 
   function automatic logic [63:0] make_status(int index, rbd_outcome_e outcome, rbd_reason_e reason,
                                               int bytes);
@@ -326,7 +334,7 @@ module tb_crc_framer;
       end
 
       // Status-only outcomes of other slots
-      if ($urandom_range(0, 59) == 0) begin
+      if (!run_phase && $urandom_range(0, 59) == 0) begin
         status_queue.push_back(make_status(
                                1000 + count_extra,
                                rbd_outcome_e'($urandom_range(
@@ -341,9 +349,8 @@ module tb_crc_framer;
         count_extra++;
       end
 
-      if (!(status_valid && !status_ready) && status_queue.size() > 0 && ($urandom_range(
-              0, 2
-          ) != 0)) begin
+      if (!(status_valid && !status_ready) && status_queue.size() > 0 &&
+          (run_phase || $urandom_range(0, 2) != 0)) begin
         status_valid <= 1'b1;
         status.word  <= status_queue[0];
         status.tag   <= (status_case[0] >= 0) ? case_tag(status_case[0]) : rbd_tag_t'('0);
@@ -361,7 +368,7 @@ module tb_crc_framer;
     end else begin
       if (dec_valid && dec_ready && dec.first && stream_full) fail("block started while full");
       if (full_clocks > 0) full_clocks--;
-      else if ($urandom_range(0, 199) == 0) full_clocks = $urandom_range(1, 60);
+      else if (!run_phase && $urandom_range(0, 199) == 0) full_clocks = $urandom_range(1, 60);
       stream_full <= full_clocks > 0;
     end
   end
@@ -433,6 +440,11 @@ module tb_crc_framer;
                  ));
           end
           out_beat++;
+          if (run_phase) begin
+            if (run_beats == 0) run_first_clock = cycles;
+            run_last_clock = cycles;
+            run_beats++;
+          end
           if (expect_last) begin
             if (payload_beats > 0) count_decoded++;
             count_packets++;
@@ -442,7 +454,7 @@ module tb_crc_framer;
           end
         end
       end
-      m_axis_tready <= ($urandom_range(0, 3) != 0);
+      m_axis_tready <= run_phase || ($urandom_range(0, 3) != 0);
     end
   end
 
@@ -465,8 +477,6 @@ module tb_crc_framer;
     for (int index = first; index < last; index++) if (dropped[index]) count++;
     return count;
   endfunction
-
-  int cycles = 0;
 
   always @(posedge clk) begin
     cycles++;
@@ -528,6 +538,37 @@ module tb_crc_framer;
     $display("packets %0d, payloads %0d, kills %0d, dropped claims %0d, extra status words %0d",
              count_packets, count_decoded, count_killed, dropped_count(RESET_CASE, NUM_CASES),
              count_extra);
+
+    // Back-to-back status words with m_axis_tready high in every clock
+    @(negedge clk);
+    run_phase     = 1'b1;
+    count_packets = 0;
+    repeat (2) @(negedge clk);
+    for (int word = 0; word < RUN_WORDS; word++) begin
+      status_queue.push_back(make_status(
+                             2000 + word,
+                             rbd_outcome_e'($urandom_range(2, 5)),
+                             rbd_reason_e'($urandom_range(1, 21)),
+                             0
+                             ));
+      status_case.push_back(-1);
+    end
+    while (!(status_queue.size() == 0 && sent_queue.size() == 0 && !m_axis_tvalid)) begin
+      @(posedge clk);
+    end
+    repeat (10) @(posedge clk);
+    if (count_packets != RUN_WORDS) begin
+      fail($sformatf("run: %0d packets, expected %0d", count_packets, RUN_WORDS));
+    end
+    if (run_beats != RUN_WORDS || run_last_clock - run_first_clock != RUN_WORDS - 1) begin
+      fail($sformatf(
+           "run: %0d beats in %0d clocks, expected one a clock",
+           run_beats,
+           run_last_clock - run_first_clock + 1
+           ));
+    end
+    $display("run of %0d status words: %0d beats in %0d clocks", RUN_WORDS, run_beats,
+             run_last_clock - run_first_clock + 1);
     if (errors == 0) $display("TEST PASSED");
     else $fatal(1, "TEST FAILED with %0d errors", errors);
     $finish;
