@@ -133,6 +133,7 @@ module tb_crc_framer;
   int          count_extra = 0;
   int          count_packets = 0;
   int          cycles = 0;
+  bit          extras_on = 1'b1;
 
   // Run of status words with the stream always ready
   bit          run_phase = 1'b0;
@@ -334,7 +335,7 @@ module tb_crc_framer;
       end
 
       // Status-only outcomes of other slots
-      if (!run_phase && $urandom_range(0, 59) == 0) begin
+      if (extras_on && !run_phase && $urandom_range(0, 59) == 0) begin
         status_queue.push_back(make_status(
                                1000 + count_extra,
                                rbd_outcome_e'($urandom_range(
@@ -518,8 +519,11 @@ module tb_crc_framer;
     @(negedge clk);
     rst_n = 1'b1;
 
-    while (!(dec_case >= NUM_CASES && status_queue.size() == 0 && sent_queue.size() == 0 &&
-             !m_axis_tvalid && !claim_valid)) begin
+    // Extra words stop once the last block is in, so that none is in flight at the check
+    wait (dec_case >= NUM_CASES);
+    extras_on = 1'b0;
+    while (!(status_queue.size() == 0 && sent_queue.size() == 0 && !m_axis_tvalid &&
+             !claim_valid)) begin
       @(posedge clk);
     end
     repeat (50) @(posedge clk);
@@ -541,9 +545,13 @@ module tb_crc_framer;
 
     // Back-to-back status words with m_axis_tready high in every clock
     @(negedge clk);
-    run_phase     = 1'b1;
-    count_packets = 0;
+    run_phase = 1'b1;
+    while (!(status_queue.size() == 0 && sent_queue.size() == 0 && !m_axis_tvalid)) begin
+      @(negedge clk);
+    end
     repeat (2) @(negedge clk);
+    count_packets = 0;
+    run_beats     = 0;
     for (int word = 0; word < RUN_WORDS; word++) begin
       status_queue.push_back(make_status(
                              2000 + word,
