@@ -75,6 +75,7 @@ count() {
 # ============================================================================
 
 # run_icarus <label> <log prefix> <top module> <file> ...
+# ICARUS_LIMIT sets the wall-clock limit of the run
 run_icarus() {
   local label=$1 log=$2 top=$3
   shift 3
@@ -82,7 +83,7 @@ run_icarus() {
     note "NOT BUILT  $label: $(first_error "$log.build.log")"
     return 2
   fi
-  guarded timeout "$SIM_LIMIT" vvp -n "$log.vvp" > "$log.run.log" 2>&1
+  guarded timeout "${ICARUS_LIMIT:-$SIM_LIMIT}" vvp -n "$log.vvp" > "$log.run.log" 2>&1
   local rc=$?
   rm -f "$log.vvp"
   verdict "$label" "$log.run.log" $rc
@@ -90,13 +91,15 @@ run_icarus() {
 
 # One testbench in Verilator, built and run as scripts/sim.sh does with the
 # RTL. Verilator has two states, so every register starts from a seeded
-# random value instead of X.
+# random value instead of X. VERILATOR_TOP names a top module other than
+# tb_<test>, and VERILATOR_PLUSARGS adds plusargs to the run.
 # run_verilator <label> <work dir> <test dir> <limit> <file> ...
 run_verilator() {
   local label=$1 dir=$2 test_dir=$3 limit=$4
   shift 4
-  local test seed
+  local test seed top
   test=$(basename "$test_dir")
+  top=${VERILATOR_TOP:-tb_$test}
   mkdir -p "$dir"
   if [ -f "$test_dir/gen.py" ] && ! python3 "$test_dir/gen.py" "$dir" > "$dir/gen.log" 2>&1; then
     note "FAIL       $label: its generator failed (see $dir/gen.log)"
@@ -105,13 +108,14 @@ run_verilator() {
   if ! (cd "$ROOT" && guarded timeout 28800 verilator --binary -j "$BUILD_JOBS" --timing --assert \
     -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique \
     --timescale 1ns/1ps -CFLAGS "-I$ROOT/dv/model" -MAKEFLAGS "OPT_FAST=-O1" \
-    "$@" --top-module "tb_$test" --Mdir "$dir/obj" -o sim) > "$dir/build.log" 2>&1; then
+    "$@" --top-module "$top" --Mdir "$dir/obj" -o sim) > "$dir/build.log" 2>&1; then
     note "NOT BUILT  $label: $(grep -m1 -E '%Error|error:|Killed|bad_alloc|memory' "$dir/build.log" | cut -c1-160)"
     return 2
   fi
   seed=$(printf '%s' "$test" | cksum | cut -d' ' -f1)
   (cd "$dir" && guarded timeout "$limit" ./obj/sim +verilator+rand+reset+2 \
-    +verilator+seed+$((seed % 100000 + 1)) +CASE_DIR="$dir" +ROOT="$ROOT") > "$dir/run.log" 2>&1
+    +verilator+seed+$((seed % 100000 + 1)) +CASE_DIR="$dir" +ROOT="$ROOT" ${VERILATOR_PLUSARGS:-}) \
+    > "$dir/run.log" 2>&1
   local rc=$?
   rm -rf "$dir/obj"
   verdict "$label" "$dir/run.log" $rc
@@ -167,7 +171,9 @@ count $?
 # Reset check of rbd_top
 # ============================================================================
 
-# Icarus starts every register and macro word as X
+# Icarus starts every register and macro word as X. The check runs through
+# the memory sweep until s_axis_tready is high and for a window after it,
+# about 10,500 clocks, so it has the wall-clock limit of a top-level run.
 dir="$OUT/$TOP"
 mkdir -p "$dir"
 if ! python3 "$ROOT/dv/gate/reset_tb.py" "$NETLIST" "$TOP" "$dir/tb_reset.v"; then
@@ -179,8 +185,8 @@ elif ! python3 "$ROOT/dv/gate/inline_cells.py" "$CELLS/sg13g2_stdcell.v" "$NETLI
   failed=1
 else
   RUNNER=("$ROOT/scripts/slot.sh" top)
-  run_icarus "$TOP reset" "$dir/reset" tb_reset "$dir/tb_reset.v" "$dir/netlist_inline.v" \
-    "${INLINE_MODELS[@]}"
+  ICARUS_LIMIT=$TOP_SIM_LIMIT run_icarus "$TOP reset" "$dir/reset" tb_reset "$dir/tb_reset.v" \
+    "$dir/netlist_inline.v" "${INLINE_MODELS[@]}"
   count $?
   RUNNER=()
   rm -f "$dir/netlist_inline.v"
@@ -213,23 +219,63 @@ fi
 # top_qpsk_clean on rbd_top
 # ============================================================================
 
-# The netlist's top is renamed and held in a wrapper of rbd_top's name that
-# carries the internal streams the environment reads by name
+# Files and include folders of a nested file list, as absolute paths
+# top_list <file list>
+top_list() {
+  local line
+  while read -r line || [ -n "$line" ]; do
+    line=${line%%//*}
+    line=${line%"${line##*[![:space:]]}"}
+    case $line in
+      '') ;;
+      -f\ *) top_list "${line#-f }" || return 1 ;;
+      +incdir+*) echo "+incdir+$ROOT/${line#+incdir+}" ;;
+      -* | +*) echo "top_list: option $line in $1 not handled" >&2; return 1 ;;
+      *) echo "$ROOT/$line" ;;
+    esac
+  done < "$ROOT/$1"
+}
+
+# The shared testbench is built from dv/top/tb_top.f with the wrapper in
+# place of rbd_top and run with +TEST. Its copy instantiates only this test,
+# because the other tests read internal names (memory arrays, unit internals)
+# that the netlist does not keep, and a module that is not instantiated is
+# not elaborated. The netlist's top is renamed and held in a wrapper of
+# rbd_top's name that carries the internal streams the environment reads by
+# name, and the job queue's ports, which the environment also reads.
 test=top_qpsk_clean
 test_dir="$ROOT/dv/top/$test"
 work="$OUT/$TOP/$test"
 mkdir -p "$work"
-if ! python3 "$ROOT/dv/gate/netlist_part.py" "$NETLIST" "$TOP" "${TOP}_netlist" "$work/netlist.v" \
+awk -v test="$test" '
+  /^  tb_[A-Za-z0-9_]+ +[A-Za-z0-9_]+ \(\);$/ { if ($2 != test) next; kept++ }
+  { print }
+  END { exit kept == 1 ? 0 : 1 }' "$ROOT/dv/top/tb_top.sv" > "$work/tb_top.sv"
+tb_copy=$?
+files=()
+top_list dv/top/tb_top.f > "$work/files.txt" && mapfile -t files < "$work/files.txt"
+if [ $tb_copy -ne 0 ] || [ ${#files[@]} -eq 0 ]; then
+  note "FAIL       $TOP $test: no copy of the shared testbench with this test alone"
+  failed=1
+elif ! python3 "$ROOT/dv/gate/netlist_part.py" "$NETLIST" "$TOP" "${TOP}_netlist" "$work/netlist.v" \
   > "$work/part.log" 2>&1 ||
   ! python3 "$ROOT/dv/gate/top_wrapper.py" "$ROOT/rtl/top/$TOP.sv" "$work/netlist.v" "${TOP}_netlist" \
-  "$work/wrapper.sv" > "$work/wrapper.log" 2>&1; then
+  "$work/wrapper.sv" u_job_queue > "$work/wrapper.log" 2>&1; then
   note "FAIL       $TOP $test: no wrapper ($(tail -1 "$work/wrapper.log" 2>/dev/null || cat "$work/part.log"))"
   failed=1
 else
-  mapfile -t files < <(test_files "$test_dir" "/rtl/top/$TOP\.sv\$")
+  build_files=()
+  for file in "${files[@]}"; do
+    case $file in
+      "$ROOT/rtl/top/$TOP.sv") build_files+=("$work/wrapper.sv" "$work/netlist.v") ;;
+      "$ROOT/dv/top/tb_top.sv") build_files+=("$work/tb_top.sv") ;;
+      *) build_files+=("$file") ;;
+    esac
+  done
   RUNNER=("$ROOT/scripts/slot.sh" top)
-  run_verilator "$TOP $test" "$work/run" "$test_dir" "$TOP_SIM_LIMIT" \
-    "${files[@]}" "$work/wrapper.sv" "$work/netlist.v" "${VERILATOR_MODELS[@]}"
+  VERILATOR_TOP=tb_top VERILATOR_PLUSARGS="+TEST=$test" \
+    run_verilator "$TOP $test" "$work/run" "$test_dir" "$TOP_SIM_LIMIT" \
+    "${build_files[@]}" "${VERILATOR_MODELS[@]}"
   count $?
   RUNNER=()
 fi
