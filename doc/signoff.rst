@@ -254,29 +254,49 @@ black box of its own name in Yosys, which was not done in this release .
 4. Gate-level check
 ===================
 
-``make gate`` simulates the netlists of ``make synth-units`` with the PDK's standard cell models and
-the project's SRAM macro models (dv/gate/rbd_sram_models.v). Each unit netlist gets two runs:
+``make gate`` (scripts/gate_check.sh) simulates the netlist of ``make synth`` (SYN_NETLIST), in
+which every unit of rbd_top is a module of its own, with the PDK's standard cell models and the
+project's SRAM macro models (dv/gate/rbd_sram_models.v). Builds and runs of rbd_top take a machine
+slot first. The target runs the following checks and fails unless every one of them ran and
+passed:
 
-- A reset check in Icarus Verilog 13, where every register starts as X. A generated testbench
-  (dv/gate/reset_tb.py) holds the data inputs low, asserts rst_n for 16 clocks and then checks
-  in each of 200 clocks that every control output (every one-bit output and every valid, ready,
-  free, busy, done, lost, error, full and empty bus) is known. A one-bit payload output is
-  checked only while its valid is high. That covers a field beside its valid (report_rd_status
-  beside report_rd_valid) and an AXI4-Stream sideband signal (m_axis_tlast beside m_axis_tvalid).
-- The unit's own testbench from dv/unit in Verilator, built and run with the flags and plusargs
-  of scripts/sim.sh, with the netlist in place of the unit's RTL. Verilator has two states, so
-  every register starts from a seeded random value instead of X. It ignores specify blocks,
-  which in the PDK's models drive the delayed clock, data and reset pins of the sequential
-  cells, so dv/gate/verilator_cells.py writes a copy of the models in which each delayed pin
-  follows its pin.
+- The cell models. Every cell kind that the Icarus build of rbd_top writes inline must equal its
+  PDK model for 0, 1 and X inputs, and a shift register of flip-flop cells must match its
+  behavioural twin in Icarus, inline in Icarus and in Verilator.
+- A reset check of rbd_top in Icarus Verilog 13, where every register and macro word starts as X.
+  A generated testbench (dv/gate/reset_tb.py) holds the data inputs low, asserts rst_n for 16
+  clocks and releases it. From the second clock after the release it checks in every clock that
+  every control output (every one-bit output and every valid, ready, free, busy, done, lost,
+  error, irq, full and empty bus) is known, until ``s_axis_tready`` is high and for 2,000 clocks
+  after that. The check fails when ``s_axis_tready`` is still low 20,000 clocks after the
+  release. The memory sweep holds ``s_axis_tready`` low for 8,192 clocks and a few more, so the
+  check covers the clocks in which the block leaves reset and the first outputs that follow
+  swept state. A one-bit payload output is checked only while its valid is high, which covers a
+  field beside its valid (report_rd_status beside report_rd_valid) and an AXI4-Stream sideband
+  signal (m_axis_tlast beside m_axis_tvalid).
+- The CRC framer's own testbench from dv/unit on the framer's module of the netlist
+  (dv/gate/netlist_part.py), in Verilator.
+- top_qpsk_clean on rbd_top's netlist in Verilator. The shared testbench is built from
+  dv/top/tb_top.f and run with +TEST=top_qpsk_clean. The netlist's top is renamed and held in a
+  wrapper of rbd_top's name (dv/gate/top_wrapper.py), which declares the internal streams that
+  the environment reads by name and the job queue's ports. The build's copy of tb_top.sv
+  instantiates this test alone, because other tests read memory arrays and unit internals that
+  a netlist does not keep.
 
-top_qpsk_clean and top_reset are run on rbd_top's netlist (the glue of ``make top-sta`` with every
-unit netlist) when GATE_TOP=1. Netlists above 400,000 cells are not built in Icarus
-(GATE_MAX_CELLS), and unit testbenches are not attempted on netlists above 100,000 cells in
-Verilator (GATE_VERILATOR_MAX_CELLS). GATE_UNITS runs a subset of the units. The target fails
-unless every netlist and testbench ran and passed.
+Verilator builds and runs a testbench with the flags and plusargs of scripts/sim.sh. It has two
+states, so every register starts from a seeded random value instead of X. It ignores specify
+blocks, which in the PDK's models drive the delayed clock, data and reset pins of the sequential
+cells, so dv/gate/verilator_cells.py writes a copy of the models in which each delayed pin follows
+its pin. Verilator 5.052 evaluates the sequential primitives with zero delay in no fixed order, so
+the copy also delays the output of every flip-flop and latch primitive by 10 ps.
 
-The following table gives the result of each netlist in this release.
+None of these checks has run on this release's RTL, because the netlist of ``make synth`` of
+rbd_top was not finished. The reset check and the top_qpsk_clean build were tried only on small
+netlists and on the RTL (see below).
+
+An earlier form of the target simulated the netlist of each unit from ``make synth-units``, with a
+reset check that ended 202 clocks after the release of rst_n. The following table gives its
+results.
 
 .. list-table::
    :header-rows: 1
@@ -337,11 +357,19 @@ The following table gives the result of each netlist in this release.
      - not run, no glue netlist 
      - top_qpsk_clean and top_reset not run
 
-The unit testbenches ran in one ``make gate`` on 90eefd5 (GATE_JOBS=1). The reset checks in the
-table ran on d8b7798 (GATE_UNITS naming the ten units, GATE_VERILATOR_MAX_CELLS=0), which extends
-the payload rule from stream sideband signals to request fields. Every netlist is that of
-``make synth-units`` on 6785339. The target fails, because nine units have no netlist and most
-unit testbenches do not build on a netlist.
+The unit testbenches ran in one ``make gate`` on 90eefd5 with one build job. The reset checks in
+the table ran on d8b7798, which extends the payload rule from stream sideband signals to request
+fields. Every netlist is that of ``make synth-units`` on 6785339.
+
+The framer's failure on 90eefd5 is open. That run used cell models whose flip-flop primitives
+switched with zero delay, and a four-stage shift register of sg13g2_dfrbp_1 was later found to lose
+bits in Verilator with them. The 10 ps output delay was added after that run, and the framer's
+netlist has not been simulated since, so the model fault is the likely cause but it is not shown.
+No cause was found in the RTL. Its control state is reset, the registers without reset (the
+status word, the output beat and the payload buffer) are read only after a write, every case has
+a default, and the buffer index is checked against its depth by an assertion. The RTL testbench
+passes with 60 seeds of random initial values and stimulus. The target keeps the framer's
+testbench on its netlist until it passes there.
 
 5. Layout
 =========
