@@ -291,8 +291,11 @@ its pin. Verilator 5.052 evaluates the sequential primitives with zero delay in 
 the copy also delays the output of every flip-flop and latch primitive by 10 ps.
 
 None of these checks has run on this release's RTL, because the netlist of ``make synth`` of
-rbd_top was not finished. The reset check and the top_qpsk_clean build were tried only on small
-netlists and on the RTL (see below).
+rbd_top was not finished. The reset check was tried on three small Yosys netlists with a sweep
+counter in front of ``s_axis_tready``. It passed with a 300-clock sweep, failed when an output
+followed a register without reset once the sweep had ended, and failed on a 30,000-clock sweep.
+The build of top_qpsk_clean was tried with the RTL of rbd_top in place of the wrapper and
+netlist, and the test passed. The wrapper itself was not tried.
 
 An earlier form of the target simulated the netlist of each unit from ``make synth-units``, with a
 reset check that ended 202 clocks after the release of rst_n. The following table gives its
