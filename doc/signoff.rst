@@ -378,7 +378,9 @@ testbench on its netlist until it passes there.
 =========
 
 No layout was finished in this release. The sample ring, symbol buffer, plan table, scheduler
-and dematcher are laid out one at a time with ``make pnr PNR_UNIT=<unit>`` from main at 0b40824.
+and dematcher were laid out one at a time from main at 0b40824. ``make pnr`` now lays out every
+unit of syn/units.txt, or those named in ``PNR_UNITS``, one after another in the synthesis slot,
+and fails for a name that is not a unit.
 Two attempts were made on the sample ring (5,524 cells and 16 dual-port 512 x 32 SRAM macros of
 685 x 220 um, each with about 190 pins on each long edge), as the following table gives.
 
@@ -405,8 +407,9 @@ Two attempts were made on the sample ring (5,524 cells and 16 dual-port 512 x 32
 
 ``make pnr-report`` (syn/pnr_report.py) reads a finished run's reports into a table of area,
 utilization, setup and hold WNS and TNS at each corner (the routed design timed again per corner
-with the flow's extracted parasitics), DRC and antenna counts and power, and fails on a missing
-report or section. It has not yet been run on a finished layout.
+with the flow's extracted parasitics), DRC and antenna counts and power. It fails on a missing report or section, on a negative setup
+or hold WNS at either corner, on a DRC or antenna count above zero and on an unrouted net. It has
+not yet been run on a finished layout.
 
 Both attempts ran on 0b40824, before the sample ring registered its macro word ahead of the
 SECDED decode (1e11a3e). That change takes the decode out of the failing path, but the macro read
