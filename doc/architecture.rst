@@ -155,6 +155,11 @@ that wins while another source waits holds the claims back for the next clock, s
 comes before each of those expiries. The outcome is therefore committed within 19,650 clocks, which
 leaves 350 clocks for the report path within the 20,000-clock outcome limit.
 
+A context whose burst end is never reached, because its carrier stops with STALL at 0, is ended
+by the context bound instead. Each context keeps a deadline of 1,700 ticks of 1,024 clocks from its
+allocation, which covers the longest burst at 0.25 Msym/s with its window and decode time, and the
+stall scan compares one context's deadline per clock and commits late (watchdog) once it passes.
+
 The context manager is the single commit point. Units claim outcomes, one claim is taken per
 clock, the first claim for a context instance wins, and a unit's claim beats the watchdog in the
 same clock. Every commit except one made for the CRC and framer unit is followed by a kill
