@@ -364,15 +364,14 @@ The unit testbenches ran in one ``make gate`` on 90eefd5 with one build job. The
 the table ran on d8b7798, which extends the payload rule from stream sideband signals to request
 fields. Every netlist is that of ``make synth-units`` on 6785339.
 
-The framer's failure on 90eefd5 is open. That run used cell models whose flip-flop primitives
-switched with zero delay, and a four-stage shift register of sg13g2_dfrbp_1 was later found to lose
-bits in Verilator with them. The 10 ps output delay was added after that run, and the framer's
-netlist has not been simulated since, so the model fault is the likely cause but it is not shown.
-No cause was found in the RTL. Its control state is reset, the registers without reset (the
-status word, the output beat and the payload buffer) are read only after a write, every case has
-a default, and the buffer index is checked against its depth by an assertion. The RTL testbench
-passes with 60 seeds of random initial values and stimulus. The target keeps the framer's
-testbench on its netlist until it passes there.
+The framer's failure on 90eefd5 came from the cell models of that run, in which the flip-flop
+primitives switched with zero delay, so that in Verilator a flip-flop could take the value that
+the flip-flop before it loaded at the same edge. The framer's module of the netlist of
+``make synth`` of rbd_top on bdca3cb was run with the testbench of that commit. With the models of
+90eefd5 the watchdog ends case 1, as in the table, and with the models of this release, which delay
+every flip-flop output by 10 ps, the testbench passes. With the testbench of this release the same
+netlist passes the traffic part and takes 79 clocks for the run of 40 status words, as its RTL did
+before the framer took a status word in the clock its status beat leaves.
 
 5. Layout
 =========

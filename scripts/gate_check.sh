@@ -196,8 +196,8 @@ fi
 # CRC framer testbench on its module of the netlist
 # ============================================================================
 
-# This netlist failed its own testbench in an earlier release, so the case is
-# kept while its cause is open
+# The framer decides whether a payload leaves the block, so its module runs
+# its own testbench
 unit=rbd_crc_framer
 test_dir="$ROOT/dv/unit/${unit#rbd_}"
 part="$OUT/$unit/$unit.v"
