@@ -371,7 +371,9 @@ the flip-flop before it loaded at the same edge. The framer's module of the netl
 90eefd5 the watchdog ends case 1, as in the table, and with the models of this release, which delay
 every flip-flop output by 10 ps, the testbench passes. With the testbench of this release the same
 netlist passes the traffic part and takes 79 clocks for the run of 40 status words, as its RTL did
-before the framer took a status word in the clock its status beat leaves.
+before the framer took a status word in the clock its status beat leaves. The framer's netlist of
+``make synth SYN_TOP=rbd_crc_framer`` on 3c575c6 (7,233 cells, 191,690 µm²) passes the testbench of
+this release, with the 40 status words in 40 clocks.
 
 5. Layout
 =========
