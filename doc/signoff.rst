@@ -290,12 +290,32 @@ cells, so dv/gate/verilator_cells.py writes a copy of the models in which each d
 its pin. Verilator 5.052 evaluates the sequential primitives with zero delay in no fixed order, so
 the copy also delays the output of every flip-flop and latch primitive by 10 ps.
 
-None of these checks has run on this release's RTL, because the netlist of ``make synth`` of
-rbd_top was not finished. The reset check was tried on three small Yosys netlists with a sweep
-counter in front of ``s_axis_tready``. It passed with a 300-clock sweep, failed when an output
-followed a register without reset once the sweep had ended, and failed on a 30,000-clock sweep.
-The build of top_qpsk_clean was tried with the RTL of rbd_top in place of the wrapper and
-netlist, and the test passed. The wrapper itself was not tried.
+``make gate`` ran on the netlist of ``make synth`` of rbd_top on bdca3cb (2,661,632 cells), which
+is the RTL before the framer change of 3c575c6, with the check scripts of 26459f5. The following
+table gives its results. The target fails.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Result
+   * - Cell models (four checks)
+     - passed
+   * - Reset check of rbd_top (Icarus)
+     - passed, 7 control outputs known over 10,194 clocks, ``s_axis_tready`` high at clock 8,195
+       after the release of rst_n
+   * - CRC framer testbench on its module (Verilator)
+     - failed as its RTL of that commit fails: 79 clocks for the run of 40 status words, which
+       the framer change of 3c575c6 brings to 40
+   * - top_qpsk_clean on rbd_top (Verilator)
+     - not built. The wrapper was written, and Verilator was killed by the machine's
+       out-of-memory handler at 10.9 GB about a minute into the build
+
+Before that run, the reset check was tried on three small Yosys netlists with a sweep counter in
+front of ``s_axis_tready``. It passed with a 300-clock sweep, failed when an output followed a
+register without reset once the sweep had ended, and failed on a 30,000-clock sweep. The build
+of top_qpsk_clean from the shared testbench passed with the RTL of rbd_top in place of the wrapper
+and netlist.
 
 An earlier form of the target simulated the netlist of each unit from ``make synth-units``, with a
 reset check that ended 202 clocks after the release of rst_n. The following table gives its
