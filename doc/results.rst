@@ -125,6 +125,12 @@ burst of 448, 447 decoded and 1 not converged, every stage of every burst equal 
 and a largest outcome latency of 4,299 clocks. The largest outcome latency over every top-level
 test of ``make test`` on the same commit is 15,005 clocks (top_slow_edges).
 
+On 41fcd65, where the timing engine reads taps past a burst's end as zero, ``make load`` gave no
+late burst of 448, 447 decoded and 1 not converged, every stage equal to the fixed twin and a
+largest outcome latency of 4,056 clocks. ``make test`` on that commit gives 15,005 clocks
+(top_slow_edges) over every top-level test. top_stall_off is left out of that figure, because its
+cut burst is ended by the context bound (interface specification, section 9).
+
 4. Phase tracker and slips
 ==========================
 
