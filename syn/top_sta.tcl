@@ -123,9 +123,15 @@ proc class_slack {name corner delay from to} {
   set failing [find_timing_paths -path_delay $delay -corner $corner \
     -from $from -to $to -group_path_count 10000000 -endpoint_path_count 1 \
     -slack_max 0.0]
+  # The first search can return a path that is not the worst, so the worst
+  # failing path sets the figure where there is one
   set tns 0.0
   foreach path $failing {
-    set tns [expr {$tns + [sta::format_time [$path slack] 4]}]
+    set slack [sta::format_time [$path slack] 4]
+    set tns [expr {$tns + $slack}]
+    if {$slack < $wns} {
+      set wns $slack
+    }
   }
   puts [format "RBD slack %s %s %s wns %.3f tns %.3f endpoints %d" $name $corner $delay \
     $wns $tns [llength $failing]]
