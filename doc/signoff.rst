@@ -224,32 +224,57 @@ technology mapping, so the decoder was not timed. Note that the slang frontend g
 group instance a module of its own, so the kept hierarchy does not synthesize the four groups
 once.
 
-Not measured in this release: synthesis of ``rbd_top`` as one design (a flat run stopped after
-71 minutes at the flow's memory check in the last release, and was not repeated) and coverage
-of the 38 top-level tests named under Coverage.
+``make synth`` of rbd_top whole, with every unit kept as a module of its own, ran on bdca3cb and
+finished in 1 hour 34 minutes of Yosys (peak 7.9 GB), with 2,662,017 cells and 385 SRAM macros
+in 67.6 mm². The cells of each unit are given in the README against the architecture's budgets.
+The flow's own post-synthesis timing report, taken before any buffering, is not a sign-off figure.
 
 3. Timing of rbd_top
 ====================
 
-``make top-sta`` times rbd_top as one design from its parts. rbd_top is synthesized with every unit
-as a black box, which leaves its own wiring and the few gates between the units, and the
-buffered netlist that ``make synth-units`` writes for each unit is linked under it. OpenROAD STA
-then reads the slow and fast libraries and the unchanged syn/constraint.sdc and reports cells,
-area and macros, the worst slack and total negative slack of setup and hold at both corners for
-register to register, input to register and register to output, and the 20 worst paths through
-a net of rbd_top's own level, which are the paths that cross a unit boundary. As in the unit
-runs, only register data pins are timed. A missing unit netlist or report section fails the
-target.
+``make top-sta`` (syn/top_sta.sh and syn/top_sta.tcl) times the hierarchical netlist of
+``make synth`` in OpenROAD STA at the slow and fast corners with the unchanged
+syn/constraint.sdc. As in the unit runs, the ABC buffers are removed and high-fanout nets are
+buffered by gain, with no placement and no wire parasitics, and only register data pins are
+timed. It reports cells and area by unit, the worst slack and total negative slack of each path
+class at both corners, and the 20 worst paths that cross a unit boundary. A negative slack in
+any class fails the target.
 
-The target was not run to a result in this release. Its glue synthesis fails on the real
-design. Its glue step, the flow's synthesis of rbd_top with every unit as a black box as
-syn/top_sta.sh calls it, was run on d8b7798, and the cause was found by giving Yosys the flow's
-slang arguments directly. The flow hands each unit to slang as a black
-box (SYNTH_BLACKBOXES), and slang refuses a black box with a type parameter (`blackbox cannot
-have a type parameter`, on rbd_ingress first), which every unit has by the house style. The
-target had been checked only on a two-unit netlist written for the purpose. The glue has to come
-from another route, for example by reading rbd_top in full and replacing each unit module by a
-black box of its own name in Yosys, which was not done in this release .
+The target ran once on the netlist of bdca3cb. The script's file was edited while the run read
+it, so the run stopped with a Tcl error after its last figure, and the summary step did not run.
+The figures it had printed are given in the following table, in ns.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path class
+     - Slow, setup
+     - Slow, hold
+     - Fast, setup
+     - Fast, hold
+   * - Register to register
+     - 71 endpoints fail, TNS −75.67
+     - 14,710 endpoints fail, TNS −9,242.9
+     - met
+     - 15,325 endpoints fail, TNS −4,271.5
+   * - Input to register
+     - met, +2.42
+     - met, +0.05
+     - met, +5.08
+     - met, +0.02
+   * - Register to output
+     - met, +6.49
+     - met, +0.04
+     - met, +6.78
+     - 111 endpoints fail, WNS −0.10, TNS −10.74
+
+The worst slack of a failing class is not given, because that run read it from a path that was
+not the worst, and the script now takes the worst failing path. Every path that crosses a unit
+boundary meets setup at the slow corner, the worst with +2.29 ns (detector to sample ring). The
+hold failures are expected before the clock tree and the flow's hold repair, which this run does
+not have, and the worst crossing hold path (estimator fetch address into the detector's window
+store macro) has −0.23 ns at the fast corner. The 71 setup failures lie inside units and were not
+analysed further in this release.
 
 4. Gate-level check
 ===================
