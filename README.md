@@ -46,8 +46,9 @@ runs on one 96 MHz clock and targets IHP SG13G2 with its SRAM macros.
   frequency, timing and phase from the preamble, Farrow interpolation with Gardner tracking,
   pilot phase tracking with slip repair, and max-log demapping.
 - NR base graph 2 decoding for all 18 lifting sizes in four lane groups, with early stop.
-- Every outcome and reason at the ports, a per-job watchdog, a context bound that needs no samples, plan swaps at the superframe pulse,
-  and SECDED with error logging in the plan, ring, detector, symbol, LLR, decoder and state RAMs.
+- Every outcome and reason at the ports, a per-job watchdog, a context bound that needs no
+  samples, plan swaps at the superframe pulse, and SECDED with error logging in the plan, ring,
+  detector, symbol, LLR, decoder and state RAMs.
 - Macro read data registered beside each macro and every memory read response sent from a
   register after its SECDED decode.
 - Per-context state of the timing engine, phase tracker and demapper in state RAMs with SECDED
