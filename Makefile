@@ -95,3 +95,11 @@ ACCURACY_JOBS ?= 2
 .PHONY: accuracy
 accuracy:
 	python3 dv/gen/rbd_targets.py accuracy $(BUILD)/accuracy --processes $(ACCURACY_JOBS)
+
+# Packet errors of the longest bursts of each modulation at symbol rate
+# offsets and LOOP values, on the fixed-point model, outside CI
+RATE_JOBS ?= $(JOBS)
+
+.PHONY: rates
+rates:
+	python3 dv/gen/rbd_targets.py rates $(BUILD) --case dv/tests/cases/rate_offset.json --processes $(RATE_JOBS)

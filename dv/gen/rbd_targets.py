@@ -83,10 +83,10 @@ exact_transmit = rbd_burst.transmit
 def fast_transmit(symbols, first_sample, total_samples, rate_ppm=0.0):
     """Same waveform as rbd_burst.transmit, as one convolution, because
     every symbol of a burst shares the fractional sample position. A burst
-    with a symbol rate offset has no common position and is left to the
-    exact sum."""
+    with a symbol rate offset has no common position, and its taps are
+    summed as one array, over the samples that the exact sum uses."""
     if rate_ppm:
-        return exact_transmit(symbols, first_sample, total_samples, rate_ppm)
+        return offset_transmit(symbols, first_sample, total_samples, rate_ppm)
     span = rbd_burst.RRC_SPAN_SYMBOLS * rbd_burst.SAMPLES_PER_SYMBOL
     base = int(math.floor(first_sample))
     fraction = first_sample - base
@@ -101,6 +101,18 @@ def fast_transmit(symbols, first_sample, total_samples, rate_ppm=0.0):
     high = min(total_samples, start + len(wave))
     if low < high:
         out[low:high] = wave[low - start : high - start]
+    return out
+
+
+def offset_transmit(symbols, first_sample, total_samples, rate_ppm):
+    spacing = rbd_burst.symbol_spacing(rate_ppm)
+    span = rbd_burst.RRC_SPAN_SYMBOLS * rbd_burst.SAMPLES_PER_SYMBOL
+    centres = first_sample + spacing * np.arange(len(symbols))
+    n = (np.floor(centres).astype(np.int64) - span)[:, None] + np.arange(2 * span + 2)[None, :]
+    inside = (n >= 0) & (n < total_samples) & (n <= np.ceil(centres)[:, None] + span)
+    taps = rbd_burst.rrc((n - centres[:, None]) / spacing) * rbd_burst.rrc_gain()
+    out = np.zeros(total_samples, dtype=complex)
+    np.add.at(out, n[inside], (np.asarray(symbols)[:, None] * taps)[inside])
     return out
 
 
@@ -199,6 +211,101 @@ def model_sweep(build, mode, points, trials, seed, workers, norm=NORM_EIGHTHS, w
     for row in rows:
         print(json.dumps(row), flush=True)
     return rows
+
+
+# ============================================================================
+# Symbol rate offsets of the fixed twin at LOOP values
+# ============================================================================
+
+
+def _rate_point(job):
+    """Trials of one modulation at one Es/N0, rate offset and LOOP value.
+    The sign of the offset is drawn per burst."""
+    build, modulation, spec, esn0_db, ppm, loop, trials, seed = job
+    saved = os.path.join(build, f"{modulation}_{esn0_db:+.2f}_{ppm}_{loop:02x}_{trials}_{seed}.json")
+    if os.path.exists(saved):
+        with open(saved) as handle:
+            return json.load(handle)
+    model = load_model(build)
+    model.rbd_model_set_burst_config(int(round(AMPLITUDE * 16)), loop & 0xF, loop >> 4, -1)
+    rng = np.random.default_rng(seed)
+    pool = [rbd_burst.Burst(rng, 0, OFFSET_SYMBOLS, spec["payload_bytes"], modulation, spec["rate_index"],
+                            data_symbols=spec["data_symbols"], amplitude=AMPLITUDE)
+            for _ in range(min(CODEWORD_POOL, trials))]
+    noise = AMPLITUDE**2 * 10 ** (-esn0_db / 10)
+    errors = 0
+    outcomes = {}
+    for trial in range(trials):
+        burst = pool[trial % len(pool)]
+        burst.timing = float(rng.uniform(-TIMING_LIMIT, TIMING_LIMIT))
+        burst.freq = float(rng.uniform(-FREQ_LIMIT, FREQ_LIMIT))
+        burst.phase = float(rng.uniform(0, 2 * math.pi))
+        burst.rate_ppm = float(ppm if rng.random() < 0.5 else -ppm)
+        i, q = rbd_burst.carrier_stream(rng, [burst], burst.length + 2 * OFFSET_SYMBOLS, 1, esn0_db, AMPLITUDE)
+        good, outcome = run_burst(model, 0, burst, i, q, noise, DETECT_RESET_UQ44)
+        errors += not good
+        outcomes[str(outcome)] = outcomes.get(str(outcome), 0) + 1
+    os.remove(model._name)
+    row = {"modulation": modulation, "esn0_db": esn0_db, "ppm": ppm, "loop": loop, "trials": trials,
+           "errors": errors, "outcomes": outcomes}
+    with open(saved, "w") as handle:
+        json.dump(row, handle)
+    return row
+
+
+def rate_offsets(args):
+    """The 1% point of each modulation at zero offset and the reset LOOP
+    value, then the packet error rate at each offset and LOOP value, a
+    margin above that point and at each higher Es/N0 of the plan. A LOOP
+    value holds an offset where, for every modulation and Es/N0, neither
+    that offset nor a smaller one adds more than the target rate of packet
+    errors to those at zero offset with the same value."""
+    plan = load_cases(args.case)
+    build = os.path.join(args.out, "rates")
+    os.makedirs(build, exist_ok=True)
+    loops = [int(value, 16) for value in plan["loops"]]
+    reset, trials, seed = loops[0], plan["trials"], plan["seed"]
+    report = {"case": args.case, "points": {}, "rows": [], "held": {}}
+    with multiprocessing.Pool(args.processes) as pool:
+        jobs = [(build, m, spec, float(x), 0, reset, trials, seed + k)
+                for m, spec in plan["modes"].items() for k, x in enumerate(spec["points"])]
+        rows = pool.map(_rate_point, jobs)
+        levels = {}
+        for m in plan["modes"]:
+            counts = [(r["esn0_db"], r["errors"], r["trials"]) for r in rows if r["modulation"] == m]
+            point, _ = fit_point(counts)
+            if not np.isfinite(point):
+                raise RuntimeError(f"{m}: no 1% point in " + " ".join(f"{x:+.2f} dB {e}/{n}" for x, e, n in counts))
+            report["points"][m] = {"counts": counts, "point": point}
+            levels[m] = [round(point + plan["margin_db"], 1)] + plan["esn0_db"]
+            print(f"{m}: 1% point at zero offset {point:+.2f} dB, "
+                  + "  ".join(f"{x:+.2f} dB {e}/{n}" for x, e, n in counts), flush=True)
+        jobs = [(build, m, spec, float(x), ppm, loop, trials, seed + 1000 * (j + 1) + k)
+                for m, spec in plan["modes"].items() for j, x in enumerate(levels[m])
+                for loop in loops for k, ppm in enumerate(plan["offsets_ppm"])]
+        report["rows"] = pool.map(_rate_point, jobs)
+    limit = TARGET_PER * trials
+    for loop in loops:
+        print(f"LOOP 0x{loop:02X}, failed bursts of {trials} at " + " ".join(f"{p:>4d}" for p in plan["offsets_ppm"])
+              + " ppm")
+        for m in plan["modes"]:
+            for x in levels[m]:
+                cells = {r["ppm"]: r["errors"] for r in report["rows"]
+                         if r["loop"] == loop and r["modulation"] == m and r["esn0_db"] == x}
+                print(f"  {m:7s} {x:+5.1f} dB " + " ".join(f"{cells[p]:4d}" for p in plan["offsets_ppm"]))
+        base = {(r["modulation"], r["esn0_db"]): r["errors"] for r in report["rows"] if r["loop"] == loop
+                and r["ppm"] == 0}
+        held = None
+        for ppm in plan["offsets_ppm"]:
+            if any(r["errors"] - base[(r["modulation"], r["esn0_db"])] > limit for r in report["rows"]
+                   if r["loop"] == loop and r["ppm"] == ppm):
+                break
+            held = ppm
+        report["held"][f"0x{loop:02X}"] = held
+        print(f"  holds {'no offset' if held is None else f'±{held} ppm'}")
+    with open(os.path.join(args.out, "rates.json"), "w") as handle:
+        json.dump(report, handle, indent=1)
+    return 0
 
 
 def model_false_detection(build, trials, seed):
@@ -915,7 +1022,8 @@ def print_pooled(case, runs):
 
 def main(argv):
     parser = argparse.ArgumentParser(description="Long runs for the accuracy and load targets.")
-    parser.add_argument("command", choices=("accuracy", "figures", "top", "model", "sweeps", "false", "case", "load"))
+    parser.add_argument("command", choices=("accuracy", "figures", "top", "model", "sweeps", "false", "case", "load",
+                                                   "rates"))
     parser.add_argument("out", help="build folder")
     parser.add_argument("--cases", nargs="+", default=["dv/tests/cases/accuracy.json"])
     parser.add_argument("--case", default="dv/tests/cases/accuracy_top.json")
@@ -944,6 +1052,8 @@ def main(argv):
         return accuracy(args)
     if args.command == "top":
         return top_only(args)
+    if args.command == "rates":
+        return rate_offsets(args)
     if args.command == "sweeps":
         return model_only(args)
     if args.command == "model":
