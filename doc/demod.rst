@@ -228,12 +228,19 @@ minus u (sign-extended), modulo 2^48. The loop state becomes that strobe, I', (y
 k + 1. A limit of half a sample on u keeps the advance between 1.5 and 2.5 samples a symbol.
 
 The LOOP reset value sets Kp to 7 and Ki to 15, which turns the integral path off. With an integral
-shift below 13, long QPSK 1/3 bursts fail at an Es/N0 of 0.5 dB. The proportional path alone tracks
-a symbol rate offset of up to ±100 ppm and leaves a timing error that grows with the offset. At
-±100 ppm the error at the end of a 4,096-symbol burst is about 0.35 samples, and at most
-0.5 samples at 0 dB, in the fixed-point model. Software can set an integral shift of 13 or 14 where
-terminals have larger clock offsets. With both shifts at 15 the strobes follow the feedforward
-estimate exactly. The supported shifts are given with the LOOP register (interface specification,
+shift below 13, long QPSK 1/3 bursts fail at an Es/N0 of 0.5 dB. The proportional path alone leaves
+a timing error that grows with the symbol rate offset. At ±100 ppm the error at the end of a
+4,096-symbol burst is about 0.35 samples, and at most 0.5 samples at 0 dB, in the fixed-point
+model.
+
+At the reset value, bursts of every modulation at the longest data length decode with symbol rate
+offsets up to ±60 ppm, from 0.5 dB above each modulation's 1% point to 28 dB: no such offset adds
+more than 1% packet errors to those at zero offset. High Es/N0 sets this limit. At ±75 ppm, 5% of
+16APSK bursts at 28 dB end not converged, while near its 1% point each modulation holds ±100 ppm.
+Beyond ±60 ppm, software must set an integral shift of 14 or 13 (LOOP 0xE7 or 0xD7). By the same
+rule these hold ±250 ppm and ±200 ppm. The figures are from ``make rates`` on the fixed-point model
+(measured results, section 6). With both shifts at 15 the strobes follow the feedforward estimate
+exactly. The supported shifts are given with the LOOP register (interface specification,
 section 12.1).
 
 3.7 Symbol output

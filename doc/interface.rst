@@ -629,9 +629,8 @@ The fields of the 64-bit status word are given in the following table.
      - Reason code (section 9)
    * - 49:44
      - iterations
-     - Decoder iterations run for a burst whose decoding finished (decoded, CRC fail or not
-       converged), zero for every other outcome, including a burst killed or ended by a memory
-       error while it was decoded
+     - Decoder iterations of a decode that finished before the outcome was committed, whatever
+       the outcome; zero where none finished
    * - 57:50
      - bytes
      - Payload bytes sent ahead of this word, zero unless decoded
@@ -889,8 +888,9 @@ registers are listed in the following table.
      - 0xF7
      - Timing loop gains as right shifts, bits 3:0 proportional (Kp) and 7:4 integral (Ki), with
        15 turning a path off. Every value is accepted, but only Kp 5 to 8 with Ki 13 to 15 is
-       supported, and other values must not be written. At the reset value the loop tracks
-       symbol rate offsets up to ±100 ppm (demodulator specification, section 3.6)
+       supported, and other values must not be written. At the reset value bursts of every
+       modulation decode with symbol rate offsets up to ±60 ppm. Beyond that, Ki must be 14 or 13
+       (0xE7 or 0xD7), which hold ±250 ppm and ±200 ppm (demodulator specification, section 3.6)
    * - 0x030
      - NOISE
      - RW

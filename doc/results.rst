@@ -232,8 +232,8 @@ alone 270 clocks after its last write.
 6. Bit-exact comparison and rate offsets
 ========================================
 
-The comparison with the fixed-point twin and the symbol rate offset test are given in the
-following table.
+The comparison with the fixed-point twin, the symbol rate offset test and the offsets that the
+LOOP values hold are given in the following table.
 
 .. list-table::
    :header-rows: 1
@@ -260,3 +260,14 @@ following table.
      - 30 of 30 decoded (6 at each offset), timing error at the end of a long burst up to 0.10
        samples at ±20 ppm and 0.32 samples at ±100 ppm, on 9230f93
      - ``make test TESTS=top_rate_offset``
+   * - Symbol rate offsets held by LOOP 0xF7 (reset), 0xE7 and 0xD7, 192-byte bursts at the
+       longest data length (QPSK 3,794, 8PSK 2,574, 16APSK 1,931 symbols), random timing,
+       frequency and offset sign, fixed-point model
+     - none set by the requirements
+     - ±60, ±250 and ±200 ppm: no offset up to these adds more than 1% packet errors to zero
+       offset, for any modulation, at 0.5 dB above its 1% point (−0.68, +0.02 and +2.53 dB at
+       zero offset) or at 12 or 28 dB, 1,000 bursts a point. At the reset value, ±75 ppm fails
+       50 of 1,000 16APSK bursts at 28 dB and 8 of 1,000 8PSK bursts at 12 dB, and ±100 ppm
+       fails 304 8PSK and 906 16APSK bursts of 1,000 at 28 dB, while 0.5 dB above each 1% point
+       ±100 ppm adds at most 1 failure. On 6e3cfa2, 9 minutes with 7 processes
+     - ``make rates``
