@@ -164,6 +164,9 @@ int rbd_model_ldpc_shift(int row, int column, int zc) {
 static int app[RBD_BG2_COLUMNS * RBD_ZC_LIMIT];
 static int check_msg[RBD_BG2_ROWS][RBD_BG2_COLUMNS][RBD_ZC_LIMIT];
 
+/* APP positions of the active rows in the last fixed decode */
+static int app_used = 0;
+
 /* Widths of the design unless a sweep sets others */
 static int app_limit = RBD_APP_LIMIT;
 static int r_limit   = RBD_R_LIMIT;
@@ -216,6 +219,7 @@ int rbd_model_ldpc_decode(int zc, int k_prime, int e, int rows, int norm_factor,
   if (iterations == NULL || converged == NULL || cb_llr == NULL || bits == NULL) return -1;
   *iterations = 0;
   *converged = 0;
+  app_used = 0;
   if (!table_loaded || rbd_model_ldpc_set_index(zc) < 0 || zc > RBD_ZC_LIMIT) return -1;
   if (k_prime < 1 || k_prime > k || e < 1) return -1;
   if (rows < 4 || rows > RBD_BG2_ROWS) return -1;
@@ -266,7 +270,7 @@ int rbd_model_ldpc_decode(int zc, int k_prime, int e, int rows, int norm_factor,
         int min1_index = -1;
         int sign_all = 0;
         int parity = 0;
-        int undecided = 0;
+        int zeros = 0;
 
         /* Variable to check */
         for (c = 0; c < degree; c++) {
@@ -296,11 +300,12 @@ int rbd_model_ldpc_decode(int zc, int k_prime, int e, int rows, int norm_factor,
           app[variable[c]] = updated;
           check_msg[r][c][t] = message;
           parity ^= (updated < 0);
-
-          /* An APP of zero has no decision and fails its check */
-          undecided |= (updated == 0);
+          zeros += (updated == 0);
         }
-        if (parity || undecided) satisfied = 0;
+
+        /* A zero APP reads as bit 0. One in a check is fixed by the parity
+           of the others; two in one check leave both open and fail it. */
+        if (parity || zeros > 1) satisfied = 0;
       }
     }
 
@@ -314,7 +319,15 @@ int rbd_model_ldpc_decode(int zc, int k_prime, int e, int rows, int norm_factor,
   for (v = 0; v < k_prime; v++) {
     bits[v] = (unsigned char)(app[v] < 0);
   }
+  app_used = (RBD_BG2_SYSTEMATIC + rows) * zc;
   return 0;
+}
+
+int rbd_model_ldpc_zero_apps(void) {
+  int count = 0;
+  int v;
+  for (v = 0; v < app_used; v++) count += (app[v] == 0);
+  return count;
 }
 
 /* ============================================================================
@@ -381,7 +394,7 @@ int rbd_model_ldpc_decode_double(int zc, int k_prime, int e, int rows, int iter_
         int min1_index = -1;
         int sign_all = 0;
         int parity = 0;
-        int undecided = 0;
+        int zeros = 0;
 
         for (c = 0; c < degree; c++) {
           double magnitude;
@@ -406,9 +419,9 @@ int rbd_model_ldpc_decode_double(int zc, int k_prime, int e, int rows, int iter_
           app_double[variable[c]] = updated;
           check_double[r][c][t] = message;
           parity ^= (updated < 0);
-          undecided |= (updated == 0.0);
+          zeros += (updated == 0.0);
         }
-        if (parity || undecided) satisfied = 0;
+        if (parity || zeros > 1) satisfied = 0;
       }
     }
 

@@ -42,6 +42,10 @@ int rbd_model_ldpc_decode(int zc, int k_prime, int e, int rows, int norm_factor,
                           int iter_cap, const signed char *cb_llr, unsigned char *bits,
                           int *iterations, int *converged);
 
+/* APPs of exactly zero at the end of the last fixed decode, over the
+ * columns of its active rows; 0 after a refused call. */
+int rbd_model_ldpc_zero_apps(void);
+
 /* Channel LLR, APP and check message widths of the fixed decoder, and
  * rounding of the normalized magnitude (0 down, 1 half up), for sweeps.
  * The design's are 6, 8, 6 and 0. Returns 0 on success. */

@@ -533,23 +533,32 @@ module rbd_ldpc_group
 
   logic   [GROUP_LANES-1:0]                 parity;
   logic   [GROUP_LANES-1:0]                 change;
-  logic   [GROUP_LANES-1:0]                 undecided;
+  logic   [GROUP_LANES-1:0]                 zero_seen;
+  logic   [GROUP_LANES-1:0]                 zero_twice;
   logic   [GROUP_LANES-1:0]                 parity_next;
   logic   [GROUP_LANES-1:0]                 change_next;
-  logic   [GROUP_LANES-1:0]                 undecided_next;
+  logic   [GROUP_LANES-1:0]                 zero_seen_next;
+  logic   [GROUP_LANES-1:0]                 zero_twice_next;
   logic   [ APP_CODE_W-1:0]                 back_code;
   words_t                                   back_words;
   logic   [GROUP_LANES-1:0][MSG_CODE_W-1:0] message_code;
 
-  // An APP of exactly zero carries no decision, so its check counts as
-  // unsatisfied. An erased block then never stops as the all-zero codeword.
+  // An APP of exactly zero reads as bit 0. A check with one such APP fixes
+  // that bit through the parity of the others, but two in one check leave
+  // both open, so that check counts as unsatisfied. A block without channel
+  // information then never stops as the all-zero codeword.
   always_comb begin
     for (int lane = 0; lane < GROUP_LANES; lane++) begin
       logic decision;
-      decision             = is_negative(app2[lane]);
-      parity_next[lane]    = (w2.first ? 1'b0 : parity[lane]) ^ decision;
-      change_next[lane]    = (w2.first ? 1'b0 : change[lane]) | (decision != old_sign2[lane]);
-      undecided_next[lane] = (w2.first ? 1'b0 : undecided[lane]) | (app2[lane] == app_t'(0));
+      logic zero;
+      logic seen;
+      decision              = is_negative(app2[lane]);
+      zero                  = app2[lane] == app_t'(0);
+      seen                  = !w2.first && zero_seen[lane];
+      parity_next[lane]     = (w2.first ? 1'b0 : parity[lane]) ^ decision;
+      change_next[lane]     = (w2.first ? 1'b0 : change[lane]) | (decision != old_sign2[lane]);
+      zero_seen_next[lane]  = seen | zero;
+      zero_twice_next[lane] = (!w2.first && zero_twice[lane]) | (seen && zero);
     end
   end
 
@@ -591,7 +600,7 @@ module rbd_ldpc_group
       w4_valid          <= w3.valid;
       w5_valid          <= w4_valid;
       layer_valid       <= w2.valid && w2.last && !bundle.flush;
-      layer_parity_fail <= |((parity_next | undecided_next) & lane_active);
+      layer_parity_fail <= |((parity_next | zero_twice_next) & lane_active);
       layer_change      <= |(change_next & lane_active);
       check_wr_en       <= w2.valid && w2.first && !bundle.flush;
     end
@@ -599,9 +608,10 @@ module rbd_ldpc_group
 
   always_ff @(posedge clk) begin
     if (w2.valid) begin
-      parity    <= parity_next;
-      change    <= change_next;
-      undecided <= undecided_next;
+      parity     <= parity_next;
+      change     <= change_next;
+      zero_seen  <= zero_seen_next;
+      zero_twice <= zero_twice_next;
     end
     w3_code       <= back_code;
     w3_data       <= back_shifted;
