@@ -39,6 +39,7 @@ RSN_ITER_DEADLINE = 3
 LLR_MIN = -32
 LLR_MAX = 31
 LLR_SCALE = 2.0
+SPARSE_LLRS = 8
 
 
 def set_index(zc):
@@ -123,7 +124,8 @@ def write_values(path, values):
 def channel(rng, code, codeword, ebn0_db):
     """BPSK-equivalent AWGN LLRs in circular-buffer order, 6-bit. Instead of
     an Eb/N0, None gives clean LLRs at half the limit, "strong" clean LLRs at
-    the limit and "erased" zero LLRs."""
+    the limit, "erased" zero LLRs and "sparse" zero LLRs but for a few clean
+    ones at the limit."""
     zc = code["zc"]
     ncb = code["ncb"]
     bits = codeword[2 * zc:2 * zc + ncb]
@@ -136,6 +138,13 @@ def channel(rng, code, codeword, ebn0_db):
         llr[:end] = np.where(bits[:end] == 0, LLR_MAX, -LLR_MAX)
     elif ebn0_db == "erased":
         llr[:end] = 0
+    elif ebn0_db == "sparse":
+        # Strong LLRs go on bits of value 0 only. Read as bit 0, the zero APPs
+        # then satisfy every parity, so only the zero count can keep it running.
+        llr[:end] = 0
+        sent = np.r_[0:code["k_prime"] - 2 * zc, code["k"] - 2 * zc:end]
+        sent = sent[bits[sent] == 0]
+        llr[rng.choice(sent, SPARSE_LLRS, replace=False)] = LLR_MAX
     else:
         rate = code["k_prime"] / code["e"]
         sigma2 = 1.0 / (2.0 * rate * 10.0 ** (ebn0_db / 10.0))
@@ -168,10 +177,11 @@ def main():
     jobs = []
 
     def add(phase, payload, qm, data_symbols, ebn0, label, iter_cap=20, norm=6,
-            cap_reason=RSN_ITER_MAX, group=0, error_row=-1, kill_delay=-1):
+            cap_reason=RSN_ITER_MAX, group=0, error_row=-1, kill_delay=-1, source=None):
         code = code_params(payload, qm, data_symbols)
-        block, codeword = encode(rng, code)
-        llr = channel(rng, code, codeword, ebn0)
+        source = rng if source is None else source
+        block, codeword = encode(source, code)
+        llr = channel(source, code, codeword, ebn0)
         job = dict(code, phase=phase, iter_cap=iter_cap, norm=norm, cap_reason=cap_reason,
                    group=group, noisy=int(ebn0 not in (None, "strong")), error_row=error_row,
                    kill_delay=kill_delay, label=label)
@@ -256,6 +266,13 @@ def main():
         rate = [0.3, 0.4, 0.5, 0.6, 0.7][number % 5]
         symbols = int(np.ceil((payload + 16) / rate / qm))
         add(15, payload, qm, symbols, "strong", f"norm{norm}", norm=norm, group=number % 4)
+
+    # Phase 16: zero APPs at the stop rule, from generators of their own so
+    # that the jobs above keep their data. The zero-app block converges in 13
+    # iterations with codeword bit 996 (column 15, one check) at exactly zero,
+    # where its channel LLR of -6 and its check message cancel.
+    add(16, 560, 3, 280, 2.5, "zero-app", source=np.random.default_rng(5997))
+    add(16, 256, 4, 102, "sparse", "sparse", source=np.random.default_rng(20261223))
 
     with open(os.path.join(out, "jobs.txt"), "w", encoding="ascii") as handle:
         for job in jobs:

@@ -11,7 +11,7 @@ module tb_ldpc_decoder;
   localparam int K_MAX = 1552;
   localparam int POOL_LATENCY = 3;
   localparam int WATCHDOG = 150000;
-  localparam int PHASES = 16;
+  localparam int PHASES = 17;
   localparam int ERASED_PHASE = 14;
   localparam int APP_WORDS = 10;
   localparam int APP_CODE_W = 39;
@@ -30,6 +30,7 @@ module tb_ldpc_decoder;
     output int           iterations,
     output int           converged
   );
+  import "DPI-C" function int rbd_model_ldpc_zero_apps();
 
   // ==========================================================================
   // Clock, reset, watchdog
@@ -382,6 +383,9 @@ module tb_ldpc_decoder;
     if (!job_noisy[job] && encoder_errors != 0) begin
       fail($sformatf("job %0d clean block: %0d bits differ from the encoder", job, encoder_errors));
     end
+    if (job_label[job] == "zero-app" && encoder_errors != 0) begin
+      fail($sformatf("job %0d zero-app: %0d bits differ from the encoder", job, encoder_errors));
+    end
   endtask
 
   always @(posedge clk) begin
@@ -537,6 +541,7 @@ module tb_ldpc_decoder;
     int model_status;
     int iterations;
     int converged;
+    int zero_apps;
     while (wait_free && !(&(group_free | ~members_of(job)))) @(posedge clk);
     region_job[region_of(job)] = job;
     model_status = rbd_model_ldpc_decode(
@@ -557,9 +562,17 @@ module tb_ldpc_decoder;
     if (!job_noisy[job] && converged == 0) begin
       fail($sformatf("job %0d %s: clean block not converged in the model", job, job_label[job]));
     end
-    if (job_label[job] == "erased" && (converged != 0 || iterations != job_iter_cap[job])) begin
-      fail($sformatf("job %0d: erased block converged in the model after %0d iterations", job,
-                     iterations));
+    if ((job_label[job] == "erased" || job_label[job] == "sparse") &&
+        (converged != 0 || iterations != job_iter_cap[job])) begin
+      fail($sformatf("job %0d %s: block converged in the model after %0d iterations", job,
+                     job_label[job], iterations));
+    end
+    if (job_label[job] == "zero-app") begin
+      zero_apps = rbd_model_ldpc_zero_apps();
+      if (converged == 0 || zero_apps < 1) begin
+        fail($sformatf("job %0d zero-app: model converged %0d in %0d iterations, %0d zero APPs",
+                       job, converged, iterations, zero_apps));
+      end
     end
     expect_iterations[job] = iterations;
     expect_converged[job]  = converged;
