@@ -235,13 +235,15 @@ model.
 
 At the reset value, bursts of every modulation at the longest data length decode with symbol rate
 offsets up to ±60 ppm, from 0.5 dB above each modulation's 1% point to 28 dB: no such offset adds
-more than 1% packet errors to those at zero offset. High Es/N0 sets this limit. At ±75 ppm, 5% of
+more than 1% packet errors to those at zero offset. High Es/N0 sets this limit. At ±75 ppm, 2.5% of
 16APSK bursts at 28 dB end not converged, while near its 1% point each modulation holds ±100 ppm.
-Beyond ±60 ppm, software must set an integral shift of 14 or 13 (LOOP 0xE7 or 0xD7). By the same
-rule these hold ±250 ppm and ±200 ppm. The figures are from ``make rates`` on the fixed-point model
-(measured results, section 6). With both shifts at 15 the strobes follow the feedforward estimate
-exactly. The supported shifts are given with the LOOP register (interface specification,
-section 12.1).
+These bursts carry the right payload and CRC. Each is lost on a parity bit of a degree-one column
+whose full-scale wrong LLR and saturated check message cancel, and whose APP of exactly zero then
+reads as bit 0 and fails its check. Beyond ±60 ppm, software must set an integral shift of 14 or 13
+(LOOP 0xE7 or 0xD7). By the same rule these hold ±250 ppm and ±200 ppm. The figures are from
+``make rates`` on the fixed-point model (measured results, section 6). With both shifts at 15 the
+strobes follow the feedforward estimate exactly. The supported shifts are given with the LOOP
+register (interface specification, section 12.1).
 
 3.7 Symbol output
 -----------------

@@ -266,8 +266,10 @@ LOOP values hold are given in the following table.
      - none set by the requirements
      - ±60, ±250 and ±200 ppm: no offset up to these adds more than 1% packet errors to zero
        offset, for any modulation, at 0.5 dB above its 1% point (−0.68, +0.02 and +2.53 dB at
-       zero offset) or at 12 or 28 dB, 1,000 bursts a point. At the reset value, ±75 ppm fails
-       50 of 1,000 16APSK bursts at 28 dB and 8 of 1,000 8PSK bursts at 12 dB, and ±100 ppm
-       fails 304 8PSK and 906 16APSK bursts of 1,000 at 28 dB, while 0.5 dB above each 1% point
-       ±100 ppm adds at most 1 failure. On 6e3cfa2, 9 minutes with 7 processes
+       zero offset) or at 12 or 28 dB, 1,000 bursts a point. At the reset value, ±75 ppm fails 25 of
+       1,000 16APSK bursts at 28 dB and 4 of 1,000 8PSK bursts at 12 dB, and ±100 ppm fails 172 8PSK
+       and 737 16APSK bursts of 1,000 at 28 dB, while 0.5 dB above each 1% point ±100 ppm adds at
+       most 1 failure. Every burst failed at 28 dB in these three cells ends not converged with its
+       payload and CRC right, on one parity bit whose APP is exactly zero. On 8665dac, 19 minutes
+       with 4 processes
      - ``make rates``

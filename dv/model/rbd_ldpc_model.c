@@ -303,8 +303,8 @@ int rbd_model_ldpc_decode(int zc, int k_prime, int e, int rows, int norm_factor,
           zeros += (updated == 0);
         }
 
-        /* A zero APP reads as bit 0. One in a check is fixed by the parity
-           of the others; two in one check leave both open and fail it. */
+        /* A zero APP reads as bit 0 in the parity. Two zero APPs in one
+           check could both flip without breaking it, so the check fails. */
         if (parity || zeros > 1) satisfied = 0;
       }
     }

@@ -543,10 +543,10 @@ module rbd_ldpc_group
   words_t                                   back_words;
   logic   [GROUP_LANES-1:0][MSG_CODE_W-1:0] message_code;
 
-  // An APP of exactly zero reads as bit 0. A check with one such APP fixes
-  // that bit through the parity of the others, but two in one check leave
-  // both open, so that check counts as unsatisfied. A block without channel
-  // information then never stops as the all-zero codeword.
+  // An APP of exactly zero reads as bit 0 in the parity. Two zero APPs in one
+  // check could both flip without breaking it, so that check counts as
+  // unsatisfied. A block without channel information then never stops as
+  // the all-zero codeword.
   always_comb begin
     for (int lane = 0; lane < GROUP_LANES; lane++) begin
       logic decision;

@@ -117,7 +117,7 @@ listed in `dv/known_failures.txt` fail and do not fail CI.
 4. Eight top-level tests report their stage differences without enforcing them (top_input_gap, top_mem_errors, top_outcomes, top_watchdog_early_kill, top_watchdog_race, top_reset, top_output_stream, top_reset_traffic), because the model is not told of the bursts they cut on purpose.
 5. After a reset in mid-traffic, the detector's noise floor in a carrier's first hit differs from the model's by one step, because the floor's state after a reset is not specified (design review F9).
 6. The model does not compute iteration caps from the job queue's ports, so outcomes under an exhausted budget are checked only by the tests' own bounds (design review S4).
-7. At the LOOP reset value the timing loop has no integral path, so bursts of every modulation decode with symbol rate offsets up to ±60 ppm only, and beyond that Ki must be 14 or 13, which hold ±250 and ±200 ppm (`make rates`, 6e3cfa2). Only Kp 5 to 8 with Ki 13 to 15 is supported, because smaller integral shifts lose long QPSK 1/3 bursts at 0.5 dB.
+7. At the LOOP reset value the timing loop has no integral path, so bursts of every modulation decode with symbol rate offsets up to ±60 ppm only, and beyond that Ki must be 14 or 13, which hold ±250 and ±200 ppm (`make rates`, 8665dac). The bursts lost at 28 dB just beyond ±60 ppm are those of known issue 23. Only Kp 5 to 8 with Ki 13 to 15 is supported, because smaller integral shifts lose long QPSK 1/3 bursts at 0.5 dB.
 8. Targets 2 and 3 were last measured on 51f6499, because `make accuracy` does not fit in a session. Since then the memory and state RAM changes kept every front-end stage equal to the fixed twin, the decoder changes leave the fixed twin's 1% points at NORM 7 unchanged on 3,000 bursts a point, and the taps past a burst's end now read zero.
 9. With STALL 0, a burst whose carrier stops before its end is ended by the context bound, 1,740,800 clocks after its allocation, far past target 4, because without samples the block has no time base for that carrier.
 10. At NORM 1 the fixed-point model leaves 4 of 60 clean blocks with weak LLRs (12 to 15 LSB) not converged. Noise-free bursts decode at every NORM value.
@@ -133,7 +133,7 @@ listed in `dv/known_failures.txt` fail and do not fail CI.
 20. The phase tracker serves first the contexts whose symbol region nears full, tested with up to 25 bursts written at one symbol a clock. No test fills more regions at once.
 21. The slip margin's 95% upper bounds reach 1.4e-5 false slips per boundary at QPSK 12 and 20 dB with the tests' phase noise, against the architecture's 1e-5 (doc/results.rst, section 4).
 22. Decoder memory errors are not injected into the loader at the top level, and top_plan_words checks the plan error counts with the scrubber off.
-23. A decode whose APPs include an exact zero ends not converged even when every check is satisfied, because a zero APP fails its check. Some clean bursts with large rate offsets end so, and `make rates` (6e3cfa2) also leaves up to 1 in 1,000 bursts at 12 dB and zero offset not converged. Of two such bursts probed on the model, one decodes without that rule. These cases were not analysed further.
+23. A parity bit of a degree-one column whose full-scale channel LLR has the wrong sign meets a saturated check message, and its APP ends at exactly zero. When the bit sent is 1, that zero reads as bit 0 and fails its check in every iteration, so the block ends not converged although its payload and CRC are right. All 934 bursts that fail at 28 dB with LOOP at reset at ±75 and ±100 ppm in `make rates` (8665dac) are of this kind, and so is the one at 12 dB with zero offset (QPSK, LOOP 0xE7). A converged decode with two zero APPs in one check would also run to its cap, but none of the 969 failed bursts classified has one.
 
 ## Tool notes
 
