@@ -780,6 +780,28 @@ module rbd_ldpc_group
       bundle.read.valid |-> 32'(bundle.read.position) < unsigned'(DEGREE_MAX));
   assert property (@(posedge clk) disable iff (!rst_n)
       s4.valid && w0.valid && s4.bank == w0.bank |-> s4.last && w0.first);
+
+  // Zero count of every lane over the write steps of a layer
+  int unsigned            zero_count          [GROUP_LANES];
+  int unsigned            zero_count_next     [GROUP_LANES];
+  logic [GROUP_LANES-1:0] zero_twice_reference;
+
+  always_comb begin
+    for (int lane = 0; lane < GROUP_LANES; lane++) begin
+      zero_count_next[lane] = (w2.first ? 0 : zero_count[lane]) + 32'(app2[lane] == app_t'(0));
+      zero_twice_reference[lane] = zero_count_next[lane] >= 2;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (w2.valid) zero_count <= zero_count_next;
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      w2.valid |-> ((zero_twice_next ^ zero_twice_reference) & lane_active) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      w2.valid && w2.last && !bundle.flush |=>
+      layer_parity_fail == $past(|((parity_next | zero_twice_reference) & lane_active)));
 `endif
 
 endmodule
