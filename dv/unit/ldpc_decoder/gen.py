@@ -41,6 +41,12 @@ LLR_MAX = 31
 LLR_SCALE = 2.0
 SPARSE_LLRS = 8
 
+# Support of a weight-13 codeword of the 7-row code at Zc 64, which meets 14
+# checks in exactly two bits and no other check. It is the difference between
+# the sent block of the 2.5 dB zero-app configuration with seed 1071 and the
+# codeword the fixed-point model stops on.
+TWO_ZERO_BITS = [129, 207, 331, 374, 537, 782, 809, 846, 867, 969, 1012, 1042, 1063]
+
 
 def set_index(zc):
     return next(i for i, sizes in enumerate(LIFTING_SETS) if zc in sizes)
@@ -124,8 +130,9 @@ def write_values(path, values):
 def channel(rng, code, codeword, ebn0_db):
     """BPSK-equivalent AWGN LLRs in circular-buffer order, 6-bit. Instead of
     an Eb/N0, None gives clean LLRs at half the limit, "strong" clean LLRs at
-    the limit, "erased" zero LLRs and "sparse" zero LLRs but for a few clean
-    ones at the limit."""
+    the limit, "erased" zero LLRs, "sparse" zero LLRs but for a few clean
+    ones at the limit and "two-zero" LLRs of the all-zero codeword at the
+    limit but for zeros on TWO_ZERO_BITS."""
     zc = code["zc"]
     ncb = code["ncb"]
     bits = codeword[2 * zc:2 * zc + ncb]
@@ -138,6 +145,9 @@ def channel(rng, code, codeword, ebn0_db):
         llr[:end] = np.where(bits[:end] == 0, LLR_MAX, -LLR_MAX)
     elif ebn0_db == "erased":
         llr[:end] = 0
+    elif ebn0_db == "two-zero":
+        llr[:end] = LLR_MAX
+        llr[np.array(TWO_ZERO_BITS) - 2 * zc] = 0
     elif ebn0_db == "sparse":
         # Strong LLRs go on bits of value 0 only. Read as bit 0, the zero APPs
         # then satisfy every parity, so only the zero count can keep it running.
@@ -273,6 +283,9 @@ def main():
     # where its channel LLR of -6 and its check message cancel.
     add(16, 560, 3, 280, 2.5, "zero-app", source=np.random.default_rng(5997))
     add(16, 256, 4, 102, "sparse", "sparse", source=np.random.default_rng(20261223))
+
+    # Only the 14 checks with two zero APPs keep the two-zero block running
+    add(16, 560, 3, 280, "two-zero", "two-zero", source=np.random.default_rng(1))
 
     with open(os.path.join(out, "jobs.txt"), "w", encoding="ascii") as handle:
         for job in jobs:

@@ -562,7 +562,8 @@ module tb_ldpc_decoder;
     if (!job_noisy[job] && converged == 0) begin
       fail($sformatf("job %0d %s: clean block not converged in the model", job, job_label[job]));
     end
-    if ((job_label[job] == "erased" || job_label[job] == "sparse") &&
+    if ((job_label[job] == "erased" || job_label[job] == "sparse" ||
+         job_label[job] == "two-zero") &&
         (converged != 0 || iterations != job_iter_cap[job])) begin
       fail($sformatf("job %0d %s: block converged in the model after %0d iterations", job,
                      job_label[job], iterations));
