@@ -241,8 +241,7 @@ pool request it has offered until the pool takes it, also when the job is killed
 Filler bits load as saturated zeros and punctured or untransmitted positions as zero. Decoding stops
 after a full iteration in which every check was satisfied and no hard decision changed. An APP of
 exactly zero reads as bit 0, and a check with two or more zero APPs after its update counts as
-unsatisfied, so a block without channel information runs to its iteration cap and ends not
-converged.
+unsatisfied. A block whose LLRs are all zero runs to its iteration cap and ends not converged.
 
 A layer's write-back starts in the clock its minimum is registered, and a read of a column whose
 write is still in flight takes the value from the write pipeline. Each q magnitude is scaled by the

@@ -567,12 +567,12 @@ LLR chunk never reads the old contents, so an error left in a free region by an 
 cannot end a later burst.
 
 The stop rule is met by the first full iteration in which every check is satisfied and no APP update
-changes the sign of its hard decision. An APP holds its channel LLR before its first update, and an
-APP of exactly zero reads as bit 0. A check counts as unsatisfied when its parity fails or when two
-or more APPs of its row are exactly zero after its update. Two zero APPs in one check could both
-flip without breaking it, so a block whose LLRs are all zero never meets the rule and ends not
-converged. With ITER_MAX 1, only a burst whose first iteration changes no hard decision can be
-decoded.
+changes its hard decision. An APP holds its channel LLR before its first update, and an APP of
+exactly zero reads as bit 0. A check counts as unsatisfied when its parity fails or when two or more
+APPs of its row are exactly zero after its update, because two zero APPs in one check could both
+flip without breaking it. A block whose LLRs are all zero never meets the rule and ends not
+converged. With ITER_MAX 1 no burst meets the rule, because both punctured columns are in row 0 and
+their APPs are still zero after its first update.
 
 At each superframe pulse, and once after reset, every carrier's share is set to ITER_SHARE and the
 shared remainder to ITER_BUDGET − 16 · ITER_SHARE, or zero if that is negative. A job's iteration

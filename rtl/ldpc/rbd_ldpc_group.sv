@@ -545,8 +545,8 @@ module rbd_ldpc_group
 
   // An APP of exactly zero reads as bit 0 in the parity. Two zero APPs in one
   // check could both flip without breaking it, so that check counts as
-  // unsatisfied. A block without channel information then never stops as
-  // the all-zero codeword.
+  // unsatisfied. This also keeps a block of zero LLRs from stopping as the
+  // all-zero codeword.
   always_comb begin
     for (int lane = 0; lane < GROUP_LANES; lane++) begin
       logic decision;
