@@ -319,7 +319,7 @@ terminal that two entries use with different codes is counted with the later one
 3. Mutants
 ==========
 
-The mutant table (dv/mutants/mutants.tsv) holds 85 deliberate test bugs, each a one-line fault
+The mutant table (dv/mutants/mutants.tsv) holds 87 deliberate test bugs, each a one-line fault
 that ``make mutants`` applies to a copy of the design and runs against the unit test its row
 names. A row that survives its test counts as equivalent only when its equivalence check (eqy,
 Yosys's equivalence commands or SymbiYosys, in dv/mutants/equiv and formal/equiv) runs in the
@@ -370,10 +370,11 @@ rewritten RTL are given in the following table.
      - 72 killed, 11 proved equivalent, M48 and M56 waived, no other survivor
      - ``make mutants`` on e4f11c2, 40 minutes with two jobs on a shared machine
 
-The whole table ran with ``make mutants BUILD=build MUTANT_JOBS=3`` on a0273b0 in 27 minutes on
-a shared machine: 71 rows killed, 12 proved equivalent by checks run in the same target (M28 in
-376 s and M66 in 784 s), M48 and M56 waived and none surviving, which the target prints as 83
-passed and 0 failed.
+M91 and M92 were written for the decoder's stop rule. M91 fails a check on any one zero APP and is
+killed by the zero-app job of the ldpc_decoder test, and M92 drops the zero term and is killed by
+its erased jobs. The whole table ran with ``make mutants BUILD=build/m MUTANT_JOBS=3`` on 75c96db in
+19 minutes on a shared machine: 73 rows killed, 12 proved equivalent by checks run in the same
+target, M48 and M56 waived and none surviving, which the target prints as 85 passed and 0 failed.
 
 4. Formal proofs
 ================

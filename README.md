@@ -99,7 +99,7 @@ doc/signoff.rst.
 | Target 3, missed detection at the QPSK 1/3 1% point | under 1% | 7 of 3,072 (0.23%, 95% upper bound 0.43%) | `make accuracy`, 51f6499 |
 | Target 3, false detection on empty slots at the same point | under 0.1% | 0 of 3,072 (95% upper bound 0.097%) | `make accuracy`, 51f6499 |
 | Target 4, largest outcome latency after the burst end, over every top-level test | under 20,000 clocks | 15,005 clocks (top_slow_edges, output held). A burst cut off by a stopped carrier with STALL 0 is ended by the context bound instead (known issue 9) | `make test`, 41fcd65 |
-| Mutants, every row of the table | every one killed or proved equivalent, at most two waived | 85 rows: 71 killed, 12 proved equivalent by checks run in the same target, M48 and M56 waived, 83 passed and 0 failed (doc/verification.rst, section 3) | `make mutants` in `.ci/run`, 6f40b3d |
+| Mutants, every row of the table | every one killed or proved equivalent, at most two waived | 87 rows: 73 killed, 12 proved equivalent by checks run in the same target, M48 and M56 waived, 85 passed and 0 failed (doc/verification.rst, section 3) | `make mutants`, 75c96db |
 | Formal proofs of the job queue and context manager | proven | 12 tasks at four and eight contexts proven for all depths or reached, the deadline rule and free bound held to depths 36 and 34, both harness simulations and every equivalence check passed, 893 s with 2 jobs | `make formal` in `.ci/run`, 6f40b3d |
 | Line and branch coverage of every module | at least 90% | Every module at 90% or more of its line points on 4cdb861, over the unit tests and 4 of the 42 top-level tests of that release (doc/verification.rst, section 2) | `make coverage`, 4cdb861 |
 | Cells of each unit at synthesis | the architecture's budgets | rbd_top 2,662,017 cells (1,850,000). Over budget: decoder 1,150,613 (700,000), tracker 363,421 (200,000), estimator 221,038 (150,000), timing engine 158,236 (100,000), detector 155,793 (150,000), job queue 94,472, report 93,841 and context manager 83,598 (60,000 each), scheduler 75,826 (50,000). The others meet theirs | `make synth`, bdca3cb |
